@@ -1,0 +1,72 @@
+// Outbound channel: credit counter and flit register
+//
+// The counter sits on the free-running clock so a credit returned while the
+// units are gated is never missed.
+module shn_link_tx #(
+    parameter type T = logic,
+    parameter int unsigned CRD_MAX = 15,
+    parameter bit USE_CREDITS = 1'b1,
+    localparam int unsigned CRD_W = $clog2(CRD_MAX + 1)
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    // Node side
+    input  logic in_valid_i,
+    input  T     in_flit_i,
+    output logic in_ready_o,
+    output logic idle_o,
+    // Link side
+    input  logic lnkup_i,
+    input  logic lcrdv_i,
+    output logic flitpend_o,
+    output logic flitv_o,
+    output T     flit_o
+);
+
+  `include "shn_assert.svh"
+
+  logic [CRD_W-1:0] crd_q;
+  logic [CRD_W-1:0] owed_q;
+  logic             send;
+
+  // A channel without credits is always accepted by its receiver while the link is up
+  assign in_ready_o = lnkup_i && (!USE_CREDITS || (crd_q != '0));
+  assign send = in_valid_i && in_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_q  <= '0;
+      owed_q <= '0;
+    end else if (!lnkup_i) begin
+      crd_q  <= '0;
+      owed_q <= '0;
+    end else begin
+      crd_q <= crd_q + CRD_W'(lcrdv_i) - CRD_W'(send);
+      // Flits sent whose credit has not come back; a credit with none owed is an initial one
+      owed_q <= owed_q + CRD_W'(send) - CRD_W'(lcrdv_i && (owed_q != '0));
+    end
+  end
+
+  // Flit out is registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flitv_o <= 1'b0;
+    end else begin
+      flitv_o <= send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      flit_o <= in_flit_i;
+    end
+  end
+
+  // Every credit the receiver issued is back, so nothing is owed across a stop
+  assign idle_o = (!USE_CREDITS || (owed_q == '0)) && !flitv_o;
+  assign flitpend_o = in_valid_i || flitv_o;
+
+  `SHN_ASSERT_NEVER(a_tx_credit_overflow, lnkup_i && lcrdv_i && !send && (crd_q == CRD_W'(CRD_MAX)),
+                    clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,51 @@
+// Round-robin arbiter; the pointer moves past the winner when advance_i is high
+module shn_rr_arb #(
+    parameter int unsigned N = 4,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [    N-1:0] req_i,
+    input  logic             advance_i,
+    output logic [    N-1:0] gnt_o,
+    output logic [IDX_W-1:0] gnt_idx_o,
+    output logic             gnt_valid_o
+);
+
+  `include "shn_assert.svh"
+
+  logic [N-1:0] mask_q;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] pick_masked;
+  logic [N-1:0] pick_any;
+
+  assign masked_req = req_i & mask_q;
+
+  // Lowest set bit, first among requesters at or above the pointer
+  assign pick_masked = masked_req & (~masked_req + 1'b1);
+  assign pick_any = req_i & (~req_i + 1'b1);
+  assign gnt_o = (masked_req != '0) ? pick_masked : pick_any;
+  assign gnt_valid_o = (req_i != '0);
+
+  always_comb begin
+    gnt_idx_o = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (gnt_o[i]) begin
+        gnt_idx_o = IDX_W'(i);
+      end
+    end
+  end
+
+  // Requesters above the winner keep priority next time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else if (advance_i && gnt_valid_o) begin
+      mask_q <= ~((gnt_o << 1) - 1'b1);
+    end
+  end
+
+  `SHN_ASSERT(a_arb_onehot, $onehot0(gnt_o), clk_i, rst_ni)
+  `SHN_ASSERT(a_arb_gnt_in_req, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
+
+endmodule
