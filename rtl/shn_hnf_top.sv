@@ -3,7 +3,13 @@
 // here on the free-running clock; every unit runs on its own gated clock.
 module shn_hnf_top
   import shn_pkg::*;
-(
+#(
+    // Credits each outbound receiver grants after link-up
+    parameter int unsigned RSP_OUT_CRD = 8,
+    parameter int unsigned SNP_OUT_CRD = 8,
+    parameter int unsigned DAT_OUT_CRD = 8,
+    parameter int unsigned MEM_REQ_CRD = 8
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      test_en_i,
@@ -278,7 +284,8 @@ module shn_hnf_top
 
   shn_link_tx #(
       .T      (shn_rsp_flit_t),
-      .CRD_MAX(LCRD_MAX)
+      .CRD_MAX (LCRD_MAX),
+      .CRD_FULL(RSP_OUT_CRD)
   ) u_rsp_tx (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
@@ -295,7 +302,8 @@ module shn_hnf_top
 
   shn_link_tx #(
       .T      (shn_snp_flit_t),
-      .CRD_MAX(LCRD_MAX)
+      .CRD_MAX (LCRD_MAX),
+      .CRD_FULL(SNP_OUT_CRD)
   ) u_snp_tx (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
@@ -312,7 +320,8 @@ module shn_hnf_top
 
   shn_link_tx #(
       .T      (shn_dat_flit_t),
-      .CRD_MAX(LCRD_MAX)
+      .CRD_MAX (LCRD_MAX),
+      .CRD_FULL(DAT_OUT_CRD)
   ) u_dat_tx (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
@@ -328,7 +337,8 @@ module shn_hnf_top
   );
 
   shn_mem_req_tx #(
-      .CRD_MAX(LCRD_MAX)
+      .CRD_MAX (LCRD_MAX),
+      .CRD_FULL(MEM_REQ_CRD)
   ) u_mem_req_tx (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),

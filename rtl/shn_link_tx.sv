@@ -1,10 +1,12 @@
 // Outbound channel: credit counter and flit register
 //
 // The counter sits on the free-running clock so a credit returned while the
-// units are gated is never missed.
+// units are gated is never missed. The receiver grants exactly CRD_FULL
+// credits after link-up, so a counter back at CRD_FULL means nothing is owed.
 module shn_link_tx #(
     parameter type T = logic,
     parameter int unsigned CRD_MAX = 15,
+    parameter int unsigned CRD_FULL = 8,
     parameter bit USE_CREDITS = 1'b1,
     localparam int unsigned CRD_W = $clog2(CRD_MAX + 1)
 ) (
@@ -26,7 +28,6 @@ module shn_link_tx #(
   `include "shn_assert.svh"
 
   logic [CRD_W-1:0] crd_q;
-  logic [CRD_W-1:0] owed_q;
   logic             send;
 
   // A channel without credits is always accepted by its receiver while the link is up
@@ -35,15 +36,11 @@ module shn_link_tx #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crd_q  <= '0;
-      owed_q <= '0;
+      crd_q <= '0;
     end else if (!lnkup_i) begin
-      crd_q  <= '0;
-      owed_q <= '0;
+      crd_q <= '0;
     end else begin
       crd_q <= crd_q + CRD_W'(lcrdv_i) - CRD_W'(send);
-      // Flits sent whose credit has not come back; a credit with none owed is an initial one
-      owed_q <= owed_q + CRD_W'(send) - CRD_W'(lcrdv_i && (owed_q != '0));
     end
   end
 
@@ -63,10 +60,10 @@ module shn_link_tx #(
   end
 
   // Every credit the receiver issued is back, so nothing is owed across a stop
-  assign idle_o = (!USE_CREDITS || (owed_q == '0)) && !flitv_o;
+  assign idle_o = (!USE_CREDITS || (crd_q == CRD_W'(CRD_FULL))) && !flitv_o;
   assign flitpend_o = in_valid_i || flitv_o;
 
-  `SHN_ASSERT_NEVER(a_tx_credit_overflow, lnkup_i && lcrdv_i && !send && (crd_q == CRD_W'(CRD_MAX)),
+  `SHN_ASSERT_NEVER(a_tx_credit_overflow, USE_CREDITS && lnkup_i && (crd_q > CRD_W'(CRD_FULL)),
                     clk_i, rst_ni)
 
 endmodule

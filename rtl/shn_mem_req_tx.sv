@@ -3,6 +3,7 @@ module shn_mem_req_tx
   import shn_pkg::*;
 #(
     parameter int unsigned CRD_MAX = 15,
+    parameter int unsigned CRD_FULL = 8,
     localparam int unsigned CRD_W = $clog2(CRD_MAX + 1)
 ) (
     input  logic                 clk_i,
@@ -22,7 +23,6 @@ module shn_mem_req_tx
   `include "shn_assert.svh"
 
   logic [N_MEM-1:0][CRD_W-1:0] crd_q;
-  logic [N_MEM-1:0][CRD_W-1:0] owed_q;
   logic [MEM_W-1:0]            node;
   logic                        send;
 
@@ -32,16 +32,12 @@ module shn_mem_req_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crd_q  <= '0;
-      owed_q <= '0;
+      crd_q <= '0;
     end else if (!lnkup_i) begin
-      crd_q  <= '0;
-      owed_q <= '0;
+      crd_q <= '0;
     end else begin
       for (int unsigned n = 0; n < N_MEM; n++) begin
         crd_q[n] <= crd_q[n] + CRD_W'(lcrdv_i[n]) - CRD_W'(send && (node == MEM_W'(n)));
-        owed_q[n] <= owed_q[n] + CRD_W'(send && (node == MEM_W'(n)))
-                     - CRD_W'(lcrdv_i[n] && (owed_q[n] != '0));
       end
     end
   end
@@ -65,7 +61,7 @@ module shn_mem_req_tx
     idle_o = !flitv_o;
     for (int unsigned n = 0; n < N_MEM; n++) begin
       crd_avail_o[n] = lnkup_i && (crd_q[n] != '0);
-      idle_o = idle_o && (owed_q[n] == '0);
+      idle_o = idle_o && (crd_q[n] == CRD_W'(CRD_FULL));
     end
   end
 
