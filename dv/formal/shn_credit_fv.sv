@@ -70,6 +70,7 @@ module shn_credit_fv
   assign total = 8'(u_tx.crd_q) + 8'(flitv) + 8'(u_rx.count) + 8'(u_rx.owed_q);
 
   // The proof starts in reset; later resets may come at any time
+`ifdef FORMAL
   logic first_q = 1'b1;
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
@@ -80,6 +81,7 @@ module shn_credit_fv
       m_start_in_reset : assume (!rst_ni);
     end
   end
+`endif
 
   logic past_valid_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -113,5 +115,20 @@ module shn_credit_fv
       a_idle_empty : assert ((u_rx.count == '0) && (u_rx.owed_q == '0));
     end
   end
+
+`ifndef FORMAL
+  // The same properties as concurrent assertions, for the simulator
+  a_sva_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && lnkup |-> total == 8'(DEPTH));
+  a_sva_down_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !lnkup |-> total == 8'(0));
+  a_sva_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q |-> !overflow);
+  a_sva_idle_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && lnkup && idle |-> (u_rx.count == '0) && (u_rx.owed_q == '0));
+`endif
 
 endmodule
