@@ -95,6 +95,7 @@ module shn_cfg_regs
   localparam int unsigned EVT_CNT_W = 32;
   localparam int unsigned IRQ_EVT_LSB = 8;
   localparam logic [2:0] GRANULE_MAX = 3'd4;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_FF1F;
 
   // Reset values
   localparam logic [3:0] CG_HOLD_RESET = 4'd4;
@@ -216,7 +217,7 @@ module shn_cfg_regs
           waygrp_off_req_q <= merge({28'd0, waygrp_off_req_q}, pwdata_i, wmask) [N_WAYGRP-1:0];
         end
         A_PART_SEL: part_sel_q <= merge({26'd0, part_sel_q}, pwdata_i, wmask) [PART_W-1:0];
-        A_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, pwdata_i, wmask);
+        A_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, pwdata_i, wmask) & IRQ_MASK;
         default: ;
       endcase
     end
