@@ -1,0 +1,325 @@
+// Snoop engine: one table entry per tracker holding the snoop being sent and
+// the responses still expected. Entries with flits left to send share the SNP
+// channel round robin, one flit a cycle, through an output register. Snoop
+// responses from RSP in and SnpRespData headers from DAT in (two beats a
+// response) close the target they come from, and a finished entry reports one
+// summary to its tracker. Snoop data itself goes to the line buffer through the
+// response unit, so the engine only sees the headers.
+module shn_snoop_engine
+  import shn_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic          [NID_W-1:0] node_id_i,
+    input  logic                      cmd_valid_i,
+    // Flits and commands carry fields meant for other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  shn_snp_cmd_t              cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      cmd_ready_o,
+    output logic                      done_valid_o,
+    output shn_snp_done_t             done_o,
+    output logic                      snp_valid_o,
+    output shn_snp_flit_t             snp_flit_o,
+    input  logic                      snp_ready_i,
+    input  logic                      rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  shn_rsp_flit_t             rsp_flit_i,
+    input  logic                      dat_valid_i,
+    input  shn_dat_flit_t             dat_flit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      evt_snp_o,
+    output logic                      evt_dct_o,
+    output logic                      proto_err_o,
+    output logic                      busy_o
+);
+
+  `include "shn_assert.svh"
+
+  typedef logic [N_CLUSTER-1:0] cluster_vec_t;
+
+  // What a flit needs, written once when the command is taken
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    shn_snp_op_e       op;
+    logic [NID_W-1:0]  fwd_nid;
+    logic [TXN_W-1:0]  fwd_txn_id;
+    logic [QOS_W-1:0]  qos;
+  } snp_info_t;
+
+  // Summary gathered from the responses
+  typedef struct packed {
+    logic data;
+    logic dirty;
+    logic poison;
+    logic fwded;
+    logic err;
+  } snp_sum_t;
+
+  function automatic logic is_fwd(input shn_snp_op_e op);
+    return op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD};
+  endfunction
+
+  // Table
+  logic          [N_TRK-1:0] active_q;
+  snp_info_t                 info_q      [N_TRK];
+  cluster_vec_t              unsent_q    [N_TRK];
+  cluster_vec_t              waiting_q   [N_TRK];
+  cluster_vec_t              half_q      [N_TRK];
+  cluster_vec_t              holding_q   [N_TRK];
+  snp_sum_t                  sum_q       [N_TRK];
+
+  // Output register
+  logic                      out_valid_q;
+  shn_snp_flit_t             out_flit_q;
+  logic          [TRK_W-1:0] out_trk_q;
+  logic          [ CL_W-1:0] out_tgt_q;
+
+  // Command intake
+  logic                      cmd_take;
+
+  assign cmd_ready_o = !active_q[cmd_i.trk];
+  assign cmd_take = cmd_valid_i && cmd_ready_o;
+
+  // Send arbitration
+  logic         [N_TRK-1:0] send_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [N_TRK-1:0] send_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [TRK_W-1:0] send_trk;
+  logic                     send_any;
+  logic                     load;
+  cluster_vec_t             send_vec;
+  logic         [ CL_W-1:0] send_tgt;
+  snp_info_t                send_info;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      send_req[t] = active_q[t] && (unsent_q[t] != '0);
+    end
+  end
+
+  assign load = send_any && (!out_valid_q || snp_ready_i);
+
+  shn_rr_arb #(
+      .N(N_TRK)
+  ) u_send_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (send_req),
+      .advance_i  (load),
+      .gnt_o      (send_gnt),
+      .gnt_idx_o  (send_trk),
+      .gnt_valid_o(send_any)
+  );
+
+  assign send_vec  = unsent_q[send_trk];
+  assign send_info = info_q[send_trk];
+
+  always_comb begin
+    send_tgt = '0;
+    for (int c = N_CLUSTER - 1; c >= 0; c--) begin
+      if (send_vec[c]) begin
+        send_tgt = CL_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (load) begin
+      out_valid_q <= 1'b1;
+    end else if (snp_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      out_trk_q <= send_trk;
+      out_tgt_q <= send_tgt;
+      out_flit_q.qos <= send_info.qos;
+      out_flit_q.tgt_id <= NID_W'(send_tgt);
+      out_flit_q.src_id <= node_id_i;
+      out_flit_q.txn_id <= TXN_W'(send_trk);
+      out_flit_q.opcode <= send_info.op;
+      out_flit_q.addr <= send_info.line;
+      out_flit_q.ret_to_src <= 1'b0;
+      if (is_fwd(send_info.op)) begin
+        out_flit_q.fwd_nid <= send_info.fwd_nid;
+        out_flit_q.fwd_txn_id <= send_info.fwd_txn_id;
+      end else begin
+        out_flit_q.fwd_nid <= '0;
+        out_flit_q.fwd_txn_id <= '0;
+      end
+    end
+  end
+
+  assign snp_valid_o = out_valid_q;
+  assign snp_flit_o  = out_flit_q;
+  assign evt_snp_o   = out_valid_q && snp_ready_i;
+  assign evt_dct_o   = evt_snp_o && is_fwd(out_flit_q.opcode);
+
+  // Response checks
+  logic [TRK_W-1:0] rsp_trk;
+  logic [ CL_W-1:0] rsp_src;
+  logic             rsp_known;
+  logic             rsp_ok;
+  logic [TRK_W-1:0] dat_trk;
+  logic [ CL_W-1:0] dat_src;
+  logic             dat_known;
+  logic             dat_ok;
+  logic             dat_last;
+
+  assign rsp_trk = rsp_flit_i.txn_id[TRK_W-1:0];
+  assign rsp_src = rsp_flit_i.src_id[CL_W-1:0];
+  assign dat_trk = dat_flit_i.txn_id[TRK_W-1:0];
+  assign dat_src = dat_flit_i.src_id[CL_W-1:0];
+
+  // A target still queued or in the output register has not been snooped yet
+  function automatic logic expecting(input logic [TRK_W-1:0] trk, input logic [CL_W-1:0] src);
+    return active_q[trk] && waiting_q[trk][src] && !unsent_q[trk][src]
+           && !(out_valid_q && (out_trk_q == trk) && (out_tgt_q == src));
+  endfunction
+
+  assign rsp_known = (rsp_flit_i.txn_id < TXN_W'(N_TRK)) && (rsp_flit_i.src_id < NID_W'(N_CLUSTER))
+                   && (rsp_flit_i.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED});
+  assign rsp_ok = rsp_valid_i && rsp_known && expecting(
+      rsp_trk, rsp_src
+  ) && !half_q[rsp_trk][rsp_src];
+
+  // A data beat from the target that answered on RSP in this same cycle is a duplicate
+  assign dat_known = (dat_flit_i.txn_id < TXN_W'(N_TRK)) && (dat_flit_i.src_id < NID_W'(N_CLUSTER))
+                   && (dat_flit_i.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED});
+  assign dat_ok = dat_valid_i && dat_known && expecting(
+      dat_trk, dat_src
+  ) && !(rsp_ok && (rsp_trk == dat_trk) && (rsp_src == dat_src));
+  assign dat_last = half_q[dat_trk][dat_src];
+
+  assign proto_err_o = (rsp_valid_i && !rsp_ok) || (dat_valid_i && !dat_ok);
+
+  // Completion: one summary a cycle, lowest tracker first
+  logic [N_TRK-1:0] complete;
+  logic [TRK_W-1:0] done_trk;
+
+  always_comb begin
+    done_trk = '0;
+    for (int t = N_TRK - 1; t >= 0; t--) begin
+      complete[t] = active_q[t] && (waiting_q[t] == '0);
+      if (complete[t]) begin
+        done_trk = TRK_W'(t);
+      end
+    end
+  end
+
+  assign done_valid_o = (complete != '0);
+  assign done_o.trk = done_trk;
+  assign done_o.data_rcvd = sum_q[done_trk].data;
+  assign done_o.data_dirty = sum_q[done_trk].dirty;
+  assign done_o.data_poison = sum_q[done_trk].poison;
+  assign done_o.fwded = sum_q[done_trk].fwded;
+  assign done_o.still_holding = holding_q[done_trk];
+  assign done_o.err = sum_q[done_trk].err;
+
+  // Table update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      for (int unsigned t = 0; t < N_TRK; t++) begin
+        unsent_q[t]  <= '0;
+        waiting_q[t] <= '0;
+        half_q[t]    <= '0;
+        holding_q[t] <= '0;
+        sum_q[t]     <= '0;
+      end
+    end else begin
+      if (done_valid_o) begin
+        active_q[done_trk] <= 1'b0;
+      end
+
+      if (load) begin
+        unsent_q[send_trk][send_tgt] <= 1'b0;
+      end
+
+      if (rsp_ok) begin
+        waiting_q[rsp_trk][rsp_src] <= 1'b0;
+        holding_q[rsp_trk][rsp_src] <= (rsp_flit_i.resp.state != ST_I);
+        if (rsp_flit_i.resp.pass_dirty) begin
+          sum_q[rsp_trk].dirty <= 1'b1;
+        end
+        if (rsp_flit_i.opcode == RSP_SNP_RESP_FWDED) begin
+          sum_q[rsp_trk].fwded <= 1'b1;
+        end
+        if (rsp_flit_i.resp_err inside {ERR_DERR, ERR_NDERR}) begin
+          sum_q[rsp_trk].err <= 1'b1;
+        end
+      end
+
+      if (dat_ok) begin
+        half_q[dat_trk][dat_src] <= !dat_last;
+        if (dat_last) begin
+          waiting_q[dat_trk][dat_src] <= 1'b0;
+          holding_q[dat_trk][dat_src] <= (dat_flit_i.resp.state != ST_I);
+        end
+        sum_q[dat_trk].data <= 1'b1;
+        if (dat_flit_i.resp.pass_dirty) begin
+          sum_q[dat_trk].dirty <= 1'b1;
+        end
+        if (dat_flit_i.poison != '0) begin
+          sum_q[dat_trk].poison <= 1'b1;
+        end
+        if (dat_flit_i.opcode == DAT_SNP_RESP_DATA_FWDED) begin
+          sum_q[dat_trk].fwded <= 1'b1;
+        end
+        if (dat_flit_i.resp_err inside {ERR_DERR, ERR_NDERR}) begin
+          sum_q[dat_trk].err <= 1'b1;
+        end
+      end
+
+      // A new command never lands on an entry that is active, so it overrides nothing above
+      if (cmd_take) begin
+        active_q[cmd_i.trk]  <= 1'b1;
+        unsent_q[cmd_i.trk]  <= cmd_i.targets;
+        waiting_q[cmd_i.trk] <= cmd_i.targets;
+        half_q[cmd_i.trk]    <= '0;
+        holding_q[cmd_i.trk] <= '0;
+        sum_q[cmd_i.trk]     <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_take) begin
+      info_q[cmd_i.trk].line <= cmd_i.line;
+      info_q[cmd_i.trk].op <= cmd_i.op;
+      info_q[cmd_i.trk].fwd_nid <= cmd_i.fwd_nid;
+      info_q[cmd_i.trk].fwd_txn_id <= cmd_i.fwd_txn_id;
+      info_q[cmd_i.trk].qos <= cmd_i.qos;
+    end
+  end
+
+  assign busy_o = (active_q != '0) || out_valid_q;
+
+  // Handshakes
+  `SHN_ASSERT_HANDSHAKE(a_snp_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_snp_out_stable, snp_valid_o, snp_ready_i, snp_flit_o, clk_i, rst_ni)
+  `SHN_ASSERT_KNOWN(a_snp_valid_known, {snp_valid_o, done_valid_o, cmd_ready_o}, clk_i, rst_ni)
+
+  // A tracker has one snoop in flight, and a forwarding snoop goes to the single owner
+  `SHN_ASSERT_NEVER(a_snp_cmd_busy_trk, cmd_valid_i && active_q[cmd_i.trk], clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_fwd_single, cmd_valid_i && is_fwd(cmd_i.op) |-> $onehot(cmd_i.targets), clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_snp_done_active, done_valid_o |-> active_q[done_o.trk], clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_flit_target, snp_valid_o |-> snp_flit_o.tgt_id < NID_W'(N_CLUSTER), clk_i,
+              rst_ni)
+
+  // Table invariants
+  for (genvar t = 0; t < N_TRK; t++) begin : g_inv
+    `SHN_ASSERT(a_unsent_waiting, (unsent_q[t] & ~waiting_q[t]) == '0, clk_i, rst_ni)
+    `SHN_ASSERT(a_half_waiting, (half_q[t] & ~waiting_q[t]) == '0, clk_i, rst_ni)
+    `SHN_ASSERT(a_idle_clear, !active_q[t] |-> (waiting_q[t] == '0) && (unsent_q[t] == '0), clk_i,
+                rst_ni)
+  end
+
+endmodule
