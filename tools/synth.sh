@@ -1,0 +1,26 @@
+#!/bin/bash
+# Synthesis with gatesyn from the layout config: synth.sh OUT_DIR full|small
+set -euo pipefail
+out=$(realpath -m "$1")
+size=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+: "${FLOW_HOME:?FLOW_HOME must name OpenROAD-flow-scripts' flow folder}"
+
+# The flow's own variables for this config, as a shell script
+rm -rf "$out"
+mkdir -p "$out"
+make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" \
+  SHN_SIZE="$size" vars > "$out/vars.log"
+set +u
+source "$(find "$out/objects" -name vars.sh)"
+set -u
+
+# Before placement only data pins are timed, because the reset net is not yet buffered
+export SDC_FILE="$root/syn/shn_hnf_synth.sdc"
+export SYNTH_GATESYN_TCL="$root/tools/synth.tcl"
+export NUM_CORES=$(nproc)
+mkdir -p "$RESULTS_DIR" "$REPORTS_DIR" "$LOG_DIR"
+
+gatesyn --run-record "$REPORTS_DIR/synth.run.json" --orfs -o "$out/netlist.v" 2>&1 |
+  tee "$LOG_DIR/synth.log"
+echo "netlist: $out/netlist.v, reports: $REPORTS_DIR"
