@@ -1,0 +1,139 @@
+# Serchio-HNF build, lint, test and implementation targets
+# CI runs: make lint test elab
+
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := help
+.SECONDEXPANSION:
+
+BUILD_DIR ?= build
+FILELIST ?= rtl/shn_hnf.f
+TOP ?= shn_hnf_top
+SMALL_DEFINE := SHN_SMALL_ARRAYS
+CLOCK_GATE ?= shn_clk_gate
+PYTHON ?= python3
+
+UNIT_DIR ?= dv/unit
+TB_DIR ?= dv/tb
+KNOWN_ISSUES ?= dv/known_issues.txt
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+COVERAGE_TARGET ?= 90
+
+include tools/tools.mk
+
+# Each shipped build: full size, and the reduced arrays of the layout run
+BUILDS := full small
+
+.PHONY: help lint test coverage elab model formal mutants synth pnr clean check-filelist FORCE
+
+help:
+	@echo "CI:      make lint test elab"
+	@echo "Others:  make coverage model formal mutants synth pnr"
+	@echo "Tools and which one runs each step: tools/README.rst"
+
+check-filelist:
+	@test -f $(FILELIST) || { echo "error: $(FILELIST) does not exist, so there is no design to read"; exit 1; }
+
+# Lint
+lint: check-filelist
+	@for build in $(BUILDS); do \
+	  defines=$$([[ $$build == small ]] && echo +define+$(SMALL_DEFINE) || true); \
+	  echo "lint ($$build): verilator"; \
+	  verilator --lint-only -Wall --top-module $(TOP) $$defines rtl/lint/verilator.vlt -f $(FILELIST); \
+	  echo "lint ($$build): slang"; \
+	  slang --quiet -Werror --top $(TOP) $$defines -f rtl/lint/slang.f -f $(FILELIST); \
+	done
+
+# Elaboration in synthesis, refusing latches, loops, undriven and multiply driven nets
+elab: check-filelist
+	@mkdir -p $(BUILD_DIR)/elab
+	@for build in $(BUILDS); do \
+	  defines=$$([[ $$build == small ]] && echo +define+$(SMALL_DEFINE) || true); \
+	  log=$(BUILD_DIR)/elab/$$build.log; \
+	  echo "elab ($$build)"; \
+	  rc=0; $(ELAB_COMMAND) $$defines -f $(FILELIST) > $$log 2>&1 || rc=$$?; \
+	  cat $$log; \
+	  if [[ $$rc != 0 ]] || grep -Eq '$(ELAB_FINDINGS)' $$log; then echo "elab ($$build) failed: $$log"; exit 1; fi; \
+	done
+
+# Tests: every dv/unit/<unit>/test_*.py and dv/tb/test_*.py, one simulator run a module
+unit_tests := $(sort $(wildcard $(UNIT_DIR)/*/test_*.py))
+tb_tests := $(sort $(wildcard $(TB_DIR)/test_*.py))
+tests := $(unit_tests) $(tb_tests)
+suites := $(sort $(patsubst %/,%,$(dir $(tests))))
+
+test_runs = $(foreach test,$(tests),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
+check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_ISSUES) \
+  --timeout $(TEST_TIMEOUT) $(tests) | tee $(BUILD_DIR)/$(1)/summary.txt
+
+test: $(call test_runs,test)
+	@$(call check_runs,test)
+
+# The same tests in Verilator, for line and branch coverage
+coverage: $(call test_runs,coverage)
+	@$(call check_runs,coverage)
+	@$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET)
+
+# A path below BUILD_DIR starts with the mode (test or coverage) and goes on with the suite or module.
+# Each run records its exit code, so that the checker sees every module, also after a failed build.
+run_mode = $(firstword $(subst /, ,$(1)))
+run_path = $(patsubst $(call run_mode,$(1))/%,%,$(1))
+run_env = SEED=$(SEED) TB_TOPLEVEL=$(TB_TOPLEVEL) \
+  SIM_COMMAND='$(if $(filter test,$(call run_mode,$(1))),$(DEFAULT_SIM_COMMAND))' \
+  LINE_COVERAGE=$(if $(filter coverage,$(call run_mode,$(1))),1,0)
+
+$(BUILD_DIR)/%/build.rc: FORCE
+	@mkdir -p $(@D)
+	@echo "build $(call run_path,$*)"
+	@rc=0; $(call run_env,$*) timeout -k 30 $(TEST_TIMEOUT) \
+	  $(PYTHON) dv/run/run.py build $(call run_path,$*) $(@D) > $(@D)/build.log 2>&1 || rc=$$?; \
+	  echo $$rc > $@
+
+$(BUILD_DIR)/%/rc: $$(dir $$(@D))build.rc
+	@echo "run $(call run_path,$*)"
+	@mkdir -p $(@D)
+	@rc=0; if [[ $$(cat $<) != 0 ]]; then echo "build failed: $(<D)/build.log" > $(@D)/log; rc=3; else \
+	  $(call run_env,$*) timeout -k 30 $(TEST_TIMEOUT) \
+	  $(PYTHON) dv/run/run.py test $(call run_path,$*).py $(@D) > $(@D)/log 2>&1 || rc=$$?; fi; \
+	  echo $$rc > $@
+
+FORCE:
+
+# Protocol models, outside CI
+MODEL_FRAGMENT := dv/murphi/model.mk
+ifneq ($(wildcard $(MODEL_FRAGMENT)),)
+include $(MODEL_FRAGMENT)
+else
+model:
+	@echo "error: $(MODEL_FRAGMENT) does not exist, so no model was checked"; exit 1
+endif
+
+# Proofs
+formal_jobs := $(wildcard dv/formal/*.sby)
+formal:
+	@[[ -n "$(formal_jobs)" ]] || { echo "error: no dv/formal/*.sby, so nothing was proved"; exit 1; }
+	@failed=0; for job in $(formal_jobs); do \
+	  name=$$(basename $$job .sby); \
+	  if sby -f -d $(BUILD_DIR)/formal/$$name $$job > $(BUILD_DIR)/formal/$$name.log 2>&1; \
+	  then echo "PASS   $$name"; else echo "FAIL   $$name (log: $(BUILD_DIR)/formal/$$name.log)"; failed=1; fi; \
+	done; exit $$failed
+formal: | $(BUILD_DIR)/formal
+
+$(BUILD_DIR)/formal:
+	@mkdir -p $@
+
+# Planted faults, applied to copies of the design
+mutants:
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants
+
+# Synthesis at full size, and the layout at reduced sizes
+synth: check-filelist
+	$(call synth_run,$(BUILD_DIR)/synth)
+
+pnr: check-filelist
+	$(call pnr_run,$(BUILD_DIR)/pnr)
+
+clean:
+	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
+	  $(BUILD_DIR)/synth $(BUILD_DIR)/pnr

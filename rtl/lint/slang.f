@@ -1,0 +1,1 @@
+// Lint waivers, each with its reason

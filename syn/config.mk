@@ -1,0 +1,37 @@
+# Layout of Serchio-HNF on ASAP7 (OpenROAD-flow-scripts variables)
+# SHN_SIZE=full gives the full-size arrays for synthesis; the layout uses the reduced ones.
+SHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SHN_FILELIST ?= $(SHN_ROOT)/rtl/shn_hnf.f
+SHN_SIZE ?= small
+
+export PLATFORM = asap7
+export DESIGN_NAME = shn_hnf_top
+export DESIGN_NICKNAME = shn_hnf
+
+# Sources, taken from the file list (paths from the repository root)
+export VERILOG_FILES = $(addprefix $(SHN_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's@//.*@@' $(SHN_FILELIST))))
+export VERILOG_INCLUDE_DIRS = $(SHN_ROOT)/rtl
+export VERILOG_DEFINES = -DSHN_ASAP7_CELLS $(if $(filter small,$(SHN_SIZE)),-DSHN_SMALL_ARRAYS)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_HIERARCHICAL = 1
+export SDC_FILE = $(SHN_ROOT)/syn/shn_hnf.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind the wrappers
+SHN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_64x21 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(SHN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100

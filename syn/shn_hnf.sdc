@@ -1,0 +1,22 @@
+# Serchio-HNF timing constraints (ASAP7, times in ps)
+current_design shn_hnf_top
+
+set clock_period 2500.0
+set input_max 500.0
+set input_min 50.0
+set output_max 500.0
+set output_min 0.0
+
+# Clock
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 25.0 [get_clocks clk_i]
+
+# Ports
+set_input_delay -max $input_max -clock clk_i [all_inputs -no_clocks]
+set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
+set_output_delay -max $output_max -clock clk_i [all_outputs]
+set_output_delay -min $output_min -clock clk_i [all_outputs]
+
+# The reset port only clears the reset synchronizer, whose release is synchronous,
+# so the path from the port is asynchronous
+set_false_path -from [get_ports rst_ni]
