@@ -18,6 +18,7 @@ TB_DIR ?= dv/tb
 KNOWN_ISSUES ?= dv/known_issues.txt
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+JOBS ?= $(shell nproc)
 COVERAGE_TARGET ?= 90
 
 include tools/tools.mk
@@ -60,20 +61,19 @@ elab: check-filelist
 # Tests: every dv/unit/<unit>/test_*.py and dv/tb/test_*.py, one simulator run a module
 unit_tests := $(sort $(wildcard $(UNIT_DIR)/*/test_*.py))
 tb_tests := $(sort $(wildcard $(TB_DIR)/test_*.py))
-tests := $(unit_tests) $(tb_tests)
-suites := $(sort $(patsubst %/,%,$(dir $(tests))))
+tests := $(strip $(unit_tests) $(tb_tests))
 
 test_runs = $(foreach test,$(tests),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
 check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_ISSUES) \
   --timeout $(TEST_TIMEOUT) $(tests) | tee $(BUILD_DIR)/$(1)/summary.txt
 
-test: $(call test_runs,test)
-	@$(call check_runs,test)
-
-# The same tests in Verilator, for line and branch coverage
-coverage: $(call test_runs,coverage)
-	@$(call check_runs,coverage)
-	@$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET)
+# Runs go in parallel, JOBS at a time, also when make itself runs one job.
+# coverage runs the same tests in Verilator, for line and branch coverage.
+test coverage:
+	@mkdir -p $(BUILD_DIR)/$@
+	@$(if $(tests),$(MAKE) --no-print-directory -j$(JOBS) $(call test_runs,$@))
+	@$(call check_runs,$@)
+	@$(if $(filter coverage,$@),$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET))
 
 # A path below BUILD_DIR starts with the mode (test or coverage) and goes on with the suite or module.
 # Each run records its exit code, so that the checker sees every module, also after a failed build.
