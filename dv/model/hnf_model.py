@@ -1,0 +1,430 @@
+"""Transaction-level reference model of the home node."""
+
+import collections
+import random
+
+from hnf_arrays import Geometry, Slc, SnoopFilter, lock_subsets
+
+ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
+STATE_NAMES = {ST_I: "I", ST_SC: "SC", ST_UC: "UC", ST_UD: "UD"}
+ERR_OK, ERR_EXOK, ERR_DERR, ERR_NDERR = 0, 1, 2, 3
+
+ERRK_ECC_CE, ERRK_ECC_UE, ERRK_PROTOCOL, ERRK_UNMAPPED, ERRK_MEM_ERR = range(5)
+IRQ_ENABLE_RESET = 0x1E
+
+N_CLUSTER = 32
+N_TRK = 64
+N_RSV_TRK = 4
+LINE_BYTES = 64
+WORDS = 8
+
+
+class ModelError(AssertionError):
+    """The node did something the specification does not allow."""
+
+
+class Region:
+    def __init__(self, base, limit, first_node=0, node_cnt_log2=0, granule_log2=0, valid=True):
+        self.valid = valid
+        self.base = base
+        self.limit = limit
+        self.first_node = first_node
+        self.node_cnt_log2 = node_cnt_log2
+        self.granule_log2 = granule_log2
+
+    def contains(self, addr):
+        return self.valid and self.base <= addr >> 12 << 12 <= self.limit
+
+    def node(self, addr):
+        granule = addr >> (8 + self.granule_log2)
+        return (self.first_node + (granule & ((1 << self.node_cnt_log2) - 1))) % 8
+
+
+class Config:
+    def __init__(self, node_id=0x40, dmt_en=True, dct_en=True, instr_alloc_en=False, regions=()):
+        self.node_id = node_id
+        self.dmt_en = dmt_en
+        self.dct_en = dct_en
+        self.instr_alloc_en = instr_alloc_en
+        self.regions = list(regions)
+        self.way_masks = collections.defaultdict(lambda: 0xFFFF)
+        self.group_on = 0xF
+
+    def mem_node(self, addr):
+        for region in self.regions:
+            if region.contains(addr):
+                return region.node(addr)
+        return None
+
+
+def memory_init(line, seed=0x5E5C):
+    """Initial memory contents, a fixed function of the line address."""
+    generator = random.Random((seed << 48) ^ line)
+    return generator.getrandbits(LINE_BYTES * 8)
+
+
+class Request:
+    """A request as the requester sent it."""
+
+    def __init__(self, src, txn_id, opcode, addr, qos=0, excl=0, instr=0, part_id=0, name=""):
+        self.src = src
+        self.txn_id = txn_id
+        self.opcode = opcode
+        self.addr = addr
+        self.line = addr >> 6
+        self.qos = qos
+        self.excl = excl
+        self.instr = instr
+        self.part_id = part_id
+        self.name = name
+
+    def __repr__(self):
+        return f"{self.name}(src={self.src},txn={self.txn_id},addr={self.addr:#x})"
+
+
+class SnoopOutcome:
+    def __init__(self, cluster, state, pass_dirty=0, data=None, poison=0, forwarded=False):
+        self.cluster = cluster
+        self.state = state
+        self.pass_dirty = pass_dirty
+        self.data = data
+        self.poison = poison
+        self.forwarded = forwarded
+
+
+class BackInvalidation:
+    def __init__(self, line, presence, unique, sf_set, sf_way):
+        self.line = line
+        self.presence = presence
+        self.unique = unique
+        self.sf_set = sf_set
+        self.sf_way = sf_way
+        self.outcomes = {}
+        self.mem_writes = []
+
+    def targets(self):
+        return [c for c in range(N_CLUSTER) if (self.presence >> c) & 1]
+
+
+class Plan:
+    """What the node must do for one request, decided at its deciding pass."""
+
+    def __init__(self, request):
+        self.request = request
+        self.unmapped = False
+        self.mem_node = None
+        self.source = None
+        self.fallback = None
+        self.grant = ST_SC
+        self.resp_err = ERR_OK
+        self.snoop_op = None
+        self.snoop_targets = []
+        self.forward = False
+        self.slc_set = None
+        self.slc_way = None
+        self.slc_hit = False
+        self.sf_set = None
+        self.sf_way = None
+        self.back_inv = None
+        self.fill_clean = False
+        self.outcomes = {}
+        self.data = None
+        self.poison = 0
+        self.beat_err = [ERR_OK, ERR_OK]
+        self.fill = None
+        self.mem_writes = []
+        self.done = False
+
+    def expected_data_source(self):
+        """Where the requester's CompData comes from once the snoops are in."""
+        if self.source in ("snoop_fwd", "snoop_data"):
+            outcome = self.outcomes.get(self.snoop_targets[0])
+            if outcome is None:
+                return None
+            if self.source == "snoop_fwd" and outcome.forwarded:
+                return "owner"
+            if self.source == "snoop_data" and outcome.data is not None:
+                return "snoop_lb"
+            return self.fallback
+        return self.source
+
+
+class HomeModel:
+    def __init__(self, config, geometry=None, seed=0x5E5C):
+        self.cfg = config
+        self.geo = geometry or Geometry()
+        self.slc = Slc(self.geo)
+        self.sf = SnoopFilter(self.geo)
+        self.seed = seed
+        self.memory = {}
+        self.monitors = {}
+        self.errors = collections.defaultdict(list)
+        self.irq_status = 0
+        self.irq_enable = IRQ_ENABLE_RESET
+        self.events = collections.Counter()
+        self.slc_poison = {}
+        self.corrupt = {}
+        self.on_mem_write = None
+
+    def reset_arrays(self):
+        """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
+        self.slc = Slc(self.geo)
+        self.sf = SnoopFilter(self.geo)
+        self.monitors.clear()
+        self.errors.clear()
+        self.irq_status = 0
+        self.irq_enable = IRQ_ENABLE_RESET
+        self.events.clear()
+        self.slc_poison.clear()
+        self.corrupt.clear()
+
+    # Memory
+    def mem_read(self, line):
+        return self.memory.get(line, (memory_init(line, self.seed), 0))
+
+    def mem_write(self, line, data, poison=0):
+        self.memory[line] = (data, poison)
+        self.events["MEM_WRITE"] += 1
+        if self.on_mem_write:
+            self.on_mem_write(line, data, poison)
+
+    # Errors
+    def record_error(self, kind, addr, info=0):
+        self.errors[kind].append((addr, info))
+        self.irq_status |= 1 << kind
+
+    def irq_err(self):
+        return bool(self.irq_status & self.irq_enable & 0x1F)
+
+    # Requests
+    def decide_read(self, request, sf_locked=0, slc_locked=0):
+        """The deciding pass of ReadShared, ReadClean and their exclusive forms."""
+        plan = Plan(request)
+        line = request.line
+        requester_bit = 1 << request.src if request.src < N_CLUSTER else 0
+        plan.mem_node = self.cfg.mem_node(request.addr)
+        plan.unmapped = plan.mem_node is None
+
+        slc_set, slc_way = self.slc.lookup(line)
+        plan.slc_set = slc_set
+        plan.slc_hit = slc_way is not None
+        plan.slc_way = slc_way
+
+        sf_set, sf_way = self.sf.lookup(line)
+        entry = self.sf.row(sf_set)[sf_way] if sf_way is not None else None
+        others = (entry.presence & ~requester_bit) if entry else 0
+        owner = None
+        if entry and entry.unique and others:
+            owner = others.bit_length() - 1
+
+        memory_source = "dmt" if self.cfg.dmt_en else "mem_node"
+        allocate = bool(request.instr and self.cfg.instr_alloc_en)
+        if allocate:
+            memory_source = "mem_node"
+
+        if owner is not None:
+            plan.snoop_targets = [owner]
+            plan.forward = self.cfg.dct_en
+            plan.snoop_op = "SnpSharedFwd" if plan.forward else "SnpShared"
+            plan.source = "snoop_fwd" if plan.forward else "snoop_data"
+            plan.fallback = "slc" if plan.slc_hit else memory_source
+            plan.grant = ST_SC
+        elif plan.slc_hit:
+            plan.source = "slc"
+            plan.grant = ST_SC
+        else:
+            plan.source = memory_source
+            no_other = others == 0
+            plan.grant = ST_UC if (request.opcode == "ReadShared" and no_other and not allocate) else ST_SC
+            plan.fill_clean = allocate
+
+        if request.opcode == "ReadClean":
+            plan.grant = ST_SC
+        if request.excl:
+            plan.resp_err = ERR_EXOK
+            if request.src < N_CLUSTER:
+                self.monitors[request.src] = line
+
+        # Events of the deciding pass
+        self.events["SLC_HIT" if plan.slc_hit else "SLC_MISS"] += 1
+        self.events["SLC_READ_HIT" if plan.slc_hit else "SLC_READ_MISS"] += 1
+        if plan.slc_hit:
+            self.slc.hit(slc_set, slc_way)
+
+        # Snoop filter: the final state is written now
+        presence = (entry.presence if entry else 0) | requester_bit
+        unique = 1 if plan.grant == ST_UC else 0
+        if entry is not None:
+            self.sf.write(sf_set, sf_way, line, presence, unique)
+            self.sf.touch(sf_set, sf_way)
+        elif requester_bit:
+            way = self.sf.free_way(sf_set)
+            if way is None:
+                way = self.sf.choose_victim(sf_set, sf_locked)
+                if way is None:
+                    raise ModelError("every SF way is locked; the pass must replay")
+                victim = self.sf.row(sf_set)[way]
+                plan.back_inv = BackInvalidation(self.sf.line_of(sf_set, way), victim.presence,
+                                                 victim.unique, sf_set, way)
+                self.events["SF_BACK_INV"] += 1
+            self.sf.write(sf_set, way, line, presence, unique)
+            self.sf.touch(sf_set, way)
+            self.events["SF_ALLOC"] += 1
+            sf_way = way
+        plan.sf_set = sf_set
+        plan.sf_way = sf_way
+
+        if plan.snoop_targets:
+            self.events["SNP_SENT"] += len(plan.snoop_targets)
+            if plan.forward:
+                self.events["DCT"] += 1
+        if plan.back_inv:
+            self.events["SNP_SENT"] += len(plan.back_inv.targets())
+
+        if plan.unmapped and plan.source in ("dmt", "mem_node"):
+            self._unmapped(plan)
+        elif plan.source == "slc":
+            self._data_from_slc(plan)
+        elif plan.source in ("dmt", "mem_node"):
+            self._data_from_memory(plan)
+        return plan
+
+    def _unmapped(self, plan):
+        plan.source = "err"
+        plan.resp_err = ERR_NDERR
+        plan.data = 0
+        plan.poison = 0
+        plan.beat_err = [ERR_NDERR, ERR_NDERR]
+        plan.fill_clean = False
+        self.record_error(ERRK_UNMAPPED, plan.request.addr & ~0x3F)
+
+    def _data_from_slc(self, plan):
+        data = self.slc.data[(plan.slc_set, plan.slc_way)]
+        poison = self.slc_poison.get((plan.slc_set, plan.slc_way), 0)
+        corrupt = self.corrupt.get((plan.slc_set, plan.slc_way), {})
+        beat_err = [plan.resp_err, plan.resp_err]
+        for word, bits in sorted(corrupt.items()):
+            if bits == 1:
+                self.record_error(ERRK_ECC_CE, plan.request.addr & ~0x3F)
+                self.events["ECC_CE"] += 1
+            elif bits == 2:
+                poison |= 1 << word
+                beat_err[word // 4] = ERR_DERR
+                self.record_error(ERRK_ECC_UE, plan.request.addr & ~0x3F)
+                self.events["ECC_UE"] += 1
+        # The array keeps a poisoned word, and a corrected word stays as stored
+        self.corrupt.pop((plan.slc_set, plan.slc_way), None)
+        self.corrupt[(plan.slc_set, plan.slc_way)] = {w: b for w, b in corrupt.items() if b == 1}
+        if not self.corrupt[(plan.slc_set, plan.slc_way)]:
+            del self.corrupt[(plan.slc_set, plan.slc_way)]
+        self.slc_poison[(plan.slc_set, plan.slc_way)] = poison
+        plan.data = data
+        plan.poison = poison
+        plan.beat_err = beat_err
+
+    def _data_from_memory(self, plan):
+        plan.data, plan.poison = self.mem_read(plan.request.line)
+        plan.beat_err = [plan.resp_err, plan.resp_err]
+        self.events["MEM_READ"] += 1
+        if plan.source == "dmt":
+            self.events["DMT"] += 1
+
+    def snoop_response(self, plan, outcome):
+        """A snoop answer for a request's own snoop."""
+        if outcome.cluster not in plan.snoop_targets:
+            raise ModelError(f"snoop answer from cluster {outcome.cluster}, not a target of {plan.request}")
+        if outcome.cluster in plan.outcomes:
+            raise ModelError(f"second snoop answer from cluster {outcome.cluster} for {plan.request}")
+        plan.outcomes[outcome.cluster] = outcome
+        source = plan.expected_data_source()
+        if source == "owner":
+            plan.data = outcome.data
+        elif source == "snoop_lb":
+            plan.data = outcome.data
+            plan.poison = outcome.poison
+            plan.beat_err = [plan.resp_err, plan.resp_err]
+        elif source == "slc":
+            self._data_from_slc(plan)
+        elif source in ("dmt", "mem_node"):
+            if plan.unmapped:
+                self._unmapped(plan)
+            else:
+                self._data_from_memory(plan)
+        return source
+
+    def complete(self, plan, slc_locked=0, observed_victim=None):
+        """The completing pass: dirty snoop data or an instruction fill goes into the SLC."""
+        request = plan.request
+        dirty = [o for o in plan.outcomes.values() if o.pass_dirty and o.data is not None]
+        if dirty:
+            self._fill(plan, dirty[0].data, dirty[0].poison, 1, slc_locked, observed_victim)
+        elif plan.fill_clean and plan.source == "mem_node":
+            self._fill(plan, plan.data, plan.poison, 0, slc_locked, observed_victim)
+        plan.done = True
+        return plan.fill
+
+    def _fill(self, plan, data, poison, dirty, slc_locked, observed_victim):
+        request = plan.request
+        slc_set, hit_way = self.slc.lookup(request.line)
+        if hit_way is not None:
+            entry = self.slc.row(slc_set)[hit_way]
+            entry.dirty |= dirty
+            self.slc.data[(slc_set, hit_way)] = data
+            self.slc_poison[(slc_set, hit_way)] = poison
+            plan.fill = ("update", slc_set, hit_way, None)
+            return
+        way_mask = self.cfg.way_masks[request.part_id]
+        choices = {}
+        for locked in lock_subsets(slc_locked):
+            trial = self.slc.snapshot(slc_set)
+            candidates = self.slc.candidates(slc_set, way_mask, locked, self.cfg.group_on)
+            way = self.slc.choose_victim(slc_set, candidates)
+            choices.setdefault(way, (locked, self.slc.snapshot(slc_set)))
+            self.slc.sets[slc_set] = trial
+            if observed_victim is None:
+                break
+        if observed_victim is not None and observed_victim not in choices:
+            raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x} is not allowed "
+                             f"(allowed: {sorted(w for w in choices if w is not None)})")
+        way = observed_victim if observed_victim is not None else next(iter(choices))
+        self.slc.sets[slc_set] = choices[way][1]
+        if way is None:
+            if dirty:
+                self.mem_write(request.line, data, poison)
+                plan.mem_writes.append(request.line)
+            plan.fill = ("memory", slc_set, None, None)
+            return
+        victim = self.slc.row(slc_set)[way]
+        victim_line = None
+        if victim.valid:
+            victim_line = self.slc.line_of(slc_set, way)
+            self.events["SLC_EVICT"] += 1
+            if victim.dirty:
+                victim_data = self.slc.data[(slc_set, way)]
+                victim_poison = self.slc_poison.get((slc_set, way), 0)
+                self.mem_write(victim_line, victim_data, victim_poison)
+                plan.mem_writes.append(victim_line)
+        self.slc.fill(slc_set, way, request.line, data, dirty, request.part_id)
+        self.slc_poison[(slc_set, way)] = poison
+        self.corrupt.pop((slc_set, way), None)
+        self.events["SLC_FILL"] += 1
+        plan.fill = ("fill", slc_set, way, victim_line)
+
+    # Back-invalidation
+    def back_inv_response(self, back_inv, outcome):
+        if outcome.cluster not in back_inv.targets():
+            raise ModelError(f"back-invalidation answer from cluster {outcome.cluster}, not present "
+                             f"for line {back_inv.line:#x}")
+        if outcome.cluster in back_inv.outcomes:
+            raise ModelError(f"second back-invalidation answer from cluster {outcome.cluster}")
+        back_inv.outcomes[outcome.cluster] = outcome
+        if outcome.pass_dirty and outcome.data is not None:
+            self.mem_write(back_inv.line, outcome.data, outcome.poison)
+            back_inv.mem_writes.append(back_inv.line)
+
+    # Array contents in the form the RAMs hold them
+    def slc_row(self, set_index):
+        return [entry.key() for entry in self.slc.row(set_index)]
+
+    def sf_row(self, set_index):
+        return [entry.key() for entry in self.sf.row(set_index)]

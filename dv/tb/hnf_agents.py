@@ -1,0 +1,441 @@
+"""Requester, cluster, memory, APB and Q-channel agents of the top-level testbench."""
+
+import collections
+
+from cocotb.triggers import Event, RisingEdge
+
+from hnf_flits import (BE_ALL, COPY_BACK_OPS, DAT, DAT_OP, P, PCRD_COPY_BACK, PCRD_GENERAL, REQ, REQ_OP, RSP,
+                       RSP_OP, SNP_NAME, ST_I, ST_SC, ST_UC, ST_UD, beat_data, beat_poison, resp, resp_state)
+
+
+class AgentError(AssertionError):
+    pass
+
+
+class Transaction:
+    def __init__(self, agent, opcode, addr, txn_id, qos=0, excl=0, instr=0, part_id=0):
+        self.agent = agent
+        self.src = agent.nid
+        self.opcode = opcode
+        self.addr = addr
+        self.line = addr >> 6
+        self.txn_id = txn_id
+        self.qos = qos
+        self.excl = excl
+        self.instr = instr
+        self.part_id = part_id
+        self.allow_retry = 1
+        self.pcrd_type = PCRD_COPY_BACK if opcode in COPY_BACK_OPS else PCRD_GENERAL
+        self.retries = 0
+        self.issue_cycle = None
+        self.sent_cycle = None
+        self.first_sent_cycle = None
+        self.first_beat_cycle = None
+        self.beats = {}
+        self.data_origin = None
+        self.dbid = None
+        self.home_nid = None
+        self.resp = None
+        self.done = Event()
+        self.done_cycle = None
+        self.plan = None
+        self.accepted = None
+
+    @property
+    def data(self):
+        return beat_data_join(self.beats)
+
+    def __repr__(self):
+        return f"{self.opcode}(src={self.src},txn={self.txn_id},addr={self.addr:#x})"
+
+
+def beat_data_join(beats):
+    data = 0
+    for beat, flit in beats.items():
+        data |= flit["data"] << (beat * P["DATA_W"])
+    return data
+
+
+def beat_poison_join(beats):
+    poison = 0
+    for beat, flit in beats.items():
+        poison |= flit["poison"] << (beat * P["WORDS_PER_BEAT"])
+    return poison
+
+
+class Requester:
+    """A cluster (with a cache) or an I/O requester (without one) on the mesh."""
+
+    def __init__(self, env, nid, cache=True):
+        self.env = env
+        self.nid = nid
+        self.cache = cache
+        self.lines = {}
+        self.outstanding = {}
+        self.retried = collections.deque()
+        self.next_txn = 0
+        self.snoop_delay = (0, 3)
+        self.log = env.log
+
+    def reset(self):
+        self.lines.clear()
+        self.outstanding.clear()
+        self.retried.clear()
+
+    def state(self, line):
+        return self.lines.get(line, (ST_I, None))[0]
+
+    def _txn_id(self):
+        for _ in range(256):
+            txn_id = self.next_txn
+            self.next_txn = (self.next_txn + 1) % 256
+            if txn_id not in self.outstanding:
+                return txn_id
+        raise AgentError(f"requester {self.nid} has 256 transactions outstanding")
+
+    def read(self, opcode, addr, qos=0, excl=0, instr=0, part_id=0):
+        txn = Transaction(self, opcode, addr, self._txn_id(), qos, excl, instr, part_id)
+        self.outstanding[txn.txn_id] = txn
+        txn.issue_cycle = self.env.cycle
+        self._send_request(txn)
+        return txn
+
+    def _send_request(self, txn):
+        word = REQ.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=txn.txn_id,
+                        opcode=REQ_OP[txn.opcode], size=6, addr=txn.addr, allow_retry=txn.allow_retry,
+                        pcrd_type=txn.pcrd_type, excl=txn.excl, instr=txn.instr, part_id=txn.part_id,
+                        exp_comp_ack=1)
+
+        def sent(cycle):
+            txn.sent_cycle = cycle
+            if txn.first_sent_cycle is None:
+                txn.first_sent_cycle = cycle
+            self.env.scoreboard.request_sent(txn, cycle)
+
+        self.env.req_link.send(word, sent)
+
+    # Messages from the node
+    def on_rsp(self, flit, cycle):
+        name = flit.opname()
+        if name == "RetryAck":
+            txn = self.outstanding.get(flit["txn_id"])
+            if txn is None or txn.allow_retry == 0 or txn.sent_cycle is None:
+                raise AgentError(f"{cycle}: requester {self.nid} got {flit} for no retriable request")
+            txn.retries += 1
+            self.env.scoreboard.retry(txn, flit, cycle)
+            txn.retry_type = flit["pcrd_type"]
+            self.retried.append(txn)
+        elif name == "PCrdGrant":
+            self.env.scoreboard.credit_grant(self, flit, cycle)
+            waiting = [t for t in self.retried if t.retry_type == flit["pcrd_type"]]
+            if not waiting:
+                raise AgentError(f"{cycle}: requester {self.nid} got {flit} with no retried request of that type")
+            same_class = [t for t in waiting if t.qos == flit["qos"]]
+            txn = (same_class or waiting)[0]
+            self.retried.remove(txn)
+            txn.allow_retry = 0
+            txn.pcrd_type = flit["pcrd_type"]
+            self._send_request(txn)
+        else:
+            raise AgentError(f"{cycle}: requester {self.nid} got unexpected {flit}")
+
+    def on_dat(self, flit, cycle, origin="node"):
+        if flit.opname() != "CompData":
+            raise AgentError(f"{cycle}: requester {self.nid} got unexpected {flit}")
+        txn = self.outstanding.get(flit["txn_id"])
+        if txn is None:
+            raise AgentError(f"{cycle}: requester {self.nid} got {flit} from {origin} for no request")
+        beat = flit["data_id"]
+        if beat in txn.beats:
+            raise AgentError(f"{cycle}: requester {self.nid} got beat {beat} twice for {txn}")
+        if txn.beats and txn.data_origin != origin:
+            raise AgentError(f"{cycle}: {txn} got beats from {txn.data_origin} and {origin}")
+        if txn.first_beat_cycle is None:
+            txn.first_beat_cycle = cycle
+        txn.beats[beat] = flit
+        txn.data_origin = origin
+        if len(txn.beats) < 2:
+            return
+        first = txn.beats[0]
+        for key in ("resp", "dbid", "home_nid", "src_id"):
+            if txn.beats[1][key] != first[key]:
+                raise AgentError(f"{cycle}: {txn} beats disagree on {key}: {first} {txn.beats[1]}")
+        txn.dbid = first["dbid"]
+        txn.home_nid = first["home_nid"]
+        txn.resp = first["resp"]
+        state, _ = resp_state(txn.resp)
+        if self.cache and state != ST_I:
+            self.lines[txn.line] = (state, txn.data)
+        self.env.scoreboard.comp_data(txn, cycle)
+        ack = RSP.pack(qos=txn.qos, tgt_id=txn.home_nid, src_id=self.nid, txn_id=txn.dbid,
+                       opcode=RSP_OP["CompAck"])
+
+        def acked(sent_cycle):
+            del self.outstanding[txn.txn_id]
+            txn.done_cycle = sent_cycle
+            self.env.scoreboard.comp_ack(txn, sent_cycle)
+            txn.done.set()
+
+        self.env.rsp_link.send(ack, acked)
+
+    # Snoops
+    def on_snp(self, flit, cycle):
+        if not self.cache:
+            raise AgentError(f"{cycle}: I/O requester {self.nid} got {flit}")
+        delay = self.env.rng.randint(*self.snoop_delay)
+        self.env.at(cycle + delay, lambda c: self._answer_snoop(flit, c))
+
+    def _answer_snoop(self, flit, cycle):
+        line = flit["addr"]
+        op = SNP_NAME.get(flit["opcode"])
+        state, data = self.lines.get(line, (ST_I, None))
+        home = flit["src_id"]
+        trk = flit["txn_id"]
+        final = state
+        send_data = False
+        pass_dirty = 0
+        forward = False
+        if op in ("SnpShared", "SnpClean", "SnpSharedFwd"):
+            if state in (ST_UC, ST_UD):
+                final = ST_SC
+                pass_dirty = 1 if state == ST_UD else 0
+                forward = op == "SnpSharedFwd"
+                send_data = not forward or state == ST_UD
+        elif op in ("SnpUnique", "SnpCleanInvalid", "SnpUniqueFwd"):
+            if state != ST_I:
+                final = ST_I
+                pass_dirty = 1 if state == ST_UD else 0
+                forward = op == "SnpUniqueFwd" and state in (ST_UC, ST_UD)
+                send_data = (state == ST_UD) if op != "SnpUnique" else state in (ST_UC, ST_UD)
+        elif op == "SnpMakeInvalid":
+            final = ST_I
+        elif op == "SnpCleanShared":
+            if state == ST_UD:
+                final = ST_UC
+                pass_dirty = 1
+                send_data = True
+        elif op == "SnpOnce":
+            send_data = state in (ST_UC, ST_UD)
+        else:
+            raise AgentError(f"{cycle}: cluster {self.nid} got unsupported {flit}")
+
+        if forward:
+            fwd_state = ST_SC if op == "SnpSharedFwd" else ST_UC
+            self.env.forward_comp_data(self, flit, data, fwd_state, cycle)
+        if final == ST_I:
+            self.lines.pop(line, None)
+        else:
+            self.lines[line] = (final, data)
+
+        fwd_state = (ST_SC if op == "SnpSharedFwd" else ST_UC) if forward else 0
+        self.env.scoreboard.snoop_answer(self, flit, state, final, pass_dirty, data if send_data else None,
+                                         forward, cycle)
+        if send_data:
+            opcode = DAT_OP["SnpRespDataFwded" if forward else "SnpRespData"]
+            for beat in range(2):
+                word = DAT.pack(qos=flit["qos"], tgt_id=home, src_id=self.nid, txn_id=trk, home_nid=home,
+                                opcode=opcode, resp=resp(final, pass_dirty), fwd_state=fwd_state, dbid=0,
+                                data_id=beat, be=BE_ALL, data=beat_data(data, beat), poison=0)
+                self.env.dat_link.send(word)
+        else:
+            opcode = RSP_OP["SnpRespFwded" if forward else "SnpResp"]
+            word = RSP.pack(qos=flit["qos"], tgt_id=home, src_id=self.nid, txn_id=trk, opcode=opcode,
+                            resp=resp(final, 0), fwd_state=fwd_state)
+            self.env.rsp_link.send(word)
+
+    # Local cache actions the protocol allows without the node
+    def drop_clean(self, line):
+        state, _ = self.lines.get(line, (ST_I, None))
+        if state in (ST_SC, ST_UC):
+            del self.lines[line]
+            return True
+        return False
+
+    def store(self, line, data):
+        state, _ = self.lines.get(line, (ST_I, None))
+        if state in (ST_UC, ST_UD):
+            self.lines[line] = (ST_UD, data)
+            return True
+        return False
+
+
+class MemoryNode:
+    """One memory node: reads by direct transfer or to the node, and writes, after a set latency."""
+
+    def __init__(self, env, number, store):
+        self.env = env
+        self.number = number
+        self.store = store
+        self.latency = (20, 20)
+        self.writes = {}
+        self.reads = 0
+        self.write_count = 0
+
+    def reset(self):
+        self.writes.clear()
+
+    def on_req(self, flit, cycle):
+        name = flit.opname()
+        env = self.env
+        if flit["tgt_id"] != self.number:
+            raise AgentError(f"{cycle}: memory node {self.number} got {flit} for node {flit['tgt_id']}")
+        env.scoreboard.memory_request(self, flit, cycle)
+        delay = env.rng.randint(*self.latency)
+        if name.startswith("Read"):
+            self.reads += 1
+            env.at(cycle + delay, lambda c: self._read_data(flit, c))
+        elif name.startswith("Write"):
+            entry = self.writes.setdefault(flit["txn_id"], {"req": None, "beats": {}})
+            if entry["req"] is not None:
+                raise AgentError(f"{cycle}: memory node {self.number} got a second write with txn {flit['txn_id']}")
+            entry["req"] = flit
+            self._write_maybe_done(flit["txn_id"], cycle)
+        else:
+            raise AgentError(f"{cycle}: memory node {self.number} got unexpected {flit}")
+
+    def on_dat(self, flit, cycle):
+        entry = self.writes.setdefault(flit["txn_id"], {"req": None, "beats": {}})
+        if flit["data_id"] in entry["beats"]:
+            raise AgentError(f"{cycle}: memory node {self.number} got write beat {flit['data_id']} twice")
+        entry["beats"][flit["data_id"]] = flit
+        self._write_maybe_done(flit["txn_id"], cycle)
+
+    def _write_maybe_done(self, txn_id, cycle):
+        entry = self.writes[txn_id]
+        if entry["req"] is None or len(entry["beats"]) < 2:
+            return
+        del self.writes[txn_id]
+        request = entry["req"]
+        line = request["addr"] >> 6
+        old, _ = self.store.read(line)
+        data = 0
+        poison = 0
+        for beat, flit in entry["beats"].items():
+            word = beat_data(old, beat)
+            for byte in range(P["BE_W"]):
+                if (flit["be"] >> byte) & 1:
+                    word = (word & ~(0xFF << (8 * byte))) | (flit["data"] & (0xFF << (8 * byte)))
+            data |= word << (beat * P["DATA_W"])
+            poison |= flit["poison"] << (beat * P["WORDS_PER_BEAT"])
+        self.store.write(line, data, poison)
+        self.write_count += 1
+        self.env.scoreboard.memory_write(self, request, data, poison, cycle)
+        delay = self.env.rng.randint(*self.latency)
+        word = RSP.pack(qos=request["qos"], tgt_id=request["src_id"], src_id=self.number,
+                        txn_id=request["txn_id"], opcode=RSP_OP["Comp"])
+        self.env.at(cycle + delay, lambda c: self.env.mem_rsp_link.send(word))
+
+    def _read_data(self, flit, cycle):
+        line = flit["addr"] >> 6
+        data, poison = self.store.read(line)
+        env = self.env
+        direct = flit["return_nid"] != flit["src_id"]
+        for beat in range(2):
+            fields = dict(qos=flit["qos"], src_id=self.number, home_nid=flit["src_id"],
+                          opcode=DAT_OP["CompData"], resp=resp(env.dmt_grant(flit)), resp_err=env.dmt_resp_err(flit),
+                          data_id=beat, be=BE_ALL, data=beat_data(data, beat), poison=beat_poison(poison, beat))
+            if direct:
+                word = DAT.pack(tgt_id=flit["return_nid"], txn_id=flit["return_txn_id"], dbid=flit["txn_id"],
+                                **fields)
+                env.route_direct(word, f"memory {self.number}", cycle + beat)
+            else:
+                word = DAT.pack(tgt_id=flit["src_id"], txn_id=flit["txn_id"], dbid=0, **fields)
+                env.mem_dat_link.send(word)
+
+
+class MemoryStore:
+    def __init__(self, init):
+        self.init = init
+        self.lines = {}
+
+    def read(self, line):
+        return self.lines.get(line, (self.init(line), 0))
+
+    def write(self, line, data, poison=0):
+        self.lines[line] = (data, poison)
+
+
+class Apb:
+    def __init__(self, dut, clock):
+        self.dut = dut
+        self.clock = clock
+        self.busy = False
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = 0
+        dut.paddr_i.value = 0
+        dut.pwdata_i.value = 0
+        dut.pstrb_i.value = 0
+        dut.pprot_i.value = 0
+
+    async def _access(self, write, addr, data=0, strobe=0xF, limit=64):
+        if self.busy:
+            raise AgentError("two APB accesses at once")
+        self.busy = True
+        dut = self.dut
+        dut.psel_i.value = 1
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = 1 if write else 0
+        dut.paddr_i.value = addr
+        dut.pwdata_i.value = data if write else 0
+        dut.pstrb_i.value = strobe if write else 0
+        await RisingEdge(self.clock)
+        dut.penable_i.value = 1
+        for _ in range(limit):
+            await RisingEdge(self.clock)
+            if dut.pready_o.value.is_resolvable and int(dut.pready_o.value):
+                break
+        else:
+            self.busy = False
+            raise AgentError(f"APB access to {addr:#x} got no pready in {limit} cycles")
+        rdata = dut.prdata_o.value
+        error = dut.pslverr_o.value
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        self.busy = False
+        if not error.is_resolvable:
+            raise AgentError(f"APB pslverr unknown at {addr:#x}")
+        if not write and not rdata.is_resolvable:
+            raise AgentError(f"APB read of {addr:#x} returned unknown bits {rdata}")
+        return (int(rdata) if not write else None), int(error)
+
+    async def write(self, addr, data, strobe=0xF, expect_error=False):
+        _, error = await self._access(True, addr, data, strobe)
+        if error != expect_error:
+            raise AgentError(f"APB write {addr:#x} = {data:#x}: pslverr {error}, expected {int(expect_error)}")
+
+    async def read(self, addr, expect_error=False):
+        data, error = await self._access(False, addr)
+        if error != expect_error:
+            raise AgentError(f"APB read {addr:#x}: pslverr {error}, expected {int(expect_error)}")
+        return data
+
+
+class QChannel:
+    def __init__(self, dut, clock):
+        self.dut = dut
+        self.clock = clock
+        dut.qreqn_i.value = 1
+
+    async def request_stop(self, limit=200):
+        """Ask for quiescence; returns 'accept' or 'deny'."""
+        dut = self.dut
+        dut.qreqn_i.value = 0
+        for _ in range(limit):
+            await RisingEdge(self.clock)
+            accept = dut.qacceptn_o.value
+            deny = dut.qdeny_o.value
+            if accept.is_resolvable and int(accept) == 0:
+                return "accept"
+            if deny.is_resolvable and int(deny) == 1:
+                return "deny"
+        raise AgentError(f"Q-channel gave neither accept nor deny in {limit} cycles")
+
+    async def exit(self, limit=200):
+        dut = self.dut
+        dut.qreqn_i.value = 1
+        for _ in range(limit):
+            await RisingEdge(self.clock)
+            if int(dut.qacceptn_o.value) == 1 and int(dut.qdeny_o.value) == 0:
+                return
+        raise AgentError(f"Q-channel did not return to run in {limit} cycles")

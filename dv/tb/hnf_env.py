@@ -1,0 +1,273 @@
+"""The top-level testbench: links, agents, reset, configuration and the cycle loop."""
+
+import heapq
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from hnf_agents import AgentError, Apb, MemoryNode, MemoryStore, QChannel, Requester
+from hnf_arrays import Geometry
+from hnf_flits import DAT, P, Registers, SNP_NAME, ST_SC, ST_UC, beat_data, resp, unpack
+from hnf_links import Inbound, Outbound
+from hnf_model import Config, HomeModel, Region, memory_init
+from hnf_scoreboard import Scoreboard
+
+NODE_ID = 0x40
+N_IO = 4
+CLOCK_PS = 2500
+
+
+class WatchdogError(AssertionError):
+    pass
+
+
+class HnfEnv:
+    def __init__(self, dut, seed=None, watchdog=200_000, depth=8):
+        self.dut = dut
+        self.clock = dut.clk_i
+        self.seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) if seed is None else seed
+        self.rng = random.Random(self.seed)
+        self.log = dut._log
+        self.cycle = 0
+        self.watchdog = watchdog
+        self.timers = []
+        self.timer_seq = 0
+        self.node_id = NODE_ID
+        self.regs = Registers()
+        self.in_reset = True
+        self.config = Config(node_id=NODE_ID, dmt_en=False, dct_en=False)
+        self.model = HomeModel(self.config, Geometry(P["SLC_SETS"], P["SF_SETS"]), seed=self.seed)
+        self.store = MemoryStore(lambda line: memory_init(line, self.seed))
+        self.requesters = {}
+        for nid in range(32):
+            self.requesters[nid] = Requester(self, nid, cache=True)
+        for nid in range(32, 32 + N_IO):
+            self.requesters[nid] = Requester(self, nid, cache=False)
+        self.memory = [MemoryNode(self, number, self.store) for number in range(P["N_MEM"])]
+        self.scoreboard = Scoreboard(self)
+        self.dmt_grant = self._dmt_grant
+        self.dmt_resp_err = self._dmt_resp_err
+
+        rng = self.rng
+        self.req_link = Inbound(dut, "req", "REQ", P["REQ_RX_DEPTH"], rng)
+        self.rsp_link = Inbound(dut, "rsp_in", "RSP", P["RSP_RX_DEPTH"], rng)
+        self.dat_link = Inbound(dut, "dat_in", "DAT", P["DAT_RX_DEPTH"], rng)
+        self.mem_rsp_link = Inbound(dut, "mem_rsp_in", "RSP", P["MEM_RSP_RX_DEPTH"], rng)
+        self.mem_dat_link = Inbound(dut, "mem_dat_in", "DAT", P["MEM_DAT_RX_DEPTH"], rng)
+        self.inbound = [self.req_link, self.rsp_link, self.dat_link, self.mem_rsp_link, self.mem_dat_link]
+        self.rsp_out = Outbound(dut, "rsp_out", "RSP", depth, rng, self._on_rsp_out)
+        self.snp_out = Outbound(dut, "snp_out", "SNP", depth, rng, self._on_snp_out)
+        self.dat_out = Outbound(dut, "dat_out", "DAT", depth, rng, self._on_dat_out)
+        self.mem_req = Outbound(dut, "mem_req", "REQ", depth, rng, self._on_mem_req, pools=P["N_MEM"])
+        self.mem_req.pool_of = lambda flit: flit["tgt_id"] if flit["tgt_id"] < P["N_MEM"] else None
+        self.mem_dat_out = Outbound(dut, "mem_dat_out", "DAT", depth, rng, self._on_mem_dat_out,
+                                    has_credits=False)
+        self.outbound = [self.rsp_out, self.snp_out, self.dat_out, self.mem_req, self.mem_dat_out]
+        self.mem_write_node = {}
+        self.apb = Apb(dut, self.clock)
+        self.qch = QChannel(dut, self.clock)
+        dut.test_en_i.value = 0
+        dut.node_id_i.value = NODE_ID
+        dut.rst_ni.value = 0
+        self.loop = None
+
+    # Responses of the memory nodes, per the protocol decisions on direct transfer
+    def _dmt_grant(self, flit):
+        txn = self.scoreboard.head(flit["addr"] >> 6, self.cycle)
+        plan = self.scoreboard.plans.get(txn) if txn else None
+        return plan.grant if plan else ST_SC
+
+    def _dmt_resp_err(self, flit):
+        return 1 if flit["excl"] else 0
+
+    # Time
+    def at(self, cycle, action):
+        heapq.heappush(self.timers, (cycle, self.timer_seq, action))
+        self.timer_seq += 1
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps").start())
+        self.loop = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+            if self.cycle > self.watchdog:
+                raise WatchdogError(f"watchdog: {self.watchdog} cycles passed")
+            if self.in_reset:
+                continue
+            for link in self.outbound:
+                link.sample(self.cycle)
+            for link in self.inbound:
+                link.sample(self.cycle)
+            while self.timers and self.timers[0][0] <= self.cycle:
+                _, _, action = heapq.heappop(self.timers)
+                action(self.cycle)
+            for link in self.inbound:
+                link.drive(self.cycle)
+            for link in self.outbound:
+                link.drive(self.cycle)
+            errors = [e for link in self.inbound + self.outbound for e in link.errors]
+            if errors:
+                raise AssertionError("link rule broken: " + "; ".join(errors[:5]))
+
+    async def reset(self, cycles=8):
+        """Assert the node reset; the testbench's receivers drop link-up with it."""
+        self.in_reset = True
+        self.dut.rst_ni.value = 0
+        for link in self.inbound:
+            link.reset()
+            link.flitv.value = 0
+            link.flitpend.value = 0
+            link.valid_q = 0
+            link.pend_q = 0
+        for link in self.outbound:
+            link.set_up(False)
+            link.lnkup.value = 0
+            link.up_q = False
+            if link.lcrdv is not None:
+                link.lcrdv.value = 0
+                link.lcrdv_q = 0
+        self.timers.clear()
+        for agent in self.requesters.values():
+            agent.reset()
+        for node in self.memory:
+            node.reset()
+        self.scoreboard.reset()
+        self.model.reset_arrays()
+        for _ in range(cycles):
+            await RisingEdge(self.clock)
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+        for link in self.outbound:
+            link.set_up(True)
+
+    async def wait_link_up(self, limit=20_000):
+        start = self.cycle
+        while not all(link.up and link.credits > 0 for link in self.inbound):
+            if self.cycle - start > limit:
+                down = [link.name for link in self.inbound if not link.up]
+                raise WatchdogError(f"inbound links {down} not up {limit} cycles after reset")
+            await RisingEdge(self.clock)
+        return self.cycle - start
+
+    async def configure(self, dmt=True, dct=True, instr_alloc=False, regions=None):
+        regs = self.regs
+        if regions is None:
+            regions = [Region(0, (1 << 48) - 4096, first_node=0, node_cnt_log2=3, granule_log2=0)]
+        self.config.dmt_en = dmt
+        self.config.dct_en = dct
+        self.config.instr_alloc_en = instr_alloc
+        self.config.regions = regions
+        for index in range(8):
+            if index < len(regions):
+                region = regions[index]
+                await self.apb.write(regs.SHN_MMAP_BASE_LO(index), region.base & 0xFFFFF000)
+                await self.apb.write(regs.SHN_MMAP_BASE_HI(index), region.base >> 32)
+                await self.apb.write(regs.SHN_MMAP_LIMIT_LO(index), region.limit & 0xFFFFF000)
+                await self.apb.write(regs.SHN_MMAP_LIMIT_HI(index), region.limit >> 32)
+                ctrl = (regs.SHN_MMAP_CTRL_VALID | region.first_node << regs.SHN_MMAP_CTRL_FIRST_NODE_SHIFT
+                        | region.node_cnt_log2 << regs.SHN_MMAP_CTRL_NODE_CNT_SHIFT
+                        | region.granule_log2 << regs.SHN_MMAP_CTRL_GRANULE_SHIFT)
+                await self.apb.write(regs.SHN_MMAP_CTRL(index), ctrl)
+            else:
+                await self.apb.write(regs.SHN_MMAP_CTRL(index), 0)
+        ctrl = await self.apb.read(regs.SHN_CTRL)
+        ctrl &= ~(regs.SHN_CTRL_DMT_EN | regs.SHN_CTRL_DCT_EN | regs.SHN_CTRL_INSTR_ALLOC_EN)
+        ctrl |= (regs.SHN_CTRL_DMT_EN if dmt else 0) | (regs.SHN_CTRL_DCT_EN if dct else 0)
+        ctrl |= regs.SHN_CTRL_INSTR_ALLOC_EN if instr_alloc else 0
+        await self.apb.write(regs.SHN_CTRL, ctrl)
+
+    async def bring_up(self, **config):
+        await self.start()
+        await self.reset()
+        await self.wait_link_up()
+        await self.configure(**config)
+
+    # Routing of the node's outputs
+    def _on_rsp_out(self, flit, cycle):
+        agent = self.requesters.get(flit["tgt_id"])
+        if agent is None:
+            raise AgentError(f"{cycle}: RSP out {flit} to unknown node {flit['tgt_id']}")
+        agent.on_rsp(flit, cycle)
+
+    def _on_snp_out(self, flit, cycle):
+        agent = self.requesters.get(flit["tgt_id"])
+        if agent is None or not agent.cache:
+            raise AgentError(f"{cycle}: SNP out {flit} to node {flit['tgt_id']}, which has no cache")
+        self.scoreboard.snoop_sent(flit, cycle)
+        agent.on_snp(flit, cycle)
+
+    def _on_dat_out(self, flit, cycle):
+        agent = self.requesters.get(flit["tgt_id"])
+        if agent is None:
+            raise AgentError(f"{cycle}: DAT out {flit} to unknown node {flit['tgt_id']}")
+        agent.on_dat(flit, cycle, "node")
+
+    def _on_mem_req(self, flit, cycle):
+        number = flit["tgt_id"]
+        if number >= len(self.memory):
+            raise AgentError(f"{cycle}: memory REQ {flit} to no memory node")
+        if flit.opname().startswith("Write"):
+            self.mem_write_node[flit["txn_id"]] = number
+        self.memory[number].on_req(flit, cycle)
+
+    def _on_mem_dat_out(self, flit, cycle):
+        number = self.mem_write_node.get(flit["txn_id"], flit["tgt_id"])
+        if number >= len(self.memory):
+            raise AgentError(f"{cycle}: memory DAT {flit} to no memory node")
+        self.memory[number].on_dat(flit, cycle)
+
+    def route_direct(self, word, origin, cycle):
+        """Direct transfers go straight to the requester, never through the node."""
+        def deliver(now):
+            flit = unpack("DAT", word)
+            agent = self.requesters.get(flit["tgt_id"])
+            if agent is None:
+                raise AgentError(f"{now}: {origin} sent {flit} to unknown node")
+            agent.on_dat(flit, now, origin)
+        self.at(cycle + 1, deliver)
+
+    def forward_comp_data(self, owner, snoop, data, state, cycle):
+        for beat in range(2):
+            word = DAT.pack(qos=snoop["qos"], tgt_id=snoop["fwd_nid"], src_id=owner.nid,
+                            txn_id=snoop["fwd_txn_id"], home_nid=snoop["src_id"], opcode=1, resp=resp(state),
+                            dbid=snoop["txn_id"], data_id=beat, be=(1 << 32) - 1, data=beat_data(data, beat))
+            self.route_direct(word, f"cluster {owner.nid}", cycle + beat)
+
+    # Traffic control
+    def set_backpressure(self, withhold=0.0, gap=0.0):
+        for link in self.outbound:
+            link.withhold = withhold
+        for link in self.inbound:
+            link.gap = gap
+
+    async def wait_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.clock)
+
+    async def wait_done(self, transactions, limit=20_000):
+        start = self.cycle
+        for txn in transactions:
+            while not txn.done.is_set():
+                if self.cycle - start > limit:
+                    raise WatchdogError(f"{txn} not finished {limit} cycles after the wait began")
+                await RisingEdge(self.clock)
+
+    async def drain(self, limit=20_000):
+        """Wait until nothing is queued, outstanding or scheduled, then a little longer."""
+        start = self.cycle
+        quiet = 0
+        while quiet < 64:
+            busy = (self.timers or any(not link.idle() for link in self.inbound)
+                    or any(agent.outstanding for agent in self.requesters.values())
+                    or any(node.writes for node in self.memory))
+            quiet = 0 if busy else quiet + 1
+            if self.cycle - start > limit:
+                raise WatchdogError(f"traffic not drained {limit} cycles after the wait began")
+            await RisingEdge(self.clock)
+        self.scoreboard.retire_back_invs()

@@ -1,0 +1,415 @@
+"""Checks every flit at the node's ports against the reference model."""
+
+import collections
+
+from hnf_flits import BE_ALL, P, ST_SC, ST_UC, beat_data, beat_poison, resp_state
+from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, N_CLUSTER, N_RSV_TRK, N_TRK, ModelError, Request,
+                       SnoopOutcome, STATE_NAMES)
+
+GENERAL_TRACKERS = N_TRK - N_RSV_TRK
+RETIRE_GRACE = 64
+
+
+class Mismatch(AssertionError):
+    pass
+
+
+class Scoreboard:
+    def __init__(self, env):
+        self.env = env
+        self.model = env.model
+        self.node_id = env.node_id
+        self.queues = collections.defaultdict(collections.deque)
+        self.plans = {}
+        self.trackers = {}
+        self.back_invs = collections.defaultdict(list)
+        self.write_log = []
+        self.waiting_retry = []
+        self.granted = collections.Counter()
+        self.completed = []
+        self.order = 0
+        self.checked_responses = 0
+        self.notes = []
+        self.latencies = []
+        self.retries = 0
+        self.grants = 0
+        self.starve_thresh = None
+        self.model.on_mem_write = self._model_wrote
+
+    def _model_wrote(self, line, data, poison):
+        self.write_log.append((line, data, poison))
+
+    def fail(self, text):
+        raise Mismatch(f"cycle {self.env.cycle}: {text}")
+
+    def reset(self):
+        self.queues.clear()
+        self.plans.clear()
+        self.trackers.clear()
+        self.back_invs.clear()
+        self.waiting_retry.clear()
+        self.granted.clear()
+
+    # Arrival order
+    def request_sent(self, txn, cycle):
+        txn.order = self.order
+        self.order += 1
+        txn.accepted = None
+        self.queues[txn.line].append(txn)
+        if txn.allow_retry == 0:
+            key = (txn.src, txn.pcrd_type)
+            if self.granted[key] <= 0:
+                self.fail(f"{txn} sent without retry permission and without a granted credit")
+            self.granted[key] -= 1
+            txn.accepted = True
+
+    def _busy_upper_bound(self):
+        live = sum(1 for queue in self.queues.values() for t in queue if t.accepted is not False)
+        recent = sum(1 for t in self.completed if self.env.cycle - t.done_cycle < RETIRE_GRACE)
+        held = sum(self.granted.values())
+        back_invs = sum(1 for items in self.back_invs.values() for b in items if not b.retired)
+        return live + recent + held + back_invs
+
+    def retry(self, txn, flit, cycle):
+        if flit["pcrd_type"] != txn.pcrd_type:
+            self.fail(f"RetryAck for {txn} carries credit type {flit['pcrd_type']}, expected {txn.pcrd_type}")
+        if txn.accepted:
+            self.fail(f"RetryAck for {txn}, which the node already served")
+        txn.accepted = False
+        queue = self.queues[txn.line]
+        if txn in queue:
+            queue.remove(txn)
+        busy = self._busy_upper_bound()
+        limit = GENERAL_TRACKERS if txn.pcrd_type == 0 else N_TRK
+        if busy < limit:
+            self.fail(f"RetryAck for {txn} while at most {busy} trackers can be busy")
+        txn.retry_cycle = cycle
+        self.waiting_retry.append(txn)
+        self.retries += 1
+        self.model.events["RETRY"] += 1
+
+    def credit_grant(self, agent, flit, cycle):
+        waiting = [t for t in self.waiting_retry if t.pcrd_type == flit["pcrd_type"]]
+        mine = [t for t in waiting if t.src == agent.nid]
+        if not mine:
+            self.fail(f"PCrdGrant to {agent.nid} type {flit['pcrd_type']}, which has no retried request")
+        top = max(t.qos for t in waiting)
+        granted_class = flit["qos"]
+        if not any(t.qos == granted_class for t in mine):
+            self.fail(f"PCrdGrant to {agent.nid} for QoS {granted_class}, in which it has no retried request")
+        if granted_class != top:
+            starving = False
+            if self.starve_thresh is not None:
+                oldest = min(t.retry_cycle for t in waiting if t.qos == granted_class)
+                starving = cycle - oldest > self.starve_thresh
+            if not starving:
+                self.fail(f"PCrdGrant for QoS {granted_class} while QoS {top} waits")
+        txn = min((t for t in mine if t.qos == granted_class), key=lambda t: t.retry_cycle)
+        self.waiting_retry.remove(txn)
+        self.granted[(agent.nid, flit["pcrd_type"])] += 1
+        self.grants += 1
+        self.model.events["PCRD_GRANT"] += 1
+
+    # Serialization: the head transaction of a line
+    def head(self, line, cycle):
+        queue = self.queues.get(line)
+        if not queue:
+            return None
+        for txn in list(queue):
+            if txn.accepted is False:
+                queue.remove(txn)
+                continue
+            return txn
+        return None
+
+    def plan_for(self, txn):
+        plan = self.plans.get(txn)
+        if plan is None:
+            if txn.accepted is None:
+                txn.accepted = True
+            request = Request(txn.src, txn.txn_id, txn.opcode, txn.addr, txn.qos, txn.excl, txn.instr,
+                              txn.part_id, txn.opcode)
+            locked = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
+            if txn.opcode not in ("ReadShared", "ReadClean"):
+                self.fail(f"{txn}: the model has no rules for {txn.opcode} yet")
+            plan = self.model.decide_read(request, sf_locked=locked)
+            plan.txn = txn
+            plan.trk = None
+            plan.snooped = set()
+            plan.mem_reads = 0
+            plan.comp_data_seen = False
+            plan.retired = False
+            self.plans[txn] = plan
+            txn.plan = plan
+            if plan.back_inv is not None:
+                plan.back_inv.retired = False
+                plan.back_inv.snooped = set()
+                plan.back_inv.trk = None
+                plan.back_inv.cause = txn
+                self.back_invs[plan.back_inv.line].append(plan.back_inv)
+        return plan
+
+    def _sf_locks(self, sf_set, txn):
+        locked = 0
+        for other, plan in self.plans.items():
+            if other is not txn and not plan.retired and plan.sf_set == sf_set and plan.sf_way is not None:
+                locked |= 1 << plan.sf_way
+        for items in self.back_invs.values():
+            for back_inv in items:
+                if not back_inv.retired and back_inv.sf_set == sf_set:
+                    locked |= 1 << back_inv.sf_way
+        return locked
+
+    def _bind_tracker(self, owner, trk, what):
+        if trk >= N_TRK:
+            self.fail(f"{what} names tracker {trk}, past the last one")
+        current = getattr(owner, "trk", None)
+        if current is None:
+            holder = self.trackers.get(trk)
+            if holder is not None and holder is not owner and not holder.retired:
+                self.fail(f"{what} uses tracker {trk}, still held by {getattr(holder, 'txn', holder)}")
+            owner.trk = trk
+            self.trackers[trk] = owner
+        elif current != trk:
+            self.fail(f"{what} names tracker {trk}, but the transaction uses tracker {current}")
+
+    def _owner_of(self, line, cycle, what):
+        """The request or back-invalidation that a flit for this line belongs to."""
+        for back_inv in self.back_invs.get(line, []):
+            if not back_inv.retired:
+                return back_inv
+        txn = self.head(line, cycle)
+        if txn is None:
+            # A back-invalidation of a request not yet seen: decide the waiting requests of this SF set
+            sf_set = self.model.geo.sf_set(line)
+            for queue in list(self.queues.values()):
+                for other in list(queue):
+                    if other.accepted is not False and other not in self.plans and \
+                            self.model.geo.sf_set(other.line) == sf_set and self.head(other.line, cycle) is other:
+                        self.plan_for(other)
+                        for back_inv in self.back_invs.get(line, []):
+                            if not back_inv.retired:
+                                return back_inv
+            self.fail(f"{what} for line {line:#x}, which no request or back-invalidation holds")
+        return txn
+
+    # Snoops
+    def snoop_sent(self, flit, cycle):
+        line = flit["addr"]
+        owner = self._owner_of(line, cycle, f"snoop {flit}")
+        target = flit["tgt_id"]
+        name = flit.opname()
+        if hasattr(owner, "presence"):
+            back_inv = owner
+            self._bind_tracker(back_inv, flit["txn_id"], f"snoop {flit}")
+            if name != "SnpCleanInvalid":
+                self.fail(f"back-invalidation of {line:#x} sent {name}, expected SnpCleanInvalid")
+            if target not in back_inv.targets():
+                self.fail(f"back-invalidation of {line:#x} snooped cluster {target}, presence "
+                          f"{back_inv.presence:#010x}")
+            if target in back_inv.snooped:
+                self.fail(f"back-invalidation of {line:#x} snooped cluster {target} twice")
+            back_inv.snooped.add(target)
+            return
+        txn = owner
+        plan = self.plan_for(txn)
+        self._bind_tracker(plan, flit["txn_id"], f"snoop {flit}")
+        if target not in plan.snoop_targets:
+            self.fail(f"{txn}: snoop to cluster {target}; expected targets {plan.snoop_targets}")
+        if target in plan.snooped:
+            self.fail(f"{txn}: cluster {target} snooped twice")
+        if name != plan.snoop_op:
+            self.fail(f"{txn}: sent {name}, expected {plan.snoop_op}")
+        if plan.forward and (flit["fwd_nid"] != txn.src or flit["fwd_txn_id"] != txn.txn_id):
+            self.fail(f"{txn}: forwarding snoop {flit} names the wrong requester")
+        if flit["src_id"] != self.node_id:
+            self.fail(f"snoop {flit} src_id is not the node's ID {self.node_id:#x}")
+        plan.snooped.add(target)
+
+    def snoop_answer(self, agent, flit, old_state, final_state, pass_dirty, data, forwarded, cycle):
+        line = flit["addr"]
+        outcome = SnoopOutcome(agent.nid, final_state, pass_dirty, data, 0, forwarded)
+        for back_inv in self.back_invs.get(line, []):
+            if not back_inv.retired and agent.nid in back_inv.snooped and agent.nid not in back_inv.outcomes:
+                self.model.back_inv_response(back_inv, outcome)
+                if set(back_inv.outcomes) == set(back_inv.targets()):
+                    back_inv.answered_cycle = cycle
+                return
+        txn = self.head(line, cycle)
+        plan = self.plans.get(txn) if txn else None
+        if plan is None:
+            self.fail(f"snoop answer from {agent.nid} for {line:#x} matches no snoop")
+        self.model.snoop_response(plan, outcome)
+        if pass_dirty and data is not None:
+            self.model.complete(plan)
+        self._maybe_retire(plan)
+
+    # Memory port
+    def memory_request(self, node, flit, cycle):
+        name = flit.opname()
+        line = flit["addr"] >> 6
+        if flit["src_id"] != self.node_id:
+            self.fail(f"memory request {flit} src_id is not the node's ID")
+        if name.startswith("Write"):
+            return
+        owner = self._owner_of(line, cycle, f"memory read {flit}")
+        if hasattr(owner, "presence"):
+            self.fail(f"memory read {flit} for a line under back-invalidation")
+        plan = self.plan_for(owner)
+        self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
+        source = plan.expected_data_source()
+        if source not in ("dmt", "mem_node"):
+            self.fail(f"{owner}: memory read {flit}, but the data comes from {source}")
+        if plan.mem_reads:
+            self.fail(f"{owner}: second memory read {flit}")
+        plan.mem_reads += 1
+        expected_node = self.model.cfg.mem_node(owner.addr)
+        if node.number != expected_node:
+            self.fail(f"{owner}: memory read went to node {node.number}, the map says {expected_node}")
+        direct = flit["return_nid"] != flit["src_id"]
+        if direct != (source == "dmt"):
+            self.fail(f"{owner}: memory read {flit} direct={direct}, expected source {source}")
+        if direct and (flit["return_nid"] != owner.src or flit["return_txn_id"] != owner.txn_id):
+            self.fail(f"{owner}: direct memory read {flit} returns to the wrong requester")
+
+    def memory_write(self, node, flit, data, poison, cycle):
+        line = flit["addr"] >> 6
+        expected_node = self.model.cfg.mem_node(flit["addr"])
+        if node.number != expected_node:
+            self.fail(f"memory write of {line:#x} went to node {node.number}, the map says {expected_node}")
+        for index, (want_line, want_data, want_poison) in enumerate(self.write_log):
+            if want_line == line:
+                if want_data != data or want_poison != poison:
+                    self.fail(f"memory write of {line:#x}: data {data:#x} poison {poison:#x}, expected "
+                              f"{want_data:#x} poison {want_poison:#x}")
+                del self.write_log[index]
+                return
+        self.fail(f"memory write of {line:#x} that the model does not expect")
+
+    # Data to the requester
+    def comp_data(self, txn, cycle):
+        plan = self.plans.get(txn)
+        if plan is None:
+            head = self.head(txn.line, cycle)
+            if head is not txn:
+                self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
+            plan = self.plan_for(txn)
+        if plan.comp_data_seen:
+            self.fail(f"{txn}: second CompData")
+        plan.comp_data_seen = True
+        source = plan.expected_data_source()
+        origin = txn.data_origin
+        beats = txn.beats
+        first = beats[0]
+        if source is None:
+            self.fail(f"{txn}: CompData from {origin} before every snoop was answered")
+        if source == "dmt":
+            want_origin = f"memory {plan.mem_node}"
+        elif source == "owner":
+            want_origin = f"cluster {plan.snoop_targets[0]}"
+        else:
+            want_origin = "node"
+        if origin != want_origin:
+            self.fail(f"{txn}: CompData from {origin}, expected from {want_origin} (source {source})")
+        if origin == "node":
+            self._bind_tracker(plan, first["dbid"], f"CompData {first}")
+            if first["src_id"] != self.node_id:
+                self.fail(f"{txn}: CompData src_id {first['src_id']:#x}, expected the node {self.node_id:#x}")
+        else:
+            self._bind_tracker(plan, first["dbid"], f"CompData {first} from {origin}")
+        if plan.trk is not None and plan.trk >= GENERAL_TRACKERS and not txn.opcode.startswith("Write"):
+            self.fail(f"{txn} occupies reserved tracker {plan.trk}")
+        if first["home_nid"] != self.node_id:
+            self.fail(f"{txn}: CompData home_nid {first['home_nid']:#x}, expected {self.node_id:#x}")
+        state, pass_dirty = resp_state(first["resp"])
+        if state != plan.grant or pass_dirty:
+            self.fail(f"{txn}: granted {STATE_NAMES[state]} pass_dirty={pass_dirty}, expected "
+                      f"{STATE_NAMES[plan.grant]}")
+        for beat in range(2):
+            flit = beats[beat]
+            if origin != "node":
+                want_err = plan.resp_err
+            else:
+                want_err = plan.beat_err[beat]
+            if flit["resp_err"] != want_err:
+                self.fail(f"{txn}: beat {beat} resp_err {flit['resp_err']}, expected {want_err}")
+            if flit["be"] != BE_ALL:
+                self.fail(f"{txn}: beat {beat} byte enables {flit['be']:#x}")
+            if flit["tgt_id"] != txn.src or flit["txn_id"] != txn.txn_id:
+                self.fail(f"{txn}: beat {beat} addressed to {flit['tgt_id']}/{flit['txn_id']}")
+            want = beat_data(plan.data, beat) if plan.data is not None else None
+            if want is not None and flit["data"] != want:
+                self.fail(f"{txn}: beat {beat} data {flit['data']:#x}, expected {want:#x}")
+            want_poison = beat_poison(plan.poison, beat)
+            if origin != "cluster" and flit["poison"] != want_poison:
+                self.fail(f"{txn}: beat {beat} poison {flit['poison']:#x}, expected {want_poison:#x}")
+        if plan.fill_clean and source == "mem_node":
+            self.model.complete(plan)
+        if txn.first_beat_cycle is not None and txn.sent_cycle is not None:
+            self.latencies.append((txn, plan.source, txn.first_beat_cycle - txn.sent_cycle))
+        self.checked_responses += 1
+
+    def comp_ack(self, txn, cycle):
+        plan = self.plans[txn]
+        plan.acked = True
+        self._maybe_retire(plan)
+
+    def _maybe_retire(self, plan):
+        if plan.retired or not getattr(plan, "acked", False):
+            return
+        if set(plan.outcomes) != set(plan.snoop_targets) or plan.snooped != set(plan.snoop_targets):
+            return
+        txn = plan.txn
+        plan.retired = True
+        queue = self.queues[txn.line]
+        if queue and queue[0] is txn:
+            queue.popleft()
+        elif txn in queue:
+            self.fail(f"{txn} finished while an older request for its line is still open")
+        self.completed.append(txn)
+        if len(self.completed) > 4096:
+            self.completed = self.completed[-1024:]
+
+    def retire_back_invs(self):
+        for items in self.back_invs.values():
+            for back_inv in items:
+                if not back_inv.retired and set(back_inv.outcomes) == set(back_inv.targets()):
+                    back_inv.retired = True
+
+    # End of test
+    def final_check(self):
+        self.retire_back_invs()
+        problems = []
+        for txn, plan in self.plans.items():
+            if not plan.retired:
+                problems.append(f"{txn} never finished (snooped {sorted(plan.snooped)}, answered "
+                                f"{sorted(plan.outcomes)}, CompData {plan.comp_data_seen})")
+        for line, items in self.back_invs.items():
+            for back_inv in items:
+                if not back_inv.retired:
+                    problems.append(f"back-invalidation of {line:#x} left clusters "
+                                    f"{sorted(set(back_inv.targets()) - set(back_inv.outcomes))} unanswered")
+        for line, queue in self.queues.items():
+            for txn in queue:
+                if txn.accepted is not False and txn not in self.plans:
+                    problems.append(f"{txn} got no response")
+        for line, data, poison in self.write_log:
+            problems.append(f"expected memory write of {line:#x} never came")
+        for txn in self.waiting_retry:
+            problems.append(f"{txn} was retried and never granted a credit")
+        store = self.env.store
+        for line, (data, poison) in self.model.memory.items():
+            got = store.read(line)
+            if got != (data, poison):
+                problems.append(f"memory line {line:#x} holds {got[0]:#x}/{got[1]:#x}, expected {data:#x}/{poison:#x}")
+        for line, (data, poison) in store.lines.items():
+            if line not in self.model.memory:
+                problems.append(f"memory line {line:#x} was written, the model wrote nothing there")
+        for nid, agent in self.env.requesters.items():
+            for line, (state, _) in agent.lines.items():
+                entry = self.model.sf.entry(line)
+                if entry is None or not (entry.presence >> nid) & 1:
+                    problems.append(f"cluster {nid} holds {line:#x} in {STATE_NAMES[state]}, the model SF "
+                                    f"does not show it")
+        if problems:
+            raise Mismatch("; ".join(problems[:20]) + (f" (and {len(problems) - 20} more)" if len(problems) > 20 else ""))
