@@ -41,7 +41,7 @@ lint: check-filelist
 	@for build in $(BUILDS); do \
 	  defines=$$([[ $$build == small ]] && echo +define+$(SMALL_DEFINE) || true); \
 	  echo "lint ($$build): verilator"; \
-	  verilator --lint-only -Wall --top-module $(TOP) $$defines rtl/lint/verilator.vlt -f $(FILELIST); \
+	  verilator --lint-only --quiet -Wall --top-module $(TOP) $$defines rtl/lint/verilator.vlt -f $(FILELIST); \
 	  echo "lint ($$build): slang"; \
 	  slang --quiet -Werror --top $(TOP) $$defines -f rtl/lint/slang.f -f $(FILELIST); \
 	done
