@@ -1,0 +1,354 @@
+"""Reference model of the tag pipeline's arrays and read decisions, from the protocol decisions."""
+
+LINE_W = 42
+SLC_WAYS = 16
+SF_WAYS = 16
+N_CLUSTER = 32
+WAYS_PER_GRP = 4
+
+# Encodings from the shared package
+CLS_READ = 0
+PASS_FIRST, PASS_COMPLETE, PASS_REPLAY = 0, 1, 2
+REQ_READ_SHARED, REQ_READ_CLEAN = 0x01, 0x02
+ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
+ERR_OK, ERR_EXOK = 0, 1
+SNP_SHARED, SNP_SHARED_FWD = 0x1, 0x8
+DSRC_NONE, DSRC_SLC, DSRC_MEM_DMT, DSRC_MEM_NODE, DSRC_SNOOP = 0, 1, 2, 3, 4
+RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB = range(7)
+
+
+def fold(line, width):
+    """XOR of consecutive width-bit chunks of the line address."""
+    acc = 0
+    while line:
+        acc ^= line & ((1 << width) - 1)
+        line >>= width
+    return acc
+
+
+class Geometry:
+    def __init__(self, slc_sets=2048, sf_sets=4096):
+        self.slc_set_w = slc_sets.bit_length() - 1
+        self.sf_set_w = sf_sets.bit_length() - 1
+        self.slc_sets = slc_sets
+        self.sf_sets = sf_sets
+
+    def slc_set(self, line):
+        return fold(line, self.slc_set_w)
+
+    def slc_tag(self, line):
+        return line >> self.slc_set_w
+
+    def sf_set(self, line):
+        return fold(line, self.sf_set_w)
+
+    def sf_tag(self, line):
+        return line >> self.sf_set_w
+
+    def slc_line(self, set_index, tag):
+        high = tag << self.slc_set_w
+        return high | (set_index ^ self.slc_set(high))
+
+    def sf_line(self, set_index, tag):
+        high = tag << self.sf_set_w
+        return high | (set_index ^ self.sf_set(high))
+
+
+def lowest(mask):
+    """Lowest set bit index of a mask, or None."""
+    if not mask:
+        return None
+    return (mask & -mask).bit_length() - 1
+
+
+class SfModel:
+    """Snoop filter rows: entry = dict(valid, tag, presence, unique_flag, nru)."""
+
+    def __init__(self, geometry):
+        self.geo = geometry
+        self.rows = {}
+
+    @staticmethod
+    def empty():
+        return dict(valid=0, tag=0, presence=0, unique_flag=0, nru=0)
+
+    def row(self, set_index):
+        return self.rows.setdefault(set_index, [self.empty() for _ in range(SF_WAYS)])
+
+    def lookup(self, line):
+        row = self.row(self.geo.sf_set(line))
+        tag = self.geo.sf_tag(line)
+        for way, entry in enumerate(row):
+            if entry["valid"] and entry["tag"] == tag:
+                return True, way, dict(entry)
+        return False, None, None
+
+    def victim(self, line, lock_mask):
+        """(full, none, way): a free way if there is one, else NRU among unlocked ways."""
+        set_index = self.geo.sf_set(line)
+        row = self.row(set_index)
+        free = [w for w in range(SF_WAYS) if not row[w]["valid"]]
+        if free:
+            return False, False, free[0]
+        cands = [w for w in range(SF_WAYS) if not (lock_mask >> w) & 1]
+        if not cands:
+            return True, True, None
+        old = [w for w in cands if not row[w]["nru"]]
+        return True, False, (old or cands)[0]
+
+    def victim_line(self, line, way):
+        set_index = self.geo.sf_set(line)
+        return self.geo.sf_line(set_index, self.row(set_index)[way]["tag"])
+
+    def update(self, line, way, entry):
+        row = self.row(self.geo.sf_set(line))
+        row[way] = dict(entry)
+        if entry["valid"] and entry["nru"]:
+            if all(e["nru"] for e in row if e["valid"]):
+                for w in range(SF_WAYS):
+                    if w != way:
+                        row[w]["nru"] = 0
+
+
+class SlcModel:
+    """SLC tag rows: entry = dict(valid, dirty, tag, part_id, rrip)."""
+
+    def __init__(self, geometry):
+        self.geo = geometry
+        self.rows = {}
+
+    @staticmethod
+    def empty():
+        return dict(valid=0, dirty=0, tag=0, part_id=0, rrip=0)
+
+    def row(self, set_index):
+        return self.rows.setdefault(set_index, [self.empty() for _ in range(SLC_WAYS)])
+
+    def lookup(self, line):
+        row = self.row(self.geo.slc_set(line))
+        tag = self.geo.slc_tag(line)
+        for way, entry in enumerate(row):
+            if entry["valid"] and entry["tag"] == tag:
+                return True, way
+        return False, None
+
+    def candidates(self, line, way_mask, at_limit, part_id, lock_mask, shut_groups):
+        row = self.row(self.geo.slc_set(line))
+        cands = 0
+        for w in range(SLC_WAYS):
+            if not (way_mask >> w) & 1 or (lock_mask >> w) & 1:
+                continue
+            if (shut_groups >> (w // WAYS_PER_GRP)) & 1:
+                continue
+            if at_limit and not (row[w]["valid"] and row[w]["part_id"] == part_id):
+                continue
+            cands |= 1 << w
+        return cands
+
+    def victim(self, line, cands):
+        """Way to fill, and the RRIP values after aging (None when no candidate)."""
+        row = self.row(self.geo.slc_set(line))
+        if not cands:
+            return None, None
+        ways = [w for w in range(SLC_WAYS) if (cands >> w) & 1]
+        rrip = [e["rrip"] for e in row]
+        for w in ways:
+            if not row[w]["valid"]:
+                return w, rrip
+        while not any(rrip[w] == 3 for w in ways):
+            for w in ways:
+                rrip[w] += 1
+        return next(w for w in ways if rrip[w] == 3), rrip
+
+
+class Outcome:
+    """Expected result of one pass and the array changes it makes."""
+
+    def __init__(self):
+        self.res = {}
+        self.replay = RPL_NONE
+        self.sf_update = None
+        self.bi = None
+        self.wbq = None
+        self.part_inc = None
+        self.part_dec = None
+        self.excl_set = False
+        self.slc_change = None
+
+
+class PipeModel:
+    def __init__(self, geometry, dmt_en=1, dct_en=1, instr_alloc_en=0):
+        self.geo = geometry
+        self.sf = SfModel(geometry)
+        self.slc = SlcModel(geometry)
+        self.dmt_en = dmt_en
+        self.dct_en = dct_en
+        self.instr_alloc_en = instr_alloc_en
+
+    def sf_state(self, src_id, line):
+        """Label of the SF state as the requester sees it."""
+        hit, _, entry = self.sf.lookup(line)
+        mine = 1 << src_id if src_id < N_CLUSTER else 0
+        if not hit:
+            return "miss"
+        others = entry["presence"] & ~mine
+        if entry["unique_flag"] and others:
+            return "unique_other"
+        if others:
+            return "shared_other"
+        if entry["unique_flag"]:
+            return "unique_self"
+        if entry["presence"]:
+            return "self_only"
+        return "empty"
+
+    def decide(self, p, env):
+        """p: pass fields; env: locks, partition, groups, searches, resources. Applies the changes."""
+        out = Outcome()
+        geo = self.geo
+        line = p["line"]
+        slc_set, sf_set = geo.slc_set(line), geo.sf_set(line)
+        res = dict(trk=p["trk"], kind=p["kind"], replay=RPL_NONE, slc_set=slc_set, sf_set=sf_set,
+                   slc_lock=0, slc_way=0, sf_lock=0, sf_way=0, slc_hit=0, slc_dirty=0,
+                   snp_valid=0, snp_op=0, snp_targets=0, snp_fwd=0, dsrc=DSRC_NONE,
+                   dsrc_fallback=DSRC_NONE, grant=ST_I, resp_err=ERR_OK, fill=0,
+                   evict_dirty=0, wbq_idx=env["wbq_idx"], mem_write=0, complete_pass=0,
+                   bi_issued=0)
+        is_cluster = p["src_id"] < N_CLUSTER
+        mine = (1 << p["src_id"]) if is_cluster else 0
+        slc_hit, slc_way = self.slc.lookup(line)
+        slc_row = self.slc.row(slc_set)
+        sf_hit, sf_way, sf_entry = self.sf.lookup(line)
+        cands = self.slc.candidates(line, env["way_mask"], env["at_limit"], p["part_id"],
+                                    env["slc_lock"], env["shut_groups"])
+        vic_way, aged = self.slc.victim(line, cands)
+        need_sf_alloc = need_slc_victim = need_wbq = wbq_victim = False
+        slc_change = None
+
+        def fill_plan(dirty):
+            nonlocal need_slc_victim, need_wbq, wbq_victim, slc_change
+            res.update(fill=1, slc_lock=1, slc_way=vic_way)
+            victim = slc_row[vic_way]
+            out.part_inc = p["part_id"]
+            slc_change = ("fill", vic_way, dirty, aged)
+            if victim["valid"]:
+                need_slc_victim = True
+                out.part_dec = victim["part_id"]
+                if victim["dirty"]:
+                    res["evict_dirty"] = 1
+                    need_wbq = wbq_victim = True
+
+        if p["cls"] == CLS_READ and p["kind"] != PASS_COMPLETE:
+            res["grant"] = ST_SC
+            res["resp_err"] = ERR_EXOK if p["excl"] else ERR_OK
+            out.excl_set = bool(p["excl"]) and is_cluster
+            res["slc_hit"] = int(slc_hit)
+            res["slc_dirty"] = int(slc_hit and slc_row[slc_way]["dirty"])
+            if slc_hit:
+                res.update(slc_lock=1, slc_way=slc_way)
+            others = (sf_entry["presence"] & ~mine) if sf_hit else 0
+            unique_other = sf_hit and sf_entry["unique_flag"] and others != 0
+            shared_other = others != 0 and not unique_other
+            if unique_other:
+                fwd = self.dct_en and bin(others).count("1") == 1
+                res.update(snp_valid=1, snp_targets=others, snp_fwd=int(fwd),
+                           snp_op=SNP_SHARED_FWD if fwd else SNP_SHARED, dsrc=DSRC_SNOOP,
+                           complete_pass=1,
+                           dsrc_fallback=DSRC_SLC if slc_hit else
+                           (DSRC_MEM_DMT if self.dmt_en else DSRC_MEM_NODE))
+            elif slc_hit:
+                res["dsrc"] = DSRC_SLC
+                if slc_row[slc_way]["rrip"] != 0:
+                    slc_change = ("touch", slc_way)
+            else:
+                if not shared_other and is_cluster and p["opcode"] == REQ_READ_SHARED:
+                    res["grant"] = ST_UC
+                if p["instr"] and self.instr_alloc_en:
+                    res["dsrc"] = DSRC_MEM_NODE
+                    if vic_way is not None:
+                        fill_plan(dirty=0)
+                else:
+                    res["dsrc"] = DSRC_MEM_DMT if self.dmt_en else DSRC_MEM_NODE
+            if is_cluster:
+                need_sf_alloc = not sf_hit
+                full, none, free_way = self.sf.victim(line, env["sf_lock"])
+                way = sf_way if sf_hit else free_way
+                res.update(sf_lock=1, sf_way=way if way is not None else 0)
+                out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line),
+                                           presence=others | mine,
+                                           unique_flag=int(res["grant"] == ST_UC), nru=1))
+        elif p["cls"] == CLS_READ:
+            own = env["own_lock"]
+            res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
+                       sf_lock=own["sf_valid"], sf_way=own["sf_way"], slc_hit=int(slc_hit))
+            if p["data_in_lb"] and p["data_dirty"]:
+                if slc_hit:
+                    res.update(fill=1, slc_lock=1, slc_way=slc_way)
+                    if not slc_row[slc_way]["dirty"]:
+                        slc_change = ("dirty", slc_way)
+                elif vic_way is not None:
+                    fill_plan(dirty=1)
+                else:
+                    res["mem_write"] = 1
+                    need_wbq = True
+
+        # Replay causes, first match wins
+        sf_full = need_sf_alloc and self.sf.victim(line, env["sf_lock"])[0]
+        sf_none = sf_full and self.sf.victim(line, env["sf_lock"])[1]
+        sf_vic_line = None
+        if sf_full and not sf_none:
+            sf_vic_line = self.sf.victim_line(line, self.sf.victim(line, env["sf_lock"])[2])
+        slc_vic_line = geo.slc_line(slc_set, slc_row[vic_way]["tag"]) if need_slc_victim else None
+        busy = env["busy_lines"]
+        replay = RPL_NONE
+        if p["kind"] != PASS_COMPLETE and line in env["wbq_lines"]:
+            replay = RPL_WBQ_HIT
+        elif sf_none:
+            replay = RPL_WAYS_LOCKED
+        elif (sf_vic_line is not None and sf_vic_line in busy) or \
+                (slc_vic_line is not None and slc_vic_line in busy):
+            replay = RPL_VICTIM_BUSY
+        elif need_wbq and not p["has_lb"]:
+            replay = RPL_NO_LB
+        elif need_wbq and env["wbq_full"]:
+            replay = RPL_WBQ_FULL
+        elif sf_full and not env["bi_avail"]:
+            replay = RPL_NO_BI_TRK
+
+        if replay != RPL_NONE:
+            out.replay = replay
+            out.res = {k: 0 for k in res}
+            out.res.update(trk=p["trk"], kind=p["kind"], replay=replay)
+            out.sf_update = None
+            out.part_inc = out.part_dec = None
+            out.excl_set = False
+            return out
+
+        if sf_full:
+            vic = self.sf.row(sf_set)[out.sf_update[0]]
+            out.bi = dict(line=sf_vic_line, presence=vic["presence"], unique=vic["unique_flag"])
+            res["bi_issued"] = 1
+        if need_wbq:
+            if wbq_victim:
+                out.wbq = dict(line=slc_vic_line, lb=p["lb"],
+                               part_id=slc_row[vic_way]["part_id"])
+            else:
+                out.wbq = dict(line=line, lb=p["lb"], part_id=p["part_id"])
+        out.res = res
+        out.slc_change = slc_change
+
+        # Apply
+        if out.sf_update is not None:
+            self.sf.update(line, *out.sf_update)
+        if slc_change is not None:
+            if slc_change[0] == "touch":
+                slc_row[slc_change[1]]["rrip"] = 0
+            elif slc_change[0] == "dirty":
+                slc_row[slc_change[1]]["dirty"] = 1
+            else:
+                _, way, dirty, rrip = slc_change
+                for w in range(SLC_WAYS):
+                    slc_row[w]["rrip"] = rrip[w]
+                slc_row[way] = dict(valid=1, dirty=dirty, tag=geo.slc_tag(line),
+                                    part_id=p["part_id"], rrip=2)
+        return out
