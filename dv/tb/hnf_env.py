@@ -95,25 +95,29 @@ class HnfEnv:
     async def _run(self):
         while True:
             await RisingEdge(self.clock)
-            self.cycle += 1
-            if self.cycle > self.watchdog:
-                raise WatchdogError(f"watchdog: {self.watchdog} cycles passed")
-            if self.in_reset:
-                continue
-            for link in self.outbound:
-                link.sample(self.cycle)
-            for link in self.inbound:
-                link.sample(self.cycle)
-            while self.timers and self.timers[0][0] <= self.cycle:
-                _, _, action = heapq.heappop(self.timers)
-                action(self.cycle)
-            for link in self.inbound:
-                link.drive(self.cycle)
-            for link in self.outbound:
-                link.drive(self.cycle)
-            errors = [e for link in self.inbound + self.outbound for e in link.errors]
-            if errors:
-                raise AssertionError("link rule broken: " + "; ".join(errors[:5]))
+            self.step()
+
+    def step(self):
+        """One clock edge: take what the node sent, act on it, and drive the next cycle's inputs."""
+        self.cycle += 1
+        if self.cycle > self.watchdog:
+            raise WatchdogError(f"watchdog: {self.watchdog} cycles passed")
+        if self.in_reset:
+            return
+        for link in self.outbound:
+            link.sample(self.cycle)
+        for link in self.inbound:
+            link.sample(self.cycle)
+        while self.timers and self.timers[0][0] <= self.cycle:
+            _, _, action = heapq.heappop(self.timers)
+            action(self.cycle)
+        for link in self.inbound:
+            link.drive(self.cycle)
+        for link in self.outbound:
+            link.drive(self.cycle)
+        errors = [e for link in self.inbound + self.outbound for e in link.errors]
+        if errors:
+            raise AssertionError("link rule broken: " + "; ".join(errors[:5]))
 
     async def reset(self, cycles=8):
         """Assert the node reset; the testbench's receivers drop link-up with it."""

@@ -234,6 +234,7 @@ class Scoreboard:
                 self.model.back_inv_response(back_inv, outcome)
                 if set(back_inv.outcomes) == set(back_inv.targets()):
                     back_inv.answered_cycle = cycle
+                    back_inv.retired = True
                 return
         txn = self.head(line, cycle)
         plan = self.plans.get(txn) if txn else None
