@@ -1,0 +1,476 @@
+"""SLC data array: fills, hits, swaps, SECDED correction and poisoning, and the patrol scrubber."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+import secded
+from shn_pkg import load
+
+PKG = load()
+P = PKG.params
+CMD = PKG.structs["shn_da_cmd_t"]
+DONE = PKG.structs["shn_da_done_t"]
+DAT = PKG.structs["shn_dat_flit_t"]
+LB_WR = PKG.structs["shn_lb_wr_t"]
+LB_RD = PKG.structs["shn_lb_rd_t"]
+LB_DATA = PKG.structs["shn_lb_data_t"]
+REC = PKG.structs["shn_err_rec_t"]
+CFG = PKG.structs["shn_cfg_t"]
+
+NODE_ID = 0x33
+SETS = P["SLC_SETS"]
+WAYS = P["SLC_WAYS"]
+WORDS = P["WORDS_PER_BEAT"]
+READ_OUT, READ_LB, WRITE_LB, SWAP_LB = (P["DA_READ_OUT"], P["DA_READ_LB"], P["DA_WRITE_LB"],
+                                        P["DA_SWAP_LB"])
+ERR_OK, ERR_EXOK, ERR_DERR = P["ERR_OK"], P["ERR_EXOK"], P["ERR_DERR"]
+SET_W = P["SLC_SET_W"]
+WAY_W = P["WAY_W"]
+MASK64 = (1 << 64) - 1
+
+
+def random_beat(poison_prob=0.0):
+    data = random.getrandbits(256)
+    poison = sum(1 << w for w in range(WORDS) if random.random() < poison_prob)
+    return data, poison
+
+
+class Bench:
+    def __init__(self, dut, ready_prob=1.0):
+        self.dut = dut
+        self.ready_prob = ready_prob
+        self.lb = {idx: [random_beat(), random_beat()] for idx in range(32)}
+        self.model = {}
+        self.queue = []
+        self.holding = None
+        self.rd_pending = None
+        self.flits = []
+        self.dones = []
+        self.ce = []
+        self.ue = []
+        self.evt_ce = 0
+        self.evt_ue = 0
+        self.lb_writes = []
+        self.scrub_asks = []
+        self.scrub_ways = {}
+        self.scrub_res_due = None
+        self.scrub_active_cycles = 0
+        self.cycle = 0
+        self.accepted = []
+        self.dat_valid_cycles = []
+
+    async def start(self, scrub_en=0, interval=0):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.rst_ni.value = 0
+        dut.cfg_i.value = CFG.pack(scrub_en=scrub_en, scrub_interval=interval)
+        dut.node_id_i.value = NODE_ID
+        dut.grp_pwr_i.value = 0
+        dut.cmd_valid_i.value = 0
+        dut.cmd_i.value = 0
+        dut.dat_ready_i.value = 0
+        dut.lb_wr_ready_i.value = 0
+        dut.lb_rd_ready_i.value = 0
+        dut.lb_rd_data_i.value = 0
+        dut.scrub_ready_i.value = 0
+        dut.scrub_res_valid_i.value = 0
+        dut.scrub_res_ways_i.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.loop())
+
+    # RAM model access
+    def ram(self, way):
+        return self.dut.g_way[way].u_ram.mem
+
+    def row_index(self, set_idx, beat):
+        return (set_idx << 1) | beat
+
+    def read_row(self, way, set_idx, beat):
+        return int(self.ram(way)[self.row_index(set_idx, beat)].value)
+
+    def write_row(self, way, set_idx, beat, value):
+        self.ram(way)[self.row_index(set_idx, beat)].value = value
+
+    def stored_word(self, way, set_idx, beat, word):
+        return (self.read_row(way, set_idx, beat) >> (73 * word)) & ((1 << 73) - 1)
+
+    def flip(self, way, set_idx, beat, word, bits):
+        """Flip stored bits; returns the flipped word, as the write lands at the end of the step."""
+        row = self.read_row(way, set_idx, beat)
+        for bit in bits:
+            row ^= 1 << (73 * word + bit)
+        self.write_row(way, set_idx, beat, row)
+        return (row >> (73 * word)) & ((1 << 73) - 1)
+
+    def expected_row(self, data, poison):
+        row = 0
+        for w in range(WORDS):
+            row |= secded.word((data >> (64 * w)) & MASK64, (poison >> w) & 1) << (73 * w)
+        return row
+
+    def cmd(self, trk, op, set_idx, way, lb=0, line=None, resp=1, resp_err=ERR_OK):
+        fields = dict(trk=trk, op=op, set=set_idx, way=way, lb=lb,
+                      line=random.getrandbits(P["LINE_W"]) if line is None else line,
+                      tgt_id=random.randrange(64), txn_id=random.getrandbits(8),
+                      qos=random.randrange(16), resp=resp, resp_err=resp_err)
+        self.queue.append(fields)
+        return fields
+
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            if self.holding is None and self.queue:
+                self.holding = self.queue.pop(0)
+            dut.cmd_valid_i.value = int(self.holding is not None)
+            dut.cmd_i.value = CMD.pack(self.holding) if self.holding else 0
+            dut.dat_ready_i.value = int(random.random() < self.ready_prob)
+            dut.lb_wr_ready_i.value = int(random.random() < self.ready_prob)
+            dut.lb_rd_ready_i.value = int(random.random() < self.ready_prob)
+            if self.rd_pending is not None:
+                data, poison = self.rd_pending
+                dut.lb_rd_data_i.value = LB_DATA.pack(be=(1 << 32) - 1, data=data, poison=poison)
+            else:
+                dut.lb_rd_data_i.value = random.getrandbits(LB_DATA.width) & ~((1 << 32) - 1 << 260)
+            dut.scrub_ready_i.value = int(random.random() < 0.7)
+            res_now = self.scrub_res_due is not None and self.scrub_res_due[0] == self.cycle
+            dut.scrub_res_valid_i.value = int(res_now)
+            dut.scrub_res_ways_i.value = self.scrub_res_due[1] if res_now else 0
+            if res_now:
+                self.scrub_res_due = None
+
+            await ReadOnly()
+            if self.holding is not None and int(dut.cmd_ready_o.value):
+                self.accepted.append(self.cycle)
+                self.holding = None
+            if int(dut.dat_valid_o.value):
+                self.dat_valid_cycles.append(self.cycle)
+            if int(dut.dat_valid_o.value) and int(dut.dat_ready_i.value):
+                self.flits.append(DAT.unpack(dut.dat_flit_o.value))
+            if int(dut.lb_wr_valid_o.value) and int(dut.lb_wr_ready_i.value):
+                wr = LB_WR.unpack(dut.lb_wr_o.value)
+                assert wr["merge"] == 0 and wr["be"] == (1 << 32) - 1
+                self.lb[wr["lb"]][wr["beat"]] = (wr["data"], wr["poison"])
+                self.lb_writes.append(wr)
+                dut._log.debug("lb write lb %d beat %d", wr["lb"], wr["beat"])
+            self.rd_pending = None
+            if int(dut.lb_rd_valid_o.value) and int(dut.lb_rd_ready_i.value):
+                rd = LB_RD.unpack(dut.lb_rd_o.value)
+                self.rd_pending = self.lb[rd["lb"]][rd["beat"]]
+                dut._log.debug("lb read lb %d beat %d", rd["lb"], rd["beat"])
+            if int(dut.done_valid_o.value):
+                self.dones.append(DONE.unpack(dut.done_o.value))
+                dut._log.debug("done %s", self.dones[-1])
+            if int(dut.ce_valid_o.value):
+                self.ce.append(REC.unpack(dut.ce_rec_o.value))
+            if int(dut.ue_valid_o.value):
+                self.ue.append(REC.unpack(dut.ue_rec_o.value))
+            self.evt_ce += int(dut.evt_ce_o.value)
+            self.evt_ue += int(dut.evt_ue_o.value)
+            self.scrub_active_cycles += int(dut.scrub_active_o.value)
+            if int(dut.scrub_valid_o.value) and int(dut.scrub_ready_i.value):
+                set_idx = int(dut.scrub_set_o.value)
+                self.scrub_asks.append(set_idx)
+                self.scrub_res_due = (self.cycle + 3, self.scrub_ways.get(set_idx, 0))
+
+    async def wait_dones(self, count, limit=2000):
+        for _ in range(limit):
+            if len(self.dones) >= count:
+                return
+            await FallingEdge(self.dut.clk_i)
+        raise AssertionError(f"{len(self.dones)} of {count} dones after {limit} cycles")
+
+    async def run_one(self, **kwargs):
+        before = len(self.dones)
+        fields = self.cmd(**kwargs)
+        await self.wait_dones(before + 1)
+        done = self.dones[-1]
+        assert done["trk"] == fields["trk"] and done["op"] == fields["op"], (done, fields)
+        return fields, done
+
+    async def fill(self, set_idx, way, lb, trk=1):
+        await self.run_one(trk=trk, op=WRITE_LB, set_idx=set_idx, way=way, lb=lb)
+        self.model[(set_idx, way)] = list(self.lb[lb])
+
+    async def idle(self):
+        for _ in range(200):
+            await FallingEdge(self.dut.clk_i)
+            if not int(self.dut.busy_o.value):
+                return
+        raise AssertionError("unit still busy")
+
+    def check_flits(self, fields, flits, line_data):
+        assert len(flits) == 2, flits
+        for beat, flit in enumerate(flits):
+            data, poison = line_data[beat]
+            assert flit["data_id"] == beat
+            assert flit["opcode"] == P["DAT_COMP_DATA"]
+            assert flit["tgt_id"] == fields["tgt_id"] and flit["txn_id"] == fields["txn_id"]
+            assert flit["qos"] == fields["qos"] and flit["resp"] == fields["resp"]
+            assert flit["src_id"] == NODE_ID and flit["home_nid"] == NODE_ID
+            assert flit["dbid"] == fields["trk"] and flit["be"] == (1 << 32) - 1
+            assert flit["poison"] == poison, (beat, flit["poison"], poison)
+            assert flit["resp_err"] == (ERR_DERR if poison else fields["resp_err"])
+            for w in range(WORDS):
+                if not (poison >> w) & 1:
+                    got = (flit["data"] >> (64 * w)) & MASK64
+                    assert got == (data >> (64 * w)) & MASK64, (beat, w, hex(got))
+
+
+@cocotb.test()
+async def test_fill_then_hit(dut):
+    """A filled line comes back as two CompData beats with the command's header."""
+    bench = Bench(dut)
+    await bench.start()
+    for trial in range(6):
+        set_idx, way, lb = random.randrange(SETS), random.randrange(WAYS), random.randrange(32)
+        if trial == 5:
+            bench.lb[lb][1] = random_beat(poison_prob=0.5)
+        await bench.fill(set_idx, way, lb)
+        for beat in range(2):
+            assert bench.read_row(way, set_idx, beat) == bench.expected_row(*bench.lb[lb][beat])
+        start = len(bench.flits)
+        fields, done = await bench.run_one(trk=trial + 5, op=READ_OUT, set_idx=set_idx, way=way,
+                                           resp_err=random.choice([ERR_OK, ERR_EXOK]))
+        bench.check_flits(fields, bench.flits[start:], bench.model[(set_idx, way)])
+        assert done["poison"] == int(any(p for _, p in bench.model[(set_idx, way)]))
+    assert not bench.ce and not bench.ue
+    await bench.idle()
+
+
+@cocotb.test()
+async def test_hit_latency(dut):
+    """An idle array returns the first beat four cycles after the command is taken."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.fill(7, 3, 2)
+    await bench.idle()
+    bench.dat_valid_cycles = []
+    bench.cmd(trk=9, op=READ_OUT, set_idx=7, way=3)
+    await bench.wait_dones(2)
+    latency = bench.dat_valid_cycles[0] - bench.accepted[-1]
+    dut._log.info("command taken to first beat valid: %d cycles", latency)
+    assert latency <= 4, latency
+
+
+@cocotb.test()
+async def test_swap_and_read_lb(dut):
+    """A swap puts the victim in the line buffer and the buffer in the way; a read copies a way."""
+    bench = Bench(dut, ready_prob=0.6)
+    await bench.start()
+    await bench.fill(100 % SETS, 5, 3)
+    old_victim = list(bench.model[(100 % SETS, 5)])
+    new_line = [random_beat(), random_beat()]
+    bench.lb[4] = list(new_line)
+    await bench.run_one(trk=2, op=SWAP_LB, set_idx=100 % SETS, way=5, lb=4)
+    assert bench.lb[4] == old_victim
+    for beat in range(2):
+        assert bench.read_row(5, 100 % SETS, beat) == bench.expected_row(*new_line[beat])
+    bench.model[(100 % SETS, 5)] = new_line
+    await bench.run_one(trk=3, op=READ_LB, set_idx=100 % SETS, way=5, lb=9)
+    assert bench.lb[9] == new_line
+    await bench.idle()
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Overlapping commands of every kind on distinct lines and buffers, with back-pressure."""
+    bench = Bench(dut, ready_prob=0.7)
+    await bench.start()
+    lines = [(random.randrange(SETS), way) for way in range(WAYS) for _ in range(2)]
+    for index, (set_idx, way) in enumerate(lines):
+        bench.lb[index % 32] = [random_beat(0.05), random_beat(0.05)]
+        await bench.fill(set_idx, way, index % 32, trk=index)
+    inflight = {}
+    busy_lines = set()
+    busy_lbs = set()
+    expect_out = {}
+    seen_dones = len(bench.dones)
+    issued = 0
+    total = 300
+    while issued < total or inflight:
+        while len(bench.dones) > seen_dones:
+            done = bench.dones[seen_dones]
+            seen_dones += 1
+            trk = done["trk"]
+            fields, effect = inflight.pop(trk)
+            assert done["op"] == fields["op"]
+            key = (fields["set"], fields["way"])
+            if fields["op"] == READ_OUT:
+                flits = [f for f in bench.flits if f["dbid"] == trk]
+                bench.flits = [f for f in bench.flits if f["dbid"] != trk]
+                try:
+                    bench.check_flits(fields, flits, expect_out.pop(trk))
+                except AssertionError:
+                    dut._log.error("READ_OUT trk %d set %d way %d cycle %d", trk, key[0], key[1],
+                                   bench.cycle)
+                    for beat in range(2):
+                        dut._log.error("beat %d got %x", beat, flits[beat]["data"])
+                        dut._log.error("beat %d exp %x", beat, bench.model[key][beat][0])
+                        dut._log.error("beat %d ram %x", beat, bench.read_row(key[1], key[0], beat))
+                        dut._log.error("beat %d enc %x", beat, bench.expected_row(*bench.model[key][beat]))
+                    for lb, beats in bench.lb.items():
+                        for beat in range(2):
+                            if beats[beat][0] == flits[0]["data"]:
+                                dut._log.error("got data is lb %d beat %d", lb, beat)
+                    raise
+            elif fields["op"] == WRITE_LB:
+                bench.model[key] = effect
+            elif fields["op"] == READ_LB:
+                assert bench.lb[fields["lb"]] == effect, trk
+            else:
+                victim, new = effect
+                assert bench.lb[fields["lb"]] == victim, trk
+                bench.model[key] = new
+            busy_lines.discard(key)
+            if fields["op"] != READ_OUT:
+                busy_lbs.discard(fields["lb"])
+        if issued < total and len(inflight) < 12 and random.random() < 0.8:
+            free_trks = [t for t in range(64) if t not in inflight]
+            key = random.choice(lines)
+            op = random.choice([READ_OUT, READ_OUT, READ_OUT, READ_LB, WRITE_LB, SWAP_LB])
+            lb = random.choice([b for b in range(32) if b not in busy_lbs])
+            if key not in busy_lines:
+                trk = random.choice(free_trks)
+                fields = bench.cmd(trk=trk, op=op, set_idx=key[0], way=key[1], lb=lb)
+                if op == READ_OUT:
+                    expect_out[trk] = list(bench.model[key])
+                    effect = None
+                elif op == READ_LB:
+                    effect = list(bench.model[key])
+                elif op == WRITE_LB:
+                    bench.lb[lb] = [random_beat(0.05), random_beat(0.05)]
+                    effect = list(bench.lb[lb])
+                else:
+                    bench.lb[lb] = [random_beat(0.05), random_beat(0.05)]
+                    effect = (list(bench.model[key]), list(bench.lb[lb]))
+                inflight[trk] = (fields, effect)
+                dut._log.debug("issue trk %d op %d set %d way %d lb %d", trk, op, *key, lb)
+                busy_lines.add(key)
+                if op != READ_OUT:
+                    busy_lbs.add(lb)
+                issued += 1
+        await FallingEdge(dut.clk_i)
+    for (set_idx, way), line_data in bench.model.items():
+        for beat in range(2):
+            assert bench.read_row(way, set_idx, beat) == bench.expected_row(*line_data[beat])
+    assert not bench.ce and not bench.ue
+    await bench.idle()
+
+
+@cocotb.test()
+async def test_ecc_single_bit(dut):
+    """A flipped data, poison or check bit is corrected on the way out, recorded and written back."""
+    bench = Bench(dut, ready_prob=0.8)
+    await bench.start()
+    set_idx, way = 77 % SETS, 12
+    await bench.fill(set_idx, way, 6)
+    for trial, bit in enumerate([0, 37, 63, 64, 65, 72]):
+        beat, word = random.randrange(2), random.randrange(WORDS)
+        syn = secded.syndrome(bench.flip(way, set_idx, beat, word, [bit]))
+        start = len(bench.flits)
+        fields, done = await bench.run_one(trk=20 + trial, op=READ_OUT, set_idx=set_idx, way=way)
+        bench.check_flits(fields, bench.flits[start:], bench.model[(set_idx, way)])
+        await bench.idle()
+        assert len(bench.ce) == trial + 1 and not bench.ue
+        rec = bench.ce[-1]
+        assert rec["addr"] == (fields["line"] << 6) | (beat << 5) | (word << 3), hex(rec["addr"])
+        assert rec["info"] == syn
+        assert bench.read_row(way, set_idx, beat) == bench.expected_row(
+            *bench.model[(set_idx, way)][beat]), "not written back"
+    assert bench.evt_ce == len(bench.ce) and bench.evt_ue == 0
+
+
+@cocotb.test()
+async def test_ecc_double_bit(dut):
+    """A double-bit error poisons the word in the flit and in the array and is recorded."""
+    bench = Bench(dut, ready_prob=0.8)
+    await bench.start()
+    set_idx, way = 5, 9
+    await bench.fill(set_idx, way, 1)
+    beat, word = 1, 2
+    flipped = bench.flip(way, set_idx, beat, word, [3, 40])
+    syn = secded.syndrome(flipped)
+    raw = flipped & MASK64
+    start = len(bench.flits)
+    fields, done = await bench.run_one(trk=4, op=READ_OUT, set_idx=set_idx, way=way)
+    expect = [list(b) for b in bench.model[(set_idx, way)]]
+    expect[beat][1] |= 1 << word
+    bench.check_flits(fields, bench.flits[start:], expect)
+    assert done["poison"] == 1
+    await bench.idle()
+    assert len(bench.ue) == 1 and not bench.ce
+    assert bench.ue[0]["addr"] == (fields["line"] << 6) | (beat << 5) | (word << 3)
+    assert bench.ue[0]["info"] == syn
+    assert bench.evt_ue == 1
+    stored = bench.stored_word(way, set_idx, beat, word)
+    data, poison, kind = secded.decode(stored)
+    assert kind == "ok" and poison == 1 and data == raw, (kind, poison)
+    # The poisoned word reads back poisoned with no new record
+    start = len(bench.flits)
+    fields, done = await bench.run_one(trk=5, op=READ_OUT, set_idx=set_idx, way=way)
+    bench.check_flits(fields, bench.flits[start:], expect)
+    await bench.idle()
+    assert len(bench.ue) == 1 and not bench.ce
+
+
+@cocotb.test()
+async def test_ecc_into_line_buffer(dut):
+    """A read into a line buffer corrects single-bit errors and poisons double-bit ones."""
+    bench = Bench(dut, ready_prob=0.8)
+    await bench.start()
+    set_idx, way = 33 % SETS, 0
+    await bench.fill(set_idx, way, 2)
+    bench.flip(way, set_idx, 0, 1, [10])
+    bench.flip(way, set_idx, 1, 3, [11, 12])
+    await bench.run_one(trk=8, op=READ_LB, set_idx=set_idx, way=way, lb=20)
+    expect = [list(b) for b in bench.model[(set_idx, way)]]
+    assert bench.lb[20][0] == tuple(expect[0])
+    assert bench.lb[20][1][1] == expect[1][1] | (1 << 3)
+    mask = ~(MASK64 << 192) & ((1 << 256) - 1)
+    assert bench.lb[20][1][0] & mask == expect[1][0] & mask
+    await bench.idle()
+    assert len(bench.ce) == 1 and len(bench.ue) == 1
+
+
+@cocotb.test()
+async def test_scrubber(dut):
+    """The patrol scrubber corrects the ways it is given in each set and leaves the others."""
+    bench = Bench(dut, ready_prob=0.8)
+    await bench.start()
+    fills = {0: [1, 6, 15], 1: [4], 2: []}
+    for set_idx, ways in fills.items():
+        for way in ways:
+            await bench.fill(set_idx, way, way)
+    dut.cfg_i.value = CFG.pack(scrub_en=1, scrub_interval=10)
+    bench.scrub_ways = {0: (1 << 1) | (1 << 15), 1: 1 << 4}
+    # Way 6 of set 0 is left out, as if a tracker held it
+    bench.flip(1, 0, 0, 0, [5])
+    bench.flip(15, 0, 1, 2, [70])
+    bench.flip(6, 0, 0, 0, [5])
+    bench.flip(4, 1, 1, 3, [8, 9])
+    for _ in range(600):
+        await FallingEdge(dut.clk_i)
+        if len(bench.scrub_asks) >= 4:
+            break
+    await bench.idle()
+    assert bench.scrub_asks[:4] == [0, 1, 2, 3], bench.scrub_asks
+    assert bench.read_row(1, 0, 0) == bench.expected_row(*bench.model[(0, 1)][0])
+    assert bench.read_row(15, 0, 1) == bench.expected_row(*bench.model[(0, 15)][1])
+    assert bench.read_row(6, 0, 0) != bench.expected_row(*bench.model[(0, 6)][0])
+    _, poison, kind = secded.decode(bench.stored_word(4, 1, 1, 3))
+    assert kind == "ok" and poison == 1
+    assert len(bench.ce) == 2 and len(bench.ue) == 1, (bench.ce, bench.ue)
+    ce_addrs = sorted(rec["addr"] for rec in bench.ce)
+    expect = sorted([(((0 << WAY_W) | 1) << 6) | (0 << 5) | (0 << 3),
+                     (((0 << WAY_W) | 15) << 6) | (1 << 5) | (2 << 3)])
+    assert ce_addrs == expect, ([hex(a) for a in ce_addrs], [hex(a) for a in expect])
+    assert bench.ue[0]["addr"] == (((1 << WAY_W) | 4) << 6) | (1 << 5) | (3 << 3)
+    assert bench.scrub_active_cycles > 0
+    assert not int(dut.scrub_active_o.value)
