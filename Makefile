@@ -58,10 +58,10 @@ elab: check-filelist
 	  if [[ $$rc != 0 ]] || grep -Eq '$(ELAB_FINDINGS)' $$log; then echo "elab ($$build) failed: $$log"; exit 1; fi; \
 	done
 
-# Tests: every dv/unit/<unit>/test_*.py and dv/tb/test_*.py, one simulator run a module
+# Tests: every dv/unit/<unit>/test_*.py and dv/tb/test_*.py (or those in TESTS), one simulator run a module
 unit_tests := $(sort $(wildcard $(UNIT_DIR)/*/test_*.py))
 tb_tests := $(sort $(wildcard $(TB_DIR)/test_*.py))
-tests := $(strip $(unit_tests) $(tb_tests))
+tests := $(strip $(or $(TESTS),$(unit_tests) $(tb_tests)))
 
 test_runs = $(foreach test,$(tests),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
 check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_ISSUES) \
@@ -125,7 +125,7 @@ $(BUILD_DIR)/formal:
 
 # Planted faults, applied to copies of the design
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT)
 
 # Synthesis at full size, and the layout at reduced sizes
 synth: check-filelist
