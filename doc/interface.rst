@@ -804,3 +804,625 @@ QoS is a 4-bit class, 15 highest. It orders PCrdGrants (see Retry and protocol c
 copied into every flit the node sends for the request. The partition ID selects one of 64
 partition entries (see Partitions) for every SLC allocation the request makes and for the memory
 bandwidth it uses.
+
+Identifiers
+-----------
+
+The node gives every accepted request a tracker, numbered 0 to 63. The tracker number is the
+``dbid`` the node hands out and the ``txn_id`` of its snoops and of its memory reads. Which free
+tracker a request gets is up to the node, so a model must accept any number that no live
+transaction of the node uses. Trackers 60 to 63 are the reserved ones.
+
+.. list-table:: Identifier fields of each flit kind
+   :header-rows: 1
+   :widths: 28 14 14 14 30
+
+   * - Flit
+     - ``tgt_id``
+     - ``txn_id``
+     - ``dbid``
+     - Other
+   * - Node to requester: Comp, DBIDResp, CompDBIDResp, CompData, RetryAck
+     - R
+     - R's ``txn_id``
+     - tracker (0 in RetryAck)
+     - CompData ``home_nid`` = node
+   * - Node to requester: PCrdGrant
+     - R
+     - 0
+     - 0
+     - ``pcrd_type``
+   * - Requester to node: CompAck, write data, copy-back data
+     - node
+     - ``dbid`` received
+     - 0
+     -
+   * - Node to cluster: snoop
+     - cluster
+     - tracker
+     -
+     - ``fwd_nid``, ``fwd_txn_id`` = R and R's ``txn_id`` in forwarding snoops
+   * - Cluster to node: SnpResp, SnpRespFwded, SnpRespData, SnpRespDataFwded
+     - node
+     - snoop ``txn_id``
+     - 0
+     -
+   * - Forwarding cluster to R: CompData
+     - ``fwd_nid``
+     - ``fwd_txn_id``
+     - snoop ``txn_id``
+     - ``home_nid`` = node
+   * - Node to memory: read
+     - memory node 0 to 7
+     - tracker
+     -
+     - ``return_nid``, ``return_txn_id`` = R and R's ``txn_id`` (direct), or node and tracker
+   * - Node to memory: write and its data
+     - memory node 0 to 7
+     - 64 + write-back queue entry (0x40 to 0x4F)
+     -
+     -
+   * - Memory to R or node: CompData
+     - ``return_nid``
+     - ``return_txn_id``
+     - read ``txn_id``
+     - ``home_nid`` = node
+   * - Memory to node: Comp, ReadReceipt
+     - node
+     - request ``txn_id``
+     -
+     -
+
+A flit that the node receives with a ``txn_id`` that no live tracker (or write-back queue entry on
+the memory side) expects is dropped and recorded as a protocol error (code 3). A flit whose opcode
+or state the tracker does not expect at that point is dropped and recorded with code 2.
+
+Transactions
+------------
+
+Each request opens one transaction, and the table gives its messages. The node sends a response
+only after it has every input that the response depends on. CompAck follows every CompData and
+the Comp of CleanUnique and MakeUnique, and it follows nothing else. The tracker retires once
+every message of the transaction has been received or sent, its snoops are answered, and its
+memory writes are handed to the write-back queue. A later request for the same line starts only
+after that.
+
+.. list-table:: Message sequences
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Messages
+   * - ReadShared, ReadClean, ReadOnce, ReadNoSnp, ReadUnique
+     - Node, memory node or forwarding cluster sends CompData (two beats) to R. R sends CompAck.
+   * - CleanUnique, MakeUnique
+     - Node sends Comp with the granted state in ``resp``. R sends CompAck.
+   * - Evict
+     - Node sends Comp (state I).
+   * - WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull
+     - Node sends CompDBIDResp. R sends CopyBackWrData (two beats) with its line state at that
+       moment in ``resp``.
+   * - WriteUnique*, WriteNoSnp*
+     - Node sends DBIDResp. R sends NonCopyBackWrData (two beats), or WriteDataCancel (two beats)
+       for a partial write. Node sends Comp when the write is placed.
+   * - Stashing writes
+     - As WriteUnique*, and the target cluster gets SnpStash, answers SnpResp, and on acceptance
+       gets CompData (UD) and sends CompAck. Comp to R follows the target's answer.
+   * - CleanShared, CleanInvalid, MakeInvalid
+     - Node sends Comp once memory holds the result.
+   * - AtomicStore
+     - Node sends DBIDResp. R sends NonCopyBackWrData (two beats). Node sends Comp.
+   * - AtomicLoad, AtomicSwap, AtomicCompare
+     - Node sends DBIDResp. R sends NonCopyBackWrData (two beats). Node sends CompData with the
+       old line. R sends CompAck.
+
+A copy-back response carries ``resp`` state I and ``resp_err`` OK. Comp for writes, CMOs and
+AtomicStore carries state I. A requester may send write data only after DBIDResp or CompDBIDResp,
+and must send both beats.
+
+Retry and protocol credits
+--------------------------
+
+A request is decoded when it reaches the head of the REQ buffer. A request with ``allow_retry`` = 1
+takes a free tracker of its type in the same cycle. General requests use trackers 0 to 59. Copy-
+backs use a reserved tracker (60 to 63) if one is free and a general one otherwise. Trackers held
+for a granted credit are not free. With no tracker of its type free, the node sends RetryAck
+(``pcrd_type`` = the request's type, ``qos`` = the request's QoS) and counts the requester as a
+waiter of that QoS class and type in the retry table. If the retry table has no room the request
+waits at the head of the buffer until it has.
+
+When a tracker becomes free it goes, in this order, to a back-invalidation that waits for one, to
+a PCrdGrant, and to a new request. A grant goes to the waiter chosen as follows, among the
+waiters whose type can use the free tracker (reserved trackers serve copy-back waiters only):
+
+1. A waiter that has not been granted for more than ``STARVE_THRESH`` cycles since it was counted
+   or last granted goes first, the longest-waiting first.
+2. Otherwise the highest QoS class with a waiter.
+3. Within that class, the waiter entry that was counted or granted longest ago, so requesters of
+   one class take turns.
+
+The node holds the tracker and sends PCrdGrant to the waiter with the waiter's QoS and type. A
+PCrdGrant never overtakes the RetryAck it answers. The requester then sends the request again with
+``allow_retry`` = 0 and ``pcrd_type`` set to the granted type, and it takes a held tracker of that
+type. Held trackers count as busy. A request with ``allow_retry`` = 0 for which no tracker of its
+type is held is out of protocol. The node then makes it wait at the head of the buffer for a free
+tracker.
+
+Coherence state
+---------------
+
+The node keeps three kinds of state per line: the SF entry, the SLC entry with its data, and the
+exclusive monitors. Memory holds every line that neither a cluster nor the SLC holds dirty.
+
+An SF entry has a tag, a 32-bit presence vector, a unique flag and an NRU bit. The presence vector
+is a superset of the clusters that hold the line, never a subset. The unique flag is set only with
+exactly one presence bit, and then that cluster may hold the line in UC or UD. With the unique
+flag clear every holder is SC. Clusters drop SC and UC lines without telling the node, so a
+present cluster may answer a snoop in state I. A cluster that holds a line is always present in
+its SF entry, except while an invalidating snoop to it is on its way.
+
+An SLC entry has a tag, a valid bit, a dirty bit, the partition ID of the request that allocated
+it, and a 2-bit RRIP value. The SLC is a victim cache. It is filled by copy-backs, by dirty snoop
+data that the node takes over, by the result of an atomic, by a declined stash and, when enabled,
+by instruction reads. An ordinary read that misses does not allocate. The SLC can hold a line at
+the same time as a cluster that the SF shows as unique (after WriteCleanFull, or a stash that was
+declined while the entry names the target). The node then never serves the line from the SLC
+without snooping that cluster first.
+
+The deciding pass of a request writes the final SF entry at once, with the unique flag exactly as
+it will be granted and a presence vector that covers every snoop outcome. No later pass narrows it
+for the same request. An entry whose presence vector becomes empty is invalidated. Every pass that
+writes an SF entry and leaves it valid sets its NRU bit.
+
+Terms used in the tables:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Term
+     - Meaning
+   * - SF none
+     - No SF entry for the line, or an entry with no presence bit other than R's and the unique
+       flag clear, or R is the only present cluster. "No other holder" in short.
+   * - SF shared
+     - Some cluster other than R is present and the unique flag is clear.
+   * - SF unique U
+     - Exactly one cluster U other than R is present and the unique flag is set.
+   * - SLC miss, hit C, hit D
+     - The line is not in the SLC, is there clean, or is there dirty.
+   * - memory
+     - A memory read. By direct memory transfer (DMT) when ``CTRL.DMT_EN`` is set and the read
+       does not fill the SLC: the memory node sends CompData straight to R. Otherwise the data
+       comes to a line buffer and the node sends CompData.
+   * - home data
+     - The SLC line if hit (C or D), else memory. The fallback of every snoop that brings no
+       data.
+   * - keep dirty
+     - Dirty data the node takes over: written into the SLC line if hit (dirty set), else
+       allocated as a dirty line (see Replacement), else written to memory when no way is a
+       candidate.
+   * - drop SLC
+     - The SLC line, if any, is invalidated. A dirty line is written to memory first.
+   * - discard SLC
+     - The SLC line, if any, is invalidated without a memory write.
+   * - others
+     - Every cluster present in the SF entry except R.
+   * - all present
+     - Every cluster present in the SF entry, R included.
+
+Requests from I/O requesters never set presence bits. ReadShared, ReadClean and ReadUnique from an
+I/O requester are served as ReadOnce. CleanUnique, MakeUnique, Evict and the copy-backs from an
+I/O requester are out of protocol (see Errors).
+
+Reads
+-----
+
+ReadShared and ReadClean
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ReadShared and ReadClean from cluster R (not exclusive)
+   :header-rows: 1
+   :widths: 12 10 22 24 18 14
+
+   * - SF
+     - SLC
+     - Snoops
+     - CompData to R
+     - SF after
+     - SLC after
+   * - none
+     - miss
+     - none
+     - memory. UC for ReadShared, SC for ReadClean and for an instruction fill.
+     - R present, unique iff UC
+     - unchanged, or filled clean (instruction fill)
+   * - none
+     - hit C or D
+     - none
+     - SC from the SLC
+     - R added, unique clear
+     - RRIP 0
+   * - shared
+     - miss
+     - none
+     - SC from memory
+     - R added
+     - unchanged, or instruction fill
+   * - shared
+     - hit C or D
+     - none
+     - SC from the SLC
+     - R added
+     - RRIP 0
+   * - unique U
+     - any
+     - SnpSharedFwd to U (DCT) or SnpShared to U
+     - see the snoop outcome table
+     - {U, R}, unique clear
+     - see the snoop outcome table
+
+An instruction fill happens when ``instr`` = 1, ``CTRL.INSTR_ALLOC_EN`` is set and the SLC
+misses with no other holder unique. The node then reads memory into a line buffer (never by DMT),
+allocates the line clean with RRIP 2 (see Replacement), and sends CompData from the buffer. The
+grant is SC because the SLC keeps a copy. With no candidate way the line is not allocated and the
+read is otherwise the same.
+
+.. list-table:: Snoop outcome for ReadShared and ReadClean with a unique holder U
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - U answers
+     - CompData to R
+     - Node keeps
+   * - SnpRespFwded (U was UC, now SC)
+     - SC from U, sent by U
+     - nothing
+   * - SnpRespDataFwded, ``pass_dirty`` (U was UD, now SC)
+     - SC from U, sent by U
+     - keep dirty (the snoop data)
+   * - SnpRespData SC, ``pass_dirty`` = 0 (U was UC)
+     - SC from the snoop data
+     - nothing
+   * - SnpRespData SC, ``pass_dirty`` = 1 (U was UD)
+     - SC from the snoop data
+     - keep dirty
+   * - SnpResp I or SC (no data)
+     - SC from home data (DMT allowed)
+     - nothing
+
+The forwarding form is used when ``CTRL.DCT_EN`` is set and the read is not exclusive, because
+forwarded data cannot carry EXOK. A forwarding cluster sends CompData with ``resp`` = SC,
+``dbid`` = the snoop's ``txn_id`` and ``home_nid`` = node, and R acknowledges it to the node.
+A forwarding snoop that reaches a cluster without the line in UC or UD is answered with SnpResp and
+no forwarding.
+
+Exclusive ReadShared and ReadClean (``excl`` = 1 from a cluster) behave as above with the plain
+SnpShared, set R's exclusive monitor to the line, and carry ``resp_err`` = EXOK on both beats of
+CompData, also when the data comes from memory by DMT.
+
+ReadOnce and ReadNoSnp
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ReadOnce and ReadNoSnp from any requester R
+   :header-rows: 1
+   :widths: 14 12 22 26 12 14
+
+   * - Request
+     - SF
+     - Snoops
+     - CompData to R
+     - SF after
+     - SLC after
+   * - ReadOnce
+     - unique U
+     - SnpOnce to U
+     - I, from the snoop data, or from home data if U sends none
+     - unchanged
+     - unchanged
+   * - ReadOnce
+     - none or shared
+     - none
+     - I, from the SLC if hit, else memory
+     - unchanged
+     - RRIP 0 if hit
+   * - ReadNoSnp
+     - any
+     - none
+     - I, from the SLC if hit, else memory
+     - unchanged
+     - RRIP 0 if hit
+
+A cluster answers SnpOnce from UC or UD with SnpRespData (``resp`` = its state, which it keeps,
+``pass_dirty`` = 0), and otherwise with SnpResp and its state. ReadNoSnp does not look at the SF,
+so it returns stale data for a line that a cluster holds dirty. That is the requester's choice.
+
+ReadUnique
+~~~~~~~~~~
+
+.. list-table:: ReadUnique from cluster R
+   :header-rows: 1
+   :widths: 12 10 26 30 22
+
+   * - SF
+     - SLC
+     - Snoops
+     - CompData to R
+     - SLC after
+   * - none
+     - miss
+     - none
+     - UC from memory
+     - unchanged
+   * - none
+     - hit C
+     - none
+     - UC from the SLC
+     - discard SLC
+   * - none
+     - hit D
+     - none
+     - UD from the SLC
+     - discard SLC
+   * - shared
+     - any
+     - SnpUnique to others
+     - after every answer: UD from snoop data with ``pass_dirty``, UC from clean snoop data,
+       else UD from SLC hit D, UC from SLC hit C, UC from memory
+     - drop SLC if the data came from a snoop, else discard SLC
+   * - unique U
+     - any
+     - SnpUniqueFwd to U (DCT), else SnpUnique to U
+     - forwarded by U, else as in the row above
+     - drop SLC if U forwarded or sent data, else discard SLC
+
+The SF entry after ReadUnique is R alone with the unique flag set, and every exclusive monitor on
+the line except R's own is cleared. CompData is sent only after every snooped cluster has
+answered. A cluster answers SnpUnique from UD with SnpRespData (I, ``pass_dirty`` = 1), from UC
+with SnpRespData (I, ``pass_dirty`` = 0) or SnpResp I, and otherwise with SnpResp I. It answers
+SnpUniqueFwd from UC or UD by sending CompData with its own state (UC or UD) to R and SnpRespFwded
+(I) to the node, and otherwise with SnpResp I. The node never gets the data of a forwarded
+ReadUnique.
+
+Dataless requests
+-----------------
+
+.. list-table:: CleanUnique, MakeUnique and Evict from cluster R
+   :header-rows: 1
+   :widths: 16 22 20 16 14 12
+
+   * - Request and case
+     - Snoops
+     - Response to R
+     - SF after
+     - SLC after
+     - Monitors
+   * - CleanUnique, R not present
+     - none
+     - Comp I
+     - unchanged
+     - unchanged
+     - unchanged
+   * - CleanUnique, exclusive, R's monitor does not hold the line
+     - none
+     - Comp SC, ``resp_err`` OK
+     - unchanged
+     - unchanged
+     - unchanged
+   * - CleanUnique, other cases
+     - SnpCleanInvalid to others
+     - Comp UC after every answer, EXOK if exclusive
+     - R alone, unique
+     - drop SLC
+     - every monitor on the line cleared
+   * - MakeUnique
+     - SnpMakeInvalid to others
+     - Comp UC after every answer
+     - R alone, unique (allocated if missing)
+     - discard SLC
+     - all but R's cleared
+   * - Evict, R present
+     - none
+     - Comp I
+     - R removed, unique cleared if R was unique
+     - unchanged
+     - unchanged
+   * - Evict, R not present
+     - none
+     - Comp I
+     - unchanged
+     - unchanged
+     - unchanged
+
+Comp I to a CleanUnique tells R that it lost the line to an earlier snoop. R must not write the
+line and must ask again with a read. Dirty data returned to SnpCleanInvalid is written to memory.
+A cluster answers SnpMakeInvalid with SnpResp I and never with data, whatever it held, because
+the requester will write the whole line.
+
+Copy-backs
+----------
+
+A copy-back gets CompDBIDResp from its deciding pass, which changes nothing else. The data decides
+the outcome. The data is valid when its ``resp`` state is not I, and dirty when the state is UD or
+``pass_dirty`` is set. Data that arrives with state I means that the cluster lost the line to an
+earlier snoop, and then nothing changes: no SF, SLC or memory update.
+
+.. list-table:: Copy-back data from cluster R
+   :header-rows: 1
+   :widths: 18 30 26 26
+
+   * - Request
+     - SLC
+     - Memory
+     - SF after
+   * - WriteBackFull, WriteEvictFull
+     - hit: dirty data replaces the line and sets dirty. Clean data leaves a dirty line as it is
+       and replaces a clean one. Miss: allocated with the data's dirtiness.
+     - dirty data with no candidate way is written. Clean data with no way is dropped.
+     - R removed, unique cleared
+   * - WriteBackPtl
+     - hit: the valid bytes (``be``) are merged into the line, dirty set. Miss: no allocation.
+     - on a miss the data is written with its byte enables
+     - R removed, unique cleared
+   * - WriteCleanFull
+     - as WriteBackFull
+     - as WriteBackFull
+     - unchanged (R keeps the line in UC)
+
+Full copy-backs must carry every byte enable. An update of a line already in the SLC keeps its
+RRIP value. A cluster with a copy-back outstanding answers snoops from its current state and keeps
+its data until CompDBIDResp arrives, then sends the data with the state it has at that moment.
+
+Writes
+------
+
+WriteUnique and WriteNoSnp
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deciding pass sends DBIDResp and the snoops. The completing pass runs once every snoop is
+answered and the data is in, and places the write:
+
+1. The old line is the dirty snoop data if a snoop returned any, else the SLC line if hit.
+2. The new line is the old line with the written bytes (``be``) replaced.
+3. If the SLC holds the line, the new line is written into it and marked dirty. Otherwise a full
+   line (a full write, or a partial write merged into snoop data) is written to memory, and a
+   partial write with no old line goes to memory with its own byte enables.
+4. Comp is sent to R.
+
+.. list-table:: WriteUnique and WriteNoSnp from any requester R
+   :header-rows: 1
+   :widths: 22 30 24 24
+
+   * - Request
+     - Snoops
+     - SF after
+     - Monitors
+   * - WriteUniqueFull
+     - SnpMakeInvalid to all present
+     - invalidated
+     - all but R's cleared
+   * - WriteUniquePtl
+     - SnpCleanInvalid to all present
+     - invalidated
+     - all but R's cleared
+   * - WriteNoSnpFull, WriteNoSnpPtl
+     - none
+     - unchanged
+     - all but R's cleared
+
+A partial write may send WriteDataCancel instead of data. Nothing is then written, dirty snoop
+data that came back is kept (keep dirty), and Comp is sent as usual. A WriteNoSnp to a line that a
+cluster holds is the requester's choice, as for ReadNoSnp.
+
+Stashing writes
+~~~~~~~~~~~~~~~
+
+WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stash_valid`` = 1 and
+``stash_nid`` = T, a cluster (0 to 31), offer the written line to T. With ``stash_valid`` = 0 or a
+``stash_nid`` of 32 or more they are plain WriteUniqueFull and WriteUniquePtl.
+
+1. The deciding pass sends DBIDResp, SnpMakeInvalid (full) or SnpCleanInvalid (partial) to all
+   present clusters, T included, writes the SF entry as T alone with the unique flag set
+   (allocating it if needed), and clears every monitor on the line.
+2. Once the snoops are answered and the data is in, the node builds the new line in a line
+   buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
+   line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
+3. The node sends SnpStash to T (``txn_id`` = tracker).
+4. T answers SnpResp with ``resp`` state UD to accept or I to decline. T may accept only when it
+   holds the line in I and has no request outstanding for it.
+5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
+   CompAck. The SLC does not keep the line. Decline: the node keeps the new line (keep dirty).
+6. The node sends Comp to R after T's answer.
+
+The SF entry stays T alone and unique after a decline, which the superset rule allows. A declined
+stash never loses data.
+
+Cache maintenance
+-----------------
+
+.. list-table:: CMOs from any requester R
+   :header-rows: 1
+   :widths: 16 26 30 16 12
+
+   * - Request
+     - Snoops
+     - SLC
+     - SF after
+     - Comp
+   * - CleanShared
+     - SnpCleanShared to U if SF unique U (U may be R)
+     - a dirty line is written to memory and becomes clean
+     - unchanged
+     - after the memory writes complete
+   * - CleanInvalid
+     - SnpCleanInvalid to all present
+     - drop SLC
+     - invalidated
+     - after the memory writes complete
+   * - MakeInvalid
+     - SnpMakeInvalid to all present
+     - discard SLC
+     - invalidated
+     - after every answer
+
+Dirty snoop data returned to a CMO is written to memory. A cluster answers SnpCleanShared from UD
+with SnpRespData (UC, ``pass_dirty`` = 1) and keeps the line in UC, and otherwise with SnpResp
+and its state. "Complete" means that memory has answered Comp for every write the CMO caused.
+CMOs do not change the exclusive monitors.
+
+Atomics
+-------
+
+Atomics run at the node on a line buffer. The deciding pass sends DBIDResp and SnpUnique to all
+present clusters, invalidates the SF entry and clears every monitor on the line except R's. Once
+every snoop is answered and the operand data is in, the node takes the old line from the dirty or
+clean snoop data, else from the SLC, else from memory (a read to the node). It computes the new
+line, which is then written into the SLC line if hit (dirty set, RRIP unchanged), else allocated
+as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
+whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
+
+.. list-table:: Atomic operands
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Request
+     - ``size``
+     - Operation on the *n* = 2^size bytes at ``addr`` (aligned to *n*)
+   * - AtomicStore, AtomicLoad
+     - 0 to 3
+     - ``atomic_op`` with operand *d* from the write data at the same bytes
+   * - AtomicSwap
+     - 0 to 3
+     - the bytes are replaced by the write data at the same bytes
+   * - AtomicCompare
+     - 1 to 5
+     - *n* is the compare and swap data together. With *h* = *n*/2 and ``addr`` aligned to
+       *h*, the *h* bytes at ``addr`` are compared with the write data at the same bytes, and if
+       equal they are replaced by the write data in the other half of the *n*-aligned window
+       that holds ``addr``.
+
+For example, a 16-byte compare-and-swap (``size`` = 5, *h* = 16) at ``addr`` = 0x1030 compares
+bytes 0x30 to 0x3F of the line with the write data at bytes 0x30 to 0x3F, and the swap value is
+the write data at bytes 0x20 to 0x2F. Values are little-endian. The write data beats carry every
+operand byte at its own line offset and the byte enables of those bytes. A size or alignment
+outside the table, or an ``atomic_op`` of 8 or more, is a protocol error (code 6). The node still
+takes the data, changes nothing and answers with ``resp_err`` NDERR (CompData with zero data).
+
+Exclusive monitors
+------------------
+
+Each cluster has one exclusive monitor that holds at most one line. An exclusive ReadShared or
+ReadClean sets R's monitor to the line and replaces what it held. An exclusive CleanUnique passes
+only when R is present and its monitor holds the line. The tables above say which requests clear
+monitors. The ``excl`` bit of any other opcode, and of any request from an I/O requester, is
+ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
+
+Back-invalidation
+-----------------
+
+A request that needs a new SF entry in a full set takes a victim entry (see Replacement). The
+victim's tag, presence vector and unique flag move to a back-invalidation, which takes any free
+tracker (reserved ones included) ahead of any PCrdGrant, and the new entry takes the way in the
+same pass. If no tracker is free the pass replays. The back-invalidation sends SnpCleanInvalid to
+every cluster present in the victim entry and writes returned dirty data to memory. Clean data is
+dropped. A request for the victim line that arrives meanwhile waits behind it.
