@@ -983,8 +983,7 @@ Terms used in the tables:
    * - Term
      - Meaning
    * - SF none
-     - No SF entry for the line, or an entry with no presence bit other than R's and the unique
-       flag clear, or R is the only present cluster. "No other holder" in short.
+     - No cluster other than R is present: there is no entry, or the entry shows R alone.
    * - SF shared
      - Some cluster other than R is present and the unique flag is clear.
    * - SF unique U
@@ -1350,7 +1349,7 @@ Cache maintenance
      - SF after
      - Comp
    * - CleanShared
-     - SnpCleanShared to U if SF unique U (U may be R)
+     - SnpCleanShared to the present cluster if the unique flag is set (R included)
      - a dirty line is written to memory and becomes clean
      - unchanged
      - after the memory writes complete
@@ -1426,3 +1425,322 @@ tracker (reserved ones included) ahead of any PCrdGrant, and the new entry takes
 same pass. If no tracker is free the pass replays. The back-invalidation sends SnpCleanInvalid to
 every cluster present in the victim entry and writes returned dirty data to memory. Clean data is
 dropped. A request for the victim line that arrives meanwhile waits behind it.
+
+Arrays and replacement
+----------------------
+
+Both arrays index their sets with a hash of the line address, and the tag keeps every line bit
+above the index, so the line of an entry is rebuilt from its set and tag. The hashes are the XOR of
+consecutive index-wide chunks of the line address, starting at bit 0 (``shn_slc_set`` and
+``shn_sf_set`` in the package).
+
+.. list-table:: Set index and tag
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Array
+     - Set index
+     - Tag
+   * - SLC, 2,048 sets
+     - PA[16:6] ^ PA[27:17] ^ PA[38:28] ^ {2'b0, PA[47:39]}
+     - PA[47:17], 31 bits
+   * - SF, 4,096 sets
+     - PA[17:6] ^ PA[29:18] ^ PA[41:30] ^ {6'b0, PA[47:42]}
+     - PA[47:18], 30 bits
+   * - SLC, reduced (64 sets)
+     - XOR of 6-bit chunks of PA[47:6]
+     - PA[47:12]
+   * - SF, reduced (128 sets)
+     - XOR of 7-bit chunks of PA[47:6]
+     - PA[47:13]
+
+For example, line address 0x0000_0000_1234 (PA 0x48D00) has SLC set 0x234 ^ 0x002 = 0x236 and SF
+set 0x234 ^ 0x001 = 0x235. The reduced sizes are built with ``SHN_SMALL_ARRAYS`` for the layout
+run and keep every other rule.
+
+**SLC replacement.** Each entry has a 2-bit RRIP value. An allocated line starts at 2, and a read
+whose deciding pass serves it from the SLC sets its line to 0. Other updates of a line in place
+keep the value. To allocate, the node first forms the candidate ways:
+
+1. ways whose bit is set in the way mask of the request's partition,
+2. in a way group that is on and not closing,
+3. not locked by another tracker,
+4. and, if the partition's occupancy has reached its capacity limit, only ways that hold a valid
+   line of the same partition.
+
+The lowest-numbered invalid candidate is taken if there is one. Otherwise every valid candidate is
+aged by the same amount until the oldest reaches 3, the aged values are written back, and the
+lowest-numbered candidate at 3 is the victim. With no candidate the line is not allocated, and
+its data goes to memory if dirty. A valid victim is evicted: written to memory if dirty, and its
+partition's occupancy falls by one. For example, candidates with RRIP values {1, 2, 0, 2} in ways
+4 to 7 age by one to {2, 3, 1, 3}, and way 5 is the victim.
+
+**SF replacement.** A request that needs a new entry takes the lowest-numbered invalid way of its
+set. In a full set the victim is the lowest-numbered way that no tracker locks and whose NRU bit
+is clear, or the lowest-numbered unlocked way if every NRU bit is set. A pass that writes an entry
+and leaves it valid sets the entry's NRU bit, and when that makes every valid entry of the set
+have the bit, every other entry's bit is cleared.
+
+**Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
+retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
+the line of any live tracker is not taken either: the pass replays instead. Locks depend on
+timing, so a model predicts the victim by applying the rules above with some subset of the ways
+that other live trackers may lock left out, and accepts the node's choice if one such subset gives
+it. Replays never change the outcome, only its timing.
+
+Partitions
+----------
+
+Each of the 64 partitions has a way mask (16 bits), a capacity limit in lines, a memory bandwidth
+limit and an occupancy count. The occupancy counts the valid SLC lines that carry the partition's
+ID. It rises by one for each allocation and falls by one for each eviction or invalidation of
+such a line. The bandwidth limit is the number of memory requests the partition may send in each
+window of ``BW_WINDOW`` cycles. A partition over its limit yields to the others at the memory
+request arbiter, which changes only timing. A limit of 0 means no limit. After reset every entry
+has way mask 0xFFFF, capacity limit equal to the number of SLC lines (32,768, or 1,024 at the
+reduced size), bandwidth limit 0 and occupancy 0.
+
+Memory port
+-----------
+
+The memory map has eight regions (``MMAP_*`` registers). A region matches when it is valid and
+``BASE`` <= PA[47:12] <= ``LIMIT``, so regions are whole 4 KiB pages and ``LIMIT`` is the last
+page of the region. The lowest-numbered matching region is used. In that region the memory node is
+
+  node = (``FIRST_NODE`` + ((PA >> (8 + ``GRANULE``)) mod 2^``NODE_CNT``)) mod 8
+
+so consecutive granules of 2^(8 + ``GRANULE``) bytes (256 B to 4 KiB) go round the
+2^``NODE_CNT`` nodes (1, 2, 4 or 8). An address that matches no region is unmapped (see Errors).
+After reset region 0 maps every address to memory node 0.
+
+.. list-table:: Requests the node sends on ``mem_req``
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Purpose
+     - Opcode
+     - Memory node's answer
+   * - Read by DMT, grant I
+     - ReadNoSnp
+     - CompData to ``return_nid``, ``resp`` = I
+   * - Read by DMT, grant SC
+     - ReadClean
+     - CompData to ``return_nid``, ``resp`` = SC
+   * - Read by DMT, grant UC
+     - ReadUnique
+     - CompData to ``return_nid``, ``resp`` = UC
+   * - Read to the node
+     - ReadNoSnp
+     - CompData to the node, ``resp`` = I
+   * - Full line write
+     - WriteNoSnpFull
+     - Comp once the line is written
+   * - Partial write
+     - WriteNoSnpPtl
+     - Comp once the enabled bytes are written
+
+Every memory request has ``addr`` = the line address with PA[5:0] = 0, ``size`` = 6, the
+request's ``qos`` and ``part_id``, ``allow_retry`` = 1 and ``exp_comp_ack`` = 0. A DMT read for an
+exclusive request has ``excl`` = 1, and the memory node then answers with ``resp_err`` = EXOK.
+Memory read data carries its poison bits, and a memory node reports an error in ``resp_err``
+(DERR on a beat, NDERR for the whole access). A memory node may send ReadReceipt, which the node
+ignores. The memory node returns CompData beats with every byte enable set.
+
+Every write to memory goes through the write-back queue (16 entries): SLC victims, flushes,
+back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
+is taken by the deciding or completing pass that decides the write, before the data has left the
+data array or line buffer, and it is freed when memory answers Comp. Write data beats follow their
+request on ``mem_dat_out`` with ``txn_id`` = 64 + entry.
+
+Ordering
+--------
+
+Requests for one line are served one at a time in the order in which the node takes them from the
+REQ buffer. A retried request takes its place when it is sent again. Requests for different lines
+may complete in any order. A requester may have several requests outstanding, but at most one per
+line. The table gives the outcome wherever requests can meet on a line or a shared resource.
+
+.. list-table:: Where requests meet
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Meeting point
+     - Outcome
+   * - One line
+     - Strict arrival order. A request acts only after every earlier request for the line has
+       retired, so it sees their final SF, SLC and memory state.
+   * - Back-invalidation and a request for the victim line
+     - The back-invalidation goes first. The request then misses the SF.
+   * - Tracker pool
+     - A freed tracker goes to a waiting back-invalidation, then a PCrdGrant, then a new
+       request. Which free tracker is taken is free.
+   * - Retry and credit grant
+     - As in Retry and protocol credits. A new request that meets waiters and no free tracker
+       gets RetryAck even if it has a higher QoS than the waiters.
+   * - Line buffers (32)
+     - A pass that needs a buffer when none is free replays. Replays run oldest tracker first, so
+       the order in which waiting trackers get buffers is their age order.
+   * - Write-back queue
+     - A request whose line has an entry waits until memory has answered Comp for it, so no read
+       or later write overtakes a write-back. A pass, a flush pass included, takes an entry only
+       when a line buffer for the data is already allocated, and one that finds the queue full
+       replays. The queue drains on its own.
+   * - Data-array ways
+     - A hit and a fill never use one way at once, because the fill's way is locked and a locked
+       way is never a victim. Scrub and flush skip locked ways.
+   * - SLC and SF victims
+     - Never a locked way, never the line of a live tracker (see Locks).
+   * - Way-group power-down
+     - No fill is allocated in a closing group. A fill allocated before the group closed
+       finishes before the flush reaches its set. Hits on lines of a closing group proceed.
+   * - Copy-back and snoop on one line
+     - The snoop is answered from the cluster's state at that time, the copy-back data then
+       carries state I and changes nothing.
+   * - APB write to a live table
+     - A register takes its new value at the end of the access cycle and units use it from the
+       next cycle. A request keeps what its deciding pass decided (DMT, DCT, instruction fill,
+       victim). A way mask or capacity change affects later victim choices only and moves no
+       line. A memory-map region must not be changed while requests to it are in flight, and
+       if it is, each such request uses the old or the new region. A partition write and an
+       occupancy change in one cycle both take effect.
+   * - Responses of one transaction
+     - DBIDResp comes before Comp. The two beats of CompData may come in either order. There is
+       no order between the node's RSP, SNP and DAT channels, or between a CompData sent by
+       a memory node or cluster and later flits from the node.
+   * - Error record or status clear and a new report in one cycle
+     - The report wins: the record is captured, and the status bit stays set.
+   * - Counter write and an event in one cycle
+     - The write wins, and the event is not counted.
+
+Errors
+------
+
+**SLC data errors.** Every 64-bit word in the data array has SECDED check bits and a poison bit.
+A single-bit error is corrected before the data is used, the corrected word is written back, and
+a corrected-error record is made. A double-bit error sets the word's poison bit in the outgoing
+data and in the array, sets ``resp_err`` = DERR on that beat of a CompData, and makes an
+uncorrected-error record. The record address is the byte address of the lowest failing word
+(line address, beat and word), and the info field holds that word's syndrome. A scrub step puts
+{set, way, beat, word, 3'b000} in the address field instead of the line address. A poisoned word
+stays poisoned wherever it goes (SLC, memory, requester) until it is overwritten, and a later
+read of it carries the poison bit with ``resp_err`` OK.
+
+**Unmapped addresses.** The memory map is consulted only when memory must be read or written.
+A read whose data must come from memory gets CompData with zero data and ``resp_err`` = NDERR on
+both beats and still expects CompAck. A write, atomic or CMO whose own memory access is unmapped
+changes nothing in memory and gets ``resp_err`` = NDERR in its Comp or CompData. A write-back of a
+victim or of back-invalidation data to an unmapped address is dropped. Each case makes an
+unmapped-address record with the line address and the request opcode as info.
+
+**Memory errors.** CompData to the node or Comp for a write with ``resp_err`` DERR or NDERR makes
+a memory-error record with the line address and info = {memory node, ``resp_err``} (bits [4:2] and
+[1:0]). Read data with errors is passed to the requester with the same ``resp_err`` per beat and
+is not filled into the SLC. The node does not see DMT data, so errors in it are the requester's.
+
+**Protocol errors.** The node drops or answers what it did not expect, and makes a protocol-error
+record with the code below in info bits [3:0].
+
+.. list-table:: Protocol error codes
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Code
+     - Case
+     - Action
+   * - 1
+     - Illegal request opcode
+     - Comp with NDERR, no other change
+   * - 2
+     - Response or data that the tracker does not expect
+     - Dropped
+   * - 3
+     - Response or data for no live tracker or queue entry
+     - Dropped
+   * - 4
+     - CleanUnique, MakeUnique, Evict or a copy-back from an I/O requester
+     - Comp (CompDBIDResp for copy-backs, whose data is then dropped) with NDERR, no other change
+   * - 5
+     - Flit without a credit, or while link-up is low
+     - Dropped
+   * - 6
+     - Atomic with an illegal size, alignment or operation
+     - As in Atomics
+
+Every error report sets its kind's bit in ``IRQ_STATUS``. The first report of a kind fills the
+kind's record, later ones count and set its overflow flag (see Registers).
+
+Reset
+-----
+
+``rst_ni`` resets the whole node, which has one clock domain. While it is low, and while the node
+initializes its arrays afterwards, no port accepts a transfer: every ``*_lnkup_o`` is low, no
+credit is returned, no flit is sent, ``pready_o`` is low, ``qacceptn_o`` is high and ``qdeny_o``
+and ``qactive_o`` are low. Link-up drops asynchronously with ``rst_ni``.
+
+After ``rst_ni`` rises the node writes every SLC tag and SF row to invalid, one row per bank a
+cycle, which takes 256 cycles at full size and 8 at the reduced size. Then ``STATUS.INIT_DONE``
+and every inbound link-up rise, and each inbound channel returns its 8 credits, one per cycle.
+The first request can therefore arrive a few cycles after link-up rises. Data-array and
+line-buffer contents are not initialized and are never read before they are written.
+
+The APB port works from the first cycle after reset: a transfer whose setup cycle is the first
+cycle after ``rst_ni`` rises completes in its access cycle without wait states, with the
+register's reset value for a read. An inbound flit sent in the first cycle after reset is dropped,
+because link-up is still low (code 5). On an outbound channel the node sends nothing until the
+receiver's link-up is high and it has credits.
+
+A reset in mid-traffic loses every transaction, the SLC contents (dirty lines included), the SF,
+the monitors and the records. The link partners see link-up fall, forget their credits and
+in-flight flits, and must not expect answers to requests sent before. Memory keeps what it had.
+
+Power
+-----
+
+**Clock enables.** Each unit has its own clock gate. Its enable is high while the unit is busy or
+has a valid input and stays high for ``CTRL.CG_HOLD`` more cycles (0 to 15). Every enable is low
+within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
+in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration unit's clock on.
+The link buffers, credit counters, power controller and scrub timer run on the free-running
+clock.
+
+**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber takes one step every
+``SCRUB_INTERVAL`` cycles (0 acts as 1), walking the SLC sets in order and wrapping. A step reads
+and rewrites every valid, unlocked way of its set in the powered-up groups, corrects single-bit
+errors and poisons double-bit ones, with records as above. Flush and scrub passes get a pipeline
+slot at least once every ``FLUSH_RATE`` cycles while they wait (0 acts as 1).
+
+**Q-channel.** The node follows the usual four-phase handshake, and it starts in the run state
+with ``qacceptn_o`` high.
+
+1. The controller lowers ``qreqn_i``.
+2. The node denies (raises ``qdeny_o``) while any deny condition holds, and otherwise accepts:
+   it puts every RAM group in RETAIN and lowers ``qacceptn_o``. The node is then stopped.
+3. After a deny the controller raises ``qreqn_i`` and the node lowers ``qdeny_o``. After an
+   accept the controller raises ``qreqn_i`` when it wants the node back, and the node returns
+   its RAM groups to their previous states and raises ``qacceptn_o``.
+
+The deny conditions are: a tracker busy or held for a granted credit, a flit in any inbound
+buffer, a write-back queue entry, an outbound credit counter below its full value (8), array
+initialization, a flush, and a scrub step in flight. ``qactive_o`` is the OR of every inbound
+``flitpend_i`` and of any busy tracker, and it is combinational from the flit-pending inputs so
+that the controller can wake the node. A sender must not send to a stopped node and must hold
+``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
+``qactive_o`` and is served after the node runs again.
+
+**Way-group power-down.** The 16 data ways form four groups (ways 4g to 4g+3). Setting
+``WAYGRP_CTRL.OFF_REQ[g]`` powers group *g* down:
+
+1. The group closes to allocation at once, and ``WAYGRP_STATUS.BUSY[g]`` rises.
+2. The node waits until no tracker holds a way of the group.
+3. The flush walk sends one pass per set. A pass writes back the group's dirty lines through the
+   write-back queue and invalidates the group's four ways. A pass that finds a locked way of the
+   group replays that set, and the walk goes on until every set has been flushed whole.
+4. The group goes OFF only when every set was flushed whole, no tracker holds a way in it, no
+   write-back queue entry still has its data in the group, and no data-array operation on it is
+   pending. ``sram_pwr_o[g]`` becomes OFF, ``WAYGRP_STATUS.OFF[g]`` rises and ``BUSY[g]`` falls.
+
+Clearing ``OFF_REQ[g]`` powers the group up: ``BUSY[g]`` rises, ``sram_pwr_o[g]`` becomes ON, and
+after ``PWR_UP_DELAY`` cycles the group opens for allocation with every way invalid, ``OFF[g]`` and
+``BUSY[g]`` fall. A change of ``OFF_REQ[g]`` during a transition is acted on when the transition
+ends. Lines flushed by the walk leave their partition's occupancy and are not counted as SLC
+evictions. A group that is OFF is never accessed.
