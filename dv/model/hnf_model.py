@@ -224,7 +224,7 @@ class HomeModel:
 
         if owner is not None:
             plan.snoop_targets = [owner]
-            plan.forward = self.cfg.dct_en
+            plan.forward = self.cfg.dct_en and not request.excl
             plan.snoop_op = "SnpSharedFwd" if plan.forward else "SnpShared"
             plan.source = "snoop_fwd" if plan.forward else "snoop_data"
             plan.fallback = "slc" if plan.slc_hit else memory_source

@@ -154,8 +154,8 @@ class Outbound:
             flit = unpack(self.channel, word)
             if not self.up:
                 self.errors.append(f"{cycle}: {self.name} sent {flit} while the link is down")
-            if not self.pend_q and self.check_pending:
-                self.errors.append(f"{cycle}: {self.name} sent {flit} without flit-pending a cycle before")
+            if not pending and self.check_pending:
+                self.errors.append(f"{cycle}: {self.name} sent {flit} with flit-pending low")
             pool = self.pool_of(flit) if self.pool_of else 0
             if self.has_credits:
                 if pool is None or not 0 <= pool < self.pools:

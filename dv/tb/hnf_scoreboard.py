@@ -202,6 +202,8 @@ class Scoreboard:
         if hasattr(owner, "presence"):
             back_inv = owner
             self._bind_tracker(back_inv, flit["txn_id"], f"snoop {flit}")
+            if flit["qos"] != 15:
+                self.fail(f"back-invalidation snoop {flit} has QoS {flit['qos']}, expected 15")
             if name != "SnpCleanInvalid":
                 self.fail(f"back-invalidation of {line:#x} sent {name}, expected SnpCleanInvalid")
             if target not in back_inv.targets():
@@ -224,6 +226,8 @@ class Scoreboard:
             self.fail(f"{txn}: forwarding snoop {flit} names the wrong requester")
         if flit["src_id"] != self.node_id:
             self.fail(f"snoop {flit} src_id is not the node's ID {self.node_id:#x}")
+        if flit["qos"] != txn.qos:
+            self.fail(f"{txn}: snoop {flit} QoS differs from the request's {txn.qos}")
         plan.snooped.add(target)
 
     def snoop_answer(self, agent, flit, old_state, final_state, pass_dirty, data, forwarded, cycle):
@@ -264,6 +268,8 @@ class Scoreboard:
         if plan.mem_reads:
             self.fail(f"{owner}: second memory read {flit}")
         plan.mem_reads += 1
+        if flit["qos"] != owner.qos:
+            self.fail(f"{owner}: memory read {flit} QoS differs from the request's {owner.qos}")
         expected_node = self.model.cfg.mem_node(owner.addr)
         if node.number != expected_node:
             self.fail(f"{owner}: memory read went to node {node.number}, the map says {expected_node}")
@@ -334,6 +340,8 @@ class Scoreboard:
                 want_err = plan.beat_err[beat]
             if flit["resp_err"] != want_err:
                 self.fail(f"{txn}: beat {beat} resp_err {flit['resp_err']}, expected {want_err}")
+            if origin == "node" and flit["qos"] != txn.qos:
+                self.fail(f"{txn}: beat {beat} QoS {flit['qos']}, expected the request's {txn.qos}")
             if flit["be"] != BE_ALL:
                 self.fail(f"{txn}: beat {beat} byte enables {flit['be']:#x}")
             if flit["tgt_id"] != txn.src or flit["txn_id"] != txn.txn_id:

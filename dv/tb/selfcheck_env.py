@@ -163,14 +163,14 @@ class StandIn:
             self.bi_count = getattr(self, "bi_count", 0) + 1
             for cluster in back_inv.targets():
                 self.queues["snp_out"].append(SNP.pack(tgt_id=cluster, src_id=0x40, txn_id=60 + self.bi_count % 4,
-                                                       opcode=SNP_OP["SnpCleanInvalid"], addr=back_inv.line))
+                                                       opcode=SNP_OP["SnpCleanInvalid"], addr=back_inv.line, qos=15))
             self.bis = getattr(self, "bis", {})
             self.bis[60 + self.bi_count % 4] = back_inv
         if plan.snoop_targets:
             for cluster in plan.snoop_targets:
                 self.queues["snp_out"].append(SNP.pack(
                     tgt_id=cluster, src_id=0x40, txn_id=request.trk, opcode=SNP_OP[plan.snoop_op],
-                    addr=request.line, fwd_nid=request.src, fwd_txn_id=request.txn_id))
+                    addr=request.line, fwd_nid=request.src, fwd_txn_id=request.txn_id, qos=request.qos))
         else:
             self._serve(request, plan.source)
 
@@ -179,7 +179,7 @@ class StandIn:
         if source in ("slc", "err", "snoop_lb", "mem_node_done"):
             for beat in range(2):
                 self.queues["dat_out"].append(DAT.pack(
-                    tgt_id=request.src, src_id=0x40, txn_id=request.txn_id, home_nid=0x40,
+                    tgt_id=request.src, src_id=0x40, txn_id=request.txn_id, home_nid=0x40, qos=request.qos,
                     opcode=DAT_OP["CompData"], resp_err=plan.beat_err[beat], resp=resp(plan.grant), dbid=request.trk,
                     data_id=beat, be=BE_ALL, data=beat_data(plan.data or 0, beat),
                     poison=beat_poison(plan.poison, beat)))
@@ -188,7 +188,8 @@ class StandIn:
             self.queues["mem_req"].append(REQ.pack(
                 tgt_id=self.model.cfg.mem_node(request.addr), src_id=0x40, txn_id=request.trk,
                 return_nid=request.src if direct else 0x40, return_txn_id=request.txn_id,
-                opcode=REQ_OP["ReadNoSnp"], addr=request.addr & ~0x3F, excl=request.excl, size=6))
+                opcode=REQ_OP["ReadNoSnp"], addr=request.addr & ~0x3F, excl=request.excl, size=6,
+                qos=request.qos))
 
     def _on_rsp_in(self, flit):
         name = {v: k for k, v in RSP_OP.items()}[flit["opcode"]]
