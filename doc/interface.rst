@@ -1744,3 +1744,287 @@ after ``PWR_UP_DELAY`` cycles the group opens for allocation with every way inva
 ``BUSY[g]`` fall. A change of ``OFF_REQ[g]`` during a transition is acted on when the transition
 ends. Lines flushed by the walk leave their partition's occupancy and are not counted as SLC
 evictions. A group that is OFF is never accessed.
+
+Registers
+---------
+
+The APB port decodes ``paddr_i[15:2]``. Every register is 32 bits, and bits not listed read as
+zero and ignore writes. Access types: RO read-only (writes ignored without an error), RW
+read/write, W1C read, write 1 to clear, WC read, any write clears. Any address not in the tables
+answers ``pslverr_o``. A write honours ``pstrb_i``, so a byte lane whose strobe is low keeps its
+value (and a W1C lane clears nothing).
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 14 22 8 56
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x53484E46
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - [15:8] major = 1, [7:0] minor = 0
+   * - 0x0008
+     - ``NODE``
+     - RO
+     - [6:0] ``node_id_i``
+   * - 0x000C
+     - ``SIZES``
+     - RO
+     - [4:0] SLC set-index bits (11, or 6 reduced), [12:8] SF set-index bits (12, or 7),
+       [20:16] SLC ways (16), [30:24] trackers (64)
+   * - 0x0010
+     - ``CTRL``
+     - RW
+     - see below
+   * - 0x0014
+     - ``SCRUB_INTERVAL``
+     - RW
+     - [15:0] cycles between scrub steps, reset 0x1000
+   * - 0x0018
+     - ``STARVE_THRESH``
+     - RW
+     - [15:0] retry starvation threshold in cycles, reset 0x0100
+   * - 0x001C
+     - ``FLUSH_RATE``
+     - RW
+     - [7:0] minimum rate of flush and scrub passes, one per this many cycles, reset 0x10
+   * - 0x0020
+     - ``BW_WINDOW``
+     - RW
+     - [15:0] bandwidth window in cycles, reset 0x0400
+   * - 0x0024
+     - ``PWR_UP_DELAY``
+     - RW
+     - [15:0] way-group power-up delay in cycles, reset 0x0040
+   * - 0x0028
+     - ``WAYGRP_CTRL``
+     - RW
+     - [3:0] ``OFF_REQ``, one bit per way group, reset 0
+   * - 0x002C
+     - ``WAYGRP_STATUS``
+     - RO
+     - [3:0] ``OFF``, group is powered down. [7:4] ``BUSY``, a power-down or power-up is in
+       progress.
+   * - 0x0030
+     - ``STATUS``
+     - RO
+     - [0] ``INIT_DONE``, array initialization after reset is over
+   * - 0x0100 + 0x20 r
+     - ``MMAP_BASE_LO`` r
+     - RW
+     - [31:12] base PA[31:12] of region r (0 to 7)
+   * - 0x0104 + 0x20 r
+     - ``MMAP_BASE_HI`` r
+     - RW
+     - [15:0] base PA[47:32]
+   * - 0x0108 + 0x20 r
+     - ``MMAP_LIMIT_LO`` r
+     - RW
+     - [31:12] limit PA[31:12], the last 4 KiB page of the region
+   * - 0x010C + 0x20 r
+     - ``MMAP_LIMIT_HI`` r
+     - RW
+     - [15:0] limit PA[47:32]
+   * - 0x0110 + 0x20 r
+     - ``MMAP_CTRL`` r
+     - RW
+     - [0] ``VALID``, [6:4] ``FIRST_NODE``, [9:8] ``NODE_CNT`` (log2 of 1, 2, 4 or 8 nodes),
+       [14:12] ``GRANULE`` (log2 of the granule over 256 B, 0 to 4). A write of 5 to 7 stores 4.
+   * - 0x0200
+     - ``PART_SEL``
+     - RW
+     - [5:0] partition entry shown in the window below, reset 0
+   * - 0x0204
+     - ``PART_WAY_MASK``
+     - RW
+     - [15:0] way mask of the selected partition
+   * - 0x0208
+     - ``PART_CAP_LIMIT``
+     - RW
+     - [31:0] capacity limit in lines of the selected partition
+   * - 0x020C
+     - ``PART_BW_LIMIT``
+     - RW
+     - [31:0] memory requests per bandwidth window, 0 for no limit
+   * - 0x0210
+     - ``PART_OCCUPANCY``
+     - RO
+     - [31:0] valid SLC lines of the selected partition
+   * - 0x0300 + 0x20 k
+     - ``ERR_STATUS`` k
+     - W1C
+     - [0] ``VALID``, the record holds an error. [1] ``OVERFLOW``, another error of the kind
+       came while ``VALID`` was set.
+   * - 0x0304 + 0x20 k
+     - ``ERR_COUNT`` k
+     - WC
+     - [15:0] errors of the kind reported, saturating at 0xFFFF
+   * - 0x0308 + 0x20 k
+     - ``ERR_ADDR_LO`` k
+     - RO
+     - [31:0] address bits [31:0] of the recorded error
+   * - 0x030C + 0x20 k
+     - ``ERR_ADDR_HI`` k
+     - RO
+     - [15:0] address bits [47:32]
+   * - 0x0310 + 0x20 k
+     - ``ERR_INFO`` k
+     - RO
+     - [7:0] syndrome, protocol error code, opcode or memory answer (see Errors)
+   * - 0x0400
+     - ``IRQ_STATUS``
+     - W1C
+     - [4:0] ``ERR``, an error of kind k was reported. [15:8] ``EVT_OVF``, counter c wrapped.
+   * - 0x0404
+     - ``IRQ_ENABLE``
+     - RW
+     - Same layout, reset 0x0000001E (every error kind but corrected errors)
+   * - 0x0500 + 8 c
+     - ``EVT_SEL`` c
+     - RW
+     - [5:0] event counted by counter c (0 to 7), from the event table, reset 0
+   * - 0x0504 + 8 c
+     - ``EVT_CNT`` c
+     - RW
+     - [31:0] count, reset 0
+
+Reset values are zero where none is given. Error kinds k are 0 corrected SLC error, 1
+uncorrected SLC error, 2 protocol error, 3 unmapped address, 4 memory error response
+(``shn_err_kind_e``). The register header ``include/shn_hnf_regs.h`` has the same offsets and
+masks.
+
+.. list-table:: ``CTRL`` fields
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [0]
+     - ``DMT_EN``
+     - 1
+     - Reads from memory go by direct memory transfer.
+   * - [1]
+     - ``DCT_EN``
+     - 1
+     - Reads with a unique holder use forwarding snoops.
+   * - [2]
+     - ``INSTR_ALLOC_EN``
+     - 0
+     - Instruction reads that miss allocate in the SLC.
+   * - [3]
+     - ``SCRUB_EN``
+     - 0
+     - The patrol scrubber runs.
+   * - [11:8]
+     - ``CG_HOLD``
+     - 4
+     - Idle cycles a unit clock stays enabled.
+
+**Partition window.** ``PART_SEL`` selects an entry, and the next four registers read it and
+write it. A write to ``PART_WAY_MASK``, ``PART_CAP_LIMIT`` or ``PART_BW_LIMIT`` updates that field
+of the selected entry (merged with the current value under the byte strobes) from the next cycle.
+The partitioning unit holds the entries and their reset values (see Partitions).
+
+**Error records.** A record captures the first report of its kind while ``VALID`` is clear:
+address and info are stored and ``VALID`` is set. A report while ``VALID`` is set only sets
+``OVERFLOW``. Every report adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS.ERR[k]``. Clearing
+``VALID`` re-arms the record. Reports reach the records two cycles after the event, and at most one
+report of each kind is made per cycle.
+
+**Interrupts.** ``irq_err_o`` is high while ``IRQ_STATUS[4:0] & IRQ_ENABLE[4:0]`` is not zero, and
+``irq_evt_o`` while ``IRQ_STATUS[15:8] & IRQ_ENABLE[15:8]`` is not zero. Both are levels that
+fall when software clears the status bits.
+
+**Event counters.** Counter c adds one in each cycle in which its selected event occurs, two
+cycles after the event. A count that wraps from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
+A select value of 0 or of 24 and above counts nothing. Software may write a count, for example
+0xFFFFFFF0 to see an overflow soon.
+
+.. list-table:: Events, ``shn_evt_e``
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Event
+     - Counted once per
+   * - 0
+     - ``EVT_NONE``
+     - never
+   * - 1
+     - ``EVT_SLC_HIT``
+     - deciding pass of a request that finds its line in the SLC
+   * - 2
+     - ``EVT_SLC_MISS``
+     - deciding pass of a request that does not
+   * - 3
+     - ``EVT_SLC_READ_HIT``
+     - as ``EVT_SLC_HIT``, for ReadShared, ReadClean, ReadOnce, ReadNoSnp and ReadUnique only
+   * - 4
+     - ``EVT_SLC_READ_MISS``
+     - as ``EVT_SLC_MISS``, for the same reads
+   * - 5
+     - ``EVT_SLC_FILL``
+     - line allocated in an SLC way
+   * - 6
+     - ``EVT_SLC_EVICT``
+     - valid line displaced by an allocation
+   * - 7
+     - ``EVT_SF_ALLOC``
+     - SF entry allocated
+   * - 8
+     - ``EVT_SF_BACK_INV``
+     - back-invalidation started
+   * - 9
+     - ``EVT_SNP_SENT``
+     - snoop flit sent
+   * - 10
+     - ``EVT_RETRY``
+     - RetryAck decided
+   * - 11
+     - ``EVT_PCRD_GRANT``
+     - PCrdGrant decided
+   * - 12
+     - ``EVT_MEM_READ``
+     - memory read request sent
+   * - 13
+     - ``EVT_MEM_WRITE``
+     - memory write request sent
+   * - 14
+     - ``EVT_ECC_CE``
+     - corrected-error report (the reports that ``ERR_COUNT`` 0 counts)
+   * - 15
+     - ``EVT_ECC_UE``
+     - uncorrected-error report
+   * - 16
+     - ``EVT_TRK_ALLOC``
+     - tracker allocated, to a request or a back-invalidation
+   * - 17
+     - ``EVT_TRK_OCCUPANCY``
+     - cycle in which at least one tracker is busy
+   * - 18
+     - ``EVT_PIPE_PASS``
+     - tag-pipeline pass, replays included
+   * - 19
+     - ``EVT_PIPE_REPLAY``
+     - pass that replays
+   * - 20
+     - ``EVT_SET_STALL``
+     - cycle in which a pass waits behind an older pass to the same set
+   * - 21
+     - ``EVT_DMT``
+     - memory read sent by direct memory transfer
+   * - 22
+     - ``EVT_DCT``
+     - forwarding snoop sent
+   * - 23
+     - ``EVT_CYCLES``
+     - cycle
