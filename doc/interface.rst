@@ -1937,15 +1937,15 @@ The partitioning unit holds the entries and their reset values (see Partitions).
 **Error records.** A record captures the first report of its kind while ``VALID`` is clear:
 address and info are stored and ``VALID`` is set. A report while ``VALID`` is set only sets
 ``OVERFLOW``. Every report adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS.ERR[k]``. Clearing
-``VALID`` re-arms the record. Reports reach the records two cycles after the event, and at most one
-report of each kind is made per cycle.
+``VALID`` re-arms the record. Reports reach the records a few cycles after the event, and at most
+one report of each kind is made per cycle.
 
 **Interrupts.** ``irq_err_o`` is high while ``IRQ_STATUS[4:0] & IRQ_ENABLE[4:0]`` is not zero, and
 ``irq_evt_o`` while ``IRQ_STATUS[15:8] & IRQ_ENABLE[15:8]`` is not zero. Both are levels that
 fall when software clears the status bits.
 
-**Event counters.** Counter c adds one in each cycle in which its selected event occurs, two
-cycles after the event. A count that wraps from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
+**Event counters.** Counter c adds one in each cycle in which its selected event occurs, a few
+cycles after the event (two cycles after it reaches the configuration unit). A count that wraps from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
 A select value of 0 or of 24 and above counts nothing. Software may write a count, for example
 0xFFFFFFF0 to see an overflow soon.
 
