@@ -1,0 +1,180 @@
+Serchio-HNF design
+==================
+
+The node is built around one tag pipeline that decides everything about a request in a single
+pass. A request comes in on the mesh REQ channel, gets one of 64 trackers, waits in the hazard
+chain of its line until it is the oldest request for that line, and then asks for a pipeline pass.
+The pass reads one SLC tag set and one snoop-filter set, works out the whole plan (snoops, data
+source, grant, new SF entry, SLC fill and victim), writes both sets back and hands out commands to
+the data array, the snoop engine, the memory interface and the response unit. Those units report
+back to the tracker, which retires once every part is done. A second pass is needed only when the
+outcome depends on a snoop answer or on write data, or when the first pass had to wait for a
+resource (a replay).
+
+What the ports and registers show is specified in the interface specification. This page is
+about how the RTL does it.
+
+::
+
+      mesh REQ ─► ingress ─► POC queue (64 trackers, hazard CAM, locks) ◄─────────────┐
+                    │ RetryAck,        │ pass requests                                │ done
+                    │ PCrdGrant        ▼                                              │
+                    │            tag pipeline ◄──► snoop filter (16 banks)            │
+                    │            (SLC tags, 8 banks, decide, victims)                 │
+                    │              │        │          │                              │
+                    ▼              ▼        ▼          ▼                              │
+      mesh RSP ◄── data buffers ◄─ SLC data  snoop     memory interface ──► mem REQ/DAT
+      mesh DAT ◄──  and responses  array     engine    (map, write-back queue)        │
+                    ▲              (ECC,      │ SNP     ▲                             │
+      mesh RSP/DAT in ──────────►  scrub)     ▼         └── mem RSP/DAT in            │
+                                           mesh SNP                                   │
+             atomics and monitors, partitioning, power controller, configuration ─────┘
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Unit
+     - Module
+     - Job
+   * - Link ends
+     - ``shn_link_rx``, ``shn_link_tx``, ``shn_mem_req_tx``
+     - Receive buffers with credit return and link-up, outbound credit counters. They sit on the
+       free-running clock so that nothing is lost while units are gated.
+   * - Request ingress
+     - ``shn_req_ingress``, ``shn_retry_table``
+     - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
+       retry table and PCrdGrant, the four reserved trackers, back-invalidation allocation.
+   * - POC queue
+     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_arb``,
+       ``shn_age_matrix``
+     - The trackers and their state machines, the same-line chains, the way locks, and the
+       schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
+   * - Tag pipeline
+     - ``shn_tag_pipe``, ``shn_pipe_decide``, ``shn_rrip_victim``, ``shn_set_array``
+     - One pass a cycle: tag read, compare, decision, victim choice, write-back. Also array
+       initialization after reset, flush passes and scrub passes.
+   * - Snoop filter
+     - ``shn_snoop_filter``
+     - The SF rows, compare and NRU victim, merged into the pipeline's stages.
+   * - SLC data array
+     - ``shn_slc_data``, ``shn_scrubber``, ``shn_slc_data_err``, ``shn_secded_pkg``
+     - Sixteen way RAMs, SECDED, poison, the hit-read and line-buffer engines, the patrol
+       scrubber and the ECC error reports.
+   * - Snoop engine
+     - ``shn_snoop_engine``
+     - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
+       one summary per tracker. Snoop data goes straight to the line buffers.
+   * - Memory interface
+     - ``shn_mem_if``
+     - Address map, DMT and node reads, the 16-entry write-back queue, per-node credits and the
+       partition bandwidth arbiter.
+   * - Data buffers and responses
+     - ``shn_data_buf``
+     - 32 line buffers, partial-write merge, RSP-out and DAT-out arbitration, CompAck and write
+       data routing to the trackers.
+   * - Atomics
+     - ``shn_atomics``
+     - The far-atomic ALU (two stages) and the 32 exclusive monitors.
+   * - Partitioning
+     - ``shn_partition``
+     - Way masks, capacity limits, occupancy and bandwidth limits of the 64 partitions.
+   * - Power controller
+     - ``shn_power_ctrl``
+     - Unit clock enables, the Q-channel, way-group flush and power states.
+   * - Configuration
+     - ``shn_cfg_regs``
+     - The APB registers, error records, interrupts and event counters.
+
+Pipeline
+--------
+
+Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo
+8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
+has a small write buffer that drains when the bank is not being read, and a read of a row with a
+buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
+the victim choice take P2, and the decision is made in P3, after which the rows are written back.
+A younger pass to a set that an older pass still in the pipeline will write waits until the write
+is done. This interlock costs well under
+1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
+which would not close at 2.5 ns.
+
+Arbitration into the pipeline, highest first: completing passes, replays (oldest first), new
+requests, back-invalidation and flush passes, scrub passes. Flush and scrub get a guaranteed slot
+at the programmed minimum rate.
+
+The pass never reads data. A hit sends one read command for the hit way to the data array, and a
+miss sends none, so a hit reads exactly one data way and a miss reads none.
+
+Victims and locks
+-----------------
+
+A victim must never be a line that some tracker is working on. Every tracker records the SLC and
+SF ways its pass used or allocated, and each pass masks the ways of its sets that are recorded.
+A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
+hazard CAM one stage later, and a match replays the pass. Since replays go in age order, the
+oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
+ways in use.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Array
+     - Organization
+     - Wrapper
+   * - SLC tags
+     - 2,048 sets x 16 entries (valid, dirty, tag, PartID, RRIP), 8 banks
+     - ``shn_ram_sp`` per bank, write buffer in ``shn_set_array``
+   * - Snoop filter
+     - 4,096 sets x 16 entries (valid, tag, presence, unique, NRU), 16 banks
+     - ``shn_ram_sp`` per bank, write buffer in ``shn_set_array``
+   * - SLC data
+     - 16 ways, each 4,096 rows of four 64-bit words with poison and 8 check bits
+     - ``shn_ram_sp``, one RAM group per way group
+   * - Line buffers
+     - two banks (one per beat) of 32 x 256 bits, byte enables and poison in flops
+     - ``shn_ram_1r1w``, two reads and two writes a cycle
+
+The full-size arrays come to about 24 Mbit and are used for synthesis only. The layout run builds
+with ``SHN_SMALL_ARRAYS`` (64 SLC sets, 128 SF sets), which keeps every width rule. The wrappers
+map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in flops.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Plan
+   * - SLC read hit on an idle node, first DAT beat within 14 cycles
+     - ingress 2, tracker and CAM 1, pipeline 4, data read and ECC 3, DAT out 1: 11 cycles
+   * - 0.9 requests a cycle at 80% read hits
+     - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
+       busy trackers at 100 cycles of memory latency
+   * - Streaming hit reads keep DAT out 85% busy
+     - two data-array engines and a one-cycle DAT-out arbiter
+   * - Clock enables low within 32 idle cycles
+     - hold of at most 15 cycles after a unit's last activity
+
+The throughput figure assumes the mix of the acceptance test: 50% reads, 30% evictions, 10%
+upgrades and 10% I/O writes, with 80% of reads hitting. At 0.9 requests a cycle that needs about
+0.72 DAT-out beats, 0.63 DAT-in beats and up to 0.9 line-buffer writes a cycle, which is why the
+line buffers have one RAM per beat.
+
+Power
+-----
+
+Every unit runs on its own gated clock. Its enable is its busy signal or any valid input, held for
+``CTRL.CG_HOLD`` idle cycles. The link ends and the power controller stay on the free-running
+clock, so credits and flits are never lost and the Q-channel can answer while
+everything else is gated. Way groups are flushed through the pipeline before they go down, which
+reuses the locks and the write-back queue and needs no second path into the data array.
