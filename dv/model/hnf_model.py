@@ -4,6 +4,11 @@ import collections
 import random
 
 from hnf_arrays import Geometry, Slc, SnoopFilter, lock_subsets
+import shn_pkg
+
+REQ_CODES = {}
+for _name, _code in shn_pkg.load().enums["shn_req_op_e"].items():
+    REQ_CODES["".join(word.capitalize() for word in _name[4:].split("_"))] = _code
 
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 STATE_NAMES = {ST_I: "I", ST_SC: "SC", ST_UC: "UC", ST_UD: "UD"}
@@ -40,13 +45,18 @@ class Region:
         return (self.first_node + (granule & ((1 << self.node_cnt_log2) - 1))) % 8
 
 
+def reset_regions():
+    """After reset region 0 maps every address to memory node 0."""
+    return [Region(0, (1 << 48) - 4096)]
+
+
 class Config:
-    def __init__(self, node_id=0x40, dmt_en=True, dct_en=True, instr_alloc_en=False, regions=()):
+    def __init__(self, node_id=0x40, dmt_en=True, dct_en=True, instr_alloc_en=False, regions=None):
         self.node_id = node_id
         self.dmt_en = dmt_en
         self.dct_en = dct_en
         self.instr_alloc_en = instr_alloc_en
-        self.regions = list(regions)
+        self.regions = reset_regions() if regions is None else list(regions)
         self.way_masks = collections.defaultdict(lambda: 0xFFFF)
         self.group_on = 0xF
 
@@ -159,6 +169,7 @@ class HomeModel:
         self.memory = {}
         self.monitors = {}
         self.errors = collections.defaultdict(list)
+        self.records = {}
         self.irq_status = 0
         self.irq_enable = IRQ_ENABLE_RESET
         self.events = collections.Counter()
@@ -172,6 +183,7 @@ class HomeModel:
         self.sf = SnoopFilter(self.geo)
         self.monitors.clear()
         self.errors.clear()
+        self.records.clear()
         self.irq_status = 0
         self.irq_enable = IRQ_ENABLE_RESET
         self.events.clear()
@@ -189,7 +201,14 @@ class HomeModel:
             self.on_mem_write(line, data, poison)
 
     # Errors
-    def record_error(self, kind, addr, info=0):
+    def record_error(self, kind, addr, info=None):
+        """The first report while the record is clear fills it; every report counts."""
+        record = self.records.setdefault(kind, {"valid": 0, "overflow": 0, "count": 0, "addr": 0, "info": 0})
+        if record["valid"]:
+            record["overflow"] = 1
+        else:
+            record.update(valid=1, addr=addr, info=info)
+        record["count"] = min(record["count"] + 1, 0xFFFF)
         self.errors[kind].append((addr, info))
         self.irq_status |= 1 << kind
 
@@ -218,9 +237,7 @@ class HomeModel:
             owner = others.bit_length() - 1
 
         memory_source = "dmt" if self.cfg.dmt_en else "mem_node"
-        allocate = bool(request.instr and self.cfg.instr_alloc_en)
-        if allocate:
-            memory_source = "mem_node"
+        allocate = bool(request.instr and self.cfg.instr_alloc_en and owner is None and not plan.slc_hit)
 
         if owner is not None:
             plan.snoop_targets = [owner]
@@ -233,7 +250,7 @@ class HomeModel:
             plan.source = "slc"
             plan.grant = ST_SC
         else:
-            plan.source = memory_source
+            plan.source = "mem_node" if allocate else memory_source
             no_other = others == 0
             plan.grant = ST_UC if (request.opcode == "ReadShared" and no_other and not allocate) else ST_SC
             plan.fill_clean = allocate
@@ -296,27 +313,26 @@ class HomeModel:
         plan.poison = 0
         plan.beat_err = [ERR_NDERR, ERR_NDERR]
         plan.fill_clean = False
-        self.record_error(ERRK_UNMAPPED, plan.request.addr & ~0x3F)
+        self.record_error(ERRK_UNMAPPED, plan.request.line << 6, REQ_CODES[plan.request.opcode])
 
     def _data_from_slc(self, plan):
+        """Single-bit errors are corrected and written back; double-bit errors poison the word."""
         data = self.slc.data[(plan.slc_set, plan.slc_way)]
         poison = self.slc_poison.get((plan.slc_set, plan.slc_way), 0)
-        corrupt = self.corrupt.get((plan.slc_set, plan.slc_way), {})
+        corrupt = self.corrupt.pop((plan.slc_set, plan.slc_way), {})
         beat_err = [plan.resp_err, plan.resp_err]
-        for word, bits in sorted(corrupt.items()):
-            if bits == 1:
-                self.record_error(ERRK_ECC_CE, plan.request.addr & ~0x3F)
-                self.events["ECC_CE"] += 1
-            elif bits == 2:
+        line_addr = plan.request.line << 6
+        single = [word for word, bits in sorted(corrupt.items()) if bits == 1]
+        double = [word for word, bits in sorted(corrupt.items()) if bits == 2]
+        if single:
+            self.record_error(ERRK_ECC_CE, line_addr + 8 * single[0])
+            self.events["ECC_CE"] += 1
+        if double:
+            for word in double:
                 poison |= 1 << word
                 beat_err[word // 4] = ERR_DERR
-                self.record_error(ERRK_ECC_UE, plan.request.addr & ~0x3F)
-                self.events["ECC_UE"] += 1
-        # The array keeps a poisoned word, and a corrected word stays as stored
-        self.corrupt.pop((plan.slc_set, plan.slc_way), None)
-        self.corrupt[(plan.slc_set, plan.slc_way)] = {w: b for w, b in corrupt.items() if b == 1}
-        if not self.corrupt[(plan.slc_set, plan.slc_way)]:
-            del self.corrupt[(plan.slc_set, plan.slc_way)]
+            self.record_error(ERRK_ECC_UE, line_addr + 8 * double[0])
+            self.events["ECC_UE"] += 1
         self.slc_poison[(plan.slc_set, plan.slc_way)] = poison
         plan.data = data
         plan.poison = poison

@@ -326,20 +326,24 @@ class MemoryNode:
         self.env.at(cycle + delay, lambda c: self.env.mem_rsp_link.send(word))
 
     def _read_data(self, flit, cycle):
+        """CompData to return_nid: the requester by direct transfer, or the node."""
         line = flit["addr"] >> 6
         data, poison = self.store.read(line)
         env = self.env
+        name = flit.opname()
+        grant = {"ReadNoSnp": ST_I, "ReadClean": ST_SC, "ReadUnique": ST_UC}.get(name)
+        if grant is None:
+            raise AgentError(f"{cycle}: memory node {self.number} cannot serve {flit}")
         direct = flit["return_nid"] != flit["src_id"]
+        resp_err = 1 if (direct and flit["excl"]) else 0
         for beat in range(2):
-            fields = dict(qos=flit["qos"], src_id=self.number, home_nid=flit["src_id"],
-                          opcode=DAT_OP["CompData"], resp=resp(env.dmt_grant(flit)), resp_err=env.dmt_resp_err(flit),
-                          data_id=beat, be=BE_ALL, data=beat_data(data, beat), poison=beat_poison(poison, beat))
+            word = DAT.pack(qos=flit["qos"], tgt_id=flit["return_nid"], src_id=self.number,
+                            txn_id=flit["return_txn_id"], home_nid=flit["src_id"], opcode=DAT_OP["CompData"],
+                            resp=resp(grant if direct else ST_I), resp_err=resp_err, dbid=flit["txn_id"],
+                            data_id=beat, be=BE_ALL, data=beat_data(data, beat), poison=beat_poison(poison, beat))
             if direct:
-                word = DAT.pack(tgt_id=flit["return_nid"], txn_id=flit["return_txn_id"], dbid=flit["txn_id"],
-                                **fields)
                 env.route_direct(word, f"memory {self.number}", cycle + beat)
             else:
-                word = DAT.pack(tgt_id=flit["src_id"], txn_id=flit["txn_id"], dbid=0, **fields)
                 env.mem_dat_link.send(word)
 
 

@@ -12,7 +12,7 @@ from hnf_agents import AgentError, Apb, MemoryNode, MemoryStore, QChannel, Reque
 from hnf_arrays import Geometry
 from hnf_flits import DAT, P, Registers, SNP_NAME, ST_SC, ST_UC, beat_data, resp, unpack
 from hnf_links import Inbound, Outbound
-from hnf_model import Config, HomeModel, Region, memory_init
+from hnf_model import Config, HomeModel, Region, memory_init, reset_regions
 from hnf_scoreboard import Scoreboard
 
 NODE_ID = 0x40
@@ -38,7 +38,7 @@ class HnfEnv:
         self.node_id = NODE_ID
         self.regs = Registers()
         self.in_reset = True
-        self.config = Config(node_id=NODE_ID, dmt_en=False, dct_en=False)
+        self.config = Config(node_id=NODE_ID)
         self.model = HomeModel(self.config, Geometry(P["SLC_SETS"], P["SF_SETS"]), seed=self.seed)
         self.store = MemoryStore(lambda line: memory_init(line, self.seed))
         self.requesters = {}
@@ -48,8 +48,6 @@ class HnfEnv:
             self.requesters[nid] = Requester(self, nid, cache=False)
         self.memory = [MemoryNode(self, number, self.store) for number in range(P["N_MEM"])]
         self.scoreboard = Scoreboard(self)
-        self.dmt_grant = self._dmt_grant
-        self.dmt_resp_err = self._dmt_resp_err
 
         rng = self.rng
         self.req_link = Inbound(dut, "req", "REQ", P["REQ_RX_DEPTH"], rng)
@@ -73,15 +71,6 @@ class HnfEnv:
         dut.node_id_i.value = NODE_ID
         dut.rst_ni.value = 0
         self.loop = None
-
-    # Responses of the memory nodes, per the protocol decisions on direct transfer
-    def _dmt_grant(self, flit):
-        txn = self.scoreboard.head(flit["addr"] >> 6, self.cycle)
-        plan = self.scoreboard.plans.get(txn) if txn else None
-        return plan.grant if plan else ST_SC
-
-    def _dmt_resp_err(self, flit):
-        return 1 if flit["excl"] else 0
 
     # Time
     def at(self, cycle, action):
@@ -143,6 +132,10 @@ class HnfEnv:
             node.reset()
         self.scoreboard.reset()
         self.model.reset_arrays()
+        self.config.dmt_en = True
+        self.config.dct_en = True
+        self.config.instr_alloc_en = False
+        self.config.regions = reset_regions()
         for _ in range(cycles):
             await RisingEdge(self.clock)
         self.dut.rst_ni.value = 1

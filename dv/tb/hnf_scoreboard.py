@@ -255,8 +255,15 @@ class Scoreboard:
         line = flit["addr"] >> 6
         if flit["src_id"] != self.node_id:
             self.fail(f"memory request {flit} src_id is not the node's ID")
+        if flit["addr"] & 0x3F or flit["size"] != 6 or flit["allow_retry"] != 1 or flit["exp_comp_ack"] != 0:
+            self.fail(f"memory request {flit} breaks the memory-port field rules (addr[5:0] = 0, size 6, "
+                      f"allow_retry 1, exp_comp_ack 0)")
         if name.startswith("Write"):
+            if name not in ("WriteNoSnpFull", "WriteNoSnpPtl") or not 0x40 <= flit["txn_id"] <= 0x4F:
+                self.fail(f"memory write {flit}: opcode or write-back queue txn_id out of range")
             return
+        if name not in ("ReadNoSnp", "ReadClean", "ReadUnique"):
+            self.fail(f"memory request {flit} has an opcode the node never sends to memory")
         owner = self._owner_of(line, cycle, f"memory read {flit}")
         if hasattr(owner, "presence"):
             self.fail(f"memory read {flit} for a line under back-invalidation")
@@ -276,8 +283,19 @@ class Scoreboard:
         direct = flit["return_nid"] != flit["src_id"]
         if direct != (source == "dmt"):
             self.fail(f"{owner}: memory read {flit} direct={direct}, expected source {source}")
-        if direct and (flit["return_nid"] != owner.src or flit["return_txn_id"] != owner.txn_id):
-            self.fail(f"{owner}: direct memory read {flit} returns to the wrong requester")
+        if direct:
+            if flit["return_nid"] != owner.src or flit["return_txn_id"] != owner.txn_id:
+                self.fail(f"{owner}: direct memory read {flit} returns to the wrong requester")
+            want = {ST_SC: "ReadClean", ST_UC: "ReadUnique", 0: "ReadNoSnp"}[plan.grant]
+            if name != want:
+                self.fail(f"{owner}: direct memory read is {name}, the grant {STATE_NAMES[plan.grant]} needs {want}")
+            if flit["excl"] != (1 if plan.resp_err == ERR_EXOK else 0):
+                self.fail(f"{owner}: direct memory read excl={flit['excl']}, expected {int(plan.resp_err == ERR_EXOK)}")
+        else:
+            if name != "ReadNoSnp" or flit["return_txn_id"] != flit["txn_id"]:
+                self.fail(f"{owner}: memory read to the node {flit} must be ReadNoSnp returning to the tracker")
+        if flit["part_id"] != owner.part_id:
+            self.fail(f"{owner}: memory read {flit} part_id {flit['part_id']}, expected {owner.part_id}")
 
     def memory_write(self, node, flit, data, poison, cycle):
         line = flit["addr"] >> 6
@@ -347,7 +365,11 @@ class Scoreboard:
             if flit["tgt_id"] != txn.src or flit["txn_id"] != txn.txn_id:
                 self.fail(f"{txn}: beat {beat} addressed to {flit['tgt_id']}/{flit['txn_id']}")
             want = beat_data(plan.data, beat) if plan.data is not None else None
-            if want is not None and flit["data"] != want:
+            mask = 0
+            for word in range(4):
+                if not (beat_poison(plan.poison, beat) >> word) & 1:
+                    mask |= ((1 << 64) - 1) << (64 * word)
+            if want is not None and (flit["data"] & mask) != (want & mask):
                 self.fail(f"{txn}: beat {beat} data {flit['data']:#x}, expected {want:#x}")
             want_poison = beat_poison(plan.poison, beat)
             if origin != "cluster" and flit["poison"] != want_poison:

@@ -79,7 +79,6 @@ async def request_in_first_allowed_cycle(dut):
             credit_cycle = env.cycle
         expect(env.cycle < 50_000, "the request never went out")
     expect(txn.sent_cycle == credit_cycle + 1, f"request sent at {txn.sent_cycle}, first credit at {credit_cycle}")
-    # The memory map comes from reset values here, so an unmapped answer is allowed; what matters is an answer
-    env.config.regions = []
     await env.wait_done([txn])
+    expect(txn.data_origin == "memory 0", f"after reset every address maps to memory node 0 ({txn.data_origin})")
     await finish(env)

@@ -1,0 +1,1009 @@
+-- Serchio-HNF coherence messages: three clusters, one I/O requester, two lines
+
+const
+  DCT_EN: true;
+  EXCL_EN: true;
+  STASH_EN: true;
+  QUEUE_DEPTH: 5;
+
+type
+  Cl: scalarset(3);
+  Ln: scalarset(2);
+  Val: 0..2;
+  Depth: 0..QUEUE_DEPTH;
+  Slot: 0..QUEUE_DEPTH-1;
+
+  CState: enum {I, SC, UC, UD};
+  ReqOp: enum {RdShared, RdClean, RdUnique, ClnUnique, Evict, WrBack, WrEvict, WrStash, BackInv};
+  SnpOp: enum {SnpNone, SnpShared, SnpUnique, SnpCleanInv, SnpMakeInv, SnpSharedFwd, SnpUniqueFwd, SnpStash};
+  SnpRspKind: enum {SrNone, SrResp, SrRespData, SrFwded, SrDataFwded, SrStashAccept, SrStashDecline};
+  ToClKind: enum {TcNone, TcCompData, TcComp, TcCompDbid};
+  IoRspKind: enum {IrNone, IrDbid, IrComp};
+  IoStep: enum {IoInval, IoOffer, IoDone};
+
+  -- cluster line, with its one outstanding request
+  ClLine: record
+    st: CState;
+    val: Val;
+    pend: ReqOp;
+    busy: boolean;
+    excl: boolean;
+    stash_wait: boolean;
+  end;
+
+  -- queued request at the home, head first
+  Entry: record
+    op: ReqOp;
+    io: boolean;
+    src: Cl;
+    excl: boolean;
+  end;
+
+  Tracker: record
+    passed: boolean;
+    snp_wait: array[Cl] of boolean;
+    fwd_done: boolean;
+    ack_wait: boolean;
+    ack_from: Cl;
+    data_wait: boolean;
+    data_valid: boolean;
+    data_dirty: boolean;
+    data_val: Val;
+    grant: CState;
+    exok: boolean;
+    io_step: IoStep;
+  end;
+
+  SnpRsp: record
+    kind: SnpRspKind;
+    st: CState;
+    dirty: boolean;
+    val: Val;
+  end;
+
+  ToCl: record
+    kind: ToClKind;
+    st: CState;
+    val: Val;
+    exok: boolean;
+  end;
+
+  CopyBack: record
+    valid: boolean;
+    st: CState;
+    val: Val;
+  end;
+
+  SlcLine: record
+    valid: boolean;
+    dirty: boolean;
+    val: Val;
+  end;
+
+  Monitor: record
+    valid: boolean;
+    line: Ln;
+  end;
+
+var
+  -- clusters
+  cl: array[Cl] of array[Ln] of ClLine;
+
+  -- I/O requester, one write at a time
+  io_busy: boolean;
+  io_line: Ln;
+  io_target: Cl;
+
+  -- channels, one slot a message; delivery order between slots is free
+  req_net: array[Cl] of array[Ln] of boolean;
+  io_req_net: boolean;
+  snp_net: array[Cl] of array[Ln] of SnpOp;
+  snp_rsp_net: array[Cl] of array[Ln] of SnpRsp;
+  to_cl_net: array[Cl] of array[Ln] of ToCl;
+  ack_net: array[Cl] of array[Ln] of boolean;
+  cb_net: array[Cl] of array[Ln] of CopyBack;
+  io_rsp_net: IoRspKind;
+  io_data_net: boolean;
+
+  -- home
+  queue: array[Ln] of array[Slot] of Entry;
+  queue_len: array[Ln] of Depth;
+  trk: array[Ln] of Tracker;
+  sf_valid: boolean;
+  sf_line: Ln;
+  sf_pres: array[Cl] of boolean;
+  sf_unique: boolean;
+  slc: array[Ln] of SlcLine;
+  mem: array[Ln] of Val;
+  mon: array[Cl] of Monitor;
+
+  -- last value written to each line
+  last: array[Ln] of Val;
+
+-- helpers
+
+function next_val(v: Val): Val;
+begin
+  if v = 2 then return 0; else return v + 1; endif;
+end;
+
+function sf_hit(l: Ln): boolean;
+begin
+  return sf_valid & sf_line = l;
+end;
+
+function present(l: Ln; c: Cl): boolean;
+begin
+  return sf_hit(l) & sf_pres[c];
+end;
+
+function others_present(l: Ln; c: Cl): boolean;
+begin
+  return exists o: Cl do o != c & present(l, o) end;
+end;
+
+function cl_idle(c: Cl): boolean;
+begin
+  return forall l: Ln do !cl[c][l].busy & !cl[c][l].stash_wait end;
+end;
+
+function head_cl(l: Ln): Cl;
+begin
+  return queue[l][0].src;
+end;
+
+function snoops_pending(l: Ln): boolean;
+begin
+  return exists c: Cl do trk[l].snp_wait[c] end;
+end;
+
+-- an entry whose presence empties is dropped so it never needs a back-invalidation
+procedure sf_tidy();
+begin
+  if sf_valid & !(exists c: Cl do sf_pres[c] end) then
+    sf_valid := false;
+    sf_unique := false;
+    undefine sf_line;
+  endif;
+end;
+
+procedure sf_install(l: Ln);
+begin
+  if !sf_hit(l) then
+    assert !sf_valid "SF way taken without a victim";
+    sf_valid := true;
+    sf_line := l;
+    sf_unique := false;
+    for c: Cl do sf_pres[c] := false; end;
+  endif;
+end;
+
+procedure sf_set_unique(l: Ln; c: Cl);
+begin
+  sf_install(l);
+  for o: Cl do sf_pres[o] := (o = c); end;
+  sf_unique := true;
+end;
+
+procedure send_snoop(l: Ln; c: Cl; op: SnpOp);
+begin
+  assert snp_net[c][l] = SnpNone "second snoop to one cluster for one line";
+  snp_net[c][l] := op;
+  trk[l].snp_wait[c] := true;
+end;
+
+procedure send_to_cl(l: Ln; c: Cl; k: ToClKind; st: CState; v: Val; exok: boolean);
+begin
+  assert to_cl_net[c][l].kind = TcNone "response slot to cluster busy";
+  to_cl_net[c][l].kind := k;
+  to_cl_net[c][l].st := st;
+  if k = TcCompData then to_cl_net[c][l].val := v; endif;
+  to_cl_net[c][l].exok := exok;
+end;
+
+procedure clear_monitors(l: Ln; keep: Cl; keep_valid: boolean);
+begin
+  for c: Cl do
+    if mon[c].valid & mon[c].line = l & !(keep_valid & c = keep) then
+      mon[c].valid := false;
+      undefine mon[c].line;
+    endif;
+  end;
+end;
+
+procedure slc_drop(l: Ln);
+begin
+  if slc[l].valid & slc[l].dirty then mem[l] := slc[l].val; endif;
+  slc[l].valid := false;
+  slc[l].dirty := false;
+  undefine slc[l].val;
+end;
+
+procedure slc_fill(l: Ln; dirty: boolean; v: Val);
+begin
+  if !(slc[l].valid & slc[l].dirty & !dirty) then
+    slc[l].valid := true;
+    slc[l].dirty := dirty;
+    slc[l].val := v;
+  endif;
+end;
+
+-- data source when no snoop supplied it
+function home_val(l: Ln): Val;
+begin
+  if slc[l].valid then return slc[l].val; else return mem[l]; endif;
+end;
+
+procedure trk_open(l: Ln);
+begin
+  undefine trk[l];
+  trk[l].passed := true;
+  for c: Cl do trk[l].snp_wait[c] := false; end;
+  trk[l].fwd_done := false;
+  trk[l].ack_wait := false;
+  trk[l].data_wait := false;
+  trk[l].data_valid := false;
+  trk[l].data_dirty := false;
+  trk[l].exok := false;
+end;
+
+procedure queue_push(l: Ln; op: ReqOp; io: boolean; src: Cl; excl: boolean);
+begin
+  assert queue_len[l] < QUEUE_DEPTH "hazard chain overflow";
+  queue[l][queue_len[l]].op := op;
+  queue[l][queue_len[l]].io := io;
+  if !io then queue[l][queue_len[l]].src := src; endif;
+  queue[l][queue_len[l]].excl := excl;
+  queue_len[l] := queue_len[l] + 1;
+end;
+
+-- every snoop answered: send what the requester still needs
+procedure snoops_done(l: Ln);
+var r: Cl; op: ReqOp; v: Val;
+begin
+  op := queue[l][0].op;
+  if queue[l][0].io | op = BackInv then
+    return;
+  endif;
+  r := head_cl(l);
+  switch op
+  case RdShared, RdClean:
+    if !trk[l].fwd_done then
+      if trk[l].data_valid then
+        v := trk[l].data_val;
+      else
+        v := home_val(l);
+      endif;
+      send_to_cl(l, r, TcCompData, SC, v, trk[l].exok);
+    endif;
+  case RdUnique:
+    if !trk[l].fwd_done then
+      if trk[l].data_valid then
+        if trk[l].data_dirty then
+          send_to_cl(l, r, TcCompData, UD, trk[l].data_val, false);
+        else
+          send_to_cl(l, r, TcCompData, UC, trk[l].data_val, false);
+        endif;
+        slc_drop(l);
+      elsif slc[l].valid then
+        -- a dirty SLC line passes its dirtiness to the new owner
+        if slc[l].dirty then
+          send_to_cl(l, r, TcCompData, UD, slc[l].val, false);
+        else
+          send_to_cl(l, r, TcCompData, UC, slc[l].val, false);
+        endif;
+        undefine slc[l];
+        slc[l].valid := false;
+        slc[l].dirty := false;
+      else
+        send_to_cl(l, r, TcCompData, UC, mem[l], false);
+      endif;
+    else
+      slc_drop(l);
+    endif;
+  case ClnUnique:
+    send_to_cl(l, r, TcComp, UC, 0, trk[l].exok);
+  else
+    error "snoops done for an op that sends none";
+  endswitch;
+end;
+
+-- the deciding pass of the request at the head of the chain
+procedure pass(l: Ln);
+var e: Entry; r: Cl; holder: Cl; uniq_other: boolean; any: boolean;
+begin
+  e := queue[l][0];
+  trk_open(l);
+
+  if e.io then
+    -- WriteUniqueFullStash: invalidate every holder, take the data, then offer
+    for c: Cl do
+      if present(l, c) then send_snoop(l, c, SnpMakeInv); endif;
+    end;
+    sf_set_unique(l, io_target);
+    clear_monitors(l, io_target, false);
+    assert io_rsp_net = IrNone "I/O response slot busy";
+    io_rsp_net := IrDbid;
+    trk[l].data_wait := true;
+    trk[l].io_step := IoInval;
+    return;
+  endif;
+
+  r := e.src;
+  uniq_other := false;
+  for c: Cl do
+    if present(l, c) & sf_unique & c != r then
+      uniq_other := true;
+      holder := c;
+    endif;
+  end;
+
+  switch e.op
+  case RdShared, RdClean:
+    trk[l].ack_wait := true;
+    trk[l].ack_from := r;
+    trk[l].exok := e.excl;
+    if e.excl then
+      mon[r].valid := true;
+      mon[r].line := l;
+    endif;
+    if uniq_other then
+      -- forwarded data cannot carry EXOK, so exclusive reads are not forwarded
+      if DCT_EN & !e.excl then
+        send_snoop(l, holder, SnpSharedFwd);
+      else
+        send_snoop(l, holder, SnpShared);
+      endif;
+      sf_install(l);
+      sf_pres[r] := true;
+      sf_unique := false;
+    elsif slc[l].valid then
+      send_to_cl(l, r, TcCompData, SC, slc[l].val, e.excl);
+      sf_install(l);
+      sf_pres[r] := true;
+      sf_unique := false;
+    elsif e.op = RdShared & !others_present(l, r) then
+      send_to_cl(l, r, TcCompData, UC, mem[l], e.excl);
+      sf_set_unique(l, r);
+    else
+      send_to_cl(l, r, TcCompData, SC, mem[l], e.excl);
+      sf_install(l);
+      sf_pres[r] := true;
+      sf_unique := false;
+    endif;
+
+  case RdUnique:
+    trk[l].ack_wait := true;
+    trk[l].ack_from := r;
+    any := false;
+    if uniq_other & DCT_EN then
+      send_snoop(l, holder, SnpUniqueFwd);
+      any := true;
+    else
+      for c: Cl do
+        if present(l, c) & c != r then
+          send_snoop(l, c, SnpUnique);
+          any := true;
+        endif;
+      end;
+    endif;
+    sf_set_unique(l, r);
+    clear_monitors(l, r, true);
+    if !any then snoops_done(l); endif;
+
+  case ClnUnique:
+    trk[l].ack_wait := true;
+    trk[l].ack_from := r;
+    if !present(l, r) then
+      -- the requester lost the line to an earlier snoop: no grant, no write
+      send_to_cl(l, r, TcComp, I, 0, false);
+    elsif e.excl & !(mon[r].valid & mon[r].line = l) then
+      send_to_cl(l, r, TcComp, SC, 0, false);
+    else
+      trk[l].exok := e.excl;
+      any := false;
+      for c: Cl do
+        if present(l, c) & c != r then
+          send_snoop(l, c, SnpCleanInv);
+          any := true;
+        endif;
+      end;
+      sf_set_unique(l, r);
+      clear_monitors(l, r, false);
+      slc_drop(l);
+      if !any then snoops_done(l); endif;
+    endif;
+
+  case Evict:
+    if present(l, r) then
+      sf_pres[r] := false;
+      sf_unique := false;
+      sf_tidy();
+    endif;
+    send_to_cl(l, r, TcComp, I, 0, false);
+
+  case WrBack, WrEvict:
+    trk[l].data_wait := true;
+    send_to_cl(l, r, TcCompDbid, I, 0, false);
+
+  else
+    error "pass for an unknown request";
+  endswitch;
+end;
+
+-- does the head pass need an SF way for its line
+function needs_way(l: Ln): boolean;
+var e: Entry;
+begin
+  e := queue[l][0];
+  if sf_hit(l) then return false; endif;
+  if e.io then return true; endif;
+  return e.op = RdShared | e.op = RdClean | e.op = RdUnique;
+end;
+
+-- cluster rules
+
+ruleset c: Cl; l: Ln do
+
+  rule "read shared"
+    cl_idle(c) & cl[c][l].st = I
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := RdShared;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "read shared exclusive"
+    EXCL_EN & cl_idle(c) & cl[c][l].st = I
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := RdShared;
+    cl[c][l].excl := true;
+    req_net[c][l] := true;
+  end;
+
+  rule "read clean"
+    cl_idle(c) & cl[c][l].st = I
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := RdClean;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "read unique"
+    cl_idle(c) & cl[c][l].st = I
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := RdUnique;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "clean unique"
+    cl_idle(c) & cl[c][l].st = SC
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := ClnUnique;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "clean unique exclusive"
+    EXCL_EN & cl_idle(c) & cl[c][l].st = SC
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := ClnUnique;
+    cl[c][l].excl := true;
+    req_net[c][l] := true;
+  end;
+
+  rule "evict"
+    cl_idle(c) & (cl[c][l].st = SC | cl[c][l].st = UC)
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := Evict;
+    cl[c][l].excl := false;
+    cl[c][l].st := I;
+    undefine cl[c][l].val;
+    req_net[c][l] := true;
+  end;
+
+  rule "write back full"
+    cl_idle(c) & cl[c][l].st = UD
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := WrBack;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "write evict full"
+    cl_idle(c) & cl[c][l].st = UC
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := WrEvict;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "store"
+    !cl[c][l].busy & cl[c][l].st = UC
+  ==>
+  begin
+    last[l] := next_val(last[l]);
+    cl[c][l].st := UD;
+    cl[c][l].val := last[l];
+  end;
+
+  rule "silent drop"
+    !cl[c][l].busy & (cl[c][l].st = SC | cl[c][l].st = UC)
+  ==>
+  begin
+    cl[c][l].st := I;
+    undefine cl[c][l].val;
+  end;
+
+  -- snoop arrives at the cluster
+  rule "snoop"
+    snp_net[c][l] != SnpNone
+  ==>
+  var op: SnpOp; st: CState; r: Cl; rsp: SnpRsp;
+  begin
+    op := snp_net[c][l];
+    snp_net[c][l] := SnpNone;
+    st := cl[c][l].st;
+    assert snp_rsp_net[c][l].kind = SrNone "snoop response slot busy";
+    undefine rsp;
+    rsp.kind := SrResp;
+    rsp.dirty := false;
+    rsp.st := I;
+
+    switch op
+    case SnpShared:
+      if st = UC | st = UD then
+        rsp.kind := SrRespData;
+        rsp.dirty := (st = UD);
+        rsp.val := cl[c][l].val;
+        rsp.st := SC;
+        cl[c][l].st := SC;
+      else
+        rsp.st := st;
+      endif;
+
+    case SnpSharedFwd, SnpUniqueFwd:
+      if st = UC | st = UD then
+        r := head_cl(l);
+        if op = SnpSharedFwd then
+          send_to_cl(l, r, TcCompData, SC, cl[c][l].val, false);
+          cl[c][l].st := SC;
+          rsp.st := SC;
+          if st = UD then
+            rsp.kind := SrDataFwded;
+            rsp.dirty := true;
+            rsp.val := cl[c][l].val;
+          else
+            rsp.kind := SrFwded;
+          endif;
+        else
+          if st = UD then
+            send_to_cl(l, r, TcCompData, UD, cl[c][l].val, false);
+          else
+            send_to_cl(l, r, TcCompData, UC, cl[c][l].val, false);
+          endif;
+          cl[c][l].st := I;
+          undefine cl[c][l].val;
+          rsp.kind := SrFwded;
+        endif;
+      else
+        -- no longer unique: answer without forwarding
+        rsp.st := st;
+        if op = SnpUniqueFwd then
+          cl[c][l].st := I;
+          undefine cl[c][l].val;
+          rsp.st := I;
+        endif;
+      endif;
+
+    case SnpUnique, SnpCleanInv:
+      if st = UD then
+        rsp.kind := SrRespData;
+        rsp.dirty := true;
+        rsp.val := cl[c][l].val;
+      endif;
+      cl[c][l].st := I;
+      undefine cl[c][l].val;
+
+    case SnpMakeInv:
+      cl[c][l].st := I;
+      undefine cl[c][l].val;
+
+    case SnpStash:
+      rsp.kind := SrStashDecline;
+
+    else
+      error "unknown snoop";
+    endswitch;
+
+    snp_rsp_net[c][l] := rsp;
+  end;
+
+  -- a target that is idle on the line may take the stash
+  rule "snoop stash accept"
+    snp_net[c][l] = SnpStash & cl[c][l].st = I & !cl[c][l].busy & !cl[c][l].stash_wait
+  ==>
+  begin
+    snp_net[c][l] := SnpNone;
+    assert snp_rsp_net[c][l].kind = SrNone "snoop response slot busy";
+    snp_rsp_net[c][l].kind := SrStashAccept;
+    snp_rsp_net[c][l].st := I;
+    snp_rsp_net[c][l].dirty := false;
+    cl[c][l].stash_wait := true;
+  end;
+
+  -- a response from the home, or forwarded data, arrives at the cluster
+  rule "response to cluster"
+    to_cl_net[c][l].kind != TcNone
+  ==>
+  var m: ToCl;
+  begin
+    m := to_cl_net[c][l];
+    undefine to_cl_net[c][l];
+    to_cl_net[c][l].kind := TcNone;
+
+    switch m.kind
+    case TcCompData:
+      if cl[c][l].stash_wait then
+        cl[c][l].stash_wait := false;
+      else
+        assert cl[c][l].busy & (cl[c][l].pend = RdShared | cl[c][l].pend = RdClean | cl[c][l].pend = RdUnique)
+          "unexpected CompData";
+        assert cl[c][l].st = I "CompData to a cluster holding the line";
+        assert cl[c][l].pend != RdClean | m.st = SC "ReadClean granted more than SC";
+        assert cl[c][l].pend != RdUnique | m.st = UC | m.st = UD "ReadUnique granted a shared state";
+        cl[c][l].busy := false;
+        undefine cl[c][l].pend;
+        cl[c][l].excl := false;
+      endif;
+      assert m.val = last[l] "read returned stale data";
+      cl[c][l].st := m.st;
+      cl[c][l].val := m.val;
+      assert !ack_net[c][l] "CompAck slot busy";
+      ack_net[c][l] := true;
+
+    case TcComp:
+      assert cl[c][l].busy & (cl[c][l].pend = ClnUnique | cl[c][l].pend = Evict) "unexpected Comp";
+      if cl[c][l].pend = ClnUnique then
+        if m.st = UC then
+          assert cl[c][l].st = SC "CleanUnique granted to a cluster without the line";
+          assert !cl[c][l].excl | m.exok "exclusive CleanUnique granted without EXOK";
+          cl[c][l].st := UC;
+        elsif m.st = SC then
+          assert cl[c][l].st = SC "CleanUnique kept SC for a cluster without the line";
+        endif;
+        assert !ack_net[c][l] "CompAck slot busy";
+        ack_net[c][l] := true;
+      endif;
+      cl[c][l].busy := false;
+      undefine cl[c][l].pend;
+      cl[c][l].excl := false;
+
+    case TcCompDbid:
+      assert cl[c][l].busy & (cl[c][l].pend = WrBack | cl[c][l].pend = WrEvict) "unexpected CompDBIDResp";
+      assert !cb_net[c][l].valid "copy-back data slot busy";
+      cb_net[c][l].valid := true;
+      cb_net[c][l].st := cl[c][l].st;
+      if cl[c][l].st != I then cb_net[c][l].val := cl[c][l].val; endif;
+      cl[c][l].st := I;
+      undefine cl[c][l].val;
+      cl[c][l].busy := false;
+      undefine cl[c][l].pend;
+      cl[c][l].excl := false;
+
+    else
+      error "unknown response";
+    endswitch;
+  end;
+
+  -- home side of each cluster channel
+
+  rule "request arrives"
+    req_net[c][l]
+  ==>
+  begin
+    req_net[c][l] := false;
+    queue_push(l, cl[c][l].pend, false, c, cl[c][l].excl);
+  end;
+
+  rule "snoop response arrives"
+    snp_rsp_net[c][l].kind != SrNone
+  ==>
+  var m: SnpRsp; op: ReqOp; t: Cl;
+  begin
+    m := snp_rsp_net[c][l];
+    undefine snp_rsp_net[c][l];
+    snp_rsp_net[c][l].kind := SrNone;
+    assert queue_len[l] > 0 & trk[l].passed "snoop response to an idle tracker";
+    op := queue[l][0].op;
+
+    if m.kind = SrStashAccept | m.kind = SrStashDecline then
+      assert queue[l][0].io & trk[l].io_step = IoOffer & c = io_target "unexpected stash response";
+      if m.kind = SrStashAccept then
+        send_to_cl(l, c, TcCompData, UD, trk[l].data_val, false);
+        trk[l].ack_wait := true;
+        trk[l].ack_from := c;
+      else
+        -- declined: the node keeps the data dirty
+        slc_fill(l, true, trk[l].data_val);
+      endif;
+      trk[l].io_step := IoDone;
+      assert io_rsp_net = IrNone "I/O response slot busy";
+      io_rsp_net := IrComp;
+      return;
+    endif;
+
+    assert trk[l].snp_wait[c] "unexpected snoop response";
+    trk[l].snp_wait[c] := false;
+
+    if m.kind = SrFwded | m.kind = SrDataFwded then
+      trk[l].fwd_done := true;
+    endif;
+    if m.kind = SrRespData | m.kind = SrDataFwded then
+      if queue[l][0].io then
+        error "data returned to a make-invalid snoop";
+      elsif op = RdShared | op = RdClean then
+        -- dirty data passed to the node is kept in the SLC
+        if m.dirty then slc_fill(l, true, m.val); endif;
+        trk[l].data_valid := true;
+        trk[l].data_dirty := m.dirty;
+        trk[l].data_val := m.val;
+      elsif op = RdUnique then
+        trk[l].data_valid := true;
+        trk[l].data_dirty := m.dirty;
+        trk[l].data_val := m.val;
+      else
+        if m.dirty then mem[l] := m.val; endif;
+      endif;
+    endif;
+
+    if !snoops_pending(l) then snoops_done(l); endif;
+  end;
+
+  rule "CompAck arrives"
+    ack_net[c][l]
+  ==>
+  begin
+    ack_net[c][l] := false;
+    assert queue_len[l] > 0 & trk[l].passed & trk[l].ack_wait & trk[l].ack_from = c "unexpected CompAck";
+    trk[l].ack_wait := false;
+  end;
+
+  rule "copy-back data arrives"
+    cb_net[c][l].valid
+  ==>
+  var m: CopyBack;
+  begin
+    m := cb_net[c][l];
+    undefine cb_net[c][l];
+    cb_net[c][l].valid := false;
+    assert queue_len[l] > 0 & trk[l].passed & trk[l].data_wait & !queue[l][0].io & head_cl(l) = c
+      "unexpected copy-back data";
+    trk[l].data_wait := false;
+    if m.st != I then
+      -- valid data: the writer leaves, its data fills the SLC
+      slc_fill(l, m.st = UD, m.val);
+      if present(l, c) then
+        sf_pres[c] := false;
+        sf_unique := false;
+        sf_tidy();
+      endif;
+    endif;
+  end;
+
+end;
+
+-- home rules per line
+
+ruleset l: Ln do
+
+  rule "pass"
+    queue_len[l] > 0 & !trk[l].passed & (!needs_way(l) | !sf_valid | queue_len[sf_line] = 0)
+  ==>
+  var victim: Ln;
+  begin
+    if needs_way(l) & sf_valid then
+      -- back-invalidate the victim entry, which no tracker holds
+      victim := sf_line;
+      undefine queue[victim][0];
+      queue[victim][0].op := BackInv;
+      queue[victim][0].io := false;
+      queue[victim][0].excl := false;
+      queue_len[victim] := 1;
+      trk_open(victim);
+      for c: Cl do
+        if sf_pres[c] then send_snoop(victim, c, SnpCleanInv); endif;
+      end;
+      sf_valid := false;
+      sf_unique := false;
+      undefine sf_line;
+      for c: Cl do sf_pres[c] := false; end;
+    endif;
+    pass(l);
+  end;
+
+  rule "stash write committed"
+    queue_len[l] > 0 & trk[l].passed & queue[l][0].io & trk[l].io_step = IoInval
+    & !trk[l].data_wait & !snoops_pending(l)
+  ==>
+  begin
+    last[l] := next_val(last[l]);
+    trk[l].data_val := last[l];
+    slc_drop(l);
+    if STASH_EN then
+      send_snoop(l, io_target, SnpStash);
+      trk[l].snp_wait[io_target] := false;
+      trk[l].io_step := IoOffer;
+    else
+      slc_fill(l, true, last[l]);
+      trk[l].io_step := IoDone;
+      assert io_rsp_net = IrNone "I/O response slot busy";
+      io_rsp_net := IrComp;
+    endif;
+  end;
+
+  rule "retire"
+    queue_len[l] > 0 & trk[l].passed & !snoops_pending(l) & !trk[l].ack_wait & !trk[l].data_wait
+    & (!queue[l][0].io | trk[l].io_step = IoDone)
+  ==>
+  begin
+    for i: Slot do
+      if i + 1 < queue_len[l] then
+        queue[l][i] := queue[l][i + 1];
+      endif;
+    end;
+    queue_len[l] := queue_len[l] - 1;
+    undefine queue[l][queue_len[l]];
+    undefine trk[l];
+    trk[l].passed := false;
+  end;
+
+  rule "SLC evicts an idle line"
+    slc[l].valid & queue_len[l] = 0
+  ==>
+  begin
+    slc_drop(l);
+  end;
+
+  -- I/O requester
+
+  ruleset t: Cl do
+    rule "write unique full stash"
+      !io_busy
+    ==>
+    begin
+      io_busy := true;
+      io_line := l;
+      io_target := t;
+      io_req_net := true;
+    end;
+  end;
+
+end;
+
+rule "I/O request arrives"
+  io_req_net
+==>
+begin
+  io_req_net := false;
+  queue_push(io_line, WrStash, true, io_target, false);
+end;
+
+rule "I/O response arrives"
+  io_rsp_net != IrNone
+==>
+begin
+  if io_rsp_net = IrDbid then
+    assert !io_data_net "I/O data slot busy";
+    io_data_net := true;
+    io_rsp_net := IrNone;
+  else
+    io_rsp_net := IrNone;
+    io_busy := false;
+    undefine io_line;
+    undefine io_target;
+  endif;
+end;
+
+rule "I/O data arrives"
+  io_data_net
+==>
+begin
+  io_data_net := false;
+  assert queue_len[io_line] > 0 & queue[io_line][0].io & trk[io_line].data_wait "unexpected I/O data";
+  trk[io_line].data_wait := false;
+end;
+
+startstate
+begin
+  for c: Cl do
+    for l: Ln do
+      undefine cl[c][l];
+      cl[c][l].st := I;
+      cl[c][l].busy := false;
+      cl[c][l].excl := false;
+      cl[c][l].stash_wait := false;
+      req_net[c][l] := false;
+      snp_net[c][l] := SnpNone;
+      undefine snp_rsp_net[c][l];
+      snp_rsp_net[c][l].kind := SrNone;
+      undefine to_cl_net[c][l];
+      to_cl_net[c][l].kind := TcNone;
+      ack_net[c][l] := false;
+      undefine cb_net[c][l];
+      cb_net[c][l].valid := false;
+    end;
+    undefine mon[c];
+    mon[c].valid := false;
+    sf_pres[c] := false;
+  end;
+  io_busy := false;
+  undefine io_line;
+  undefine io_target;
+  io_req_net := false;
+  io_rsp_net := IrNone;
+  io_data_net := false;
+  for l: Ln do
+    undefine queue[l];
+    queue_len[l] := 0;
+    undefine trk[l];
+    trk[l].passed := false;
+    undefine slc[l];
+    slc[l].valid := false;
+    slc[l].dirty := false;
+    mem[l] := 0;
+    last[l] := 0;
+  end;
+  sf_valid := false;
+  undefine sf_line;
+  sf_unique := false;
+end;
+
+-- properties
+
+invariant "single writer or many readers"
+  forall l: Ln do forall a: Cl do forall b: Cl do
+    a != b & (cl[a][l].st = UC | cl[a][l].st = UD) -> cl[b][l].st = I
+  end end end;
+
+invariant "every copy holds the last write"
+  forall l: Ln do forall c: Cl do
+    cl[c][l].st != I -> cl[c][l].val = last[l]
+  end end;
+
+invariant "SF inclusion"
+  forall l: Ln do forall c: Cl do
+    cl[c][l].st != I ->
+      (present(l, c) | snp_net[c][l] = SnpUnique | snp_net[c][l] = SnpCleanInv
+       | snp_net[c][l] = SnpMakeInv | snp_net[c][l] = SnpUniqueFwd)
+  end end;
+
+invariant "unique holder is the unique SF entry"
+  forall l: Ln do forall c: Cl do
+    (cl[c][l].st = UC | cl[c][l].st = UD) ->
+      ((present(l, c) & sf_unique) | snp_net[c][l] != SnpNone)
+  end end;
+
+invariant "no SLC copy beside a unique holder"
+  forall l: Ln do forall c: Cl do
+    (cl[c][l].st = UC | cl[c][l].st = UD) & snp_net[c][l] = SnpNone -> !slc[l].valid
+  end end;

@@ -1,0 +1,498 @@
+"""Line buffers and responses: allocation, port arbitration, merges, inbound paths, RSP and DAT out."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from shn_pkg import load
+
+PKG = load()
+P = PKG.params
+LB_WR = PKG.structs["shn_lb_wr_t"]
+LB_RD = PKG.structs["shn_lb_rd_t"]
+LB_DATA = PKG.structs["shn_lb_data_t"]
+RSP = PKG.structs["shn_rsp_flit_t"]
+DAT = PKG.structs["shn_dat_flit_t"]
+RSP_CMD = PKG.structs["shn_rsp_cmd_t"]
+EV = PKG.structs["shn_trk_ev_t"]
+
+NODE_ID = 0x21
+N_LB = P["N_LB"]
+N_TRK = P["N_TRK"]
+LB_W = P["LB_W"]
+ALL_BE = (1 << 32) - 1
+WORDS = 4
+
+
+def pack_array(struct, values):
+    word = 0
+    for index, value in enumerate(values):
+        word |= struct.pack(value) << (index * struct.width)
+    return word
+
+
+def byte_mask(be):
+    mask = 0
+    for i in range(32):
+        if (be >> i) & 1:
+            mask |= 0xFF << (8 * i)
+    return mask
+
+
+class BeatModel:
+    """Byte-valid state, data and poison of one beat of one buffer."""
+
+    def __init__(self):
+        self.valid = 0
+        self.data = 0
+        self.poison = 0
+
+    def write(self, be, data, poison, merge):
+        mask = be & ~self.valid if merge else be
+        keep = self.valid & ~mask
+        new_poison = 0
+        for w in range(WORDS):
+            word_new = (mask >> (8 * w)) & 0xFF
+            word_keep = (keep >> (8 * w)) & 0xFF
+            bit = ((word_new != 0) and (poison >> w) & 1) or ((word_keep != 0) and (self.poison >> w) & 1)
+            new_poison |= int(bool(bit)) << w
+        if mask:
+            bytes_mask = byte_mask(mask)
+            self.data = (self.data & ~bytes_mask) | (data & bytes_mask)
+            self.poison = new_poison
+        self.valid |= be
+
+    def check(self, got, tag):
+        assert got["be"] == self.valid, (tag, hex(got["be"]), hex(self.valid))
+        mask = byte_mask(self.valid)
+        assert got["data"] & mask == self.data & mask, (tag, "data")
+        for w in range(WORDS):
+            if (self.valid >> (8 * w)) & 0xFF:
+                assert (got["poison"] >> w) & 1 == (self.poison >> w) & 1, (tag, "poison", w)
+
+
+class Bench:
+    def __init__(self, dut, ready_prob=1.0):
+        self.dut = dut
+        self.ready_prob = ready_prob
+        self.cycle = 0
+        self.lb = {}
+        self.allocated = set()
+        self.trk_lb = [random.randrange(N_LB) for _ in range(N_TRK)]
+        self.alloc_req = False
+        self.grants = []
+        self.free_next = []
+        self.wr_q = [[] for _ in range(3)]
+        self.rd_q = [[] for _ in range(3)]
+        self.rd_expect = [None] * 3
+        self.rd_done = [0] * 3
+        self.rsp_in = []
+        self.dat_in = []
+        self.rsp_cmds = []
+        self.ing = []
+        self.da = []
+        self.rsp_out = []
+        self.dat_out = []
+        self.events = [[], [], []]
+        self.snp_rsp = []
+        self.snp_dat = []
+        self.proto_err = 0
+        self.dat_in_stalls = 0
+        self.wr_apply = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.rst_ni.value = 0
+        dut.node_id_i.value = NODE_ID
+        dut.lb_pwr_i.value = 0
+        for name in ("alloc_req_i", "free_valid_i", "free_idx_i", "wr_valid_i", "wr_i",
+                     "rd_valid_i", "rd_i", "rsp_in_valid_i", "rsp_in_flit_i", "dat_in_valid_i",
+                     "dat_in_flit_i", "rsp_cmd_valid_i", "rsp_cmd_i", "ing_rsp_valid_i",
+                     "ing_rsp_flit_i", "da_dat_valid_i", "da_dat_flit_i", "rsp_out_ready_i",
+                     "dat_out_ready_i"):
+            getattr(dut, name).value = 0
+        self.drive_trk_lb()
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.loop())
+
+    def drive_trk_lb(self):
+        word = 0
+        for trk, lb in enumerate(self.trk_lb):
+            word |= lb << (trk * LB_W)
+        self.dut.trk_lb_i.value = word
+
+    async def allocate(self, count):
+        got = []
+        for _ in range(count):
+            self.alloc_req = True
+            start = len(self.grants)
+            for _ in range(5):
+                await FallingEdge(self.dut.clk_i)
+                if len(self.grants) > start:
+                    break
+            self.alloc_req = False
+            assert len(self.grants) > start, "no grant"
+            got.append(self.grants[-1])
+        await FallingEdge(self.dut.clk_i)
+        return got
+
+    def apply_write(self, wr):
+        self.lb.setdefault((wr["lb"], wr["beat"]), BeatModel()).write(
+            wr["be"], wr["data"], wr["poison"], wr["merge"])
+
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            dut.alloc_req_i.value = int(self.alloc_req)
+            frees = self.free_next[:2]
+            self.free_next = self.free_next[2:]
+            dut.free_valid_i.value = sum(1 << i for i in range(len(frees)))
+            dut.free_idx_i.value = sum(lb << (LB_W * i) for i, lb in enumerate(frees))
+            for lb in frees:
+                self.allocated.discard(lb)
+            heads = [q[0] if q else None for q in self.wr_q]
+            dut.wr_valid_i.value = sum(1 << i for i, h in enumerate(heads) if h is not None)
+            dut.wr_i.value = pack_array(LB_WR, [h or {} for h in heads])
+            rheads = [q[0] if q else None for q in self.rd_q]
+            dut.rd_valid_i.value = sum(1 << i for i, h in enumerate(rheads) if h is not None)
+            dut.rd_i.value = pack_array(LB_RD, [h or {} for h in rheads])
+            dut.rsp_in_valid_i.value = int(bool(self.rsp_in))
+            dut.rsp_in_flit_i.value = RSP.pack(self.rsp_in[0]) if self.rsp_in else 0
+            dut.dat_in_valid_i.value = int(bool(self.dat_in))
+            dut.dat_in_flit_i.value = DAT.pack(self.dat_in[0]) if self.dat_in else 0
+            dut.rsp_cmd_valid_i.value = int(bool(self.rsp_cmds))
+            dut.rsp_cmd_i.value = RSP_CMD.pack(self.rsp_cmds[0]) if self.rsp_cmds else 0
+            dut.ing_rsp_valid_i.value = int(bool(self.ing))
+            dut.ing_rsp_flit_i.value = RSP.pack(self.ing[0]) if self.ing else 0
+            dut.da_dat_valid_i.value = int(bool(self.da))
+            dut.da_dat_flit_i.value = DAT.pack(self.da[0]) if self.da else 0
+            dut.rsp_out_ready_i.value = int(random.random() < self.ready_prob)
+            dut.dat_out_ready_i.value = int(random.random() < self.ready_prob)
+
+            await ReadOnly()
+            # Read data of last cycle's accepted reads
+            rd_data = int(dut.rd_data_o.value)
+            for port in range(3):
+                if self.rd_expect[port] is not None:
+                    got = LB_DATA.unpack(rd_data >> (port * LB_DATA.width))
+                    lb, beat = self.rd_expect[port]
+                    self.lb[(lb, beat)].check(got, (port, lb, beat))
+                    self.rd_done[port] += 1
+                    self.rd_expect[port] = None
+            if int(dut.alloc_gnt_o.value):
+                lb = int(dut.alloc_idx_o.value)
+                assert lb not in self.allocated, lb
+                assert lb == min(set(range(N_LB)) - self.allocated), lb
+                self.allocated.add(lb)
+                self.grants.append(lb)
+                self.lb[(lb, 0)] = BeatModel()
+                self.lb[(lb, 1)] = BeatModel()
+            else:
+                assert not self.alloc_req or len(self.allocated) == N_LB
+            wr_ready = int(dut.wr_ready_o.value)
+            for port in range(3):
+                if heads[port] is not None and (wr_ready >> port) & 1:
+                    self.wr_apply.append(heads[port])
+                    self.wr_q[port].pop(0)
+            rd_ready = int(dut.rd_ready_o.value)
+            for port in range(3):
+                if rheads[port] is not None and (rd_ready >> port) & 1:
+                    self.rd_expect[port] = (rheads[port]["lb"], rheads[port]["beat"])
+                    self.rd_q[port].pop(0)
+            if self.rsp_in:
+                assert int(dut.rsp_in_ready_o.value)
+                self.rsp_in.pop(0)
+            if self.dat_in:
+                if int(dut.dat_in_ready_o.value):
+                    flit = self.dat_in.pop(0)
+                    if flit["opcode"] in (P["DAT_COPY_BACK_WR"], P["DAT_NON_COPY_BACK_WR"],
+                                          P["DAT_SNP_RESP_DATA"], P["DAT_SNP_RESP_DATA_FWDED"]) \
+                            and flit["txn_id"] < N_TRK:
+                        self.wr_apply.append(dict(lb=self.trk_lb[flit["txn_id"]],
+                                                  beat=flit["data_id"], be=flit["be"],
+                                                  data=flit["data"], poison=flit["poison"],
+                                                  merge=0))
+                else:
+                    self.dat_in_stalls += 1
+            if self.rsp_cmds and int(dut.rsp_cmd_ready_o.value):
+                self.rsp_cmds.pop(0)
+            if self.ing and int(dut.ing_rsp_ready_o.value):
+                self.ing.pop(0)
+            if self.da and int(dut.da_dat_ready_o.value):
+                self.da.pop(0)
+            if int(dut.rsp_out_valid_o.value) and int(dut.rsp_out_ready_i.value):
+                self.rsp_out.append((self.cycle, RSP.unpack(dut.rsp_out_flit_o.value)))
+            if int(dut.dat_out_valid_o.value) and int(dut.dat_out_ready_i.value):
+                self.dat_out.append((self.cycle, DAT.unpack(dut.dat_out_flit_o.value)))
+            ev_valid = int(dut.ev_valid_o.value)
+            ev_word = int(dut.ev_o.value)
+            for port in range(3):
+                if (ev_valid >> port) & 1:
+                    self.events[port].append((self.cycle, EV.unpack(ev_word >> (port * EV.width))))
+            if int(dut.snp_rsp_valid_o.value):
+                self.snp_rsp.append(RSP.unpack(dut.snp_rsp_flit_o.value))
+            if int(dut.snp_dat_valid_o.value):
+                self.snp_dat.append(DAT.unpack(dut.snp_dat_flit_o.value))
+            self.proto_err += int(dut.proto_err_o.value)
+            # Writes land at the clock edge, after this cycle's reads were sampled
+            for wr in self.wr_apply:
+                self.apply_write(wr)
+            self.wr_apply = []
+
+    async def drain(self, limit=3000):
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk_i)
+            if (not any(self.wr_q) and not any(self.rd_q) and not self.rsp_in and not self.dat_in
+                    and not self.rsp_cmds and not self.ing and not self.da
+                    and all(e is None for e in self.rd_expect) and not int(self.dut.busy_o.value)):
+                return
+        raise AssertionError("did not drain")
+
+
+@cocotb.test()
+async def test_alloc_free(dut):
+    """Grants come in the cycle of the request, lowest free first, until none is free."""
+    bench = Bench(dut)
+    await bench.start()
+    got = await bench.allocate(N_LB)
+    assert got == list(range(N_LB))
+    bench.alloc_req = True
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+    assert len(bench.grants) == N_LB
+    bench.alloc_req = False
+    bench.free_next = [7, 19]
+    await ClockCycles(dut.clk_i, 2)
+    got = await bench.allocate(2)
+    assert got == [7, 19]
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_ports_and_merges(dut):
+    """Random full, partial and merging writes from three ports against reads from three ports."""
+    bench = Bench(dut)
+    await bench.start()
+    lbs = await bench.allocate(8)
+    # Reads follow their own writes so each port sees a settled buffer
+    for _ in range(400):
+        port = random.randrange(3)
+        lb = random.choice(lbs)
+        beat = random.randrange(2)
+        kind = random.random()
+        be = ALL_BE if kind < 0.4 else random.getrandbits(32)
+        merge = int(kind > 0.7)
+        bench.wr_q[port].append(dict(lb=lb, beat=beat, merge=merge, be=be,
+                                     data=random.getrandbits(256), poison=random.getrandbits(4)))
+        if random.random() < 0.5:
+            await bench.drain()
+            bench.rd_q[random.randrange(3)].append(dict(lb=lb, beat=beat))
+        if random.random() < 0.3:
+            await FallingEdge(dut.clk_i)
+    await bench.drain()
+    for port in range(3):
+        for lb in lbs:
+            for beat in range(2):
+                bench.rd_q[port].append(dict(lb=lb, beat=beat))
+    await bench.drain()
+    assert sum(bench.rd_done) > 100
+
+
+@cocotb.test()
+async def test_concurrent_traffic(dut):
+    """Writes and reads on every port at once to distinct buffers, with inbound data beside them."""
+    bench = Bench(dut)
+    await bench.start()
+    lbs = await bench.allocate(24)
+    for trk in range(N_TRK):
+        bench.trk_lb[trk] = lbs[16 + trk % 8]
+    bench.drive_trk_lb()
+    for round_index in range(40):
+        for port in range(3):
+            lb = lbs[port * 5 + round_index % 5]
+            for beat in range(2):
+                bench.wr_q[port].append(dict(lb=lb, beat=beat, merge=0,
+                                             be=ALL_BE if random.random() < 0.7 else random.getrandbits(32),
+                                             data=random.getrandbits(256), poison=random.getrandbits(4)))
+        for trk in random.sample(range(8), 2):
+            for beat in random.sample([0, 1], 2):
+                bench.dat_in.append(dict(opcode=P["DAT_COPY_BACK_WR"], txn_id=trk, data_id=beat,
+                                         be=ALL_BE, data=random.getrandbits(256), poison=0,
+                                         resp=2))
+        await bench.drain()
+        for port in range(3):
+            for beat in range(2):
+                bench.rd_q[port].append(dict(lb=lbs[((port + 1) % 3) * 5 + round_index % 5], beat=beat))
+        await bench.drain()
+    assert sum(bench.rd_done) == 40 * 6
+
+
+@cocotb.test()
+async def test_inbound(dut):
+    """CompAck, snoop responses, write data, cancels, snoop data and unknown flits."""
+    bench = Bench(dut)
+    await bench.start()
+    lbs = await bench.allocate(N_TRK // 2)
+    bench.trk_lb = [lbs[t % len(lbs)] for t in range(N_TRK)]
+    bench.drive_trk_lb()
+    bench.rsp_in += [dict(opcode=P["RSP_COMP_ACK"], txn_id=5),
+                     dict(opcode=P["RSP_SNP_RESP"], txn_id=9, src_id=3, resp=1),
+                     dict(opcode=P["RSP_COMP"], txn_id=1),
+                     dict(opcode=P["RSP_SNP_RESP_FWDED"], txn_id=10, src_id=4, resp=2),
+                     dict(opcode=P["RSP_COMP_ACK"], txn_id=70)]
+    line = [random.getrandbits(256), random.getrandbits(256)]
+    bench.dat_in += [dict(opcode=P["DAT_COPY_BACK_WR"], txn_id=12, data_id=1, be=ALL_BE,
+                          data=line[1], poison=0, resp=3),
+                     dict(opcode=P["DAT_COMP_DATA"], txn_id=12, data_id=0),
+                     dict(opcode=P["DAT_COPY_BACK_WR"], txn_id=12, data_id=0, be=0x0000FFFF,
+                          data=line[0], poison=0b0001, resp=3),
+                     dict(opcode=P["DAT_WRITE_DATA_CANCEL"], txn_id=13),
+                     dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=14, data_id=0, be=ALL_BE,
+                          data=random.getrandbits(256), resp=1),
+                     dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=14, data_id=1, be=ALL_BE,
+                          data=random.getrandbits(256), resp=1),
+                     dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=15, data_id=0, be=ALL_BE,
+                          data=random.getrandbits(256), poison=0)]
+    await bench.drain()
+    ev0 = [e for _, e in bench.events[0]]
+    assert [(e["trk"], e["ev"]) for e in ev0] == [(5, P["EV_COMP_ACK"])], ev0
+    ev1 = [e for _, e in bench.events[1]]
+    assert [(e["trk"], e["ev"]) for e in ev1] == [(12, P["EV_WDATA"]), (13, P["EV_WDATA_CANCEL"])]
+    assert ev1[0]["resp"] == 3 and ev1[0]["poison"] == 1
+    assert [f["txn_id"] for f in bench.snp_rsp] == [9, 10]
+    assert [(f["txn_id"], f["data_id"]) for f in bench.snp_dat] == [(14, 0), (14, 1)]
+    assert bench.proto_err == 3, bench.proto_err
+    for trk, beat in ((12, 0), (12, 1), (14, 0), (14, 1)):
+        bench.rd_q[0].append(dict(lb=bench.trk_lb[trk], beat=beat))
+    await bench.drain()
+    assert bench.rd_done[0] == 4
+    # The second write-data beat of tracker 15 completes its pair
+    bench.dat_in.append(dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=15, data_id=1, be=ALL_BE,
+                             data=0, poison=0, resp=0))
+    await bench.drain()
+    assert [(e["trk"], e["ev"]) for _, e in bench.events[1]][-1] == (15, P["EV_WDATA"])
+
+
+@cocotb.test()
+async def test_rsp_out(dut):
+    """Ingress responses and tracker responses share RSP out; each tracker response is reported once."""
+    bench = Bench(dut, ready_prob=0.5)
+    await bench.start()
+    expect_cmd = {}
+    expect_ing = []
+    kinds = {P["RC_COMP"]: P["RSP_COMP"], P["RC_COMP_DBID"]: P["RSP_COMP_DBID"],
+             P["RC_DBID"]: P["RSP_DBID"]}
+    trks = random.sample(range(N_TRK), 40)
+    for trk in trks:
+        kind = random.choice(list(kinds))
+        cmd = dict(trk=trk, kind=kind, tgt_id=random.randrange(64), txn_id=random.getrandbits(8),
+                   qos=random.randrange(16), resp=random.randrange(8), resp_err=random.randrange(4),
+                   lb=random.randrange(N_LB))
+        bench.rsp_cmds.append(cmd)
+        expect_cmd[trk] = cmd
+    for _ in range(30):
+        flit = dict(opcode=random.choice([P["RSP_RETRY_ACK"], P["RSP_PCRD_GRANT"]]),
+                    tgt_id=random.randrange(64), src_id=NODE_ID, txn_id=random.getrandbits(8),
+                    pcrd_type=random.randrange(2), qos=random.randrange(16))
+        bench.ing.append(flit)
+        expect_ing.append(flit)
+    await bench.drain()
+    got_ing = [f for _, f in bench.rsp_out if f["opcode"] in (P["RSP_RETRY_ACK"], P["RSP_PCRD_GRANT"])]
+    assert len(got_ing) == len(expect_ing)
+    for got, exp in zip(got_ing, expect_ing):
+        assert all(got[k] == v for k, v in exp.items()), (got, exp)
+    got_cmd = [f for _, f in bench.rsp_out if f["opcode"] not in (P["RSP_RETRY_ACK"], P["RSP_PCRD_GRANT"])]
+    assert [f["dbid"] for f in got_cmd] == trks
+    for flit in got_cmd:
+        cmd = expect_cmd[flit["dbid"]]
+        assert flit["opcode"] == kinds[cmd["kind"]]
+        assert flit["src_id"] == NODE_ID and flit["tgt_id"] == cmd["tgt_id"]
+        assert flit["txn_id"] == cmd["txn_id"] and flit["qos"] == cmd["qos"]
+        assert flit["resp"] == cmd["resp"] and flit["resp_err"] == cmd["resp_err"]
+    sent = [e["trk"] for _, e in bench.events[2]]
+    assert sent == trks, sent
+    assert all(e["ev"] == P["EV_RSP_SENT"] for _, e in bench.events[2])
+    # Each report comes after its flit left
+    left = {f["dbid"]: cycle for cycle, f in bench.rsp_out if f["opcode"] not in (P["RSP_RETRY_ACK"], P["RSP_PCRD_GRANT"])}
+    for cycle, ev in bench.events[2]:
+        assert cycle > left[ev["trk"]]
+
+
+@cocotb.test()
+async def test_dat_out(dut):
+    """Data-array beats and line-buffer CompData share DAT out, each line's beats together."""
+    bench = Bench(dut, ready_prob=0.6)
+    await bench.start()
+    lbs = await bench.allocate(8)
+    contents = {}
+    for lb in lbs:
+        beats = []
+        for beat in range(2):
+            data, poison = random.getrandbits(256), random.choice([0, 0, 0, 0b0100])
+            bench.wr_q[0].append(dict(lb=lb, beat=beat, merge=0, be=ALL_BE, data=data,
+                                      poison=poison))
+            beats.append((data, poison))
+        contents[lb] = beats
+    await bench.drain()
+    expect = {}
+    sequence = []
+    for index in range(60):
+        trk = index % N_TRK
+        kind = random.random()
+        if kind < 0.5:
+            data = [random.getrandbits(256), random.getrandbits(256)]
+            for beat in range(2):
+                bench.da.append(dict(opcode=P["DAT_COMP_DATA"], dbid=trk, txn_id=index,
+                                     data_id=beat, data=data[beat], be=ALL_BE, src_id=NODE_ID))
+            expect[index] = ("da", data, [0, 0], P["ERR_OK"])
+        elif kind < 0.85:
+            lb = random.choice(lbs)
+            bench.rsp_cmds.append(dict(trk=trk, kind=P["RC_COMP_DATA_LB"], tgt_id=9, txn_id=index,
+                                       qos=3, resp=1, resp_err=P["ERR_EXOK"], lb=lb))
+            expect[index] = ("lb", [b[0] for b in contents[lb]], [b[1] for b in contents[lb]],
+                             P["ERR_EXOK"])
+            sequence.append(trk)
+        else:
+            bench.rsp_cmds.append(dict(trk=trk, kind=P["RC_COMP_DATA_ERR"], tgt_id=9, txn_id=index,
+                                       qos=3, resp=0, resp_err=P["ERR_NDERR"], lb=0))
+            expect[index] = ("err", [0, 0], [0, 0], P["ERR_NDERR"])
+            sequence.append(trk)
+    await bench.drain()
+    flits = [f for _, f in bench.dat_out]
+    assert len(flits) == 2 * len(expect)
+    for first, second in zip(flits[0::2], flits[1::2]):
+        assert first["txn_id"] == second["txn_id"], "beats of two lines interleaved"
+        assert (first["data_id"], second["data_id"]) == (0, 1)
+        source, data, poison, err = expect[first["txn_id"]]
+        for beat, flit in enumerate((first, second)):
+            assert flit["data"] == data[beat], (source, beat)
+            if source != "da":
+                assert flit["poison"] == poison[beat]
+                assert flit["resp_err"] == (P["ERR_DERR"] if poison[beat] else err)
+                assert flit["src_id"] == NODE_ID and flit["home_nid"] == NODE_ID
+                assert flit["be"] == ALL_BE and flit["opcode"] == P["DAT_COMP_DATA"]
+                assert flit["tgt_id"] == 9 and flit["qos"] == 3
+    sent = [e["trk"] for _, e in bench.events[2]]
+    assert sent == sequence, (sent, sequence)
+
+
+@cocotb.test()
+async def test_back_to_back_beats(dut):
+    """With DAT out always ready, a data-array stream keeps DAT out busy every cycle."""
+    bench = Bench(dut, ready_prob=1.0)
+    await bench.start()
+    for index in range(50):
+        for beat in range(2):
+            bench.da.append(dict(opcode=P["DAT_COMP_DATA"], dbid=1, txn_id=index, data_id=beat,
+                                 data=random.getrandbits(256), be=ALL_BE))
+    await bench.drain()
+    cycles = [c for c, _ in bench.dat_out]
+    assert len(cycles) == 100
+    assert cycles[-1] - cycles[0] == 99, "gaps in a back-to-back stream"

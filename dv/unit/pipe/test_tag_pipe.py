@@ -1,0 +1,564 @@
+"""Tag pipeline with its snoop filter: read decisions against the model, victims, locks, interlock."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+import pipe_model as M
+from shn_pkg import load
+
+PKG = load()
+P = PKG.params
+PASS = PKG.structs["shn_pass_req_t"]
+RES = PKG.structs["shn_pass_res_t"]
+LOCK = PKG.structs["shn_trk_lock_t"]
+CFG = PKG.structs["shn_cfg_t"]
+PINFO = PKG.structs["shn_part_info_t"]
+WBQA = PKG.structs["shn_wbq_alloc_t"]
+TALLOC = PKG.structs["shn_trk_alloc_t"]
+REQ = PKG.structs["shn_req_flit_t"]
+SFE = PKG.structs["shn_sf_entry_t"]
+
+GEO = M.Geometry(P["SLC_SETS"], P["SF_SETS"])
+N_TRK = P["N_TRK"]
+N_WBQ = P["N_WBQ"]
+LINE_W = P["LINE_W"]
+WBQ_IDX = 5
+IO_NODE = 40
+ALL_WAYS = (1 << 16) - 1
+INIT_CYCLES = max(P["SLC_SETS"] // P["SLC_BANKS"], P["SF_SETS"] // P["SF_BANKS"]) + 20
+
+
+def pack_array(struct_or_width, items):
+    width = struct_or_width if isinstance(struct_or_width, int) else struct_or_width.width
+    word = 0
+    for index, item in enumerate(items):
+        word |= int(item) << (width * index)
+    return word
+
+
+class Bench:
+    """Acts as the POC and the units around the pipeline; keeps tracker locks and busy lines."""
+
+    def __init__(self, dut, dmt_en=1, dct_en=1, instr_alloc_en=0):
+        self.dut = dut
+        self.model = M.PipeModel(GEO, dmt_en, dct_en, instr_alloc_en)
+        self.locks = [dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
+                      for _ in range(N_TRK)]
+        self.busy = [None] * N_TRK
+        self.way_mask = ALL_WAYS
+        self.at_limit = 0
+        self.closed = 0
+        self.wbq_lines = []
+        self.wbq_full = 0
+        self.bi_avail = 1
+        self.coverage = set()
+        self.replays = {}
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
+        cocotb.start_soon(self._count())
+        dut.rst_ni.value = 0
+        dut.pass_valid_i.value = 0
+        dut.pass_i.value = 0
+        dut.flush_valid_i.value = 0
+        dut.flush_set_i.value = 0
+        dut.flush_grp_i.value = 0
+        dut.scrub_valid_i.value = 0
+        dut.scrub_set_i.value = 0
+        dut.grp_off_i.value = 0
+        dut.wbq_alloc_idx_i.value = WBQ_IDX
+        self.apply_cfg()
+        self.drive_env()
+        await ClockCycles(dut.clk_i, 3)
+        dut.rst_ni.value = 1
+        for _ in range(INIT_CYCLES):
+            await RisingEdge(dut.clk_i)
+            if int(dut.init_done_o.value):
+                return
+        raise AssertionError("init_done_o never rose")
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.cycle += 1
+
+    def apply_cfg(self, flush_min_rate=0):
+        m = self.model
+        self.dut.cfg_i.value = CFG.pack(dmt_en=m.dmt_en, dct_en=m.dct_en,
+                                        instr_alloc_en=m.instr_alloc_en,
+                                        flush_min_rate=flush_min_rate)
+
+    def drive_env(self):
+        dut = self.dut
+        dut.trk_lock_i.value = pack_array(LOCK, [LOCK.pack(lock) for lock in self.locks])
+        dut.trk_busy_i.value = sum(1 << t for t in range(N_TRK) if self.busy[t] is not None)
+        dut.trk_line_i.value = pack_array(LINE_W, [line or 0 for line in self.busy])
+        dut.part_lk_info_i.value = PINFO.pack(way_mask=self.way_mask, at_limit=self.at_limit)
+        dut.grp_closed_i.value = self.closed
+        lines = self.wbq_lines[:N_WBQ]
+        dut.wbq_valid_i.value = (1 << len(lines)) - 1
+        dut.wbq_line_i.value = pack_array(LINE_W, lines)
+        dut.wbq_full_i.value = self.wbq_full
+        dut.bi_avail_i.value = self.bi_avail
+
+    def lock_masks(self, p):
+        slc_set, sf_set = GEO.slc_set(p["line"]), GEO.sf_set(p["line"])
+        slc = sf = 0
+        for t, lock in enumerate(self.locks):
+            if t == p["trk"]:
+                continue
+            if lock["slc_valid"] and lock["slc_set"] == slc_set:
+                slc |= 1 << lock["slc_way"]
+            if lock["sf_valid"] and lock["sf_set"] == sf_set:
+                sf |= 1 << lock["sf_way"]
+        return slc, sf
+
+    def model_env(self, p):
+        slc, sf = self.lock_masks(p)
+        busy = {line for t, line in enumerate(self.busy) if line is not None and t != p["trk"]}
+        return dict(slc_lock=slc, sf_lock=sf, way_mask=self.way_mask, at_limit=self.at_limit,
+                    shut_groups=self.closed, own_lock=self.locks[p["trk"]], busy_lines=busy,
+                    wbq_lines=set(self.wbq_lines), wbq_full=self.wbq_full,
+                    bi_avail=self.bi_avail, wbq_idx=WBQ_IDX)
+
+    @staticmethod
+    def make_pass(trk, line, src_id, opcode=M.REQ_READ_SHARED, kind=M.PASS_FIRST, excl=0,
+                  instr=0, part_id=0, has_lb=0, lb=0, data_in_lb=0, data_dirty=0):
+        return dict(trk=trk, kind=kind, cls=M.CLS_READ, opcode=opcode, line=line, src_id=src_id,
+                    part_id=part_id, excl=excl, instr=instr, has_lb=has_lb, lb=lb,
+                    data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0)
+
+    def sample_side(self):
+        dut = self.dut
+        side = dict(res=RES.unpack(dut.res_o.value))
+        side["sf_upd"] = None
+        if int(dut.sf_upd_valid_o.value):
+            side["sf_upd"] = (int(dut.sf_upd_line_o.value), int(dut.sf_upd_way_o.value),
+                              SFE.unpack(dut.sf_upd_entry_o.value))
+        side["bi"] = TALLOC.unpack(dut.bi_req_o.value) if int(dut.bi_req_valid_o.value) else None
+        side["wbq"] = WBQA.unpack(dut.wbq_alloc_o.value) if int(dut.wbq_alloc_valid_o.value) \
+            else None
+        side["part_inc"] = int(dut.part_inc_id_o.value) if int(dut.part_inc_valid_o.value) \
+            else None
+        side["part_dec"] = int(dut.part_dec_id_o.value) if int(dut.part_dec_valid_o.value) \
+            else None
+        side["excl"] = (int(dut.excl_cluster_o.value), int(dut.excl_line_o.value)) \
+            if int(dut.excl_valid_o.value) else None
+        return side
+
+    def check(self, p, out, side):
+        """Compare one result and its side requests with the model's outcome."""
+        res = side["res"]
+        for name, value in out.res.items():
+            assert res[name] == value, \
+                f"pass {p}: res.{name} = {res[name]:#x}, model {value:#x}\n dut {res}\n model {out.res}"
+        if out.sf_update is None:
+            assert side["sf_upd"] is None, f"unexpected SF update {side['sf_upd']}"
+        else:
+            assert side["sf_upd"] is not None, "missing SF update"
+            line, way, entry = side["sf_upd"]
+            assert line == p["line"] and way == out.sf_update[0]
+            assert entry == out.sf_update[1], f"SF entry {entry} model {out.sf_update[1]}"
+        if out.bi is None:
+            assert side["bi"] is None
+        else:
+            bi = side["bi"]
+            assert bi is not None, "missing back-invalidation"
+            req = REQ.unpack(bi["req"])
+            assert req["addr"] >> 6 == out.bi["line"] and req["qos"] == 15
+            assert bi["bi_presence"] == out.bi["presence"]
+            assert bi["bi_unique"] == out.bi["unique"]
+            assert bi["kind"] == 1 and bi["cls"] == 11
+        if out.wbq is None:
+            assert side["wbq"] is None
+        else:
+            assert side["wbq"] == out.wbq, f"wbq {side['wbq']} model {out.wbq}"
+        assert side["part_inc"] == out.part_inc
+        assert side["part_dec"] == out.part_dec
+        if out.excl_set:
+            assert side["excl"] == (p["src_id"] & 31, p["line"])
+        else:
+            assert side["excl"] is None
+
+    async def run_pass(self, p):
+        """Issue one pass, wait for its result, check it against the model, record locks."""
+        dut = self.dut
+        self.drive_env()
+        env = self.model_env(p)
+        state = self.model.sf_state(p["src_id"], p["line"])
+        slc_hit = self.model.slc.lookup(p["line"])[0]
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 1
+        dut.pass_i.value = PASS.pack(p)
+        while True:
+            await ReadOnly()
+            if int(dut.pass_ready_o.value):
+                break
+            await FallingEdge(dut.clk_i)
+        accepted = self.cycle
+        out = self.model.decide(p, env)
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 0
+        while True:
+            await ReadOnly()
+            if int(dut.res_valid_o.value):
+                break
+            await FallingEdge(dut.clk_i)
+        assert self.cycle - accepted == 3, f"result {self.cycle - accepted} cycles after the pass"
+        side = self.sample_side()
+        self.check(p, out, side)
+        if out.replay == M.RPL_NONE and p["kind"] != M.PASS_COMPLETE:
+            self.coverage.add((state, slc_hit, p["opcode"]))
+        self.replays[out.replay] = self.replays.get(out.replay, 0) + 1
+        if out.replay == M.RPL_NONE:
+            res = out.res
+            lock = self.locks[p["trk"]]
+            lock.update(slc_valid=res["slc_lock"], slc_set=res["slc_set"], slc_way=res["slc_way"],
+                        sf_valid=res["sf_lock"], sf_set=res["sf_set"], sf_way=res["sf_way"])
+        await FallingEdge(dut.clk_i)
+        return out
+
+    def retire(self, trk):
+        self.busy[trk] = None
+        self.locks[trk] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
+
+
+def line_pool():
+    sf_sets = random.sample(range(P["SF_SETS"]), 3)
+    slc_sets = random.sample(range(P["SLC_SETS"]), 3)
+    pool = [GEO.sf_line(s, t) for s in sf_sets for t in range(1, 26)]
+    pool += [GEO.slc_line(s, t) for s in slc_sets for t in range(1, 26)]
+    return pool
+
+
+@cocotb.test()
+async def read_decisions_against_model(dut):
+    """Random ReadShared/ReadClean traffic on crowded sets, checked pass by pass against the model."""
+    random.seed(int(cocotb.RANDOM_SEED))
+    bench = Bench(dut)
+    await bench.start()
+    pool = line_pool()
+    clusters = [1, 2, 3, 7]
+    pending = []  # (kind, pass) waiting for another pass
+    done = []
+    for step in range(8000):
+        if step % 1000 == 0:
+            bench.model.dmt_en = random.randrange(2)
+            bench.model.dct_en = random.randrange(2)
+            bench.model.instr_alloc_en = random.choice((0, 1, 1))
+            bench.apply_cfg()
+        bench.bi_avail = int(random.random() < 0.9)
+        bench.wbq_full = int(random.random() < 0.1)
+        bench.way_mask = ALL_WAYS if random.random() < 0.8 else random.getrandbits(16)
+        bench.at_limit = int(random.random() < 0.1)
+        bench.closed = 0 if random.random() < 0.9 else 1 << random.randrange(4)
+        bench.wbq_lines = random.sample(pool, 2) if random.random() < 0.2 else []
+
+        roll = random.random()
+        if done and (roll < 0.3 or len(done) > 20):
+            bench.retire(done.pop(random.randrange(len(done))))
+            continue
+        if pending and roll < 0.6:
+            kind, p = pending.pop(random.randrange(len(pending)))
+        else:
+            free = [t for t in range(60) if bench.busy[t] is None]
+            idle = [line for line in pool if line not in bench.busy]
+            if not free or not idle:
+                continue
+            trk = random.choice(free)
+            line = random.choice(idle)
+            bench.busy[trk] = line
+            src = random.choice(clusters) if random.random() < 0.95 else IO_NODE
+            p = Bench.make_pass(trk, line, src,
+                                opcode=random.choice((M.REQ_READ_SHARED, M.REQ_READ_CLEAN)),
+                                excl=int(random.random() < 0.2),
+                                instr=int(random.random() < 0.4),
+                                part_id=random.randrange(4), has_lb=random.randrange(2),
+                                lb=random.randrange(32))
+            kind = "first"
+            # Some trackers wait in the hazard CAM before their first pass, holding no lock
+            if random.random() < 0.4:
+                pending.append((kind, p))
+                continue
+        out = await bench.run_pass(p)
+        if out.replay != M.RPL_NONE:
+            p = dict(p, kind=M.PASS_REPLAY if p["kind"] != M.PASS_COMPLETE else M.PASS_COMPLETE)
+            if out.replay == M.RPL_WBQ_HIT:
+                bench.wbq_lines = []
+            pending.append((kind, p))
+        elif out.res["complete_pass"]:
+            pending.append(("complete", dict(p, kind=M.PASS_COMPLETE, has_lb=1,
+                                             data_in_lb=random.randrange(2),
+                                             data_dirty=random.randrange(2))))
+        else:
+            done.append(p["trk"])
+
+    expected = {(s, h, o) for s in ("miss", "self_only", "shared_other", "unique_other",
+                                    "unique_self")
+                for h in (False, True) for o in (M.REQ_READ_SHARED, M.REQ_READ_CLEAN)}
+
+    # A unique holder next to an SLC copy is rare in random traffic: build the missing ones
+    await FallingEdge(dut.clk_i)
+    for trk in range(N_TRK):
+        bench.retire(trk)
+    bench.way_mask, bench.at_limit, bench.closed = ALL_WAYS, 0, 0
+    bench.wbq_lines, bench.wbq_full, bench.bi_avail = [], 0, 1
+    bench.model.instr_alloc_en = 1
+    bench.apply_cfg()
+    for tag, (state, hit, opcode) in enumerate(sorted(expected - bench.coverage)):
+        if not hit or state not in ("unique_other", "unique_self"):
+            continue
+        line = GEO.slc_line(999, 3000 + tag)
+        bench.busy[0] = line
+        out = await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        assert out.res["fill"] == 1 and out.res["grant"] == M.ST_UC
+        bench.retire(0)
+        src = 1 if state == "unique_self" else 2
+        bench.busy[0] = line
+        await bench.run_pass(Bench.make_pass(0, line, src, opcode=opcode))
+        bench.retire(0)
+    missing = expected - bench.coverage
+    dut._log.info("replays by cause: %s", bench.replays)
+    assert not missing, f"SF/SLC states never reached: {sorted(missing)}"
+    for cause in (M.RPL_WBQ_HIT, M.RPL_VICTIM_BUSY, M.RPL_NO_BI_TRK):
+        assert bench.replays.get(cause, 0) > 0, f"replay cause {cause} never seen"
+
+
+@cocotb.test()
+async def back_to_back_and_interlock(dut):
+    """Distinct sets stream one pass a cycle; same-set passes wait until the older one has left P3."""
+    random.seed(3)
+    bench = Bench(dut)
+    await bench.start()
+
+    def line_in_banks(slc_bank, sf_bank):
+        while True:
+            line = random.getrandbits(LINE_W)
+            if GEO.slc_set(line) % 8 == slc_bank and GEO.sf_set(line) % 16 == sf_bank:
+                return line
+
+    stream = [Bench.make_pass(i, line_in_banks(i % 8, i % 16), 1 + i % 4) for i in range(32)]
+    same_slc = [Bench.make_pass(32 + i, GEO.slc_line(100, 50 + i), 2) for i in range(4)]
+    same_sf = [Bench.make_pass(36 + i, GEO.sf_line(200, 50 + i), 3) for i in range(4)]
+    order = stream + same_slc + same_sf
+    for p in order:
+        bench.busy[p["trk"]] = p["line"]
+    bench.drive_env()
+
+    results = []
+
+    async def monitor():
+        while True:
+            await ReadOnly()
+            if int(dut.res_valid_o.value):
+                results.append((bench.cycle, bench.sample_side()))
+            await FallingEdge(dut.clk_i)
+
+    watcher = cocotb.start_soon(monitor())
+    accepted = []
+    stalls = 0
+    queue = list(order)
+    while queue:
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 1
+        dut.pass_i.value = PASS.pack(queue[0])
+        await ReadOnly()
+        stalls += int(dut.evt_o.value) >> 10 & 1
+        if int(dut.pass_ready_o.value):
+            p = queue.pop(0)
+            accepted.append((bench.cycle, p, bench.model.decide(p, bench.model_env(p))))
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 6)
+    watcher.cancel()
+
+    assert len(results) == len(order)
+    for (cycle, p, out), (res_cycle, side) in zip(accepted, results):
+        assert res_cycle - cycle == 3
+        bench.check(p, out, side)
+    stream_cycles = [c for c, _, _ in accepted[:len(stream)]]
+    assert stream_cycles == list(range(stream_cycles[0], stream_cycles[0] + len(stream))), \
+        f"distinct sets did not stream: {stream_cycles}"
+    for group in (range(32, 36), range(36, 40)):
+        cycles = [c for c, p, _ in accepted if p["trk"] in group]
+        gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+        assert all(gap == 4 for gap in gaps), f"same-set passes accepted at {cycles}"
+    assert stalls > 0
+
+
+async def fill_sf_set(bench, set_index, count, first_trk=0, src=1):
+    """Allocate count lines in one SF set through ReadClean passes, then retire their trackers."""
+    lines = []
+    for i in range(count):
+        line = GEO.sf_line(set_index, 100 + i)
+        trk = first_trk + i
+        bench.busy[trk] = line
+        out = await bench.run_pass(Bench.make_pass(trk, line, src, opcode=M.REQ_READ_CLEAN))
+        assert out.replay == M.RPL_NONE
+        bench.retire(trk)
+        lines.append(line)
+    return lines
+
+
+@cocotb.test()
+async def full_sf_set_back_invalidates(dut):
+    """A miss in a full SF set takes the NRU victim and sends it to a back-invalidation tracker."""
+    bench = Bench(dut)
+    await bench.start()
+    await fill_sf_set(bench, 321, 16)
+    line = GEO.sf_line(321, 900)
+    bench.busy[10] = line
+    bench.bi_avail = 0
+    out = await bench.run_pass(Bench.make_pass(10, line, 4))
+    assert out.replay == M.RPL_NO_BI_TRK
+    bench.bi_avail = 1
+    out = await bench.run_pass(Bench.make_pass(10, line, 4, kind=M.PASS_REPLAY))
+    assert out.replay == M.RPL_NONE and out.bi is not None and out.res["bi_issued"] == 1
+
+
+@cocotb.test()
+async def set_lock_livelock(dut):
+    """Two head trackers on different lines miss in one full SF set before either had its pass.
+
+    The first pass takes an unlocked victim and locks its way, the second then takes another.
+    With one way left unlocked, the second replays until the first retires. A victim whose line
+    a waiting tracker holds in the hazard CAM makes the pass replay, and it succeeds once that
+    tracker's own pass has locked the way.
+    """
+    bench = Bench(dut)
+    await bench.start()
+    lines = await fill_sf_set(bench, 77, 16)
+    line_a, line_b = GEO.sf_line(77, 500), GEO.sf_line(77, 501)
+    bench.busy[20], bench.busy[21] = line_a, line_b
+    out_a = await bench.run_pass(Bench.make_pass(20, line_a, 5))
+    out_b = await bench.run_pass(Bench.make_pass(21, line_b, 6))
+    assert out_a.replay == M.RPL_NONE and out_b.replay == M.RPL_NONE
+    assert out_a.res["sf_way"] != out_b.res["sf_way"]
+    bench.retire(20)
+    bench.retire(21)
+
+    # Every way but one locked by other trackers
+    for way in range(16):
+        bench.locks[30 + way] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=1,
+                                     sf_set=77, sf_way=way)
+    free_way = 9
+    bench.locks[30 + free_way]["sf_valid"] = 0
+    line_c, line_d = GEO.sf_line(77, 600), GEO.sf_line(77, 601)
+    bench.busy[22], bench.busy[23] = line_c, line_d
+    out_c = await bench.run_pass(Bench.make_pass(22, line_c, 5))
+    assert out_c.replay == M.RPL_NONE and out_c.res["sf_way"] == free_way
+    out_d = await bench.run_pass(Bench.make_pass(23, line_d, 6))
+    assert out_d.replay == M.RPL_WAYS_LOCKED
+    bench.retire(22)
+    out_d = await bench.run_pass(Bench.make_pass(23, line_d, 6, kind=M.PASS_REPLAY))
+    assert out_d.replay == M.RPL_NONE and out_d.res["sf_way"] == free_way
+    bench.retire(23)
+    for way in range(16):
+        bench.retire(30 + way)
+
+    # Victim held by a waiting tracker: replay, then that tracker's hit locks the way
+    line_e = GEO.sf_line(77, 700)
+    bench.busy[24] = line_e
+    env = bench.model_env(Bench.make_pass(24, line_e, 5))
+    full, none, victim_way = bench.model.sf.victim(line_e, env["sf_lock"])
+    victim_line = bench.model.sf.victim_line(line_e, victim_way)
+    bench.busy[25] = victim_line
+    out_e = await bench.run_pass(Bench.make_pass(24, line_e, 5))
+    assert out_e.replay == M.RPL_VICTIM_BUSY
+    out_v = await bench.run_pass(Bench.make_pass(25, victim_line, 7))
+    assert out_v.replay == M.RPL_NONE and out_v.res["sf_way"] == victim_way
+    out_e = await bench.run_pass(Bench.make_pass(24, line_e, 5, kind=M.PASS_REPLAY))
+    assert out_e.replay == M.RPL_NONE and out_e.res["sf_way"] != victim_way
+
+
+@cocotb.test()
+async def rrip_victims(dut):
+    """Instruction fills into one SLC set, hits on half of them, then fills that age the rest."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    set_index = 1234 % P["SLC_SETS"]
+    trk = 0
+    for tag in range(16):
+        line = GEO.slc_line(set_index, 10 + tag)
+        bench.busy[trk] = line
+        out = await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+        assert out.res["fill"] == 1 and out.res["slc_way"] == tag
+        bench.retire(trk)
+    for tag in range(0, 16, 2):
+        line = GEO.slc_line(set_index, 10 + tag)
+        bench.busy[trk] = line
+        out = await bench.run_pass(Bench.make_pass(trk, line, 1))
+        assert out.res["dsrc"] == M.DSRC_SLC
+        bench.retire(trk)
+    ways = []
+    for tag in range(40, 46):
+        line = GEO.slc_line(set_index, tag)
+        bench.busy[trk] = line
+        out = await bench.run_pass(Bench.make_pass(trk, line, 3, instr=1))
+        ways.append(out.res["slc_way"])
+        bench.retire(trk)
+    assert ways == [1, 3, 5, 7, 9, 11], f"victims {ways}"
+
+
+@cocotb.test()
+async def scrub_and_flush(dut):
+    """Scrub reports valid unlocked ways; flush invalidates clean unlocked ways of its group."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    set_index = 77
+    for tag in range(6):
+        line = GEO.slc_line(set_index, 10 + tag)
+        bench.busy[0] = line
+        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        bench.retire(0)
+    bench.locks[5] = dict(slc_valid=1, slc_set=set_index, slc_way=2, sf_valid=0, sf_set=0,
+                          sf_way=0)
+    bench.drive_env()
+
+    async def maintenance(valid, set_sig, ready, done, extra=None):
+        await FallingEdge(dut.clk_i)
+        valid.value = 1
+        set_sig.value = set_index
+        if extra:
+            extra()
+        while True:
+            await ReadOnly()
+            if int(ready.value):
+                break
+            await FallingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        valid.value = 0
+        while True:
+            await ReadOnly()
+            if int(done.value):
+                return
+            await FallingEdge(dut.clk_i)
+
+    await maintenance(dut.scrub_valid_i, dut.scrub_set_i, dut.scrub_ready_o, dut.scrub_res_valid_o)
+    assert int(dut.scrub_res_ways_o.value) == 0b111011
+
+    def group0():
+        dut.flush_grp_i.value = 0
+
+    wholes = []
+    for _ in range(4):
+        await maintenance(dut.flush_valid_i, dut.flush_set_i, dut.flush_ready_o,
+                          dut.flush_done_valid_o, group0)
+        wholes.append(int(dut.flush_done_whole_o.value))
+    assert wholes == [0, 0, 0, 0], "way 2 is locked, so the group is never whole"
+    await FallingEdge(dut.clk_i)
+    bench.retire(5)
+    bench.drive_env()
+    await maintenance(dut.flush_valid_i, dut.flush_set_i, dut.flush_ready_o,
+                      dut.flush_done_valid_o, group0)
+    assert int(dut.flush_done_whole_o.value) == 1
+    await FallingEdge(dut.clk_i)
+    await maintenance(dut.scrub_valid_i, dut.scrub_set_i, dut.scrub_ready_o, dut.scrub_res_valid_o)
+    assert int(dut.scrub_res_ways_o.value) == 0b110000

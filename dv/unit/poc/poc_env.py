@@ -1,0 +1,360 @@
+"""POC queue testbench: the tag pipeline, the units and the requesters as Python stand-ins."""
+
+import random
+from collections import deque
+
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+
+from shn_pkg import load
+
+PKG = load()
+P = PKG.params
+S = PKG.structs
+N_TRK = P["N_TRK"]
+N_LB = P["N_LB"]
+PIPE_DEPTH = 3
+
+ALLOC = S["shn_trk_alloc_t"]
+REQ = S["shn_req_flit_t"]
+PASS = S["shn_pass_req_t"]
+RES = S["shn_pass_res_t"]
+LOCK = S["shn_trk_lock_t"]
+SNP_CMD = S["shn_snp_cmd_t"]
+SNP_DONE = S["shn_snp_done_t"]
+MEM_CMD = S["shn_mem_cmd_t"]
+MEM_DONE = S["shn_mem_done_t"]
+DA_CMD = S["shn_da_cmd_t"]
+DA_DONE = S["shn_da_done_t"]
+RSP_CMD = S["shn_rsp_cmd_t"]
+EV = S["shn_trk_ev_t"]
+RESP = S["shn_resp_t"]
+
+
+def field(vector, index, width):
+    return (int(vector) >> (index * width)) & ((1 << width) - 1)
+
+
+def resp(state, pass_dirty=0):
+    return RESP.pack(state=state, pass_dirty=pass_dirty)
+
+
+class Request:
+    """One request as the requester and the checks see it."""
+
+    def __init__(self, trk, line, opcode=None, src_id=3, txn_id=0x21, qos=5, excl=0, instr=0,
+                 kind=None, presence=0, part_id=0):
+        self.trk = trk
+        self.line = line
+        self.opcode = P["REQ_READ_SHARED"] if opcode is None else opcode
+        self.src_id = src_id
+        self.txn_id = txn_id
+        self.qos = qos
+        self.excl = excl
+        self.instr = instr
+        self.kind = P["TRK_REQ"] if kind is None else kind
+        self.presence = presence
+        self.part_id = part_id
+        self.passes = []
+        self.data_sent = []
+        self.seen_busy = False
+        self.retired_at = None
+
+    def alloc_word(self):
+        req = REQ.pack(qos=self.qos, src_id=self.src_id, txn_id=self.txn_id, opcode=self.opcode,
+                       addr=self.line << P["LINE_OFS_W"], allow_retry=1, excl=self.excl,
+                       instr=self.instr, part_id=self.part_id, exp_comp_ack=1)
+        cls = P["CLS_BACK_INV"] if self.kind == P["TRK_BACK_INV"] else P["CLS_READ"]
+        return ALLOC.pack(kind=self.kind, cls=cls, req=req, bi_presence=self.presence)
+
+
+class PocEnv:
+    """Cycle-stepped stand-ins around the DUT. Each cycle the inputs are driven after the
+    falling edge, and the settled outputs are sampled before the next rising edge."""
+
+    def __init__(self, dut, plan, snoop_reply=None, mem_err=None, ready=1.0, seed=1):
+        self.dut = dut
+        self.plan = plan
+        self.snoop_reply = snoop_reply or (lambda req, cmd: {})
+        self.mem_err = mem_err or (lambda req, cmd: P["ERR_OK"])
+        self.ready = ready
+        self.rng = random.Random(seed)
+        self.cycle_no = 0
+        self.requests = {}
+        self.alloc_queue = deque()
+        self.pipe = deque()
+        self.results = deque()
+        self.snp_done = deque()
+        self.mem_done = deque()
+        self.da_done = deque()
+        self.events = [deque(), deque(), deque()]
+        self.lb_pool = list(range(N_LB))
+        self.lb_owner = {}
+        self.wbq_lbs = deque()
+        self.wbq_release = 0
+        self.log = []
+        self.proto_errs = 0
+        self.errors = []
+        self.locks_seen = {}
+        self.all_requests = []
+        # Per port: a function of the cycle that may force ready low
+        self.gate = {}
+        self.vcam = (0, 0, 0)
+        self.vcam_hits = []
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk_i, 10, unit="ns").start()
+        dut.rst_ni.value = 0
+        for name in ("alloc_valid_i", "alloc_trk_i", "alloc_i", "pass_ready_i", "res_valid_i",
+                     "res_i", "vcam_valid_i", "vcam_line_i", "snp_cmd_ready_i",
+                     "snp_done_valid_i", "snp_done_i", "mem_cmd_ready_i", "mem_done_valid_i",
+                     "mem_done_i", "da_cmd_ready_i", "da_done_valid_i", "da_done_i",
+                     "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
+                     "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_gnt_i", "lb_alloc_idx_i",
+                     "wbq_release_i", "cfg_i", "node_id_i"):
+            getattr(dut, name).value = 0
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
+    def add(self, request):
+        self.alloc_queue.append(request)
+        return request
+
+    def note(self, what, **info):
+        self.log.append((self.cycle_no, what, info))
+
+    def events_of(self, what, trk=None):
+        return [(c, i) for c, w, i in self.log if w == what and (trk is None or i.get("trk") == trk)]
+
+    def _ready(self):
+        return int(self.rng.random() < self.ready)
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        now = self.cycle_no
+
+        # Allocation: the next request if its tracker is free
+        alloc = None
+        if self.alloc_queue:
+            free = int(dut.trk_free_o.value)
+            head = self.alloc_queue[0]
+            if head.trk is None:
+                choices = [t for t in range(N_TRK) if (free >> t) & 1]
+                if choices and self.rng.random() < 0.7:
+                    head.trk = self.rng.choice(choices)
+            if head.trk is not None and (free >> head.trk) & 1:
+                alloc = self.alloc_queue.popleft()
+        dut.alloc_valid_i.value = int(alloc is not None)
+        dut.alloc_trk_i.value = alloc.trk if alloc else 0
+        dut.alloc_i.value = alloc.alloc_word() if alloc else 0
+
+        # Pipeline result, in order, PIPE_DEPTH cycles after acceptance
+        result = None
+        if self.pipe and self.pipe[0][0] <= now:
+            _, trk, kind, fields = self.pipe.popleft()
+            result = RES.pack(dict(fields, trk=trk, kind=kind))
+        dut.res_valid_i.value = int(result is not None)
+        dut.res_i.value = result or 0
+
+        def pop_due(queue):
+            if queue and queue[0][0] <= now:
+                return queue.popleft()[1]
+            return None
+
+        snp = pop_due(self.snp_done)
+        dut.snp_done_valid_i.value = int(snp is not None)
+        dut.snp_done_i.value = snp or 0
+        mem = pop_due(self.mem_done)
+        dut.mem_done_valid_i.value = int(mem is not None)
+        dut.mem_done_i.value = mem or 0
+        da = pop_due(self.da_done)
+        dut.da_done_valid_i.value = int(da is not None)
+        dut.da_done_i.value = da or 0
+        ev_valid = 0
+        ev_word = 0
+        for port in range(3):
+            word = pop_due(self.events[port])
+            if word is not None:
+                ev_valid |= 1 << port
+                ev_word |= word << (port * EV.width)
+        dut.ev_valid_i.value = ev_valid
+        dut.ev_i.value = ev_word
+        dut.wbq_release_i.value = self.wbq_release
+        release = self.wbq_release
+        self.wbq_release = 0
+
+        ready = {name: self._ready() for name in ("pass", "snp", "mem", "da", "rsp")}
+        for name, gate in self.gate.items():
+            if not gate(now):
+                ready[name] = 0
+        dut.vcam_valid_i.value = self.vcam[0]
+        dut.vcam_line_i.value = self.vcam[1] | (self.vcam[2] << P["LINE_W"])
+        dut.pass_ready_i.value = ready["pass"]
+        dut.snp_cmd_ready_i.value = ready["snp"]
+        dut.mem_cmd_ready_i.value = ready["mem"]
+        dut.da_cmd_ready_i.value = ready["da"]
+        dut.rsp_cmd_ready_i.value = ready["rsp"]
+
+        # Line buffers: granted in the cycle asked, when one is free
+        lb_gnt = 0
+        lb_idx = 0
+        await ReadOnly()
+        lb_req = int(dut.lb_alloc_req_o.value)
+        if lb_req and self.lb_pool:
+            lb_gnt = 1
+            lb_idx = self.lb_pool[0]
+        # The grant is an input of this same cycle, so it is driven once the request is seen
+        await self._drive_late(lb_gnt, lb_idx)
+
+        self._sample(now, alloc, result, snp, mem, da, ev_valid, ev_word, ready, lb_gnt, lb_idx,
+                     release)
+        self.cycle_no += 1
+
+    async def _drive_late(self, gnt, idx):
+        # Inputs cannot be written in the read-only phase, so step to a later time of the
+        # same cycle. The request comes from flops, so it does not change with the grant.
+        await Timer(1, unit="ns")
+        self.dut.lb_alloc_gnt_i.value = gnt
+        self.dut.lb_alloc_idx_i.value = idx
+        await ReadOnly()
+
+    def _sample(self, now, alloc, result, snp, mem, da, ev_valid, ev_word, ready, lb_gnt, lb_idx,
+                release):
+        dut = self.dut
+        if alloc:
+            self.requests[alloc.trk] = alloc
+            self.all_requests.append(alloc)
+            alloc.alloc_at = now
+            self.note("alloc", trk=alloc.trk)
+        self.vcam_hits.append(int(dut.vcam_hit_o.value))
+        if int(dut.proto_err_o.value):
+            self.proto_errs += 1
+
+        if lb_gnt:
+            self.lb_pool.remove(lb_idx)
+            self.lb_owner[lb_idx] = "pending"
+            self.note("lb_alloc", lb=lb_idx)
+        if int(dut.lb_free_valid_o.value):
+            idx = int(dut.lb_free_idx_o.value)
+            owner = self.lb_owner.pop(idx, None)
+            if owner is None or owner == "wbq":
+                self.errors.append(f"cycle {now}: line buffer {idx} freed but owned by {owner}")
+            else:
+                self.lb_pool.append(idx)
+                self.note("lb_free", lb=idx, trk=owner)
+
+        if int(dut.pass_valid_o.value) and ready["pass"]:
+            word = PASS.unpack(dut.pass_o.value)
+            trk = word["trk"]
+            request = self.requests[trk]
+            request.passes.append((now, word["kind"]))
+            self.note("pass", trk=trk, kind=word["kind"], word=word)
+            fields = self.plan(request, word)
+            self.pipe.append((now + PIPE_DEPTH, trk, word["kind"], fields))
+
+        if int(dut.snp_cmd_valid_o.value) and ready["snp"]:
+            cmd = SNP_CMD.unpack(dut.snp_cmd_o.value)
+            self._own_lb(cmd["trk"], cmd["lb"], now, "snoop")
+            self.note("snp", trk=cmd["trk"], cmd=cmd)
+            reply = dict(self.snoop_reply(self.requests[cmd["trk"]], cmd))
+            delay = reply.pop("delay", 4 + self.rng.randrange(3))
+            done = dict(reply, trk=cmd["trk"])
+            self.snp_done.append((now + delay, SNP_DONE.pack(done)))
+            if done.get("fwded"):
+                self.requests[cmd["trk"]].data_sent.append((now, "dct"))
+                self.events[0].append((now + delay + 2, EV.pack(trk=cmd["trk"], ev=P["EV_COMP_ACK"])))
+
+        if int(dut.mem_cmd_valid_o.value) and ready["mem"]:
+            cmd = MEM_CMD.unpack(dut.mem_cmd_o.value)
+            trk = cmd["trk"]
+            self.note("mem", trk=trk, cmd=cmd)
+            if cmd["kind"] != P["MEM_READ_DMT"]:
+                self._own_lb(trk, cmd["lb"], now, "memory")
+            err = P["ERR_OK"]
+            if cmd["kind"] != P["MEM_WRITE"]:
+                err = self.mem_err(self.requests[trk], cmd)
+            delay = {P["MEM_READ_DMT"]: 1, P["MEM_READ_NODE"]: 6, P["MEM_WRITE"]: 1}[cmd["kind"]]
+            self.mem_done.append((now + delay, MEM_DONE.pack(trk=trk, kind=cmd["kind"], err=err)))
+            if cmd["kind"] == P["MEM_READ_DMT"] and err == P["ERR_OK"]:
+                self._deliver_later(trk, now + delay, "dmt")
+            if cmd["kind"] == P["MEM_WRITE"]:
+                self.lb_owner[cmd["lb"]] = "wbq"
+                self.wbq_lbs.append((now + 10, cmd["lb"]))
+
+        if int(dut.da_cmd_valid_o.value) and ready["da"]:
+            cmd = DA_CMD.unpack(dut.da_cmd_o.value)
+            trk = cmd["trk"]
+            self.note("da", trk=trk, cmd=cmd)
+            if cmd["op"] != P["DA_READ_OUT"]:
+                self._own_lb(trk, cmd["lb"], now, "data array")
+            self.da_done.append((now + 2, DA_DONE.pack(trk=trk, op=cmd["op"])))
+            if cmd["op"] == P["DA_READ_OUT"]:
+                self._deliver_later(trk, now + 2, "slc")
+
+        if int(dut.rsp_cmd_valid_o.value) and ready["rsp"]:
+            cmd = RSP_CMD.unpack(dut.rsp_cmd_o.value)
+            trk = cmd["trk"]
+            self.note("rsp", trk=trk, cmd=cmd)
+            if cmd["kind"] == P["RC_COMP_DATA_LB"]:
+                self._own_lb(trk, cmd["lb"], now, "response")
+            self.events[2].append((now + 2, EV.pack(trk=trk, ev=P["EV_RSP_SENT"])))
+            if cmd["kind"] in (P["RC_COMP_DATA_LB"], P["RC_COMP_DATA_ERR"]):
+                self._deliver_later(trk, now + 2, "lb" if cmd["kind"] == P["RC_COMP_DATA_LB"] else "err")
+
+        # The write-back queue gives its line buffers back after the memory's Comp
+        while self.wbq_lbs and self.wbq_lbs[0][0] <= now:
+            _, idx = self.wbq_lbs.popleft()
+            self.lb_owner.pop(idx, None)
+            self.lb_pool.append(idx)
+
+        # Locks and retirement
+        free = int(dut.trk_free_o.value)
+        locks = int(dut.trk_lock_o.value)
+        for trk, request in self.requests.items():
+            lock = LOCK.unpack(field(locks, trk, LOCK.width))
+            if not (free >> trk) & 1:
+                request.seen_busy = True
+            if (free >> trk) & 1:
+                if request.seen_busy and request.retired_at is None:
+                    request.retired_at = now
+                    self.note("retire", trk=trk)
+                if lock["slc_valid"] or lock["sf_valid"]:
+                    self.errors.append(f"cycle {now}: free tracker {trk} holds a lock")
+            elif lock["slc_valid"] or lock["sf_valid"]:
+                self.locks_seen[trk] = lock
+
+    def _deliver_later(self, trk, when, how):
+        request = self.requests[trk]
+        request.data_sent.append((when, how))
+        self.events[0].append((when + 3, EV.pack(trk=trk, ev=P["EV_COMP_ACK"])))
+
+    def _own_lb(self, trk, idx, now, user):
+        owner = self.lb_owner.get(idx)
+        if owner == "pending":
+            self.lb_owner[idx] = trk
+            owner = trk
+        if owner != trk:
+            self.errors.append(f"cycle {now}: {user} command of tracker {trk} names line buffer "
+                               f"{idx}, owned by {owner}")
+
+    async def run_until_idle(self, limit=2000):
+        for _ in range(limit):
+            await self.step()
+            idle = (not self.alloc_queue and not self.pipe and not self.snp_done
+                    and not self.mem_done and not self.da_done and not any(self.events)
+                    and all(r.retired_at is not None for r in self.requests.values()))
+            if idle and int(self.dut.trk_free_o.value) == (1 << N_TRK) - 1:
+                for _ in range(12):
+                    await self.step()
+                return
+        raise AssertionError(f"not idle after {limit} cycles; busy trackers "
+                             f"{~int(self.dut.trk_free_o.value) & ((1 << N_TRK) - 1):#x}")
+
+    def check_clean(self):
+        assert not self.errors, "\n".join(self.errors)
+        assert self.proto_errs == 0, f"{self.proto_errs} protocol error pulses"
+        assert sorted(self.lb_pool) == list(range(N_LB)), (
+            f"line buffers not returned: {sorted(set(range(N_LB)) - set(self.lb_pool))}")
