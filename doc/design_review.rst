@@ -1,0 +1,144 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who read only the
+requirements and the plan. They worked concrete cases through it and recomputed its budgets, and
+every finding below comes with the case that fails. Rows 1 to 12 are from the first review of the
+plan, rows 13 to 16 from a second review of the plan as fixed. No requirement was eased by any
+fix. Where the covering test is marked "not written yet" the name is the one it will have.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - Two head trackers for different lines both miss in one full SF (or SLC) set before either
+       had its pass. Each locks the whole set for the other and both replay forever.
+     - livelock
+     - Only trackers that had their pass lock ways. The victim is also searched in the hazard CAM
+       and the pass replays on a match. Replays go oldest first.
+     - ``dv/unit/pipe/test_tag_pipe.py::set_lock_livelock``,
+       ``dv/tb/test_back_invalidation.py::two_misses_in_one_full_set`` (SF),
+       ``dv/tb/test_review.py::test_slc_set_livelock`` (SLC, not written yet)
+   * - 2
+     - A way-group flush meets a hit that holds a dirty way of the closing group (DAT-out credits
+       at zero), skips it, and the group goes OFF with a valid dirty tag.
+     - data corruption
+     - A flush pass that finds a locked way of its group replays the set. OFF only after every
+       set was flushed whole.
+     - ``dv/tb/test_power.py::test_flush_meets_locked_dirty_way`` (not written yet)
+   * - 3
+     - WriteBackFull X evicts dirty SLC line V. Before V's data reaches the write-back queue, a
+       ReadShared V misses SLC and SF and reads stale memory by DMT. A WriteUniqueFull V could
+       also overtake V's write-back.
+     - data corruption
+     - The write-back queue entry is allocated at the deciding pass. Every pass searches the queue
+       and a matching request waits.
+     - ``dv/tb/test_review.py::test_read_behind_write_back`` (not written yet)
+   * - 4
+     - The node accepts the Q-channel request while the mesh holds link credits or a requester
+       holds a PCrdGrant. A flit then lands in a gated buffer and is lost.
+     - lost message
+     - Held trackers count as busy. Receive buffers and credit logic are outside the unit clock
+       gates, so a flit that arrives is kept and raises active. The sender holds its flits and
+       raises flit-pending while the node is stopped.
+     - ``dv/tb/test_power.py::test_qchannel_deny_and_wake`` (not written yet)
+   * - 5
+     - A freed reserved tracker is granted by QoS to a retried read. Four reads fill the reserved
+       pool, each needs a back-invalidation that only the reserved pool could serve, and
+       write-backs wait behind reads. A freed tracker can also go to a grant while a
+       back-invalidation waits.
+     - deadlock
+     - Two credit types. Reserved trackers are granted only to copy-backs. A waiting
+       back-invalidation gets a freed tracker before any grant.
+     - ``dv/tb/test_back_invalidation.py::back_invalidation_uses_a_reserved_tracker``,
+       ``dv/tb/test_retry.py::test_reserved_only_for_copy_backs`` (not written yet)
+   * - 6
+     - CleanUnique from A with B and C sharing writes presence {A, B, C} without the unique flag
+       and no later pass narrows it. A writes the line, and a ReadShared from D is served stale
+       from memory.
+     - stale data
+     - The deciding pass writes the final SF state with the unique flag exactly as granted.
+       Inclusion is stated as SF plus outstanding snoop targets.
+     - ``dv/tb/test_review.py::test_clean_unique_among_sharers`` (not written yet), Murphi
+       messages model
+   * - 7
+     - ReadUnique from B with A and C sharing under DCT. A forwards UC data to B, B writes, while
+       C's invalidating snoop is still queued and C reads the old value. A forwarding snoop to
+       the whole target vector also gives B two CompData.
+     - coherence violation
+     - DCT only when the SF shows a single unique holder, which is then the only target.
+       Otherwise invalidate first and take the data from the SLC or memory.
+     - ``dv/tb/test_review.py::test_read_unique_among_sharers_with_dct`` (not written yet),
+       Murphi messages model
+   * - 8
+     - Tag and SF arrays as 1R1W need 720 small macros with wide muxes, and one single-port RAM
+       cannot take a read and a write for 0.95 passes a cycle.
+     - cannot be built
+     - Single-port RAMs banked by set (8 tag banks, 16 SF banks), each with a small write buffer
+       that drains in idle cycles and forwards to reads.
+     - ``dv/unit/sf/test_snoop_filter.py::forwarding_from_write_buffer``, synthesis at full size
+       (``make synth``)
+   * - 9
+     - Same-set forwarding with no bubble puts compare, decision, lock mask, RRIP victim and row
+       rebuild in one cycle, about 3.1 ns against 2.5 ns at the slow corner.
+     - misses the clock
+     - Same-set interlock: a younger pass to a set that an older pass will still write waits.
+     - ``dv/unit/pipe/test_tag_pipe.py::back_to_back_and_interlock``, timing of ``make synth``
+       and ``make pnr``
+   * - 10
+     - Snoop-outcome narrowing passes on 30% of the mix push the pipeline past one pass a cycle
+       (0.87 requests a cycle at half of them finding a holder).
+     - target missed
+     - As 6: the final SF state is written at the deciding pass, so no narrowing pass exists.
+     - ``dv/tb/test_throughput.py::test_random_mix_rate`` (not written yet)
+   * - 11
+     - One 1R1W line-buffer RAM needs about 0.9 writes and 0.8 reads a cycle before snoop and
+       memory data are counted.
+     - target at risk
+     - Two 1R1W banks, one per beat, for two reads and two writes a cycle.
+     - ``dv/unit/dbuf/test_data_buf.py::test_concurrent_traffic``,
+       ``dv/tb/test_throughput.py::test_streaming_hits`` (not written yet)
+   * - 12
+     - A patrol scrub step keeps the pipeline and data array enabled past 32 idle cycles, and a
+       Q-channel that denies while scrubbing is enabled never accepts.
+     - target missed
+     - Scrub timer in the always-on part, paused while stopped. A scrub step counts as activity.
+       The Q-channel denies only while a step is in flight.
+     - ``dv/tb/test_power.py::test_clock_enables_with_scrub`` (not written yet)
+   * - 13
+     - Write-back queue entries and line buffers wait on each other forever: every queue entry
+       waits for a line buffer to move its data, and every line buffer belongs to a pass waiting
+       for a queue entry.
+     - deadlock
+     - A pass, a flush pass included, takes a write-back queue entry only when a line buffer for
+       that data is already allocated.
+     - ``dv/tb/test_review.py::test_write_back_queue_and_buffers_full`` (not written yet)
+   * - 14
+     - Quiescence is accepted while outbound credits are still due, so a credit returns to a
+       stopped node and the counts of the two link ends no longer agree.
+     - lost message
+     - Also deny until the write-back queue is empty and every outbound credit counter is back at
+       its full value.
+     - ``dv/tb/test_power.py::test_qchannel_waits_for_credits`` (not written yet)
+   * - 15
+     - A way group is switched OFF before its flushed dirty data has left the RAM, so the
+       write-back reads a powered-down way.
+     - data corruption
+     - OFF only when, in addition, no write-back queue entry still has its data in the group and
+       no data-array operation on the group is pending.
+     - ``dv/tb/test_power.py::test_power_down_during_miss_fill`` (not written yet)
+   * - 16
+     - A reset of the node in mid-traffic leaves the two ends of a link with different credit
+       counts.
+     - deadlock or lost message
+     - A link-up signal per channel that drops asynchronously with reset. While it is low the
+       sender sends nothing and both ends discard their credits. The receiver issues a full set
+       after it rises.
+     - ``dv/formal/shn_credit.sby`` (credit conservation across resets of both ends),
+       ``dv/tb/test_reset.py::reset_in_mid_traffic``
