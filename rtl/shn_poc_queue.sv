@@ -1,0 +1,432 @@
+// Point-of-coherence queue: 64 trackers, the address hazard CAM and the schedulers
+// that feed the tag pipeline and the units. Each command port has its own arbiter,
+// so passes, snoops, memory, data-array and response commands of different trackers
+// go out in the same cycle. Completions are routed to their tracker by index and
+// dropped with a protocol error when that tracker does not expect them.
+module shn_poc_queue
+  import shn_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  shn_cfg_t                               cfg_i,
+    input  logic           [NID_W-1:0]             node_id_i,
+    input  logic                                   alloc_valid_i,
+    input  logic           [TRK_W-1:0]             alloc_trk_i,
+    input  shn_trk_alloc_t                         alloc_i,
+    output logic           [N_TRK-1:0]             trk_free_o,
+    output logic                                   pass_valid_o,
+    output shn_pass_req_t                          pass_o,
+    input  logic                                   pass_ready_i,
+    input  logic                                   res_valid_i,
+    input  shn_pass_res_t                          res_i,
+    output shn_trk_lock_t  [N_TRK-1:0]             trk_lock_o,
+    input  logic           [      1:0]             vcam_valid_i,
+    input  logic           [      1:0][LINE_W-1:0] vcam_line_i,
+    output logic           [      1:0]             vcam_hit_o,
+    output logic           [N_TRK-1:0][  LB_W-1:0] trk_lb_o,
+    output logic                                   snp_cmd_valid_o,
+    output shn_snp_cmd_t                           snp_cmd_o,
+    input  logic                                   snp_cmd_ready_i,
+    input  logic                                   snp_done_valid_i,
+    input  shn_snp_done_t                          snp_done_i,
+    output logic                                   mem_cmd_valid_o,
+    output shn_mem_cmd_t                           mem_cmd_o,
+    input  logic                                   mem_cmd_ready_i,
+    input  logic                                   mem_done_valid_i,
+    input  shn_mem_done_t                          mem_done_i,
+    output logic                                   da_cmd_valid_o,
+    output shn_da_cmd_t                            da_cmd_o,
+    input  logic                                   da_cmd_ready_i,
+    input  logic                                   da_done_valid_i,
+    input  shn_da_done_t                           da_done_i,
+    output logic                                   rsp_cmd_valid_o,
+    output shn_rsp_cmd_t                           rsp_cmd_o,
+    input  logic                                   rsp_cmd_ready_i,
+    input  logic           [      2:0]             ev_valid_i,
+    input  shn_trk_ev_t    [      2:0]             ev_i,
+    output logic                                   atom_cmd_valid_o,
+    output shn_atom_cmd_t                          atom_cmd_o,
+    input  logic                                   atom_cmd_ready_i,
+    input  logic                                   atom_done_valid_i,
+    input  logic           [TRK_W-1:0]             atom_done_trk_i,
+    output logic                                   lb_alloc_req_o,
+    input  logic                                   lb_alloc_gnt_i,
+    input  logic           [ LB_W-1:0]             lb_alloc_idx_i,
+    output logic                                   lb_free_valid_o,
+    output logic           [ LB_W-1:0]             lb_free_idx_o,
+    input  logic                                   wbq_release_i,
+    output logic           [  TRK_W:0]             occupancy_o,
+    output logic                                   proto_err_o,
+    output logic                                   busy_o
+);
+
+  `include "shn_assert.svh"
+
+  // Tracker state seen by the queue
+  logic          [N_TRK-1:0]             busy;
+  logic          [N_TRK-1:0]             retire;
+  logic          [N_TRK-1:0]             head;
+  logic          [N_TRK-1:0][LINE_W-1:0] line;
+  logic          [N_TRK-1:0]             lb_valid;
+  logic          [N_TRK-1:0]             alloc_onehot;
+  logic                                  alloc_take;
+  logic                                  alloc_illegal;
+
+  // Requests and grants
+  logic          [N_TRK-1:0]             pass_req;
+  logic          [N_TRK-1:0]             lb_req;
+  logic          [N_TRK-1:0]             lb_free_req;
+  logic          [N_TRK-1:0]             snp_req;
+  logic          [N_TRK-1:0]             mem_req;
+  logic          [N_TRK-1:0]             da_req;
+  logic          [N_TRK-1:0]             rsp_req;
+  logic          [N_TRK-1:0]             pass_gnt;
+  logic          [N_TRK-1:0]             lb_gnt;
+  logic          [N_TRK-1:0]             lb_free_gnt;
+  logic          [N_TRK-1:0]             snp_gnt;
+  logic          [N_TRK-1:0]             mem_gnt;
+  logic          [N_TRK-1:0]             da_gnt;
+  logic          [N_TRK-1:0]             rsp_gnt;
+
+  shn_pass_req_t [N_TRK-1:0]             pass_all;
+  shn_snp_cmd_t  [N_TRK-1:0]             snp_all;
+  shn_mem_cmd_t  [N_TRK-1:0]             mem_all;
+  shn_da_cmd_t   [N_TRK-1:0]             da_all;
+  shn_rsp_cmd_t  [N_TRK-1:0]             rsp_all;
+
+  // Completions each tracker accepts now
+  logic          [N_TRK-1:0]             exp_res;
+  logic          [N_TRK-1:0]             exp_snp;
+  logic          [N_TRK-1:0]             exp_mem;
+  shn_mem_kind_e [N_TRK-1:0]             exp_mem_kind;
+  logic          [N_TRK-1:0]             exp_da;
+  logic          [N_TRK-1:0]             exp_ack;
+  logic          [N_TRK-1:0]             exp_wdata;
+  logic          [N_TRK-1:0]             exp_rsp;
+
+  // Allocation. A request the decoder could not classify gets no tracker.
+  assign alloc_illegal = alloc_valid_i && alloc_i.kind == TRK_REQ && alloc_i.cls == CLS_ILLEGAL;
+  assign alloc_take = alloc_valid_i && !alloc_illegal;
+  assign alloc_onehot = alloc_take ? (N_TRK'(1) << alloc_trk_i) : '0;
+
+  // Completion routing
+  logic res_ok;
+  logic snp_ok;
+  logic mem_ok;
+  logic da_ok;
+  logic [2:0] ev_ok;
+  logic [2:0] ev_kind_ok;
+
+  assign res_ok = res_valid_i && exp_res[res_i.trk];
+  assign snp_ok = snp_done_valid_i && exp_snp[snp_done_i.trk];
+  assign mem_ok = mem_done_valid_i && exp_mem[mem_done_i.trk]
+      && exp_mem_kind[mem_done_i.trk] == mem_done_i.kind;
+  assign da_ok = da_done_valid_i && exp_da[da_done_i.trk];
+  assign ev_kind_ok[0] = ev_i[0].ev == EV_COMP_ACK;
+  assign ev_kind_ok[1] = ev_i[1].ev inside {EV_WDATA, EV_WDATA_CANCEL};
+  assign ev_kind_ok[2] = ev_i[2].ev == EV_RSP_SENT;
+  assign ev_ok[0] = ev_valid_i[0] && ev_kind_ok[0] && exp_ack[ev_i[0].trk];
+  assign ev_ok[1] = ev_valid_i[1] && ev_kind_ok[1] && exp_wdata[ev_i[1].trk];
+  assign ev_ok[2] = ev_valid_i[2] && ev_kind_ok[2] && exp_rsp[ev_i[2].trk];
+
+  // Trackers
+  for (genvar t = 0; t < N_TRK; t++) begin : g_trk
+    logic [2:0] ev_here;
+
+    for (genvar p = 0; p < 3; p++) begin : g_ev
+      assign ev_here[p] = ev_ok[p] && ev_i[p].trk == TRK_W'(t);
+    end
+
+    shn_trk_entry #(
+        .IDX(t)
+    ) u_entry (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .alloc_i         (alloc_onehot[t]),
+        .alloc_data_i    (alloc_i),
+        .head_i          (head[t]),
+        .pass_gnt_i      (pass_gnt[t] && pass_ready_i),
+        .res_valid_i     (res_ok && res_i.trk == TRK_W'(t)),
+        .res_i           (res_i),
+        .wbq_release_i   (wbq_release_i),
+        .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt_i),
+        .lb_idx_i        (lb_alloc_idx_i),
+        .lb_free_gnt_i   (lb_free_gnt[t]),
+        .snp_gnt_i       (snp_gnt[t] && snp_cmd_ready_i),
+        .mem_gnt_i       (mem_gnt[t] && mem_cmd_ready_i),
+        .da_gnt_i        (da_gnt[t] && da_cmd_ready_i),
+        .rsp_gnt_i       (rsp_gnt[t] && rsp_cmd_ready_i),
+        .snp_done_valid_i(snp_ok && snp_done_i.trk == TRK_W'(t)),
+        .snp_done_i      (snp_done_i),
+        .mem_done_valid_i(mem_ok && mem_done_i.trk == TRK_W'(t)),
+        .mem_done_i      (mem_done_i),
+        .da_done_valid_i (da_ok && da_done_i.trk == TRK_W'(t)),
+        .da_done_i       (da_done_i),
+        .ev_valid_i      (ev_here),
+        .ev_i            (ev_i),
+        .busy_o          (busy[t]),
+        .retire_o        (retire[t]),
+        .line_o          (line[t]),
+        .lock_o          (trk_lock_o[t]),
+        .lb_valid_o      (lb_valid[t]),
+        .lb_o            (trk_lb_o[t]),
+        .pass_req_o      (pass_req[t]),
+        .pass_o          (pass_all[t]),
+        .lb_req_o        (lb_req[t]),
+        .lb_free_req_o   (lb_free_req[t]),
+        .snp_req_o       (snp_req[t]),
+        .snp_cmd_o       (snp_all[t]),
+        .mem_req_o       (mem_req[t]),
+        .mem_cmd_o       (mem_all[t]),
+        .da_req_o        (da_req[t]),
+        .da_cmd_o        (da_all[t]),
+        .rsp_req_o       (rsp_req[t]),
+        .rsp_cmd_o       (rsp_all[t]),
+        .exp_res_o       (exp_res[t]),
+        .exp_snp_o       (exp_snp[t]),
+        .exp_mem_o       (exp_mem[t]),
+        .exp_mem_kind_o  (exp_mem_kind[t]),
+        .exp_da_o        (exp_da[t]),
+        .exp_ack_o       (exp_ack[t]),
+        .exp_wdata_o     (exp_wdata[t]),
+        .exp_rsp_o       (exp_rsp[t])
+    );
+  end
+
+  assign trk_free_o = ~busy;
+
+  // Same-line chains and victim search
+  shn_hazard_cam u_cam (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_take),
+      .alloc_trk_i  (alloc_trk_i),
+      .alloc_line_i (alloc_i.req.addr[PA_W-1:LINE_OFS_W]),
+      .busy_i       (busy),
+      .retire_i     (retire),
+      .line_i       (line),
+      .head_o       (head),
+      .vcam_valid_i (vcam_valid_i),
+      .vcam_line_i  (vcam_line_i),
+      .vcam_hit_o   (vcam_hit_o)
+  );
+
+  // Pipeline passes: completing passes, then replays, then first passes, oldest first
+  logic [N_TRK-1:0] pass_complete;
+  logic [N_TRK-1:0] pass_replay;
+  logic [N_TRK-1:0] pass_class;
+  logic [N_TRK-1:0] pass_oldest;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      pass_complete[t] = pass_req[t] && pass_all[t].kind == PASS_COMPLETE;
+      pass_replay[t]   = pass_req[t] && pass_all[t].kind == PASS_REPLAY;
+    end
+    if (pass_complete != '0) begin
+      pass_class = pass_complete;
+    end else if (pass_replay != '0) begin
+      pass_class = pass_replay;
+    end else begin
+      pass_class = pass_req;
+    end
+  end
+
+  shn_age_matrix #(
+      .N(N_TRK)
+  ) u_age (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enter_i (alloc_onehot),
+      .req_i   (pass_class),
+      .oldest_o(pass_oldest)
+  );
+
+  shn_poc_arb #(
+      .N        (N_TRK),
+      .AGE_ORDER(1'b1)
+  ) u_pass_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (pass_req),
+      .oldest_i(pass_oldest),
+      .ready_i (pass_ready_i),
+      .valid_o (pass_valid_o),
+      .gnt_o   (pass_gnt)
+  );
+
+  // Unit command ports
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_snp_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (snp_req),
+      .oldest_i('0),
+      .ready_i (snp_cmd_ready_i),
+      .valid_o (snp_cmd_valid_o),
+      .gnt_o   (snp_gnt)
+  );
+
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_mem_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (mem_req),
+      .oldest_i('0),
+      .ready_i (mem_cmd_ready_i),
+      .valid_o (mem_cmd_valid_o),
+      .gnt_o   (mem_gnt)
+  );
+
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_da_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (da_req),
+      .oldest_i('0),
+      .ready_i (da_cmd_ready_i),
+      .valid_o (da_cmd_valid_o),
+      .gnt_o   (da_gnt)
+  );
+
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_rsp_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (rsp_req),
+      .oldest_i('0),
+      .ready_i (rsp_cmd_ready_i),
+      .valid_o (rsp_cmd_valid_o),
+      .gnt_o   (rsp_gnt)
+  );
+
+  // Line buffers: the allocation is granted in the cycle it is asked for
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_lb_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (lb_req),
+      .oldest_i('0),
+      .ready_i (lb_alloc_gnt_i),
+      .valid_o (lb_alloc_req_o),
+      .gnt_o   (lb_gnt)
+  );
+
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_lb_free_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (lb_free_req),
+      .oldest_i('0),
+      .ready_i (1'b1),
+      .valid_o (lb_free_valid_o),
+      .gnt_o   (lb_free_gnt)
+  );
+
+  // Payload selection
+  always_comb begin
+    pass_o = '0;
+    snp_cmd_o = '0;
+    mem_cmd_o = '0;
+    da_cmd_o = '0;
+    rsp_cmd_o = '0;
+    lb_free_idx_o = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      pass_o |= pass_gnt[t] ? pass_all[t] : '0;
+      snp_cmd_o |= snp_gnt[t] ? snp_all[t] : '0;
+      mem_cmd_o |= mem_gnt[t] ? mem_all[t] : '0;
+      da_cmd_o |= da_gnt[t] ? da_all[t] : '0;
+      rsp_cmd_o |= rsp_gnt[t] ? rsp_all[t] : '0;
+      lb_free_idx_o |= lb_free_gnt[t] ? trk_lb_o[t] : '0;
+    end
+  end
+
+  // Atomics are not sent yet; a completion from the ALU is unexpected
+  assign atom_cmd_valid_o = 1'b0;
+  assign atom_cmd_o = '0;
+
+  // Status
+  logic proto_err_q;
+  logic proto_err;
+
+  assign proto_err = alloc_illegal || (res_valid_i && !res_ok) || (snp_done_valid_i && !snp_ok)
+      || (mem_done_valid_i && !mem_ok) || (da_done_valid_i && !da_ok) || atom_done_valid_i
+      || ((ev_valid_i & ~ev_ok) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proto_err_q <= 1'b0;
+    end else begin
+      proto_err_q <= proto_err;
+    end
+  end
+
+  assign proto_err_o = proto_err_q;
+
+  always_comb begin
+    occupancy_o = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      occupancy_o += (TRK_W + 1)'(busy[t]);
+    end
+  end
+
+  assign busy_o = (busy != '0) || proto_err_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i, node_id_i, atom_cmd_ready_i, atom_done_trk_i};
+
+  // Handshakes
+  `SHN_ASSERT_HANDSHAKE(a_poc_pass_hold, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_poc_snp_hold, snp_cmd_valid_o, snp_cmd_ready_i, snp_cmd_o, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_poc_mem_hold, mem_cmd_valid_o, mem_cmd_ready_i, mem_cmd_o, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_poc_da_hold, da_cmd_valid_o, da_cmd_ready_i, da_cmd_o, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_poc_rsp_hold, rsp_cmd_valid_o, rsp_cmd_ready_i, rsp_cmd_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_poc_alloc_free, alloc_valid_i |-> trk_free_o[alloc_trk_i], clk_i, rst_ni)
+  `SHN_ASSERT(a_poc_lb_gnt_asked, lb_alloc_gnt_i |-> lb_alloc_req_o, clk_i, rst_ni)
+
+  // A command that moves data through a line buffer only goes out once it has one
+  `SHN_ASSERT(
+      a_poc_snp_has_lb,
+      snp_cmd_valid_o |-> lb_valid[snp_cmd_o.trk] && trk_lb_o[snp_cmd_o.trk] == snp_cmd_o.lb,
+      clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_poc_mem_has_lb,
+      mem_cmd_valid_o && mem_cmd_o.kind != MEM_READ_DMT |-> lb_valid[mem_cmd_o.trk] && trk_lb_o[mem_cmd_o.trk] == mem_cmd_o.lb,
+      clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_poc_da_has_lb,
+      da_cmd_valid_o && da_cmd_o.op != DA_READ_OUT |-> lb_valid[da_cmd_o.trk] && trk_lb_o[da_cmd_o.trk] == da_cmd_o.lb,
+      clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_poc_rsp_has_lb,
+      rsp_cmd_valid_o && rsp_cmd_o.kind == RC_COMP_DATA_LB |-> lb_valid[rsp_cmd_o.trk] && trk_lb_o[rsp_cmd_o.trk] == rsp_cmd_o.lb,
+      clk_i, rst_ni)
+
+  // Locks live exactly as long as their tracker
+  for (genvar t = 0; t < N_TRK; t++) begin : g_lock_check
+    `SHN_ASSERT(a_poc_lock_busy, (trk_lock_o[t].slc_valid || trk_lock_o[t].sf_valid) |-> busy[t],
+                clk_i, rst_ni)
+    `SHN_ASSERT(a_poc_retire_clears,
+                retire[t] |=> !busy[t] && !trk_lock_o[t].slc_valid && !trk_lock_o[t].sf_valid,
+                clk_i, rst_ni)
+  end
+
+  // Passes in flight, to check that every result belongs to one
+  logic [TRK_W:0] passes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passes_q <= '0;
+    end else begin
+      passes_q <= passes_q + (TRK_W + 1)'(pass_valid_o && pass_ready_i) - (TRK_W + 1)'(res_valid_i);
+    end
+  end
+
+  `SHN_ASSERT(a_poc_res_after_pass, res_valid_i |-> passes_q != '0, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,535 @@
+// One tracker of the POC queue. Its state is a set of pending actions (line buffer,
+// pipeline pass, snoop, memory, data-array and response commands, line-buffer free)
+// and of waits for the completions those actions bring back. The deciding pass result
+// sets the first actions; every completion sets the next ones. The tracker retires
+// when nothing is pending or awaited, which also hands its line to the next tracker.
+module shn_trk_entry
+  import shn_pkg::*;
+#(
+    parameter int unsigned IDX = 0
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Allocation
+    input  logic                        alloc_i,
+    input  shn_trk_alloc_t              alloc_data_i,
+    input  logic                        head_i,
+    // Pipeline
+    input  logic                        pass_gnt_i,
+    input  logic                        res_valid_i,
+    input  shn_pass_res_t               res_i,
+    input  logic                        wbq_release_i,
+    // Command grants
+    input  logic                        lb_gnt_i,
+    input  logic           [  LB_W-1:0] lb_idx_i,
+    input  logic                        lb_free_gnt_i,
+    input  logic                        snp_gnt_i,
+    input  logic                        mem_gnt_i,
+    input  logic                        da_gnt_i,
+    input  logic                        rsp_gnt_i,
+    // Completions, already checked against the waits below
+    input  logic                        snp_done_valid_i,
+    input  shn_snp_done_t               snp_done_i,
+    input  logic                        mem_done_valid_i,
+    input  shn_mem_done_t               mem_done_i,
+    input  logic                        da_done_valid_i,
+    input  shn_da_done_t                da_done_i,
+    input  logic           [       2:0] ev_valid_i,
+    input  shn_trk_ev_t    [       2:0] ev_i,
+    // State seen by the queue
+    output logic                        busy_o,
+    output logic                        retire_o,
+    output logic           [LINE_W-1:0] line_o,
+    output shn_trk_lock_t               lock_o,
+    output logic                        lb_valid_o,
+    output logic           [  LB_W-1:0] lb_o,
+    // Requests
+    output logic                        pass_req_o,
+    output shn_pass_req_t               pass_o,
+    output logic                        lb_req_o,
+    output logic                        lb_free_req_o,
+    output logic                        snp_req_o,
+    output shn_snp_cmd_t                snp_cmd_o,
+    output logic                        mem_req_o,
+    output shn_mem_cmd_t                mem_cmd_o,
+    output logic                        da_req_o,
+    output shn_da_cmd_t                 da_cmd_o,
+    output logic                        rsp_req_o,
+    output shn_rsp_cmd_t                rsp_cmd_o,
+    // Completions this tracker accepts now
+    output logic                        exp_res_o,
+    output logic                        exp_snp_o,
+    output logic                        exp_mem_o,
+    output shn_mem_kind_e               exp_mem_kind_o,
+    output logic                        exp_da_o,
+    output logic                        exp_ack_o,
+    output logic                        exp_wdata_o,
+    output logic                        exp_rsp_o
+);
+
+  `include "shn_assert.svh"
+
+  typedef struct packed {
+    // Request and pass
+    logic                 busy;
+    shn_trk_alloc_t       info;
+    logic                 pass_want;
+    shn_pass_kind_e       pass_kind;
+    logic                 pass_fly;
+    logic                 release_seen;
+    logic                 wbq_wait;
+    // Plan from the deciding pass
+    shn_dsrc_e            fallback;
+    shn_resp_t            grant;
+    shn_resp_err_e        resp_err;
+    logic [SLC_SET_W-1:0] slc_set;
+    logic [WAY_W-1:0]     slc_way;
+    shn_snp_op_e          snp_op;
+    logic [N_CLUSTER-1:0] snp_targets;
+    logic                 snp_fwd;
+    logic                 fill;
+    logic                 evict_dirty;
+    logic                 complete;
+    logic [WBQ_W-1:0]     wbq_idx;
+    shn_trk_lock_t        lock;
+    // Line buffer
+    logic                 lb_need;
+    logic                 lb_valid;
+    logic [LB_W-1:0]      lb;
+    logic                 lb_free;
+    // Pending commands
+    logic                 snp_pend;
+    logic                 mem_pend;
+    shn_mem_kind_e        mem_kind;
+    logic                 da_pend;
+    shn_da_op_e           da_op;
+    logic                 rsp_pend;
+    shn_rsp_kind_e        rsp_kind;
+    shn_resp_err_e        rsp_err;
+    // Waits
+    logic                 snp_wait;
+    logic                 mem_wait;
+    logic                 da_wait;
+    logic                 rsp_wait;
+    logic                 ack_wait;
+    logic                 wdata_wait;
+    // Data held in the line buffer
+    logic                 data_in_lb;
+    logic                 data_dirty;
+    logic                 data_poison;
+  } state_t;
+
+  state_t    q;
+  state_t    d;
+  logic      idle;
+
+  // Start of a data path to the requester
+  logic      dispatch;
+  shn_dsrc_e dispatch_src;
+  // The requester has its data: write back, fill or free the line buffer
+  logic      after_data;
+
+  assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
+      || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
+      || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait);
+
+  always_comb begin
+    d = q;
+    dispatch = 1'b0;
+    dispatch_src = DSRC_NONE;
+    after_data = 1'b0;
+
+    // Grants
+    if (pass_gnt_i) begin
+      d.pass_want = 1'b0;
+      d.pass_fly = 1'b1;
+      d.release_seen = 1'b0;
+    end
+    if (wbq_release_i && q.pass_fly) begin
+      d.release_seen = 1'b1;
+    end
+    if (lb_gnt_i) begin
+      d.lb_need = 1'b0;
+      d.lb_valid = 1'b1;
+      d.lb = lb_idx_i;
+    end
+    if (lb_free_gnt_i) begin
+      d.lb_free  = 1'b0;
+      d.lb_valid = 1'b0;
+    end
+    if (snp_gnt_i) begin
+      d.snp_pend = 1'b0;
+      d.snp_wait = 1'b1;
+    end
+    if (mem_gnt_i) begin
+      d.mem_pend = 1'b0;
+      d.mem_wait = 1'b1;
+    end
+    if (da_gnt_i) begin
+      d.da_pend = 1'b0;
+      d.da_wait = 1'b1;
+    end
+    if (rsp_gnt_i) begin
+      d.rsp_pend = 1'b0;
+      d.rsp_wait = 1'b1;
+    end
+
+    // Write-back queue released a line: a waiting pass asks again
+    if (wbq_release_i && q.wbq_wait) begin
+      d.wbq_wait  = 1'b0;
+      d.pass_want = 1'b1;
+    end
+
+    // Pass result
+    if (res_valid_i) begin
+      d.pass_fly = 1'b0;
+      if (res_i.replay != RPL_NONE) begin
+        if (q.pass_kind != PASS_COMPLETE) begin
+          d.pass_kind = PASS_REPLAY;
+        end
+        // A release seen while the pass was in flight may be the one it waited for
+        if (res_i.replay == RPL_WBQ_HIT && !q.release_seen && !wbq_release_i) begin
+          d.wbq_wait = 1'b1;
+        end else begin
+          d.pass_want = 1'b1;
+        end
+      end else begin
+        if (res_i.slc_lock) begin
+          d.lock.slc_valid = 1'b1;
+          d.lock.slc_set   = res_i.slc_set;
+          d.lock.slc_way   = res_i.slc_way;
+        end
+        if (res_i.sf_lock) begin
+          d.lock.sf_valid = 1'b1;
+          d.lock.sf_set   = res_i.sf_set;
+          d.lock.sf_way   = res_i.sf_way;
+        end
+        d.wbq_idx = res_i.wbq_idx;
+        d.fill = res_i.fill;
+        d.evict_dirty = res_i.evict_dirty;
+        if (res_i.fill || q.pass_kind != PASS_COMPLETE) begin
+          d.slc_set = res_i.slc_set;
+          d.slc_way = res_i.slc_way;
+        end
+
+        if (q.pass_kind == PASS_COMPLETE) begin
+          // Completing pass: place the line buffer's data
+          d.data_dirty = 1'b0;
+          d.complete   = 1'b0;
+          if (res_i.fill) begin
+            d.da_pend = 1'b1;
+            d.da_op   = res_i.evict_dirty ? DA_SWAP_LB : DA_WRITE_LB;
+          end else if (res_i.mem_write) begin
+            d.mem_pend = 1'b1;
+            d.mem_kind = MEM_WRITE;
+          end else begin
+            d.lb_free = q.lb_valid;
+          end
+        end else begin
+          d.fallback = res_i.dsrc_fallback;
+          d.grant = res_i.grant;
+          d.resp_err = res_i.resp_err;
+          d.snp_op = res_i.snp_op;
+          d.snp_targets = res_i.snp_targets;
+          d.snp_fwd = res_i.snp_fwd;
+          d.complete = res_i.complete_pass;
+          d.ack_wait = q.info.kind == TRK_REQ && (q.info.cls == CLS_READ || q.info.req.exp_comp_ack);
+          if (res_i.snp_valid) begin
+            d.lb_need  = !q.lb_valid;
+            d.snp_pend = 1'b1;
+          end else begin
+            dispatch = 1'b1;
+            dispatch_src = res_i.dsrc;
+          end
+        end
+      end
+    end
+
+    // Snoops collected
+    if (snp_done_valid_i) begin
+      d.snp_wait = 1'b0;
+      d.data_poison = snp_done_i.data_poison;
+      if (q.info.kind == TRK_BACK_INV || (q.snp_fwd && snp_done_i.fwded)) begin
+        // Dirty data stays with the node; the requester, if any, got its copy
+        if ((snp_done_i.data_rcvd && snp_done_i.data_dirty) || q.complete) begin
+          d.data_in_lb = snp_done_i.data_rcvd;
+          d.data_dirty = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+          d.pass_want  = 1'b1;
+          d.pass_kind  = PASS_COMPLETE;
+        end else begin
+          d.lb_free = 1'b1;
+        end
+      end else if (snp_done_i.data_rcvd) begin
+        d.data_in_lb = 1'b1;
+        d.data_dirty = snp_done_i.data_dirty;
+        d.rsp_pend = 1'b1;
+        d.rsp_kind = RC_COMP_DATA_LB;
+        d.rsp_err = q.resp_err;
+      end else begin
+        d.lb_free = 1'b1;
+        dispatch = 1'b1;
+        dispatch_src = q.fallback;
+        if (q.complete) begin
+          d.pass_want = 1'b1;
+          d.pass_kind = PASS_COMPLETE;
+        end
+      end
+    end
+
+    // Memory
+    if (mem_done_valid_i) begin
+      d.mem_wait = 1'b0;
+      unique case (q.mem_kind)
+        MEM_READ_DMT: begin
+          if (mem_done_i.err == ERR_NDERR) begin
+            d.rsp_pend = 1'b1;
+            d.rsp_kind = RC_COMP_DATA_ERR;
+            d.rsp_err  = ERR_NDERR;
+          end
+        end
+        MEM_READ_NODE: begin
+          d.rsp_pend   = 1'b1;
+          d.data_in_lb = mem_done_i.err != ERR_NDERR;
+          if (mem_done_i.err == ERR_NDERR) begin
+            d.rsp_kind = RC_COMP_DATA_ERR;
+            d.rsp_err  = ERR_NDERR;
+          end else begin
+            d.rsp_kind = RC_COMP_DATA_LB;
+            d.rsp_err  = (mem_done_i.err == ERR_DERR) ? ERR_DERR : q.resp_err;
+          end
+        end
+        default: begin
+          // The write-back queue now owns the line buffer
+          d.lb_valid   = 1'b0;
+          d.data_in_lb = 1'b0;
+        end
+      endcase
+    end
+
+    // Data array
+    if (da_done_valid_i) begin
+      d.da_wait = 1'b0;
+      unique case (q.da_op)
+        DA_WRITE_LB: d.lb_free = 1'b1;
+        DA_SWAP_LB: begin
+          // The line buffer now holds the dirty victim
+          d.mem_pend = 1'b1;
+          d.mem_kind = MEM_WRITE;
+        end
+        DA_READ_LB: d.data_in_lb = 1'b1;
+        default: ;
+      endcase
+    end
+
+    // CompAck
+    if (ev_valid_i[0]) begin
+      d.ack_wait = 1'b0;
+    end
+
+    // Write data in the line buffer, or cancelled
+    if (ev_valid_i[1]) begin
+      d.wdata_wait = 1'b0;
+      d.data_in_lb = ev_i[1].ev == EV_WDATA && ev_i[1].resp.state != ST_I;
+      d.data_dirty = ev_i[1].ev == EV_WDATA && (ev_i[1].resp.pass_dirty || ev_i[1].resp.state == ST_UD);
+      d.data_poison = ev_i[1].poison;
+      d.pass_want = 1'b1;
+      d.pass_kind = PASS_COMPLETE;
+    end
+
+    // Response sent
+    if (ev_valid_i[2]) begin
+      d.rsp_wait = 1'b0;
+      after_data = q.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DATA_ERR};
+    end
+
+    if (after_data) begin
+      if (q.data_dirty || q.complete) begin
+        d.pass_want = 1'b1;
+        d.pass_kind = PASS_COMPLETE;
+      end else if (q.fill && q.lb_valid) begin
+        d.da_pend = 1'b1;
+        d.da_op   = q.evict_dirty ? DA_SWAP_LB : DA_WRITE_LB;
+      end else begin
+        d.lb_free = q.lb_valid;
+      end
+    end
+
+    if (dispatch) begin
+      unique case (dispatch_src)
+        DSRC_SLC: begin
+          d.da_pend = 1'b1;
+          d.da_op   = DA_READ_OUT;
+        end
+        DSRC_MEM_DMT: begin
+          d.mem_pend = 1'b1;
+          d.mem_kind = MEM_READ_DMT;
+        end
+        DSRC_MEM_NODE: begin
+          d.lb_need  = !q.lb_valid;
+          d.mem_pend = 1'b1;
+          d.mem_kind = MEM_READ_NODE;
+        end
+        DSRC_LB, DSRC_SNOOP: begin
+          d.rsp_pend = 1'b1;
+          d.rsp_kind = RC_COMP_DATA_LB;
+          d.rsp_err  = d.resp_err;
+        end
+        DSRC_ERROR: begin
+          d.rsp_pend = 1'b1;
+          d.rsp_kind = RC_COMP_DATA_ERR;
+          d.rsp_err  = ERR_NDERR;
+        end
+        default: begin
+          d.rsp_pend = 1'b1;
+          d.rsp_kind = RC_COMP;
+          d.rsp_err  = d.resp_err;
+        end
+      endcase
+      if (dispatch_src inside {DSRC_LB, DSRC_SNOOP}) begin
+        d.lb_free = 1'b0;
+      end
+    end
+
+    // Retire, and allocation of the free tracker
+    if (retire_o) begin
+      d = '0;
+    end
+    if (alloc_i) begin
+      d = '0;
+      d.busy = 1'b1;
+      d.info = alloc_data_i;
+      if (alloc_data_i.kind == TRK_BACK_INV) begin
+        d.lb_need = 1'b1;
+        d.snp_pend = 1'b1;
+        d.snp_op = SNP_CLEAN_INVALID;
+        d.snp_targets = alloc_data_i.bi_presence;
+      end else begin
+        d.pass_want = 1'b1;
+        d.pass_kind = PASS_FIRST;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q <= '0;
+    end else begin
+      q <= d;
+    end
+  end
+
+  // Outputs
+  assign busy_o = q.busy;
+  assign retire_o = q.busy && idle;
+  assign line_o = q.info.req.addr[PA_W-1:LINE_OFS_W];
+  assign lock_o = q.lock;
+  assign lb_valid_o = q.lb_valid;
+  assign lb_o = q.lb;
+
+  assign pass_req_o = q.busy && head_i && q.pass_want;
+  assign lb_req_o = q.busy && head_i && q.lb_need && !q.lb_valid;
+  assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
+  assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
+  assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid);
+  assign da_req_o = q.busy && q.da_pend && (q.da_op == DA_READ_OUT || q.lb_valid);
+  assign rsp_req_o = q.busy && q.rsp_pend && (q.rsp_kind != RC_COMP_DATA_LB || q.lb_valid);
+
+  assign exp_res_o = q.busy && q.pass_fly;
+  assign exp_snp_o = q.busy && q.snp_wait;
+  assign exp_mem_o = q.busy && q.mem_wait;
+  assign exp_mem_kind_o = q.mem_kind;
+  assign exp_da_o = q.busy && q.da_wait;
+  assign exp_ack_o = q.busy && q.ack_wait;
+  assign exp_wdata_o = q.busy && q.wdata_wait;
+  assign exp_rsp_o = q.busy && q.rsp_wait;
+
+  always_comb begin
+    pass_o = '0;
+    pass_o.trk = TRK_W'(IDX);
+    pass_o.kind = q.pass_kind;
+    pass_o.cls = q.info.cls;
+    pass_o.opcode = q.info.req.opcode;
+    pass_o.line = line_o;
+    pass_o.src_id = q.info.req.src_id;
+    pass_o.part_id = q.info.req.part_id;
+    pass_o.excl = q.info.req.excl;
+    pass_o.instr = q.info.req.instr;
+    pass_o.has_lb = q.lb_valid;
+    pass_o.lb = q.lb;
+    pass_o.data_in_lb = q.data_in_lb;
+    pass_o.data_dirty = q.data_dirty;
+    pass_o.data_poison = q.data_poison;
+
+    snp_cmd_o = '0;
+    snp_cmd_o.trk = TRK_W'(IDX);
+    snp_cmd_o.line = line_o;
+    snp_cmd_o.op = q.snp_op;
+    snp_cmd_o.targets = q.snp_targets;
+    snp_cmd_o.fwd_nid = q.snp_fwd ? q.info.req.src_id : '0;
+    snp_cmd_o.fwd_txn_id = q.snp_fwd ? q.info.req.txn_id : '0;
+    snp_cmd_o.qos = q.info.req.qos;
+    snp_cmd_o.lb = q.lb;
+
+    mem_cmd_o = '0;
+    mem_cmd_o.trk = TRK_W'(IDX);
+    mem_cmd_o.kind = q.mem_kind;
+    mem_cmd_o.line = line_o;
+    mem_cmd_o.lb = q.lb;
+    mem_cmd_o.wbq_idx = q.wbq_idx;
+    mem_cmd_o.return_nid = q.info.req.src_id;
+    mem_cmd_o.return_txn_id = q.info.req.txn_id;
+    mem_cmd_o.qos = q.info.req.qos;
+    mem_cmd_o.part_id = q.info.req.part_id;
+    mem_cmd_o.exclusive_ok = q.resp_err == ERR_EXOK;
+
+    da_cmd_o = '0;
+    da_cmd_o.trk = TRK_W'(IDX);
+    da_cmd_o.op = q.da_op;
+    da_cmd_o.set = q.slc_set;
+    da_cmd_o.way = q.slc_way;
+    da_cmd_o.lb = q.lb;
+    da_cmd_o.line = line_o;
+    da_cmd_o.tgt_id = q.info.req.src_id;
+    da_cmd_o.txn_id = q.info.req.txn_id;
+    da_cmd_o.qos = q.info.req.qos;
+    da_cmd_o.resp = q.grant;
+    da_cmd_o.resp_err = q.resp_err;
+
+    rsp_cmd_o = '0;
+    rsp_cmd_o.trk = TRK_W'(IDX);
+    rsp_cmd_o.kind = q.rsp_kind;
+    rsp_cmd_o.tgt_id = q.info.req.src_id;
+    rsp_cmd_o.txn_id = q.info.req.txn_id;
+    rsp_cmd_o.qos = q.info.req.qos;
+    rsp_cmd_o.resp = q.grant;
+    rsp_cmd_o.resp_err = q.rsp_err;
+    rsp_cmd_o.lb = q.lb;
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{res_i.trk, res_i.kind, res_i.slc_hit, res_i.slc_dirty, res_i.bi_issued,
+                           snp_done_i.trk, snp_done_i.still_holding,
+                           snp_done_i.err, mem_done_i.trk, mem_done_i.kind, da_done_i,
+                           ev_i[0], ev_i[1].trk, ev_i[2]};
+
+  // Checks
+  logic lb_in_use;
+
+  assign lb_in_use = q.snp_pend || q.snp_wait
+      || ((q.mem_pend || q.mem_wait) && q.mem_kind != MEM_READ_DMT)
+      || ((q.da_pend || q.da_wait) && q.da_op != DA_READ_OUT)
+      || ((q.rsp_pend || q.rsp_wait) && q.rsp_kind == RC_COMP_DATA_LB);
+
+  `SHN_ASSERT(a_trk_alloc_free, alloc_i |-> !q.busy, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_lock_busy, (q.lock.slc_valid || q.lock.sf_valid) |-> q.busy, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_retire_unlocks, retire_o |=> !q.lock.slc_valid && !q.lock.sf_valid, clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_trk_retire_head, retire_o |-> head_i, clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_trk_sleeper_quiet,
+      q.busy && !head_i |-> !q.pass_fly && !q.lb_valid && !q.snp_wait && !q.mem_wait && !q.da_wait && !q.rsp_wait,
+      clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o |-> !lb_in_use, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_one_pass, !(q.pass_want && q.pass_fly), clk_i, rst_ni)
+
+endmodule
