@@ -42,35 +42,58 @@ def byte_mask(be):
 
 
 class BeatModel:
-    """Byte-valid state, data and poison of one beat of one buffer."""
+    """Byte-valid state, data and poison of one beat of one buffer.
+
+    The byte-valid state changes when a write is accepted; the row itself changes one cycle
+    later for a whole-beat write and two cycles later for a merging one, and a read sees the
+    row as it was when the read was accepted.
+    """
 
     def __init__(self):
+        self.valid_now = 0
         self.valid = 0
         self.data = 0
         self.poison = 0
+        self.history = []
+        self.pending = []
 
-    def write(self, be, data, poison, merge):
-        mask = be & ~self.valid if merge else be
-        keep = self.valid & ~mask
-        new_poison = 0
-        for w in range(WORDS):
-            word_new = (mask >> (8 * w)) & 0xFF
-            word_keep = (keep >> (8 * w)) & 0xFF
-            bit = ((word_new != 0) and (poison >> w) & 1) or ((word_keep != 0) and (self.poison >> w) & 1)
-            new_poison |= int(bool(bit)) << w
-        if mask:
+    def write(self, cycle, be, data, poison, merge):
+        self.history.append((hex(be), merge, hex(self.valid_now)))
+        mask = be & ~self.valid_now if merge else be
+        keep = self.valid_now & ~mask
+        self.valid_now |= be
+        if mask == 0:
+            return
+        visible = cycle + 1 if mask == ALL_BE else cycle + 2
+        self.pending.append((visible, mask, keep, self.valid_now, data, poison))
+
+    def settle(self, cycle):
+        for entry in [e for e in self.pending if e[0] <= cycle]:
+            self.pending.remove(entry)
+            _, mask, keep, valid, data, poison = entry
+            new_poison = 0
+            for w in range(WORDS):
+                word_new = (mask >> (8 * w)) & 0xFF
+                word_keep = (keep >> (8 * w)) & 0xFF
+                bit = (word_new and (poison >> w) & 1) or (word_keep and (self.poison >> w) & 1)
+                new_poison |= int(bool(bit)) << w
             bytes_mask = byte_mask(mask)
             self.data = (self.data & ~bytes_mask) | (data & bytes_mask)
             self.poison = new_poison
-        self.valid |= be
+            self.valid = valid
 
-    def check(self, got, tag):
-        assert got["be"] == self.valid, (tag, hex(got["be"]), hex(self.valid))
-        mask = byte_mask(self.valid)
-        assert got["data"] & mask == self.data & mask, (tag, "data")
+    def snapshot(self):
+        return (self.valid, self.data, self.poison)
+
+    @staticmethod
+    def check(snap, got, tag):
+        valid, data, poison = snap
+        assert got["be"] == valid, (tag, hex(got["be"]), hex(valid))
+        mask = byte_mask(valid)
+        assert got["data"] & mask == data & mask, (tag, "data")
         for w in range(WORDS):
-            if (self.valid >> (8 * w)) & 0xFF:
-                assert (got["poison"] >> w) & 1 == (self.poison >> w) & 1, (tag, "poison", w)
+            if (valid >> (8 * w)) & 0xFF:
+                assert (got["poison"] >> w) & 1 == (poison >> w) & 1, (tag, "poison", w)
 
 
 class Bench:
@@ -143,7 +166,7 @@ class Bench:
 
     def apply_write(self, wr):
         self.lb.setdefault((wr["lb"], wr["beat"]), BeatModel()).write(
-            wr["be"], wr["data"], wr["poison"], wr["merge"])
+            self.cycle, wr["be"], wr["data"], wr["poison"], wr["merge"])
 
     async def loop(self):
         dut = self.dut
@@ -182,10 +205,12 @@ class Bench:
             for port in range(3):
                 if self.rd_expect[port] is not None:
                     got = LB_DATA.unpack(rd_data >> (port * LB_DATA.width))
-                    lb, beat = self.rd_expect[port]
-                    self.lb[(lb, beat)].check(got, (port, lb, beat))
+                    tag, snap = self.rd_expect[port]
+                    BeatModel.check(snap, got, (port,) + tag)
                     self.rd_done[port] += 1
                     self.rd_expect[port] = None
+            for model in self.lb.values():
+                model.settle(self.cycle)
             if int(dut.alloc_gnt_o.value):
                 lb = int(dut.alloc_idx_o.value)
                 assert lb not in self.allocated, lb
@@ -204,7 +229,8 @@ class Bench:
             rd_ready = int(dut.rd_ready_o.value)
             for port in range(3):
                 if rheads[port] is not None and (rd_ready >> port) & 1:
-                    self.rd_expect[port] = (rheads[port]["lb"], rheads[port]["beat"])
+                    key = (rheads[port]["lb"], rheads[port]["beat"])
+                    self.rd_expect[port] = (key, self.lb[key].snapshot())
                     self.rd_q[port].pop(0)
             if self.rsp_in:
                 assert int(dut.rsp_in_ready_o.value)
@@ -241,7 +267,6 @@ class Bench:
             if int(dut.snp_dat_valid_o.value):
                 self.snp_dat.append(DAT.unpack(dut.snp_dat_flit_o.value))
             self.proto_err += int(dut.proto_err_o.value)
-            # Writes land at the clock edge, after this cycle's reads were sampled
             for wr in self.wr_apply:
                 self.apply_write(wr)
             self.wr_apply = []
@@ -355,9 +380,9 @@ async def test_inbound(dut):
                           data=line[0], poison=0b0001, resp=3),
                      dict(opcode=P["DAT_WRITE_DATA_CANCEL"], txn_id=13),
                      dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=14, data_id=0, be=ALL_BE,
-                          data=random.getrandbits(256), resp=1),
+                          data=random.getrandbits(256), poison=0, resp=1),
                      dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=14, data_id=1, be=ALL_BE,
-                          data=random.getrandbits(256), resp=1),
+                          data=random.getrandbits(256), poison=0b0010, resp=1),
                      dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=15, data_id=0, be=ALL_BE,
                           data=random.getrandbits(256), poison=0)]
     await bench.drain()

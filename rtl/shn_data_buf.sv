@@ -1,0 +1,475 @@
+// Line buffers and the mesh response paths
+//
+// Inbound RSP and DAT flits are always taken: CompAck and write data become tracker events, snoop
+// responses and snoop data go to the snoop engine, and every data beat is written into the line
+// buffer of the tracker its txn_id names. Outbound, one arbiter feeds RSP out and another feeds DAT
+// out with SLC hit beats and line-buffer CompData, keeping the two beats of a line together.
+module shn_data_buf
+  import shn_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic          [NID_W-1:0]           node_id_i,
+    input  shn_pwr_e                            lb_pwr_i,
+    input  logic                                alloc_req_i,
+    output logic                                alloc_gnt_o,
+    output logic          [ LB_W-1:0]           alloc_idx_o,
+    input  logic          [      1:0]           free_valid_i,
+    input  logic          [      1:0][LB_W-1:0] free_idx_i,
+    input  logic          [      2:0]           wr_valid_i,
+    input  shn_lb_wr_t    [      2:0]           wr_i,
+    output logic          [      2:0]           wr_ready_o,
+    input  logic          [      2:0]           rd_valid_i,
+    input  shn_lb_rd_t    [      2:0]           rd_i,
+    output logic          [      2:0]           rd_ready_o,
+    output shn_lb_data_t  [      2:0]           rd_data_o,
+    input  logic          [N_TRK-1:0][LB_W-1:0] trk_lb_i,
+    input  logic                                rsp_in_valid_i,
+    input  shn_rsp_flit_t                       rsp_in_flit_i,
+    output logic                                rsp_in_ready_o,
+    input  logic                                dat_in_valid_i,
+    input  shn_dat_flit_t                       dat_in_flit_i,
+    output logic                                dat_in_ready_o,
+    input  logic                                rsp_cmd_valid_i,
+    input  shn_rsp_cmd_t                        rsp_cmd_i,
+    output logic                                rsp_cmd_ready_o,
+    input  logic                                ing_rsp_valid_i,
+    input  shn_rsp_flit_t                       ing_rsp_flit_i,
+    output logic                                ing_rsp_ready_o,
+    input  logic                                da_dat_valid_i,
+    input  shn_dat_flit_t                       da_dat_flit_i,
+    output logic                                da_dat_ready_o,
+    output logic                                rsp_out_valid_o,
+    output shn_rsp_flit_t                       rsp_out_flit_o,
+    input  logic                                rsp_out_ready_i,
+    output logic                                dat_out_valid_o,
+    output shn_dat_flit_t                       dat_out_flit_o,
+    input  logic                                dat_out_ready_i,
+    output logic          [      2:0]           ev_valid_o,
+    output shn_trk_ev_t   [      2:0]           ev_o,
+    output logic                                snp_rsp_valid_o,
+    output shn_rsp_flit_t                       snp_rsp_flit_o,
+    output logic                                snp_dat_valid_o,
+    output shn_dat_flit_t                       snp_dat_flit_o,
+    output logic                                proto_err_o,
+    output logic                                busy_o
+);
+
+  `include "shn_assert.svh"
+
+  localparam int unsigned N_PORT = 4;
+  localparam int unsigned P_OWN = 3;
+  localparam int unsigned LBCD_DEPTH = 4;
+
+  // Line-buffer pool; port 3 is this unit's own DAT-in writes and DAT-out reads
+  logic         [N_PORT-1:0] pool_wr_valid;
+  shn_lb_wr_t   [N_PORT-1:0] pool_wr;
+  logic         [N_PORT-1:0] pool_wr_ready;
+  logic         [N_PORT-1:0] pool_rd_valid;
+  shn_lb_rd_t   [N_PORT-1:0] pool_rd;
+  logic         [N_PORT-1:0] pool_rd_ready;
+  shn_lb_data_t [N_PORT-1:0] pool_rd_data;
+  logic                      pool_busy;
+
+  logic                      own_wr_valid;
+  shn_lb_wr_t                own_wr;
+  logic                      own_rd_valid;
+  shn_lb_rd_t                own_rd;
+
+  assign pool_wr_valid = {own_wr_valid, wr_valid_i};
+  assign pool_wr       = {own_wr, wr_i};
+  assign wr_ready_o    = pool_wr_ready[2:0];
+  assign pool_rd_valid = {own_rd_valid, rd_valid_i};
+  assign pool_rd       = {own_rd, rd_i};
+  assign rd_ready_o    = pool_rd_ready[2:0];
+  assign rd_data_o     = pool_rd_data[2:0];
+
+  shn_lb_pool #(
+      .N_WR(N_PORT),
+      .N_RD(N_PORT)
+  ) u_pool (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pwr_i       (lb_pwr_i),
+      .alloc_req_i (alloc_req_i),
+      .alloc_gnt_o (alloc_gnt_o),
+      .alloc_idx_o (alloc_idx_o),
+      .free_valid_i(free_valid_i),
+      .free_idx_i  (free_idx_i),
+      .wr_valid_i  (pool_wr_valid),
+      .wr_i        (pool_wr),
+      .wr_ready_o  (pool_wr_ready),
+      .rd_valid_i  (pool_rd_valid),
+      .rd_i        (pool_rd),
+      .rd_ready_o  (pool_rd_ready),
+      .rd_data_o   (pool_rd_data),
+      .busy_o      (pool_busy)
+  );
+
+  // RSP in
+  logic rsp_is_ack;
+  logic rsp_is_snp;
+  logic rsp_bad;
+
+  assign rsp_in_ready_o = 1'b1;
+  assign rsp_is_ack = (rsp_in_flit_i.opcode == RSP_COMP_ACK) && (32'(rsp_in_flit_i.txn_id) < N_TRK);
+  assign rsp_is_snp = rsp_in_flit_i.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED};
+  assign rsp_bad = rsp_in_valid_i && !rsp_is_ack && !rsp_is_snp;
+
+  // DAT in
+  logic                        dat_is_wdata;
+  logic                        dat_is_snp;
+  logic                        dat_is_cancel;
+  logic                        dat_bad;
+  logic [TRK_W-1:0]            dat_trk;
+  logic                        dat_take;
+  logic [N_TRK-1:0][BEATS-1:0] wd_seen_q;
+  logic [N_TRK-1:0]            wd_poison_q;
+  logic                        wd_both;
+
+  assign dat_trk = dat_in_flit_i.txn_id[TRK_W-1:0];
+  assign dat_is_wdata = dat_in_flit_i.opcode inside {DAT_COPY_BACK_WR, DAT_NON_COPY_BACK_WR};
+  assign dat_is_snp = dat_in_flit_i.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED};
+  assign dat_is_cancel = (dat_in_flit_i.opcode == DAT_WRITE_DATA_CANCEL);
+  assign dat_bad = (32'(dat_in_flit_i.txn_id) >= N_TRK) || !(dat_is_wdata || dat_is_snp || dat_is_cancel);
+
+  assign own_wr_valid = dat_in_valid_i && !dat_bad && (dat_is_wdata || dat_is_snp);
+  always_comb begin
+    own_wr.lb     = trk_lb_i[dat_trk];
+    own_wr.beat   = dat_in_flit_i.data_id;
+    own_wr.merge  = 1'b0;
+    own_wr.be     = dat_in_flit_i.be;
+    own_wr.data   = dat_in_flit_i.data;
+    own_wr.poison = dat_in_flit_i.poison;
+  end
+
+  assign dat_in_ready_o = !own_wr_valid || pool_wr_ready[P_OWN];
+  assign dat_take = dat_in_valid_i && dat_in_ready_o;
+  assign wd_both = wd_seen_q[dat_trk][!dat_in_flit_i.data_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_seen_q   <= '0;
+      wd_poison_q <= '0;
+    end else if (dat_take && !dat_bad) begin
+      if (dat_is_wdata && !wd_both) begin
+        wd_seen_q[dat_trk][dat_in_flit_i.data_id] <= 1'b1;
+        wd_poison_q[dat_trk] <= (dat_in_flit_i.poison != '0);
+      end else if (dat_is_wdata || dat_is_cancel) begin
+        wd_seen_q[dat_trk]   <= '0;
+        wd_poison_q[dat_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // Inbound events and snoop traffic, one cycle after the flit
+  logic        [1:0] in_ev_valid_q;
+  shn_trk_ev_t [1:0] in_ev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ev_valid_q   <= '0;
+      in_ev_q         <= '0;
+      snp_rsp_valid_o <= 1'b0;
+      snp_rsp_flit_o  <= '0;
+      snp_dat_valid_o <= 1'b0;
+      snp_dat_flit_o  <= '0;
+      proto_err_o     <= 1'b0;
+    end else begin
+      in_ev_valid_q[0] <= rsp_in_valid_i && rsp_is_ack;
+      in_ev_q[0] <= '{
+          trk: rsp_in_flit_i.txn_id[TRK_W-1:0],
+          ev: EV_COMP_ACK,
+          resp: rsp_in_flit_i.resp,
+          poison: 1'b0
+      };
+      in_ev_valid_q[1] <= dat_take && !dat_bad && ((dat_is_wdata && wd_both) || dat_is_cancel);
+      in_ev_q[1] <= '{
+          trk: dat_trk,
+          ev: dat_is_cancel ? EV_WDATA_CANCEL : EV_WDATA,
+          resp: dat_in_flit_i.resp,
+          poison: wd_poison_q[dat_trk] || (dat_in_flit_i.poison != '0)
+      };
+      snp_rsp_valid_o <= rsp_in_valid_i && rsp_is_snp;
+      if (rsp_in_valid_i && rsp_is_snp) begin
+        snp_rsp_flit_o <= rsp_in_flit_i;
+      end
+      snp_dat_valid_o <= dat_take && !dat_bad && dat_is_snp;
+      if (dat_take && !dat_bad && dat_is_snp) begin
+        snp_dat_flit_o <= dat_in_flit_i;
+      end
+      proto_err_o <= rsp_bad || (dat_in_valid_i && dat_bad);
+    end
+  end
+
+  // Tracker responses: RSP kinds to the RSP arbiter, CompData kinds to the line-buffer reader
+  logic cmd_is_data;
+  logic rsp_cmd_valid;
+  logic rsp_cmd_ready;
+  logic lbcd_cmd_ready;
+  logic rsp_sent_valid;
+  logic [TRK_W-1:0] rsp_sent_trk;
+  logic rsp_arb_busy;
+  logic pend_rsp_q;
+  logic [TRK_W-1:0] pend_rsp_trk_q;
+  logic pend_dat_q;
+  logic [TRK_W-1:0] pend_dat_trk_q;
+
+  assign cmd_is_data = rsp_cmd_i.kind inside {RC_COMP_DATA_LB, RC_COMP_DATA_ERR};
+  assign rsp_cmd_valid = rsp_cmd_valid_i && !cmd_is_data;
+  assign rsp_cmd_ready_o = cmd_is_data ? lbcd_cmd_ready : rsp_cmd_ready;
+
+  shn_rsp_arb u_rsp_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .node_id_i   (node_id_i),
+      .ing_valid_i (ing_rsp_valid_i),
+      .ing_flit_i  (ing_rsp_flit_i),
+      .ing_ready_o (ing_rsp_ready_o),
+      .cmd_valid_i (rsp_cmd_valid),
+      .cmd_i       (rsp_cmd_i),
+      .cmd_ready_o (rsp_cmd_ready),
+      .sent_hold_i (pend_rsp_q),
+      .sent_valid_o(rsp_sent_valid),
+      .sent_trk_o  (rsp_sent_trk),
+      .out_valid_o (rsp_out_valid_o),
+      .out_flit_o  (rsp_out_flit_o),
+      .out_ready_i (rsp_out_ready_i),
+      .busy_o      (rsp_arb_busy)
+  );
+
+  // Line-buffer CompData: read both beats, then hand them to the DAT-out arbiter
+  typedef struct packed {
+    shn_dat_flit_t    flit;
+    logic [TRK_W-1:0] trk;
+  } lbcd_ent_t;
+
+  logic                                     lbcd_valid_q;
+  shn_rsp_cmd_t                             lbcd_cmd_q;
+  logic                                     lbcd_beat_q;
+  logic                                     lbcd_rd_q;
+  logic                                     lbcd_rd_beat_q;
+  logic                                     lbcd_push;
+  lbcd_ent_t                                lbcd_in;
+  logic                                     lbcd_push_ready;
+  logic                                     lbcd_head_valid;
+  lbcd_ent_t                                lbcd_head;
+  logic                                     lbcd_pop;
+  logic          [$clog2(LBCD_DEPTH+1)-1:0] lbcd_count;
+  logic                                     lbcd_room;
+  logic                                     lbcd_step;
+  shn_dat_flit_t                            lbcd_flit;
+
+  assign lbcd_cmd_ready = !lbcd_valid_q;
+  assign lbcd_room = (32'(lbcd_count) + 32'(lbcd_rd_q)) < LBCD_DEPTH;
+  assign own_rd_valid = lbcd_valid_q && (lbcd_cmd_q.kind == RC_COMP_DATA_LB) && lbcd_room;
+  assign own_rd = '{lb: lbcd_cmd_q.lb, beat: lbcd_beat_q};
+  assign lbcd_step = lbcd_valid_q && ((lbcd_cmd_q.kind == RC_COMP_DATA_LB) ? pool_rd_ready[P_OWN]
+                                                                           : lbcd_room);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lbcd_valid_q   <= 1'b0;
+      lbcd_cmd_q     <= '0;
+      lbcd_beat_q    <= 1'b0;
+      lbcd_rd_q      <= 1'b0;
+      lbcd_rd_beat_q <= 1'b0;
+    end else begin
+      if (rsp_cmd_valid_i && cmd_is_data && lbcd_cmd_ready) begin
+        lbcd_valid_q <= 1'b1;
+        lbcd_cmd_q   <= rsp_cmd_i;
+        lbcd_beat_q  <= 1'b0;
+      end else if (lbcd_step) begin
+        lbcd_beat_q <= !lbcd_beat_q;
+        if (lbcd_beat_q) begin
+          lbcd_valid_q <= 1'b0;
+        end
+      end
+      lbcd_rd_q <= lbcd_step && (lbcd_cmd_q.kind == RC_COMP_DATA_LB);
+      lbcd_rd_beat_q <= lbcd_beat_q;
+    end
+  end
+
+  // The header is still in the command register when the read data returns
+  shn_rsp_cmd_t lbcd_hdr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lbcd_hdr_q <= '0;
+    end else begin
+      if (lbcd_step) begin
+        lbcd_hdr_q <= lbcd_cmd_q;
+      end
+    end
+  end
+
+  // The line-buffer index and the kind are not part of the flit
+  /* verilator lint_off UNUSEDSIGNAL */
+  shn_rsp_cmd_t hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic from_lb;
+    from_lb            = lbcd_rd_q;
+    hdr                = from_lb ? lbcd_hdr_q : lbcd_cmd_q;
+    lbcd_flit          = '0;
+    lbcd_flit.qos      = hdr.qos;
+    lbcd_flit.tgt_id   = hdr.tgt_id;
+    lbcd_flit.src_id   = node_id_i;
+    lbcd_flit.txn_id   = hdr.txn_id;
+    lbcd_flit.home_nid = node_id_i;
+    lbcd_flit.opcode   = DAT_COMP_DATA;
+    lbcd_flit.resp     = hdr.resp;
+    lbcd_flit.dbid     = TXN_W'(hdr.trk);
+    lbcd_flit.be       = '1;
+    if (from_lb) begin
+      lbcd_flit.data_id  = lbcd_rd_beat_q;
+      lbcd_flit.data     = pool_rd_data[P_OWN].data;
+      lbcd_flit.poison   = pool_rd_data[P_OWN].poison;
+      lbcd_flit.resp_err = (pool_rd_data[P_OWN].poison != '0) ? ERR_DERR : hdr.resp_err;
+    end else begin
+      lbcd_flit.data_id  = lbcd_beat_q;
+      lbcd_flit.resp_err = hdr.resp_err;
+    end
+    lbcd_in.flit = lbcd_flit;
+    lbcd_in.trk  = hdr.trk;
+  end
+
+  // An error response pushes its zero beats directly, never in the cycle a read returns
+  assign lbcd_push = lbcd_rd_q
+                  || (lbcd_valid_q && (lbcd_cmd_q.kind == RC_COMP_DATA_ERR) && lbcd_room);
+
+  shn_fifo #(
+      .T    (lbcd_ent_t),
+      .DEPTH(LBCD_DEPTH)
+  ) u_lbcd_q (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(lbcd_push),
+      .push_data_i (lbcd_in),
+      .push_ready_o(lbcd_push_ready),
+      .pop_valid_o (lbcd_head_valid),
+      .pop_data_o  (lbcd_head),
+      .pop_ready_i (lbcd_pop),
+      .count_o     (lbcd_count)
+  );
+
+  // DAT-out arbiter; a line's second beat follows its first from the same source
+  logic                      dout_valid_q;
+  shn_dat_flit_t             dout_flit_q;
+  logic                      dout_from_lb_q;
+  logic          [TRK_W-1:0] dout_trk_q;
+  logic                      dout_load;
+  logic                      lock_q;
+  logic                      lock_lb_q;
+  logic                      prefer_lb_q;
+  logic                      pick_lb;
+  logic                      pick_da;
+  logic                      dat_sent_valid;
+
+  assign dat_out_valid_o = dout_valid_q && !(dout_from_lb_q && dout_flit_q.data_id && pend_dat_q);
+  assign dat_out_flit_o = dout_flit_q;
+  assign dout_load = !dout_valid_q || (dat_out_valid_o && dat_out_ready_i);
+
+  always_comb begin
+    pick_lb = 1'b0;
+    pick_da = 1'b0;
+    if (lock_q) begin
+      pick_lb = lock_lb_q && lbcd_head_valid;
+      pick_da = !lock_lb_q && da_dat_valid_i;
+    end else if (lbcd_head_valid && (prefer_lb_q || !da_dat_valid_i)) begin
+      pick_lb = 1'b1;
+    end else begin
+      pick_da = da_dat_valid_i;
+    end
+  end
+
+  assign da_dat_ready_o = dout_load && pick_da;
+  assign lbcd_pop = dout_load && pick_lb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dout_valid_q   <= 1'b0;
+      dout_flit_q    <= '0;
+      dout_from_lb_q <= 1'b0;
+      dout_trk_q     <= '0;
+      lock_q         <= 1'b0;
+      lock_lb_q      <= 1'b0;
+      prefer_lb_q    <= 1'b0;
+    end else if (dout_load) begin
+      dout_valid_q <= pick_lb || pick_da;
+      if (pick_lb) begin
+        dout_flit_q    <= lbcd_head.flit;
+        dout_from_lb_q <= 1'b1;
+        dout_trk_q     <= lbcd_head.trk;
+        lock_q         <= !lbcd_head.flit.data_id;
+        lock_lb_q      <= 1'b1;
+        prefer_lb_q    <= 1'b0;
+      end else if (pick_da) begin
+        dout_flit_q    <= da_dat_flit_i;
+        dout_from_lb_q <= 1'b0;
+        lock_q         <= !da_dat_flit_i.data_id;
+        lock_lb_q      <= 1'b0;
+        prefer_lb_q    <= 1'b1;
+      end
+    end
+  end
+
+  assign dat_sent_valid = dat_out_valid_o && dat_out_ready_i && dout_from_lb_q
+                       && dout_flit_q.data_id;
+
+  // Response-sent events: RSP first; each source waits while its own event is unreported
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_rsp_q     <= 1'b0;
+      pend_rsp_trk_q <= '0;
+      pend_dat_q     <= 1'b0;
+      pend_dat_trk_q <= '0;
+    end else begin
+      if (pend_rsp_q) begin
+        pend_rsp_q <= 1'b0;
+      end else if (pend_dat_q) begin
+        pend_dat_q <= 1'b0;
+      end
+      if (rsp_sent_valid) begin
+        pend_rsp_q     <= 1'b1;
+        pend_rsp_trk_q <= rsp_sent_trk;
+      end
+      if (dat_sent_valid) begin
+        pend_dat_q     <= 1'b1;
+        pend_dat_trk_q <= dout_trk_q;
+      end
+    end
+  end
+
+  shn_trk_ev_t sent_ev;
+
+  assign sent_ev = '{
+          trk: pend_rsp_q ? pend_rsp_trk_q : pend_dat_trk_q,
+          ev: EV_RSP_SENT,
+          resp: '0,
+          poison: 1'b0
+      };
+  assign ev_valid_o = {pend_rsp_q || pend_dat_q, in_ev_valid_q};
+  assign ev_o = {sent_ev, in_ev_q};
+
+  assign busy_o = pool_busy || rsp_arb_busy || lbcd_valid_q || lbcd_rd_q || lbcd_head_valid
+               || dout_valid_q || pend_rsp_q || pend_dat_q || (in_ev_valid_q != '0)
+               || snp_rsp_valid_o || snp_dat_valid_o || proto_err_o;
+
+  // Checks
+  `SHN_ASSERT(a_lbcd_room, lbcd_push |-> lbcd_push_ready, clk_i, rst_ni)
+  `SHN_ASSERT(a_lbcd_one_push, !(lbcd_rd_q && lbcd_valid_q && lbcd_cmd_q.kind == RC_COMP_DATA_ERR),
+              clk_i, rst_ni)
+  // Inbound data waits only for a merging write to finish in its bank
+  `SHN_ASSERT(a_dat_in_drained, dat_in_valid_i && !dat_in_ready_o |-> pool_busy, clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_rsp_pend_lost, rsp_sent_valid && pend_rsp_q, clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_dat_pend_lost, dat_sent_valid && pend_dat_q, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_dat_out_stable, dat_out_valid_o, dat_out_ready_i, dat_out_flit_o, clk_i,
+                        rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_da_dat_stable, da_dat_valid_i, da_dat_ready_o, da_dat_flit_i, clk_i,
+                        rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_rsp_cmd_stable, rsp_cmd_valid_i, rsp_cmd_ready_o, rsp_cmd_i, clk_i,
+                        rst_ni)
+
+endmodule

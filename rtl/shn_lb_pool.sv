@@ -1,0 +1,304 @@
+// Line-buffer pool: allocation, byte-valid state and the two beat banks
+//
+// Beat 0 and beat 1 of every buffer live in separate 1R1W RAMs, so each bank takes one write and
+// one read a cycle. A write that covers only part of a beat (byte enables, or a merge around bytes
+// that are already valid) reads the row and writes the merged row in the next cycle, which holds
+// the bank's write port for both cycles. Write port N_WR-1 has fixed priority, the others share
+// the rest round robin. Reads are round robin over all ports and return data one cycle later.
+module shn_lb_pool
+  import shn_pkg::*;
+#(
+    parameter int unsigned N_WR = 4,
+    parameter int unsigned N_RD = 4
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  shn_pwr_e                          pwr_i,
+    input  logic                              alloc_req_i,
+    output logic                              alloc_gnt_o,
+    output logic         [LB_W-1:0]           alloc_idx_o,
+    input  logic         [     1:0]           free_valid_i,
+    input  logic         [     1:0][LB_W-1:0] free_idx_i,
+    input  logic         [N_WR-1:0]           wr_valid_i,
+    input  shn_lb_wr_t   [N_WR-1:0]           wr_i,
+    output logic         [N_WR-1:0]           wr_ready_o,
+    input  logic         [N_RD-1:0]           rd_valid_i,
+    input  shn_lb_rd_t   [N_RD-1:0]           rd_i,
+    output logic         [N_RD-1:0]           rd_ready_o,
+    output shn_lb_data_t [N_RD-1:0]           rd_data_o,
+    output logic                              busy_o
+);
+
+  `include "shn_assert.svh"
+
+  localparam int unsigned WR_IDX_W = $clog2(N_WR);
+  localparam int unsigned RD_IDX_W = $clog2(N_RD);
+  localparam int unsigned ROW_W = $bits(shn_lb_data_t);
+
+  typedef struct packed {
+    logic                      valid;
+    logic [LB_W-1:0]           lb;
+    logic [BE_W-1:0]           mask;
+    logic [BE_W-1:0]           keep;
+    logic [BE_W-1:0]           be;
+    logic [DATA_W-1:0]         data;
+    logic [WORDS_PER_BEAT-1:0] poison;
+  } rmw_t;
+
+  // Allocation
+  logic [N_LB-1:0] free_q;
+  logic [N_LB-1:0] free_d;
+  logic [LB_W-1:0] pick;
+
+  always_comb begin
+    pick = '0;
+    for (int i = N_LB - 1; i >= 0; i--) begin
+      if (free_q[i]) begin
+        pick = LB_W'(i);
+      end
+    end
+  end
+
+  assign alloc_gnt_o = alloc_req_i && (free_q != '0);
+  assign alloc_idx_o = pick;
+
+  always_comb begin
+    free_d = free_q;
+    if (alloc_gnt_o) begin
+      free_d[pick] = 1'b0;
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (free_valid_i[p]) begin
+        free_d[free_idx_i[p]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      free_q <= free_d;
+    end
+  end
+
+  // Byte-valid state of both beats of every buffer
+  logic         [BEATS-1:0][    N_LB-1:0][BE_W-1:0] valid_q;
+
+  // Banks
+  logic         [BEATS-1:0]                         wr_any;
+  logic         [BEATS-1:0]                         wr_fixed;
+  logic         [BEATS-1:0]                         wr_rr_any;
+  logic         [BEATS-1:0][    N_WR-1:0]           wr_req;
+  logic         [BEATS-1:0][    N_WR-1:0]           wr_rr_gnt;
+  logic         [BEATS-1:0][    N_WR-1:0]           wr_gnt;
+  logic         [BEATS-1:0][WR_IDX_W-1:0]           wr_sel;
+  logic         [BEATS-1:0][WR_IDX_W-1:0]           wr_rr_idx;
+  logic         [BEATS-1:0][    BE_W-1:0]           wr_mask;
+  logic         [BEATS-1:0][    BE_W-1:0]           wr_valid_new;
+  logic         [BEATS-1:0]                         wr_full;
+  logic         [BEATS-1:0]                         wr_partial;
+  rmw_t         [BEATS-1:0]                         rmw_q;
+  logic         [BEATS-1:0][    N_RD-1:0]           rd_req;
+  logic         [BEATS-1:0][    N_RD-1:0]           rd_gnt;
+  logic         [BEATS-1:0][RD_IDX_W-1:0]           rd_sel;
+  logic         [BEATS-1:0]                         rd_any;
+  logic         [BEATS-1:0]                         ram_we;
+  logic         [BEATS-1:0][    LB_W-1:0]           ram_waddr;
+  shn_lb_data_t [BEATS-1:0]                         ram_wdata;
+  logic         [BEATS-1:0]                         ram_re;
+  logic         [BEATS-1:0][    LB_W-1:0]           ram_raddr;
+  shn_lb_data_t [BEATS-1:0]                         ram_rdata;
+  shn_lb_data_t [BEATS-1:0]                         merged;
+
+  for (genvar b = 0; b < BEATS; b++) begin : g_bank
+    always_comb begin
+      for (int unsigned i = 0; i < N_WR; i++) begin
+        wr_req[b][i] = wr_valid_i[i] && (wr_i[i].beat == 1'(b)) && !rmw_q[b].valid;
+      end
+    end
+
+    shn_rr_arb #(
+        .N(N_WR - 1)
+    ) u_wr_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (wr_req[b][N_WR-2:0]),
+        .advance_i  (!wr_fixed[b]),
+        .gnt_o      (wr_rr_gnt[b][N_WR-2:0]),
+        .gnt_idx_o  (wr_rr_idx[b][$clog2(N_WR-1)-1:0]),
+        .gnt_valid_o(wr_rr_any[b])
+    );
+
+    assign wr_rr_gnt[b][N_WR-1] = 1'b0;
+    if (WR_IDX_W > $clog2(N_WR - 1)) begin : g_idx_pad
+      assign wr_rr_idx[b][WR_IDX_W-1:$clog2(N_WR-1)] = '0;
+    end
+    assign wr_fixed[b] = wr_req[b][N_WR-1];
+    assign wr_any[b]   = wr_fixed[b] || wr_rr_any[b];
+    assign wr_gnt[b]   = wr_fixed[b] ? (N_WR'(1) << (N_WR - 1)) : wr_rr_gnt[b];
+    assign wr_sel[b]   = wr_fixed[b] ? WR_IDX_W'(N_WR - 1) : wr_rr_idx[b];
+
+    // Bytes this write really changes
+    // Only the index, merge flag and byte enables decide the mask
+    /* verilator lint_off UNUSEDSIGNAL */
+    shn_lb_wr_t req;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      req = wr_i[wr_sel[b]];
+      wr_mask[b] = req.merge ? (req.be & ~valid_q[b][req.lb]) : req.be;
+      wr_valid_new[b] = valid_q[b][req.lb] | req.be;
+      wr_full[b] = (wr_mask[b] == '1);
+      wr_partial[b] = wr_any[b] && !wr_full[b] && (wr_mask[b] != '0);
+    end
+
+    // Row merge for a partial write, one cycle after its read
+    always_comb begin
+      merged[b].be = rmw_q[b].be;
+      for (int unsigned i = 0; i < BE_W; i++) begin
+        merged[b].data[i*8+:8] = rmw_q[b].mask[i] ? rmw_q[b].data[i*8+:8]
+                                                  : ram_rdata[b].data[i*8+:8];
+      end
+      for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
+        // Old poison survives only with old valid bytes in the word
+        merged[b].poison[w] = ((rmw_q[b].mask[w*8+:8] != '0) && rmw_q[b].poison[w])
+                            || ((rmw_q[b].keep[w*8+:8] != '0) && ram_rdata[b].poison[w]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rmw_q[b] <= '0;
+      end else begin
+        rmw_q[b].valid <= wr_partial[b];
+        if (wr_partial[b]) begin
+          rmw_q[b].lb     <= wr_i[wr_sel[b]].lb;
+          rmw_q[b].mask   <= wr_mask[b];
+          rmw_q[b].keep   <= valid_q[b][wr_i[wr_sel[b]].lb] & ~wr_mask[b];
+          rmw_q[b].be     <= wr_valid_new[b];
+          rmw_q[b].data   <= wr_i[wr_sel[b]].data;
+          rmw_q[b].poison <= wr_i[wr_sel[b]].poison;
+        end
+      end
+    end
+
+    // Reads: a merging write's own read comes first
+    always_comb begin
+      for (int unsigned i = 0; i < N_RD; i++) begin
+        rd_req[b][i] = rd_valid_i[i] && (rd_i[i].beat == 1'(b)) && !wr_partial[b];
+      end
+    end
+
+    shn_rr_arb #(
+        .N(N_RD)
+    ) u_rd_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (rd_req[b]),
+        .advance_i  (1'b1),
+        .gnt_o      (rd_gnt[b]),
+        .gnt_idx_o  (rd_sel[b]),
+        .gnt_valid_o(rd_any[b])
+    );
+
+    always_comb begin
+      ram_we[b] = 1'b0;
+      ram_waddr[b] = wr_i[wr_sel[b]].lb;
+      ram_wdata[b] = '{
+          be: wr_valid_new[b],
+          data: wr_i[wr_sel[b]].data,
+          poison: wr_i[wr_sel[b]].poison
+      };
+      if (rmw_q[b].valid) begin
+        ram_we[b] = 1'b1;
+        ram_waddr[b] = rmw_q[b].lb;
+        ram_wdata[b] = merged[b];
+      end else if (wr_any[b] && wr_full[b]) begin
+        ram_we[b] = 1'b1;
+      end
+      ram_re[b] = wr_partial[b] || rd_any[b];
+      ram_raddr[b] = wr_partial[b] ? wr_i[wr_sel[b]].lb : rd_i[rd_sel[b]].lb;
+    end
+
+    shn_ram_1r1w #(
+        .WIDTH(ROW_W),
+        .DEPTH(N_LB)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .pwr_i  (pwr_i),
+        .we_i   (ram_we[b]),
+        .waddr_i(ram_waddr[b]),
+        .wdata_i(ram_wdata[b]),
+        .re_i   (ram_re[b]),
+        .raddr_i(ram_raddr[b]),
+        .rdata_o(ram_rdata[b])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[b] <= '0;
+      end else begin
+        if (wr_any[b]) begin
+          valid_q[b][wr_i[wr_sel[b]].lb] <= wr_valid_new[b];
+        end
+        if (alloc_gnt_o) begin
+          valid_q[b][pick] <= '0;
+        end
+      end
+    end
+
+    `SHN_ASSERT(a_wr_onehot, $onehot0(wr_gnt[b]), clk_i, rst_ni)
+    `SHN_ASSERT(a_wr_gnt_valid, (wr_gnt[b] != '0) == wr_any[b], clk_i, rst_ni)
+    `SHN_ASSERT_NEVER(a_wr_unallocated, wr_any[b] && free_q[wr_i[wr_sel[b]].lb], clk_i, rst_ni)
+    `SHN_ASSERT_NEVER(a_rd_unallocated, rd_any[b] && free_q[rd_i[rd_sel[b]].lb], clk_i, rst_ni)
+    `SHN_ASSERT_NEVER(a_rmw_bank_idle, rmw_q[b].valid && wr_any[b], clk_i, rst_ni)
+  end
+
+  // Handshakes
+  always_comb begin
+    wr_ready_o = '0;
+    rd_ready_o = '0;
+    for (int unsigned b = 0; b < BEATS; b++) begin
+      wr_ready_o = wr_ready_o | wr_gnt[b];
+      rd_ready_o = rd_ready_o | rd_gnt[b];
+    end
+  end
+
+  // Read data returns from the bank each port read
+  logic [N_RD-1:0] rd_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N_RD; i++) begin
+        if (rd_ready_o[i]) begin
+          rd_bank_q[i] <= rd_i[i].beat;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N_RD; i++) begin : g_rd_data
+    assign rd_data_o[i] = ram_rdata[rd_bank_q[i]];
+  end
+
+  assign busy_o = (rmw_q[0].valid || rmw_q[1].valid);
+
+  // Checks
+  for (genvar p = 0; p < 2; p++) begin : g_free_chk
+    `SHN_ASSERT_NEVER(a_free_twice, free_valid_i[p] && free_q[free_idx_i[p]], clk_i, rst_ni)
+  end
+  `SHN_ASSERT_NEVER(a_free_same,
+                    free_valid_i[0] && free_valid_i[1] && free_idx_i[0] == free_idx_i[1], clk_i,
+                    rst_ni)
+  `SHN_ASSERT(a_alloc_free, alloc_gnt_o |-> free_q[alloc_idx_o], clk_i, rst_ni)
+  for (genvar i = 0; i < N_WR; i++) begin : g_wr_chk
+    `SHN_ASSERT_HANDSHAKE(a_wr_stable, wr_valid_i[i], wr_ready_o[i], wr_i[i], clk_i, rst_ni)
+  end
+  for (genvar i = 0; i < N_RD; i++) begin : g_rd_chk
+    `SHN_ASSERT_HANDSHAKE(a_rd_stable, rd_valid_i[i], rd_ready_o[i], rd_i[i], clk_i, rst_ni)
+  end
+
+endmodule
