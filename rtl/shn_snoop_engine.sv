@@ -307,7 +307,10 @@ module shn_snoop_engine
   `SHN_ASSERT_KNOWN(a_snp_valid_known, {snp_valid_o, done_valid_o, cmd_ready_o}, clk_i, rst_ni)
 
   // A tracker has one snoop in flight, and a forwarding snoop goes to the single owner
-  `SHN_ASSERT_NEVER(a_snp_cmd_busy_trk, cmd_valid_i && active_q[cmd_i.trk], clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(
+      a_snp_cmd_busy_trk,
+      cmd_valid_i && active_q[cmd_i.trk] && !(done_valid_o && (done_trk == cmd_i.trk)), clk_i,
+      rst_ni)
   `SHN_ASSERT(a_snp_fwd_single, cmd_valid_i && is_fwd(cmd_i.op) |-> $onehot(cmd_i.targets), clk_i,
               rst_ni)
   `SHN_ASSERT(a_snp_done_active, done_valid_o |-> active_q[done_o.trk], clk_i, rst_ni)

@@ -1,0 +1,187 @@
+// Write-back queue: sixteen entries, each holding one dirty line bound for
+// memory. The pipeline allocates an entry at the deciding pass, before the
+// data has left the data array, so every later pass finds the line here and
+// waits. A MEM_WRITE command makes the entry ready to send; the memory's Comp
+// (after both data beats have gone) lets the entry go, freeing its line buffer.
+module shn_wbq
+  import shn_pkg::*;
+(
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Allocation from the pipeline
+    input  logic                                    alloc_valid_i,
+    input  shn_wbq_alloc_t                          alloc_i,
+    input  logic                                    alloc_mapped_i,
+    input  logic           [ MEM_W-1:0]             alloc_node_i,
+    output logic           [ WBQ_W-1:0]             alloc_idx_o,
+    output logic                                    full_o,
+    output logic                                    empty_o,
+    // Search by every pass
+    input  logic           [LINE_W-1:0]             search_line_i,
+    output logic                                    search_hit_o,
+    // MEM_WRITE command
+    input  logic                                    write_valid_i,
+    input  logic           [ WBQ_W-1:0]             write_idx_i,
+    input  logic           [  LB_W-1:0]             write_lb_i,
+    input  logic           [ QOS_W-1:0]             write_qos_i,
+    output logic                                    write_ok_o,
+    output logic                                    write_mapped_o,
+    output logic           [LINE_W-1:0]             write_line_o,
+    // Entries waiting to send their request
+    output logic           [ N_WBQ-1:0]             send_req_o,
+    output logic           [ N_WBQ-1:0][ MEM_W-1:0] node_o,
+    output logic           [ N_WBQ-1:0][PART_W-1:0] part_o,
+    output logic           [ N_WBQ-1:0][ QOS_W-1:0] qos_o,
+    output logic           [ N_WBQ-1:0][LINE_W-1:0] line_o,
+    output logic           [ N_WBQ-1:0][  LB_W-1:0] lb_o,
+    input  logic                                    sent_valid_i,
+    input  logic           [ WBQ_W-1:0]             sent_idx_i,
+    // Both data beats handed to the link
+    input  logic                                    data_done_valid_i,
+    input  logic           [ WBQ_W-1:0]             data_done_idx_i,
+    // Comp from memory
+    input  logic                                    comp_valid_i,
+    input  logic           [ WBQ_W-1:0]             comp_idx_i,
+    output logic                                    comp_ok_o,
+    // Entry retired, its line buffer freed
+    output logic                                    release_o,
+    output logic           [  LB_W-1:0]             release_lb_o,
+    output logic           [ N_WBQ-1:0]             held_o
+);
+
+  `include "shn_assert.svh"
+
+  typedef enum logic [2:0] {
+    WB_FREE,
+    WB_HELD,
+    WB_READY,
+    WB_SENT,
+    WB_WAIT_COMP,
+    WB_RELEASE
+  } wb_state_e;
+
+  wb_state_e [N_WBQ-1:0] state_q;
+  logic [N_WBQ-1:0] comp_seen_q;
+  logic [N_WBQ-1:0] mapped_q;
+  logic [N_WBQ-1:0][LINE_W-1:0] line_q;
+  logic [N_WBQ-1:0][LB_W-1:0] lb_q;
+  logic [N_WBQ-1:0][PART_W-1:0] part_q;
+  logic [N_WBQ-1:0][MEM_W-1:0] node_q;
+  logic [N_WBQ-1:0][QOS_W-1:0] qos_q;
+
+  // Free entry, search and status
+  logic [N_WBQ-1:0] free;
+  logic [N_WBQ-1:0] retiring;
+  logic [WBQ_W-1:0] release_idx;
+
+  always_comb begin
+    alloc_idx_o  = '0;
+    release_idx  = '0;
+    search_hit_o = 1'b0;
+    for (int e = N_WBQ - 1; e >= 0; e--) begin
+      free[e] = (state_q[e] == WB_FREE);
+      retiring[e] = (state_q[e] == WB_RELEASE);
+      held_o[e] = (state_q[e] == WB_HELD);
+      send_req_o[e] = (state_q[e] == WB_READY);
+      if (free[e]) begin
+        alloc_idx_o = WBQ_W'(e);
+      end
+      if (retiring[e]) begin
+        release_idx = WBQ_W'(e);
+      end
+      if (!free[e] && (line_q[e] == search_line_i)) begin
+        search_hit_o = 1'b1;
+      end
+    end
+  end
+
+  assign full_o = (free == '0);
+  assign empty_o = (free == '1);
+
+  assign node_o = node_q;
+  assign part_o = part_q;
+  assign qos_o = qos_q;
+  assign line_o = line_q;
+  assign lb_o = lb_q;
+
+  assign write_ok_o = (state_q[write_idx_i] == WB_HELD);
+  assign write_mapped_o = mapped_q[write_idx_i];
+  assign write_line_o = line_q[write_idx_i];
+
+  // A Comp is expected once the request has gone
+  assign comp_ok_o = ((state_q[comp_idx_i] == WB_SENT) || (state_q[comp_idx_i] == WB_WAIT_COMP))
+                   && !comp_seen_q[comp_idx_i];
+
+  assign release_o = (retiring != '0);
+  assign release_lb_o = lb_q[release_idx];
+
+  // Entry states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {N_WBQ{WB_FREE}};
+      comp_seen_q <= '0;
+    end else begin
+      if (release_o) begin
+        state_q[release_idx] <= WB_FREE;
+      end
+
+      if (alloc_valid_i) begin
+        state_q[alloc_idx_o] <= WB_HELD;
+        comp_seen_q[alloc_idx_o] <= 1'b0;
+      end
+
+      // An unmapped line has nowhere to go, so its entry retires at once
+      if (write_valid_i && write_ok_o) begin
+        state_q[write_idx_i] <= mapped_q[write_idx_i] ? WB_READY : WB_RELEASE;
+      end
+
+      if (sent_valid_i) begin
+        state_q[sent_idx_i] <= WB_SENT;
+      end
+
+      // Comp normally follows the data; one that overtakes it waits for the last beat
+      if (comp_valid_i && comp_ok_o) begin
+        if (state_q[comp_idx_i] == WB_WAIT_COMP) begin
+          state_q[comp_idx_i] <= WB_RELEASE;
+        end else begin
+          comp_seen_q[comp_idx_i] <= 1'b1;
+        end
+      end
+
+      if (data_done_valid_i) begin
+        comp_seen_q[data_done_idx_i] <= 1'b0;
+        if (comp_seen_q[data_done_idx_i]
+            || (comp_valid_i && comp_ok_o && (comp_idx_i == data_done_idx_i))) begin
+          state_q[data_done_idx_i] <= WB_RELEASE;
+        end else begin
+          state_q[data_done_idx_i] <= WB_WAIT_COMP;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      line_q[alloc_idx_o] <= alloc_i.line;
+      part_q[alloc_idx_o] <= alloc_i.part_id;
+      node_q[alloc_idx_o] <= alloc_node_i;
+      mapped_q[alloc_idx_o] <= alloc_mapped_i;
+      lb_q[alloc_idx_o] <= alloc_i.lb;
+    end
+    if (write_valid_i && write_ok_o) begin
+      lb_q[write_idx_i]  <= write_lb_i;
+      qos_q[write_idx_i] <= write_qos_i;
+    end
+  end
+
+  // Handshake and state invariants
+  `SHN_ASSERT_NEVER(a_wbq_alloc_full, alloc_valid_i && full_o, clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_wbq_write_not_held, write_valid_i && !write_ok_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_sent_ready, sent_valid_i |-> state_q[sent_idx_i] == WB_READY, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_data_sent, data_done_valid_i |-> state_q[data_done_idx_i] == WB_SENT, clk_i,
+              rst_ni)
+  for (genvar e = 0; e < N_WBQ; e++) begin : g_inv
+    `SHN_ASSERT(a_wbq_comp_seen_sent, comp_seen_q[e] |-> state_q[e] == WB_SENT, clk_i, rst_ni)
+  end
+
+endmodule
