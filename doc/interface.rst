@@ -971,8 +971,7 @@ without snooping that cluster first.
 
 The deciding pass of a request writes the final SF entry at once, with the unique flag exactly as
 it will be granted and a presence vector that covers every snoop outcome. No later pass narrows it
-for the same request. An entry whose presence vector becomes empty is invalidated. Every pass that
-writes an SF entry and leaves it valid sets its NRU bit.
+for the same request. An entry whose presence vector becomes empty is invalidated.
 
 Terms used in the tables:
 
@@ -1477,9 +1476,10 @@ partition's occupancy falls by one. For example, candidates with RRIP values {1,
 
 **SF replacement.** A request that needs a new entry takes the lowest-numbered invalid way of its
 set. In a full set the victim is the lowest-numbered way that no tracker locks and whose NRU bit
-is clear, or the lowest-numbered unlocked way if every NRU bit is set. A pass that writes an entry
-and leaves it valid sets the entry's NRU bit, and when that makes every valid entry of the set
-have the bit, every other entry's bit is cleared.
+is clear, or the lowest-numbered unlocked way if every NRU bit is set. A deciding pass that finds
+the line in the SF, or allocates an entry for it, sets the entry's NRU bit unless it invalidates
+the entry. When that leaves every valid entry of the set with the bit set, every other entry's
+bit is cleared. A new entry starts with the bit set, and an invalid entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
 retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
