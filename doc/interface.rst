@@ -8,17 +8,15 @@ ordered behind earlier requests for the same line, and is served from the SLC, f
 from one of eight memory nodes. The node is the point of serialization and the point of coherence
 for its lines.
 
-This page describes what can be seen at the ports and in the registers: signals, flits,
-encodings, what the node does for each request in each state, where ordering is fixed and where it
-is free, the array contents after each step, reset, power and the register map. A reference model
-is written from this page alone. Widths and codes are the ones of the package ``shn_pkg``, which
-the RTL and the testbench both read. Where this page names a package constant (for example
-``REQ_RX_DEPTH``) the value is the package's.
+A reference model can be written from this page alone. Widths and codes are those of the package
+``shn_pkg``, which the RTL and the testbench both read, and a package constant named here (for
+example ``REQ_RX_DEPTH``) has the package's value.
 
 Conventions
 -----------
 
-A *line* is 64 bytes, addressed by PA[47:6]. The line address ``line`` is PA[47:6], 42 bits. A
+A *line* is 64 bytes, and the line address is PA[47:6], 42 bits. Every request except the atomics
+works on the whole line of its ``addr`` and ignores PA[5:0]. A
 *cluster* is a requester with node ID 0 to 31, and its ID is also its bit in the snoop filter
 presence vector. An *I/O requester* has a node ID from 32 to 63. *R* is the requester of the
 request being described. A flit field is written ``flit.field``. Cycles are cycles of ``clk_i``.
