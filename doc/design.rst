@@ -11,8 +11,7 @@ back to the tracker, which retires once every part is done. A second pass is nee
 outcome depends on a snoop answer or on write data, or when the first pass had to wait for a
 resource (a replay).
 
-What the ports and registers show is specified in the interface specification. This page is
-about how the RTL does it.
+What the ports and registers show is specified in the interface specification.
 
 ::
 
