@@ -1,6 +1,8 @@
 """Configuration unit: register reset values, writes, W1C status, error records, counters, pslverr."""
 
 import random
+import re
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -586,3 +588,41 @@ async def test_busy(dut):
     await settle(dut, 2)
     await ReadOnly()
     assert int(dut.busy_o.value) == 0
+
+
+def header_values():
+    header = Path(__file__).resolve().parents[3] / "include" / "shn_hnf_regs.h"
+    values = {}
+    for name, value in re.findall(r"#define\s+(SHN_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\b", header.read_text()):
+        values[name] = int(value, 0)
+    return values
+
+
+@cocotb.test()
+async def test_header_matches_map(dut):
+    """The software header gives the same offsets, masks and reset values as the register tables."""
+    await start(dut)
+    values = header_values()
+    expect = {
+        "SHN_ID": 0x0000, "SHN_ID_VALUE": ID_VALUE, "SHN_VERSION": 0x0004, "SHN_NODE": 0x0008,
+        "SHN_SIZES": 0x000C, "SHN_CTRL": 0x0010, "SHN_SCRUB_INTERVAL": 0x0014,
+        "SHN_STARVE_THRESH": 0x0018, "SHN_FLUSH_RATE": 0x001C, "SHN_BW_WINDOW": 0x0020,
+        "SHN_PWR_UP_DELAY": 0x0024, "SHN_WAYGRP_CTRL": 0x0028, "SHN_WAYGRP_STATUS": 0x002C,
+        "SHN_STATUS": 0x0030, "SHN_PART_SEL": 0x0200, "SHN_PART_WAY_MASK": 0x0204,
+        "SHN_PART_CAP_LIMIT": 0x0208, "SHN_PART_BW_LIMIT": 0x020C, "SHN_PART_OCCUPANCY": 0x0210,
+        "SHN_IRQ_STATUS": 0x0400, "SHN_IRQ_ENABLE": 0x0404, "SHN_IRQ_ENABLE_RESET": 0x1E,
+        "SHN_CTRL_DMT_EN": 0x1, "SHN_CTRL_DCT_EN": 0x2, "SHN_CTRL_INSTR_ALLOC_EN": 0x4,
+        "SHN_CTRL_SCRUB_EN": 0x8, "SHN_CTRL_CG_HOLD_MASK": 0xF00, "SHN_EVT_CYCLES": EVT_CYCLES,
+        "SHN_ERR_STATUS_VALID": 0x1, "SHN_ERR_STATUS_OVERFLOW": 0x2,
+    }
+    for name, value in expect.items():
+        assert values.get(name) == value, f"{name}: header {values.get(name)}, table {value:#x}"
+    for addr, mask in RW_MASKS.items():
+        assert addr in values.values(), f"register 0x{addr:04x} is missing from the header"
+
+    # The indexed blocks are macros of the index
+    text = (Path(__file__).resolve().parents[3] / "include" / "shn_hnf_regs.h").read_text()
+    assert "#define SHN_MMAP(r)               (0x0100u + 0x20u * (r))" in text
+    assert "#define SHN_ERR(k)                (0x0300u + 0x20u * (k))" in text
+    assert "#define SHN_EVT_SEL(c)            (0x0500u + 0x08u * (c))" in text
+    assert "#define SHN_EVT_CNT(c)            (0x0504u + 0x08u * (c))" in text
