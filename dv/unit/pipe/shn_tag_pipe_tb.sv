@@ -2,78 +2,78 @@
 module shn_tag_pipe_tb
   import shn_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  shn_cfg_t                          cfg_i,
-    output logic                              init_done_o,
-    input  logic                              pass_valid_i,
-    input  shn_pass_req_t                     pass_i,
-    output logic                              pass_ready_o,
-    output logic                              res_valid_o,
-    output shn_pass_res_t                     res_o,
-    input  shn_trk_lock_t [N_TRK-1:0]         trk_lock_i,
-    input  logic          [N_TRK-1:0]         trk_busy_i,
-    input  logic          [N_TRK-1:0][LINE_W-1:0] trk_line_i,
-    output logic          [1:0]               vcam_valid_o,
-    output logic          [1:0]               vcam_hit_o,
-    output logic          [PART_W-1:0]        part_lk_id_o,
-    input  shn_part_info_t                    part_lk_info_i,
-    output logic                              part_inc_valid_o,
-    output logic          [PART_W-1:0]        part_inc_id_o,
-    output logic                              part_dec_valid_o,
-    output logic          [PART_W-1:0]        part_dec_id_o,
-    input  logic          [N_WBQ-1:0]         wbq_valid_i,
-    input  logic          [N_WBQ-1:0][LINE_W-1:0] wbq_line_i,
-    output logic                              wbq_alloc_valid_o,
-    output shn_wbq_alloc_t                    wbq_alloc_o,
-    input  logic          [WBQ_W-1:0]         wbq_alloc_idx_i,
-    input  logic                              wbq_full_i,
-    output logic                              bi_req_valid_o,
-    output shn_trk_alloc_t                    bi_req_o,
-    input  logic                              bi_avail_i,
-    output logic                              excl_valid_o,
-    output shn_excl_op_e                      excl_op_o,
-    output logic          [CL_W-1:0]          excl_cluster_o,
-    output logic          [LINE_W-1:0]        excl_line_o,
-    input  logic          [N_WAYGRP-1:0]      grp_closed_i,
-    input  logic          [N_WAYGRP-1:0]      grp_off_i,
-    input  logic                              flush_valid_i,
-    input  logic          [SLC_SET_W-1:0]     flush_set_i,
-    input  logic          [1:0]               flush_grp_i,
-    output logic                              flush_ready_o,
-    output logic                              flush_done_valid_o,
-    output logic                              flush_done_whole_o,
-    input  logic                              scrub_valid_i,
-    input  logic          [SLC_SET_W-1:0]     scrub_set_i,
-    output logic                              scrub_ready_o,
-    output logic                              scrub_res_valid_o,
-    output logic          [SLC_WAYS-1:0]      scrub_res_ways_o,
-    output logic                              sf_upd_valid_o,
-    output logic          [LINE_W-1:0]        sf_upd_line_o,
-    output logic          [WAY_W-1:0]         sf_upd_way_o,
-    output shn_sf_entry_t                     sf_upd_entry_o,
-    output logic          [10:0]              evt_o,
-    output logic                              busy_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  shn_cfg_t                                   cfg_i,
+    output logic                                       init_done_o,
+    input  logic                                       pass_valid_i,
+    input  shn_pass_req_t                              pass_i,
+    output logic                                       pass_ready_o,
+    output logic                                       res_valid_o,
+    output shn_pass_res_t                              res_o,
+    input  shn_trk_lock_t  [    N_TRK-1:0]             trk_lock_i,
+    input  logic           [    N_TRK-1:0]             trk_busy_i,
+    input  logic           [    N_TRK-1:0][LINE_W-1:0] trk_line_i,
+    output logic           [          1:0]             vcam_valid_o,
+    output logic           [          1:0]             vcam_hit_o,
+    output logic           [   PART_W-1:0]             part_lk_id_o,
+    input  shn_part_info_t                             part_lk_info_i,
+    output logic                                       part_inc_valid_o,
+    output logic           [   PART_W-1:0]             part_inc_id_o,
+    output logic                                       part_dec_valid_o,
+    output logic           [   PART_W-1:0]             part_dec_id_o,
+    input  logic           [    N_WBQ-1:0]             wbq_valid_i,
+    input  logic           [    N_WBQ-1:0][LINE_W-1:0] wbq_line_i,
+    output logic                                       wbq_alloc_valid_o,
+    output shn_wbq_alloc_t                             wbq_alloc_o,
+    input  logic           [    WBQ_W-1:0]             wbq_alloc_idx_i,
+    input  logic                                       wbq_full_i,
+    output logic                                       bi_req_valid_o,
+    output shn_trk_alloc_t                             bi_req_o,
+    input  logic                                       bi_avail_i,
+    output logic                                       excl_valid_o,
+    output shn_excl_op_e                               excl_op_o,
+    output logic           [     CL_W-1:0]             excl_cluster_o,
+    output logic           [   LINE_W-1:0]             excl_line_o,
+    input  logic           [ N_WAYGRP-1:0]             grp_closed_i,
+    input  logic           [ N_WAYGRP-1:0]             grp_off_i,
+    input  logic                                       flush_valid_i,
+    input  logic           [SLC_SET_W-1:0]             flush_set_i,
+    input  logic           [          1:0]             flush_grp_i,
+    output logic                                       flush_ready_o,
+    output logic                                       flush_done_valid_o,
+    output logic                                       flush_done_whole_o,
+    input  logic                                       scrub_valid_i,
+    input  logic           [SLC_SET_W-1:0]             scrub_set_i,
+    output logic                                       scrub_ready_o,
+    output logic                                       scrub_res_valid_o,
+    output logic           [ SLC_WAYS-1:0]             scrub_res_ways_o,
+    output logic                                       sf_upd_valid_o,
+    output logic           [   LINE_W-1:0]             sf_upd_line_o,
+    output logic           [    WAY_W-1:0]             sf_upd_way_o,
+    output shn_sf_entry_t                              sf_upd_entry_o,
+    output logic           [         10:0]             evt_o,
+    output logic                                       busy_o
 );
 
-  logic                       sf_lk_valid;
-  logic                       sf_lk_ready;
-  logic [LINE_W-1:0]          sf_lk_line;
-  logic [SF_WAYS-1:0]         sf_lock_mask;
-  logic                       sf_lk_hit;
-  logic [WAY_W-1:0]           sf_lk_way;
-  shn_sf_entry_t              sf_lk_entry;
-  logic                       sf_vic_valid;
-  logic                       sf_vic_none;
-  logic [WAY_W-1:0]           sf_vic_way;
-  shn_sf_entry_t              sf_vic_entry;
-  logic [LINE_W-1:0]          sf_vic_line;
-  logic                       sf_init_done;
-  logic                       sf_busy;
-  logic                       pipe_busy;
-  logic [1:0][LINE_W-1:0]     vcam_line;
-  logic [LINE_W-1:0]          wbq_search_line;
-  logic                       wbq_search_hit;
+  logic                                    sf_lk_valid;
+  logic                                    sf_lk_ready;
+  logic          [ LINE_W-1:0]             sf_lk_line;
+  logic          [SF_WAYS-1:0]             sf_lock_mask;
+  logic                                    sf_lk_hit;
+  logic          [  WAY_W-1:0]             sf_lk_way;
+  shn_sf_entry_t                           sf_lk_entry;
+  logic                                    sf_vic_valid;
+  logic                                    sf_vic_none;
+  logic          [  WAY_W-1:0]             sf_vic_way;
+  shn_sf_entry_t                           sf_vic_entry;
+  logic          [ LINE_W-1:0]             sf_vic_line;
+  logic                                    sf_init_done;
+  logic                                    sf_busy;
+  logic                                    pipe_busy;
+  logic          [        1:0][LINE_W-1:0] vcam_line;
+  logic          [ LINE_W-1:0]             wbq_search_line;
+  logic                                    wbq_search_hit;
 
   // Hazard CAM; a victim is never the pass's own line, so its own tracker needs no exclusion
   always_comb begin

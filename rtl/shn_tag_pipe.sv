@@ -1,0 +1,628 @@
+// SLC tag pipeline: one lookup pass a cycle over the SLC tags and the snoop filter
+//
+// P0 picks a client (tracker pass, flush or scrub), holds it while an older pass in P1..P3 works on
+// the same SLC or SF set, and reads the tag and SF sets. P1 takes the tag row and compares the sets
+// against every tracker's locks. P2 compares tags, chooses the RRIP victim and gets the SF result.
+// P3 decides, writes the tag and SF rows back and returns the result to the tracker.
+module shn_tag_pipe
+  import shn_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // The pipeline reads a few configuration fields only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  shn_cfg_t                                   cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  shn_pwr_e                                   tag_pwr_i,
+    output logic                                       init_done_o,
+    input  logic                                       pass_valid_i,
+    input  shn_pass_req_t                              pass_i,
+    output logic                                       pass_ready_o,
+    output logic                                       res_valid_o,
+    output shn_pass_res_t                              res_o,
+    input  shn_trk_lock_t  [    N_TRK-1:0]             trk_lock_i,
+    output logic           [          1:0]             vcam_valid_o,
+    output logic           [          1:0][LINE_W-1:0] vcam_line_o,
+    input  logic           [          1:0]             vcam_hit_i,
+    output logic                                       sf_lk_valid_o,
+    input  logic                                       sf_lk_ready_i,
+    output logic           [   LINE_W-1:0]             sf_lk_line_o,
+    output logic           [  SF_WAYS-1:0]             sf_lock_mask_o,
+    input  logic                                       sf_lk_hit_i,
+    input  logic           [    WAY_W-1:0]             sf_lk_way_i,
+    input  shn_sf_entry_t                              sf_lk_entry_i,
+    input  logic                                       sf_vic_valid_i,
+    input  logic                                       sf_vic_none_i,
+    input  logic           [    WAY_W-1:0]             sf_vic_way_i,
+    input  shn_sf_entry_t                              sf_vic_entry_i,
+    input  logic           [   LINE_W-1:0]             sf_vic_line_i,
+    output logic                                       sf_upd_valid_o,
+    output logic           [   LINE_W-1:0]             sf_upd_line_o,
+    output logic           [    WAY_W-1:0]             sf_upd_way_o,
+    output shn_sf_entry_t                              sf_upd_entry_o,
+    input  logic                                       sf_init_done_i,
+    output logic           [   PART_W-1:0]             part_lk_id_o,
+    input  shn_part_info_t                             part_lk_info_i,
+    output logic                                       part_inc_valid_o,
+    output logic           [   PART_W-1:0]             part_inc_id_o,
+    output logic                                       part_dec_valid_o,
+    output logic           [   PART_W-1:0]             part_dec_id_o,
+    output logic           [   LINE_W-1:0]             wbq_search_line_o,
+    input  logic                                       wbq_search_hit_i,
+    output logic                                       wbq_alloc_valid_o,
+    output shn_wbq_alloc_t                             wbq_alloc_o,
+    input  logic           [    WBQ_W-1:0]             wbq_alloc_idx_i,
+    input  logic                                       wbq_full_i,
+    output logic                                       bi_req_valid_o,
+    output shn_trk_alloc_t                             bi_req_o,
+    input  logic                                       bi_avail_i,
+    output logic                                       excl_valid_o,
+    output shn_excl_op_e                               excl_op_o,
+    output logic           [     CL_W-1:0]             excl_cluster_o,
+    output logic           [   LINE_W-1:0]             excl_line_o,
+    input  logic                                       excl_pass_i,
+    input  logic           [ N_WAYGRP-1:0]             grp_closed_i,
+    input  logic           [ N_WAYGRP-1:0]             grp_off_i,
+    input  logic                                       flush_valid_i,
+    input  logic           [SLC_SET_W-1:0]             flush_set_i,
+    input  logic           [          1:0]             flush_grp_i,
+    output logic                                       flush_ready_o,
+    output logic                                       flush_done_valid_o,
+    output logic                                       flush_done_whole_o,
+    input  logic                                       scrub_valid_i,
+    input  logic           [SLC_SET_W-1:0]             scrub_set_i,
+    output logic                                       scrub_ready_o,
+    output logic                                       scrub_res_valid_o,
+    output logic           [ SLC_WAYS-1:0]             scrub_res_ways_o,
+    output logic                                       evt_hit_o,
+    output logic                                       evt_miss_o,
+    output logic                                       evt_read_hit_o,
+    output logic                                       evt_read_miss_o,
+    output logic                                       evt_fill_o,
+    output logic                                       evt_evict_o,
+    output logic                                       evt_sf_alloc_o,
+    output logic                                       evt_sf_bi_o,
+    output logic                                       evt_pass_o,
+    output logic                                       evt_replay_o,
+    output logic                                       evt_set_stall_o,
+    output logic                                       busy_o
+);
+
+  `include "shn_assert.svh"
+
+  localparam int unsigned TAG_ROW_W = $bits(shn_tag_row_t);
+  localparam int unsigned N_STAGE = 3;
+
+  typedef enum logic [1:0] {
+    CLIENT_POC   = 2'd0,
+    CLIENT_FLUSH = 2'd1,
+    CLIENT_SCRUB = 2'd2
+  } client_e;
+
+  // Stage state, index 0..2 for P1..P3
+  typedef struct packed {
+    logic                 valid;
+    client_e              client;
+    logic [SLC_SET_W-1:0] slc_set;
+    logic [SF_SET_W-1:0]  sf_set;
+  } stage_t;
+
+  stage_t  [N_STAGE-1:0] stage_q;
+
+  // P0: arbitration and interlock
+
+  // Flush and scrub go after tracker passes, but take the slot once they waited flush_min_rate cycles
+  logic    [        7:0] maint_wait_q;
+  logic                  maint_valid;
+  logic                  maint_first;
+  client_e               p0_client;
+  logic                  p0_valid;
+
+  assign maint_valid = flush_valid_i || scrub_valid_i;
+  assign maint_first = (cfg_i.flush_min_rate != '0) && (maint_wait_q >= cfg_i.flush_min_rate);
+
+  always_comb begin
+    p0_client = CLIENT_POC;
+    if (pass_valid_i && !(maint_first && maint_valid)) begin
+      p0_client = CLIENT_POC;
+    end else if (flush_valid_i) begin
+      p0_client = CLIENT_FLUSH;
+    end else if (scrub_valid_i) begin
+      p0_client = CLIENT_SCRUB;
+    end
+  end
+
+  assign p0_valid = pass_valid_i || maint_valid;
+
+  logic [SLC_SET_W-1:0] p0_slc_set;
+  logic [ SF_SET_W-1:0] p0_sf_set;
+  logic                 p0_interlock;
+  logic                 tag_rd_ready;
+  logic                 p0_go;
+
+  always_comb begin
+    unique case (p0_client)
+      CLIENT_FLUSH: p0_slc_set = flush_set_i;
+      CLIENT_SCRUB: p0_slc_set = scrub_set_i;
+      default:      p0_slc_set = shn_slc_set(pass_i.line);
+    endcase
+  end
+
+  assign p0_sf_set = shn_sf_set(pass_i.line);
+
+  always_comb begin
+    p0_interlock = 1'b0;
+    for (int unsigned s = 0; s < N_STAGE; s++) begin
+      if (stage_q[s].valid && ((stage_q[s].slc_set == p0_slc_set)
+          || ((stage_q[s].client == CLIENT_POC) && (p0_client == CLIENT_POC)
+          && (stage_q[s].sf_set == p0_sf_set)))) begin
+        p0_interlock = 1'b1;
+      end
+    end
+  end
+
+  // The tag read and the SF lookup are accepted together
+  logic tag_rd_valid;
+
+  assign tag_rd_valid = p0_valid && !p0_interlock && ((p0_client != CLIENT_POC) || sf_lk_ready_i);
+  assign sf_lk_valid_o = p0_valid && !p0_interlock && (p0_client == CLIENT_POC) && tag_rd_ready;
+  assign sf_lk_line_o = pass_i.line;
+  assign p0_go = p0_valid && !p0_interlock && tag_rd_ready
+               && ((p0_client != CLIENT_POC) || sf_lk_ready_i);
+
+  assign pass_ready_o = p0_go && (p0_client == CLIENT_POC);
+  assign flush_ready_o = p0_go && (p0_client == CLIENT_FLUSH);
+  assign scrub_ready_o = p0_go && (p0_client == CLIENT_SCRUB);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_wait_q <= '0;
+    end else if (!maint_valid || flush_ready_o || scrub_ready_o) begin
+      maint_wait_q <= '0;
+    end else if (maint_wait_q != '1) begin
+      maint_wait_q <= maint_wait_q + 1'b1;
+    end
+  end
+
+  // Tag array
+  logic         [TAG_ROW_W-1:0] tag_rd_row;
+  logic                         tag_wr_valid;
+  shn_tag_row_t                 tag_wr_row;
+  logic                         tag_init_done;
+  logic                         tag_busy;
+
+  shn_set_array #(
+      .ROW_W (TAG_ROW_W),
+      .SETS  (SLC_SETS),
+      .BANKS (SLC_BANKS),
+      .WR_LAT(N_STAGE)
+  ) u_tag_array (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pwr_i      (tag_pwr_i),
+      .rd_valid_i (tag_rd_valid),
+      .rd_ready_o (tag_rd_ready),
+      .rd_set_i   (p0_slc_set),
+      .rd_row_o   (tag_rd_row),
+      .wr_valid_i (tag_wr_valid),
+      .wr_set_i   (stage_q[2].slc_set),
+      .wr_row_i   (tag_wr_row),
+      .init_done_o(tag_init_done),
+      .busy_o     (tag_busy)
+  );
+
+  assign init_done_o = tag_init_done && sf_init_done_i;
+
+  // Stage advance: the pipeline never stalls after P0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q[0].valid <= p0_go;
+      stage_q[0].client <= p0_client;
+      stage_q[0].slc_set <= p0_slc_set;
+      stage_q[0].sf_set <= p0_sf_set;
+      stage_q[N_STAGE-1:1] <= stage_q[N_STAGE-2:0];
+    end
+  end
+
+  // P1: tag row, lock masks, partition lookup
+
+  shn_pass_req_t p1_pass_q;
+  logic [1:0]    p1_grp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (p0_go) begin
+      p1_pass_q <= pass_i;
+      p1_grp_q  <= flush_grp_i;
+      if (p0_client != CLIENT_POC) begin
+        p1_pass_q.cls <= CLS_ILLEGAL;
+      end
+    end
+  end
+
+  logic [SLC_WAYS-1:0] p1_slc_lock;
+  logic [ SF_WAYS-1:0] p1_sf_lock;
+  logic                p1_own_poc;
+
+  assign p1_own_poc = (stage_q[0].client == CLIENT_POC);
+
+  // A tracker's own locks never block its pass
+  always_comb begin
+    p1_slc_lock = '0;
+    p1_sf_lock  = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      if (!(p1_own_poc && (p1_pass_q.trk == TRK_W'(t)))) begin
+        if (trk_lock_i[t].slc_valid && (trk_lock_i[t].slc_set == stage_q[0].slc_set)) begin
+          p1_slc_lock[trk_lock_i[t].slc_way] = 1'b1;
+        end
+        if (trk_lock_i[t].sf_valid && (trk_lock_i[t].sf_set == stage_q[0].sf_set)) begin
+          p1_sf_lock[trk_lock_i[t].sf_way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign part_lk_id_o = p1_pass_q.part_id;
+
+  // P2: tag compare, victim choice, SF result
+
+  shn_pass_req_t                 p2_pass_q;
+  logic           [         1:0] p2_grp_q;
+  shn_tag_row_t                  p2_row_q;
+  logic           [SLC_WAYS-1:0] p2_slc_lock_q;
+  logic           [ SF_WAYS-1:0] p2_sf_lock_q;
+  shn_trk_lock_t                 p2_own_lock_q;
+  shn_part_info_t                p2_part_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_q[0].valid) begin
+      p2_pass_q     <= p1_pass_q;
+      p2_grp_q      <= p1_grp_q;
+      p2_row_q      <= shn_tag_row_t'(tag_rd_row);
+      p2_slc_lock_q <= p1_slc_lock;
+      p2_sf_lock_q  <= p1_sf_lock;
+      p2_own_lock_q <= trk_lock_i[p1_pass_q.trk];
+      p2_part_q     <= part_lk_info_i;
+    end
+  end
+
+  assign sf_lock_mask_o    = p2_sf_lock_q;
+  assign wbq_search_line_o = p2_pass_q.line;
+
+  logic [ SLC_WAYS-1:0] p2_hit_vec;
+  logic [    WAY_W-1:0] p2_hit_way;
+  logic [ SLC_WAYS-1:0] p2_grp_shut;
+  logic [ SLC_WAYS-1:0] p2_own_part;
+  logic [ SLC_WAYS-1:0] p2_cand;
+  logic [SLC_TAG_W-1:0] p2_tag;
+
+  assign p2_tag = shn_slc_tag(p2_pass_q.line);
+
+  always_comb begin
+    p2_hit_way = '0;
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      p2_hit_vec[w]  = p2_row_q[w].valid && (p2_row_q[w].tag == p2_tag);
+      p2_grp_shut[w] = grp_closed_i[w/WAYS_PER_GRP] || grp_off_i[w/WAYS_PER_GRP];
+      p2_own_part[w] = p2_row_q[w].valid && (p2_row_q[w].part_id == p2_pass_q.part_id);
+      if (p2_hit_vec[w]) begin
+        p2_hit_way = WAY_W'(w);
+      end
+    end
+  end
+
+  // Candidates: partition mask, open groups, unlocked, own lines once at the capacity limit
+  assign p2_cand = p2_part_q.way_mask & ~p2_grp_shut & ~p2_slc_lock_q
+                 & (p2_part_q.at_limit ? p2_own_part : '1);
+
+  logic                     p2_vic_found;
+  logic [   WAY_W-1:0]      p2_vic_way;
+  logic [SLC_WAYS-1:0][1:0] p2_aged;
+
+  shn_rrip_victim u_victim (
+      .row_i  (p2_row_q),
+      .cand_i (p2_cand),
+      .found_o(p2_vic_found),
+      .way_o  (p2_vic_way),
+      .rrip_o (p2_aged)
+  );
+
+  // P3: decision and write-back
+
+  typedef struct packed {
+    shn_pass_req_t            pass;
+    logic [1:0]               grp;
+    shn_tag_row_t             row;
+    logic [SLC_WAYS-1:0]      slc_lock;
+    shn_trk_lock_t            own_lock;
+    logic                     hit;
+    logic [WAY_W-1:0]         hit_way;
+    logic                     vic_found;
+    logic [WAY_W-1:0]         vic_way;
+    logic [LINE_W-1:0]        vic_line;
+    logic [SLC_WAYS-1:0][1:0] aged;
+    logic                     sf_hit;
+    logic [WAY_W-1:0]         sf_way;
+    shn_sf_entry_t            sf_entry;
+    logic                     sf_vic_valid;
+    logic                     sf_vic_none;
+    logic [WAY_W-1:0]         sf_vic_way;
+    shn_sf_entry_t            sf_vic_entry;
+    logic [LINE_W-1:0]        sf_vic_line;
+    logic                     wbq_hit;
+  } p3_t;
+
+  p3_t p3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_q[1].valid) begin
+      p3_q.pass         <= p2_pass_q;
+      p3_q.grp          <= p2_grp_q;
+      p3_q.row          <= p2_row_q;
+      p3_q.slc_lock     <= p2_slc_lock_q;
+      p3_q.own_lock     <= p2_own_lock_q;
+      p3_q.hit          <= (p2_hit_vec != '0);
+      p3_q.hit_way      <= p2_hit_way;
+      p3_q.vic_found    <= p2_vic_found;
+      p3_q.vic_way      <= p2_vic_way;
+      p3_q.vic_line     <= shn_slc_line(stage_q[1].slc_set, p2_row_q[p2_vic_way].tag);
+      p3_q.aged         <= p2_aged;
+      p3_q.sf_hit       <= sf_lk_hit_i;
+      p3_q.sf_way       <= sf_lk_way_i;
+      p3_q.sf_entry     <= sf_lk_entry_i;
+      p3_q.sf_vic_valid <= sf_vic_valid_i;
+      p3_q.sf_vic_none  <= sf_vic_none_i;
+      p3_q.sf_vic_way   <= sf_vic_way_i;
+      p3_q.sf_vic_entry <= sf_vic_entry_i;
+      p3_q.sf_vic_line  <= sf_vic_line_i;
+      p3_q.wbq_hit      <= wbq_search_hit_i;
+    end
+  end
+
+  logic           p3_poc;
+  shn_tag_entry_t p3_vic_entry;
+  shn_tag_entry_t p3_hit_entry;
+
+  assign p3_poc          = stage_q[2].valid && (stage_q[2].client == CLIENT_POC);
+  assign p3_vic_entry    = p3_q.row[p3_q.vic_way];
+  assign p3_hit_entry    = p3_q.row[p3_q.hit_way];
+
+  // Victim search in the hazard CAM
+  assign vcam_valid_o[0] = p3_poc && !p3_q.hit && p3_q.vic_found && p3_vic_entry.valid;
+  assign vcam_line_o[0]  = p3_q.vic_line;
+  assign vcam_valid_o[1] = p3_poc && !p3_q.sf_hit && p3_q.sf_vic_valid && !p3_q.sf_vic_none;
+  assign vcam_line_o[1]  = p3_q.sf_vic_line;
+
+  shn_pass_res_t             dec_res;
+  logic                      dec_touch;
+  logic                      dec_fill;
+  logic                      dec_fill_dirty;
+  logic                      dec_mark_dirty;
+  logic                      dec_sf_upd;
+  logic          [WAY_W-1:0] dec_sf_way;
+  shn_sf_entry_t             dec_sf_entry;
+  logic                      dec_bi;
+  logic                      dec_wbq;
+  logic                      dec_wbq_victim;
+  logic                      dec_part_inc;
+  logic                      dec_part_dec;
+  logic                      dec_excl_set;
+  logic                      dec_evict;
+  logic                      dec_sf_alloc;
+
+  shn_pipe_decide u_decide (
+      .dmt_en_i        (cfg_i.dmt_en),
+      .dct_en_i        (cfg_i.dct_en),
+      .instr_alloc_en_i(cfg_i.instr_alloc_en),
+      .pass_i          (p3_q.pass),
+      .own_lock_i      (p3_q.own_lock),
+      .slc_set_i       (stage_q[2].slc_set),
+      .sf_set_i        (stage_q[2].sf_set),
+      .slc_hit_i       (p3_q.hit),
+      .slc_hit_way_i   (p3_q.hit_way),
+      .slc_hit_entry_i (p3_hit_entry),
+      .slc_vic_found_i (p3_q.vic_found),
+      .slc_vic_way_i   (p3_q.vic_way),
+      .slc_vic_entry_i (p3_vic_entry),
+      .sf_hit_i        (p3_q.sf_hit),
+      .sf_way_i        (p3_q.sf_way),
+      .sf_entry_i      (p3_q.sf_entry),
+      .sf_vic_valid_i  (p3_q.sf_vic_valid),
+      .sf_vic_none_i   (p3_q.sf_vic_none),
+      .sf_vic_way_i    (p3_q.sf_vic_way),
+      .vcam_hit_i      (vcam_hit_i & vcam_valid_o),
+      .wbq_hit_i       (p3_q.wbq_hit),
+      .wbq_full_i      (wbq_full_i),
+      .wbq_idx_i       (wbq_alloc_idx_i),
+      .bi_avail_i      (bi_avail_i),
+      .res_o           (dec_res),
+      .slc_touch_o     (dec_touch),
+      .slc_fill_o      (dec_fill),
+      .slc_fill_dirty_o(dec_fill_dirty),
+      .slc_mark_dirty_o(dec_mark_dirty),
+      .sf_upd_valid_o  (dec_sf_upd),
+      .sf_upd_way_o    (dec_sf_way),
+      .sf_upd_entry_o  (dec_sf_entry),
+      .bi_valid_o      (dec_bi),
+      .wbq_valid_o     (dec_wbq),
+      .wbq_victim_o    (dec_wbq_victim),
+      .part_inc_o      (dec_part_inc),
+      .part_dec_o      (dec_part_dec),
+      .excl_set_o      (dec_excl_set),
+      .evict_o         (dec_evict),
+      .sf_alloc_o      (dec_sf_alloc)
+  );
+
+  // Flush: invalidate one clean unlocked way of the group a pass; the set is whole when nothing else
+  // of the group stays valid
+  logic                p3_flush;
+  logic [SLC_WAYS-1:0] flush_ways;
+  logic [SLC_WAYS-1:0] flush_clean;
+  logic [   WAY_W-1:0] flush_way;
+  logic                flush_any;
+
+  assign p3_flush = stage_q[2].valid && (stage_q[2].client == CLIENT_FLUSH);
+
+  always_comb begin
+    flush_way = '0;
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      flush_ways[w] = (w / WAYS_PER_GRP) == int'(p3_q.grp);
+      flush_clean[w] = flush_ways[w] && p3_q.row[w].valid && !p3_q.row[w].dirty
+                     && !p3_q.slc_lock[w];
+    end
+    for (int w = SLC_WAYS - 1; w >= 0; w--) begin
+      if (flush_clean[w]) begin
+        flush_way = WAY_W'(w);
+      end
+    end
+    flush_any = (flush_clean != '0);
+  end
+
+  logic [SLC_WAYS-1:0] flush_left;
+
+  always_comb begin
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      flush_left[w] = flush_ways[w] && (p3_q.row[w].valid || p3_q.slc_lock[w])
+                    && !(flush_any && (WAY_W'(w) == flush_way));
+    end
+  end
+
+  assign flush_done_valid_o = p3_flush;
+  assign flush_done_whole_o = (flush_left == '0);
+
+  // Scrub: every valid, unlocked way of a powered group
+  logic p3_scrub;
+
+  assign p3_scrub          = stage_q[2].valid && (stage_q[2].client == CLIENT_SCRUB);
+  assign scrub_res_valid_o = p3_scrub;
+
+  always_comb begin
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      scrub_res_ways_o[w] = p3_q.row[w].valid && !p3_q.slc_lock[w] && !grp_off_i[w/WAYS_PER_GRP];
+    end
+  end
+
+  // Tag row write-back
+  always_comb begin
+    tag_wr_row = p3_q.row;
+    if (dec_touch) begin
+      tag_wr_row[p3_q.hit_way].rrip = 2'd0;
+    end
+    if (dec_mark_dirty) begin
+      tag_wr_row[p3_q.hit_way].dirty = 1'b1;
+    end
+    if (dec_fill) begin
+      for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+        tag_wr_row[w].rrip = p3_q.aged[w];
+      end
+      tag_wr_row[p3_q.vic_way] = '{
+          valid: 1'b1,
+          dirty: dec_fill_dirty,
+          tag: shn_slc_tag(p3_q.pass.line),
+          part_id: p3_q.pass.part_id,
+          rrip: 2'd2
+      };
+    end
+    if (p3_flush && flush_any) begin
+      tag_wr_row[flush_way].valid = 1'b0;
+    end
+  end
+
+  assign tag_wr_valid = (p3_poc && (dec_touch || dec_mark_dirty || dec_fill))
+                      || (p3_flush && flush_any);
+
+  // Results and side requests
+  assign res_valid_o = p3_poc;
+  assign res_o = dec_res;
+
+  assign sf_upd_valid_o = p3_poc && dec_sf_upd;
+  assign sf_upd_line_o = p3_q.pass.line;
+  assign sf_upd_way_o = dec_sf_way;
+  assign sf_upd_entry_o = dec_sf_entry;
+
+  always_comb begin
+    bi_req_o                  = '0;
+    bi_req_o.kind             = TRK_BACK_INV;
+    bi_req_o.cls              = CLS_BACK_INV;
+    bi_req_o.req.addr         = {p3_q.sf_vic_line, LINE_OFS_W'(0)};
+    bi_req_o.req.qos          = '1;
+    bi_req_o.req.exp_comp_ack = 1'b0;
+    bi_req_o.bi_presence      = p3_q.sf_vic_entry.presence;
+    bi_req_o.bi_unique        = p3_q.sf_vic_entry.unique_flag;
+  end
+
+  assign bi_req_valid_o      = p3_poc && dec_bi;
+
+  assign wbq_alloc_valid_o   = p3_poc && dec_wbq;
+  assign wbq_alloc_o.line    = dec_wbq_victim ? p3_q.vic_line : p3_q.pass.line;
+  assign wbq_alloc_o.lb      = p3_q.pass.lb;
+  assign wbq_alloc_o.part_id = dec_wbq_victim ? p3_vic_entry.part_id : p3_q.pass.part_id;
+
+  assign part_inc_valid_o    = p3_poc && dec_part_inc;
+  assign part_inc_id_o       = p3_q.pass.part_id;
+  assign part_dec_valid_o    = (p3_poc && dec_part_dec) || (p3_flush && flush_any);
+  assign part_dec_id_o       = p3_flush ? p3_q.row[flush_way].part_id : p3_vic_entry.part_id;
+
+  assign excl_valid_o        = p3_poc && dec_excl_set;
+  assign excl_op_o           = EXCL_SET;
+  assign excl_cluster_o      = p3_q.pass.src_id[CL_W-1:0];
+  assign excl_line_o         = p3_q.pass.line;
+
+  // Events
+  logic p3_lookup;
+
+  assign p3_lookup = p3_poc && (dec_res.replay == RPL_NONE) && (p3_q.pass.kind != PASS_COMPLETE);
+  assign evt_hit_o = p3_lookup && p3_q.hit;
+  assign evt_miss_o = p3_lookup && !p3_q.hit;
+  assign evt_read_hit_o = evt_hit_o && (p3_q.pass.cls == CLS_READ);
+  assign evt_read_miss_o = evt_miss_o && (p3_q.pass.cls == CLS_READ);
+  assign evt_fill_o = p3_poc && dec_res.fill;
+  assign evt_evict_o = p3_poc && dec_evict;
+  assign evt_sf_alloc_o = p3_poc && dec_sf_alloc;
+  assign evt_sf_bi_o = bi_req_valid_o;
+  assign evt_pass_o = res_valid_o;
+  assign evt_replay_o = res_valid_o && (dec_res.replay != RPL_NONE);
+  assign evt_set_stall_o = p0_valid && p0_interlock;
+
+  assign busy_o = (stage_q[0].valid || stage_q[1].valid || stage_q[2].valid) || tag_busy
+                || !init_done_o;
+
+  // The exclusive check is for exclusive CleanUnique, which this pipeline does not decide yet
+  logic unused_excl;
+  assign unused_excl = excl_pass_i;
+
+  // Assertions
+
+  `SHN_ASSERT(a_one_result, pass_valid_i && pass_ready_o |-> ##3 res_valid_o && (res_o.trk == $past
+                            (pass_i.trk, 3)), clk_i, rst_ni)
+  `SHN_ASSERT(a_result_has_pass, res_valid_o |-> $past(pass_valid_i && pass_ready_o, 3), clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_one_grant, $onehot0({pass_ready_o, flush_ready_o, scrub_ready_o}), clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_flush_hold, flush_valid_i, flush_ready_o, {flush_set_i, flush_grp_i},
+                        clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_scrub_hold, scrub_valid_i, scrub_ready_o, scrub_set_i, clk_i, rst_ni)
+  `SHN_ASSERT(a_bi_avail, bi_req_valid_o |-> bi_avail_i, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_room, wbq_alloc_valid_o |-> !wbq_full_i, clk_i, rst_ni)
+  `SHN_ASSERT(a_victim_unlocked, dec_fill |-> !p3_q.slc_lock[p3_q.vic_way] && p3_q.vic_found,
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_sf_alloc_unlocked, sf_upd_valid_o && !p3_q.sf_hit |-> !p3_q.sf_vic_none, clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_sf_pass_pairs, sf_lk_valid_o && sf_lk_ready_i |-> pass_ready_o, clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_replay_quiet,
+      res_valid_o && (res_o.replay != RPL_NONE) |-> !sf_upd_valid_o && !bi_req_valid_o && !wbq_alloc_valid_o && !tag_wr_valid && !part_inc_valid_o,
+      clk_i, rst_ni)
+
+  // No two passes in P1..P3 share an SLC set, nor two tracker passes an SF set
+  for (genvar a = 0; a < N_STAGE; a++) begin : g_interlock
+    for (genvar b = a + 1; b < N_STAGE; b++) begin : g_pair
+      `SHN_ASSERT_NEVER(a_set_distinct,
+                        stage_q[a].valid && stage_q[b].valid
+                        && ((stage_q[a].slc_set == stage_q[b].slc_set)
+                        || ((stage_q[a].client == CLIENT_POC) && (stage_q[b].client == CLIENT_POC)
+                        && (stage_q[a].sf_set == stage_q[b].sf_set))),
+                        clk_i, rst_ni)
+    end
+  end
+
+endmodule
