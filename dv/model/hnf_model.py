@@ -230,6 +230,8 @@ class HomeModel:
         plan.slc_way = slc_way
 
         sf_set, sf_way = self.sf.lookup(line)
+        plan.sf_pre = self.sf.snapshot(sf_set)
+        plan.sf_new = None
         entry = self.sf.row(sf_set)[sf_way] if sf_way is not None else None
         others = (entry.presence & ~requester_bit) if entry else 0
         owner = None
@@ -288,6 +290,7 @@ class HomeModel:
             self.sf.touch(sf_set, way)
             self.events["SF_ALLOC"] += 1
             sf_way = way
+            plan.sf_new = (presence, unique)
         plan.sf_set = sf_set
         plan.sf_way = sf_way
 
@@ -425,6 +428,30 @@ class HomeModel:
         self.corrupt.pop((slc_set, way), None)
         self.events["SLC_FILL"] += 1
         plan.fill = ("fill", slc_set, way, victim_line)
+
+    def redo_sf_victim(self, plan, line, possibly_locked):
+        """The node took another SF victim than predicted; accept it if some set of locks explains it."""
+        sf_set = plan.sf_set
+        pre = plan.sf_pre
+        ways = [w for w, e in enumerate(pre) if e.valid and self.geo.sf_line(sf_set, e.tag) == line]
+        if not ways or plan.back_inv is None:
+            return False
+        way = ways[0]
+        trial = SnoopFilter(self.geo)
+        for locked in lock_subsets(possibly_locked):
+            trial.sets[sf_set] = [e.copy() for e in pre]
+            if trial.choose_victim(sf_set, locked) == way:
+                break
+        else:
+            return False
+        victim = pre[way]
+        self.sf.sets[sf_set] = [e.copy() for e in pre]
+        presence, unique = plan.sf_new
+        plan.back_inv = BackInvalidation(line, victim.presence, victim.unique, sf_set, way)
+        self.sf.write(sf_set, way, plan.request.line, presence, unique)
+        self.sf.touch(sf_set, way)
+        plan.sf_way = way
+        return True
 
     # Back-invalidation
     def back_inv_response(self, back_inv, outcome):

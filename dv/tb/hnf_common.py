@@ -1,17 +1,72 @@
 """Shared steps of the top-level tests."""
 
 from hnf_env import HnfEnv
-from hnf_flits import ST_I, ST_SC, ST_UC, ST_UD
+from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
 
 # The RAM instances holding the SLC tags and the snoop filter are not known to the testbench yet, so
-# every test reports the array contents as not checked, and test_arrays fails until they are.
+# every test reports the array contents as not checked, and test_arrays fails until they are. Each
+# entry is (path of a bank's storage array with {bank} in it, number of banks); set s lives in bank
+# s % banks at row s // banks.
 ARRAY_PATHS = None
+
+
+def _row_handle(dut, path, index):
+    handle = dut
+    for part in path.split("."):
+        name, _, rest = part.partition("[")
+        handle = getattr(handle, name)
+        while rest:
+            number, _, rest = rest.partition("]")
+            handle = handle[int(number)]
+            rest = rest[1:] if rest.startswith("[") else rest
+    return handle[index]
+
+
+def read_rows(env, kind, sets):
+    """Rows of the SLC tag or SF array as the RAM models hold them, one entry tuple a way."""
+    path, banks = ARRAY_PATHS[kind]
+    struct = PKG.structs["shn_tag_entry_t" if kind == "slc" else "shn_sf_entry_t"]
+    rows = {}
+    for set_index in sets:
+        value = _row_handle(env.dut, path.format(bank=set_index % banks), set_index // banks).value
+        if not value.is_resolvable:
+            rows[set_index] = None
+            continue
+        word = int(value)
+        entries = []
+        for way in range(16):
+            fields = struct.unpack(word >> (way * struct.width))
+            if not fields["valid"]:
+                entries.append((0,))
+            elif kind == "slc":
+                entries.append((1, fields["dirty"], fields["tag"], fields["part_id"], fields["rrip"]))
+            else:
+                entries.append((1, fields["tag"], fields["presence"], fields["unique_flag"], fields["nru"]))
+        rows[set_index] = entries
+    return rows
+
+
+def compare_arrays(env):
+    """Every set the model touched, and a few it did not, against the RAM models."""
+    mismatches = []
+    model = env.model
+    for kind, sets, model_row in (("slc", model.slc.sets, model.slc_row), ("sf", model.sf.sets, model.sf_row)):
+        chosen = set(sets) | {env.rng.randrange(model.geo.slc_sets if kind == "slc" else model.geo.sf_sets)
+                              for _ in range(8)}
+        for set_index, row in read_rows(env, kind, sorted(chosen)).items():
+            want = model_row(set_index)
+            if row != want:
+                mismatches.append(f"{kind} set {set_index:#x}: RAM {row}, model {want}")
+    return mismatches
 
 
 def arrays_status(env):
     if ARRAY_PATHS is None:
         env.log.warning("SLC and SF contents: NOT YET CHECKED (the RAM instance names are not known)")
         return "not checked"
+    mismatches = compare_arrays(env)
+    if mismatches:
+        raise AssertionError("array contents differ from the model: " + "; ".join(mismatches[:6]))
     return "checked"
 
 

@@ -67,7 +67,7 @@ class HnfEnv:
         self.mem_write_node = {}
         self.apb = Apb(dut, self.clock)
         self.qch = QChannel(dut, self.clock)
-        dut.test_en_i.value = 0
+        dut.test_en_i.value = int(os.environ.get("TB_TEST_EN", "0"))
         dut.node_id_i.value = NODE_ID
         dut.rst_ni.value = 0
         self.loop = None

@@ -139,6 +139,8 @@ class Scoreboard:
             plan.mem_reads = 0
             plan.comp_data_seen = False
             plan.retired = False
+            plan.decided_seq = self.order
+            self.order += 1
             self.plans[txn] = plan
             txn.plan = plan
             if plan.back_inv is not None:
@@ -149,10 +151,15 @@ class Scoreboard:
                 self.back_invs[plan.back_inv.line].append(plan.back_inv)
         return plan
 
-    def _sf_locks(self, sf_set, txn):
+    def _sf_locks(self, sf_set, txn, recent=False):
         locked = 0
         for other, plan in self.plans.items():
-            if other is not txn and not plan.retired and plan.sf_set == sf_set and plan.sf_way is not None:
+            if other is txn or plan.sf_set != sf_set or plan.sf_way is None:
+                continue
+            live = not plan.retired
+            if recent and plan.retired and self.env.cycle - (other.done_cycle or 0) < RETIRE_GRACE:
+                live = True
+            if live:
                 locked |= 1 << plan.sf_way
         for items in self.back_invs.values():
             for back_inv in items:
@@ -173,11 +180,15 @@ class Scoreboard:
         elif current != trk:
             self.fail(f"{what} names tracker {trk}, but the transaction uses tracker {current}")
 
-    def _owner_of(self, line, cycle, what):
+    def _owner_of(self, line, cycle, what, back_inv_snoop=False):
         """The request or back-invalidation that a flit for this line belongs to."""
         for back_inv in self.back_invs.get(line, []):
             if not back_inv.retired:
                 return back_inv
+        if back_inv_snoop:
+            repaired = self._repair_victim(line)
+            if repaired is not None:
+                return repaired
         txn = self.head(line, cycle)
         if txn is None:
             # A back-invalidation of a request not yet seen: decide the waiting requests of this SF set
@@ -190,13 +201,41 @@ class Scoreboard:
                         for back_inv in self.back_invs.get(line, []):
                             if not back_inv.retired:
                                 return back_inv
+            repaired = self._repair_victim(line)
+            if repaired is not None:
+                return repaired
             self.fail(f"{what} for line {line:#x}, which no request or back-invalidation holds")
         return txn
+
+    def _repair_victim(self, line):
+        """A back-invalidation of another victim than predicted, which a different set of locks allows."""
+        sf_set = self.model.geo.sf_set(line)
+        for txn, plan in self.plans.items():
+            back_inv = plan.back_inv
+            if back_inv is None or back_inv.snooped or back_inv.sf_set != sf_set:
+                continue
+            later = [p for p in self.plans.values() if p.sf_set == sf_set and p.decided_seq > plan.decided_seq]
+            if later:
+                continue
+            possibly = self._sf_locks(sf_set, txn, recent=True)
+            old = back_inv
+            if self.model.redo_sf_victim(plan, line, possibly):
+                self.back_invs[old.line].remove(old)
+                new = plan.back_inv
+                new.retired = False
+                new.snooped = set()
+                new.trk = None
+                new.cause = txn
+                self.back_invs[line].append(new)
+                self.notes.append(f"SF victim of {txn} is {line:#x}, not {old.line:#x} (locks)")
+                return new
+        return None
 
     # Snoops
     def snoop_sent(self, flit, cycle):
         line = flit["addr"]
-        owner = self._owner_of(line, cycle, f"snoop {flit}")
+        back_inv_snoop = flit.opname() == "SnpCleanInvalid" and flit["qos"] == 15
+        owner = self._owner_of(line, cycle, f"snoop {flit}", back_inv_snoop)
         target = flit["tgt_id"]
         name = flit.opname()
         if hasattr(owner, "presence"):
