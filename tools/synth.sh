@@ -1,16 +1,17 @@
 #!/bin/bash
-# Synthesis with gatesyn from the layout config: synth.sh OUT_DIR full|small
+# Synthesis with gatesyn from the layout config: synth.sh OUT_DIR full|small FILELIST
 set -euo pipefail
 out=$(realpath -m "$1")
 size=$2
+filelist=$(realpath "$3")
 root=$(cd "$(dirname "$0")/.." && pwd)
-: "${FLOW_HOME:?FLOW_HOME must name OpenROAD-flow-scripts' flow folder}"
+: "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
 
 # The flow's own variables for this config, as a shell script
 rm -rf "$out"
 mkdir -p "$out"
 make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" \
-  SHN_SIZE="$size" vars > "$out/vars.log"
+  SHN_SIZE="$size" SHN_FILELIST="$filelist" vars > "$out/vars.log"
 set +u
 source "$(find "$out/objects" -name vars.sh)"
 set -u

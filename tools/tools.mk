@@ -8,5 +8,5 @@ DEFAULT_SIM_COMMAND := tools/cocotb_poppy.sh
 ELAB_COMMAND = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox $(CLOCK_GATE)
 ELAB_FINDINGS := ^(Warning|ERROR)
 
-synth_run = tools/synth.sh $(1) full
-pnr_run = tools/pnr.sh $(1)
+synth_run = tools/synth.sh $(1) full $(FILELIST)
+pnr_run = tools/pnr.sh $(1) $(FILELIST)
