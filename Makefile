@@ -109,19 +109,17 @@ model:
 	@echo "error: $(MODEL_FRAGMENT) does not exist, so no model was checked"; exit 1
 endif
 
-# Proofs
+# Proofs; sby runs in the job's folder, which its file paths count from
 formal_jobs := $(wildcard dv/formal/*.sby)
+formal_dir := $(abspath $(BUILD_DIR)/formal)
 formal:
 	@[[ -n "$(formal_jobs)" ]] || { echo "error: no dv/formal/*.sby, so nothing was proved"; exit 1; }
+	@mkdir -p $(formal_dir)
 	@failed=0; for job in $(formal_jobs); do \
 	  name=$$(basename $$job .sby); \
-	  if sby -f -d $(BUILD_DIR)/formal/$$name $$job > $(BUILD_DIR)/formal/$$name.log 2>&1; \
-	  then echo "PASS   $$name"; else echo "FAIL   $$name (log: $(BUILD_DIR)/formal/$$name.log)"; failed=1; fi; \
+	  if (cd $$(dirname $$job) && sby -f -d $(formal_dir)/$$name $$name.sby) > $(formal_dir)/$$name.log 2>&1; \
+	  then echo "PASS   $$name"; else echo "FAIL   $$name (log: $(formal_dir)/$$name.log)"; failed=1; fi; \
 	done; exit $$failed
-formal: | $(BUILD_DIR)/formal
-
-$(BUILD_DIR)/formal:
-	@mkdir -p $@
 
 # Planted faults, applied to copies of the design
 mutants:
