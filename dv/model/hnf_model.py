@@ -58,6 +58,7 @@ class Config:
         self.instr_alloc_en = instr_alloc_en
         self.regions = reset_regions() if regions is None else list(regions)
         self.way_masks = collections.defaultdict(lambda: 0xFFFF)
+        self.cap_limits = collections.defaultdict(lambda: 32768)
         self.group_on = 0xF
 
     def mem_node(self, addr):
@@ -76,7 +77,8 @@ def memory_init(line, seed=0x5E5C):
 class Request:
     """A request as the requester sent it."""
 
-    def __init__(self, src, txn_id, opcode, addr, qos=0, excl=0, instr=0, part_id=0, name=""):
+    def __init__(self, src, txn_id, opcode, addr, qos=0, excl=0, instr=0, part_id=0, name="", size=6,
+                 atomic_op=0, stash_valid=0, stash_nid=0):
         self.src = src
         self.txn_id = txn_id
         self.opcode = opcode
@@ -86,7 +88,11 @@ class Request:
         self.excl = excl
         self.instr = instr
         self.part_id = part_id
-        self.name = name
+        self.name = name or opcode
+        self.size = size
+        self.atomic_op = atomic_op
+        self.stash_valid = stash_valid
+        self.stash_nid = stash_nid
 
     def __repr__(self):
         return f"{self.name}(src={self.src},txn={self.txn_id},addr={self.addr:#x})"
@@ -176,6 +182,7 @@ class HomeModel:
         self.slc_poison = {}
         self.corrupt = {}
         self.on_mem_write = None
+        self.occupancy = collections.Counter()
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
@@ -189,12 +196,16 @@ class HomeModel:
         self.events.clear()
         self.slc_poison.clear()
         self.corrupt.clear()
+        self.occupancy.clear()
 
     # Memory
     def mem_read(self, line):
         return self.memory.get(line, (memory_init(line, self.seed), 0))
 
     def mem_write(self, line, data, poison=0):
+        if self.cfg.mem_node(line << 6) is None:
+            self.record_error(ERRK_UNMAPPED, line << 6, None)
+            return
         self.memory[line] = (data, poison)
         self.events["MEM_WRITE"] += 1
         if self.on_mem_write:
@@ -393,10 +404,11 @@ class HomeModel:
             plan.fill = ("update", slc_set, hit_way, None)
             return
         way_mask = self.cfg.way_masks[request.part_id]
+        own = request.part_id if self.occupancy[request.part_id] >= self.cfg.cap_limits[request.part_id] else None
         choices = {}
         for locked in lock_subsets(slc_locked):
             trial = self.slc.snapshot(slc_set)
-            candidates = self.slc.candidates(slc_set, way_mask, locked, self.cfg.group_on)
+            candidates = self.slc.candidates(slc_set, way_mask, locked, self.cfg.group_on, own)
             way = self.slc.choose_victim(slc_set, candidates)
             choices.setdefault(way, (locked, self.slc.snapshot(slc_set)))
             self.slc.sets[slc_set] = trial
@@ -411,19 +423,21 @@ class HomeModel:
             if dirty:
                 self.mem_write(request.line, data, poison)
                 plan.mem_writes.append(request.line)
-            plan.fill = ("memory", slc_set, None, None)
+            plan.fill = ("memory" if dirty else "dropped", slc_set, None, None)
             return
         victim = self.slc.row(slc_set)[way]
         victim_line = None
         if victim.valid:
             victim_line = self.slc.line_of(slc_set, way)
             self.events["SLC_EVICT"] += 1
+            self.occupancy[victim.part_id] -= 1
             if victim.dirty:
                 victim_data = self.slc.data[(slc_set, way)]
                 victim_poison = self.slc_poison.get((slc_set, way), 0)
                 self.mem_write(victim_line, victim_data, victim_poison)
                 plan.mem_writes.append(victim_line)
         self.slc.fill(slc_set, way, request.line, data, dirty, request.part_id)
+        self.occupancy[request.part_id] += 1
         self.slc_poison[(slc_set, way)] = poison
         self.corrupt.pop((slc_set, way), None)
         self.events["SLC_FILL"] += 1

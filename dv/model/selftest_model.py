@@ -4,7 +4,7 @@
 import sys
 
 from hnf_arrays import Geometry, Slc, SnoopFilter
-from hnf_model import (ERR_EXOK, ERR_NDERR, ST_SC, ST_UC, Config, HomeModel, ModelError, Region, Request,
+from hnf_model import (ERR_EXOK, ERR_NDERR, ST_I, ST_SC, ST_UC, ST_UD, Config, HomeModel, ModelError, Region, Request,
                        SnoopOutcome)
 
 
@@ -124,6 +124,99 @@ def main():
         test()
         print(f"PASS   {test.__name__}")
     print(f"{len(tests)} passed, 0 failed")
+
+
+
+def protocol_model(**kwargs):
+    from hnf_protocol import ProtocolModel
+    return ProtocolModel(Config(**kwargs))
+
+
+def test_spec_examples():
+    geo = Geometry()
+    check(geo.slc_set(0x1234) == 0x236 and geo.sf_set(0x1234) == 0x235, "hash example of the specification")
+    slc = Slc(geo)
+    for way, rrip in zip(range(4, 8), (1, 2, 0, 2)):
+        slc.fill(9, way, way << 11, 0, 0, 0)
+        slc.row(9)[way].rrip = rrip
+    for way in list(range(0, 4)) + list(range(8, 16)):
+        slc.fill(9, way, (way + 64) << 11, 0, 0, 0)
+    way = slc.choose_victim(9, [4, 5, 6, 7])
+    check(way == 5 and [slc.row(9)[w].rrip for w in range(4, 8)] == [2, 3, 1, 3], "RRIP example")
+    from hnf_protocol import atomic_result
+    old = sum((0x40 + i) << (8 * i) for i in range(64))
+    operand = old & (((1 << 128) - 1) << (8 * 0x30))
+    operand |= 0xAB << (8 * 0x20)
+    new = atomic_result("AtomicCompare", 0, 5, 0x1030, old, operand)
+    check((new >> (8 * 0x30)) & 0xFF == 0xAB and (new >> (8 * 0x20)) & 0xFF == 0x60,
+          "16-byte compare-and-swap example")
+    check(atomic_result("AtomicStore", 0, 2, 0x1004, 0xFFFFFFFF << 32, 1 << 32) == 0, "add wraps")
+    check(atomic_result("AtomicLoad", 4, 0, 0, 0x80, 0x01) == 0x01, "signed max")
+    check(atomic_result("AtomicLoad", 6, 0, 0, 0x80, 0x01) == 0x80, "unsigned max")
+    check(atomic_result("AtomicLoad", 9, 0, 0, 0, 0) is None, "illegal operation")
+
+
+def test_read_unique_and_dataless():
+    m = protocol_model()
+    line = 0x8000
+    for cluster in (1, 2):
+        m.decide(Request(cluster, 0, "ReadClean", line << 6))
+    plan = m.decide(Request(3, 0, "ReadUnique", line << 6))
+    check(plan.snoop_op == "SnpUnique" and plan.snoop_targets == [1, 2], "SnpUnique to the sharers")
+    for cluster in (1, 2):
+        plan.outcomes[cluster] = SnoopOutcome(cluster, ST_I, 0, None)
+    m.read_unique_answers(plan)
+    check(plan.grant == ST_UC and plan.source_final == "dmt", "UC from memory when nobody sent data")
+    entry = m.sf.entry(line)
+    check(entry.presence == 1 << 3 and entry.unique == 1, "R alone and unique")
+    plan = m.decide(Request(3, 1, "Evict", line << 6))
+    check(m.sf.entry(line) is None, "Evict of the only holder invalidates the entry")
+    plan = m.decide(Request(4, 0, "CleanUnique", line << 6))
+    check(plan.grant == ST_I and plan.response == "Comp", "CleanUnique from a non-holder gets Comp I")
+    m.decide(Request(4, 1, "ReadShared", line << 6, excl=1))
+    m.decide(Request(5, 0, "ReadShared", line << 6))
+    plan = m.decide(Request(4, 2, "CleanUnique", line << 6, excl=1))
+    check(plan.grant == ST_UC and plan.resp_err == ERR_EXOK and plan.snoop_targets == [5], "exclusive pass")
+    check(4 not in m.monitors, "CleanUnique clears every monitor on the line")
+
+
+def test_copy_back_and_writes():
+    m = protocol_model()
+    line = 0x9000
+    m.decide(Request(6, 0, "ReadShared", line << 6))
+    plan = m.decide(Request(6, 1, "WriteBackFull", line << 6))
+    check(plan.response == "CompDBIDResp", "copy-back response")
+    m.copy_back_data(plan, 0x1111, (1 << 64) - 1, ST_UD, 0)
+    slc_set, way = m.slc.lookup(line)
+    check(way is not None and m.slc.row(slc_set)[way].dirty == 1, "dirty copy-back allocates dirty")
+    check(m.sf.entry(line) is None, "the writer leaves the SF")
+    plan = m.decide(Request(7, 0, "WriteBackFull", (line + 1) << 6))
+    m.copy_back_data(plan, 0x2222, (1 << 64) - 1, 0, 0)
+    check(m.slc.lookup(line + 1)[1] is None, "copy-back data in state I changes nothing")
+    plan = m.decide(Request(40, 0, "WriteUniquePtl", line << 6))
+    check(plan.response == "DBIDResp", "write response")
+    m.write_data(plan, 0xFF00, 0x2)
+    slc_set, way = m.slc.lookup(line)
+    check(m.slc.data[(slc_set, way)] == 0xFF11, "partial write merges into the SLC line")
+    plan = m.decide(Request(40, 1, "WriteNoSnpPtl", (line + 5) << 6))
+    m.write_data(plan, 0xAB, 0x1)
+    data, _ = m.mem_read(line + 5)
+    check(data & 0xFF == 0xAB, "partial write to memory with its own byte enables")
+
+
+def test_stash_and_cmo():
+    m = protocol_model()
+    line = 0xA000
+    plan = m.decide(Request(33, 0, "WriteUniqueFullStash", line << 6, stash_valid=1, stash_nid=9))
+    entry = m.sf.entry(line)
+    check(entry.presence == 1 << 9 and entry.unique == 1, "stash target alone and unique")
+    m.write_data(plan, 0x5151, (1 << 64) - 1)
+    m.stash_answer(plan, accepted=False)
+    slc_set, way = m.slc.lookup(line)
+    check(way is not None and m.slc.data[(slc_set, way)] == 0x5151, "a declined stash stays in the SLC dirty")
+    plan = m.decide(Request(33, 1, "CleanInvalid", line << 6))
+    check(plan.snoop_targets == [9] and m.slc.lookup(line)[1] is None, "CleanInvalid drops the SLC line")
+    check(m.mem_read(line)[0] == 0x5151 and m.sf.entry(line) is None, "the dirty line reached memory")
 
 
 if __name__ == "__main__":

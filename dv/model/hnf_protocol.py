@@ -1,0 +1,533 @@
+"""Requests beyond the read path: ReadOnce, ReadNoSnp, ReadUnique, dataless, copy-backs, writes, CMOs,
+atomics and stashing writes, as the protocol tables give them."""
+
+from hnf_arrays import lock_subsets
+from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, N_CLUSTER, REQ_CODES,
+                       ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation)
+
+COPY_BACKS = ("WriteBackFull", "WriteBackPtl", "WriteCleanFull", "WriteEvictFull")
+WRITES = ("WriteUniqueFull", "WriteUniquePtl", "WriteNoSnpFull", "WriteNoSnpPtl")
+STASHES = ("WriteUniqueFullStash", "WriteUniquePtlStash")
+ATOMICS = ("AtomicStore", "AtomicLoad", "AtomicSwap", "AtomicCompare")
+CMOS = ("CleanShared", "CleanInvalid", "MakeInvalid")
+LINE_MASK = (1 << 512) - 1
+
+
+def bits(presence):
+    return [c for c in range(N_CLUSTER) if (presence >> c) & 1]
+
+
+def merge(old, new, byte_enables):
+    """The old line with the enabled bytes of the new line."""
+    out = old
+    for byte in range(64):
+        if (byte_enables >> byte) & 1:
+            mask = 0xFF << (8 * byte)
+            out = (out & ~mask) | (new & mask)
+    return out
+
+
+def atomic_result(opcode, atomic_op, size, addr, old_line, operand_line):
+    """New line of a far atomic, or None for an illegal size, alignment or operation."""
+    offset = addr & 0x3F
+    if opcode == "AtomicCompare":
+        if not 1 <= size <= 5:
+            return None
+        n = 1 << size
+        half = n // 2
+        if offset % half:
+            return None
+        window = offset - offset % n
+        other = window + (half if offset == window else 0)
+        current = (old_line >> (8 * offset)) & ((1 << (8 * half)) - 1)
+        compare = (operand_line >> (8 * offset)) & ((1 << (8 * half)) - 1)
+        if current != compare:
+            return old_line
+        swap = (operand_line >> (8 * other)) & ((1 << (8 * half)) - 1)
+        mask = ((1 << (8 * half)) - 1) << (8 * offset)
+        return (old_line & ~mask) | (swap << (8 * offset))
+    if not 0 <= size <= 3:
+        return None
+    n = 1 << size
+    if offset % n:
+        return None
+    width = 8 * n
+    mask_n = (1 << width) - 1
+    m = (old_line >> (8 * offset)) & mask_n
+    d = (operand_line >> (8 * offset)) & mask_n
+    if opcode == "AtomicSwap":
+        value = d
+    else:
+        if atomic_op >= 8:
+            return None
+
+        def signed(value):
+            return value - (1 << width) if value >> (width - 1) else value
+
+        value = {
+            0: (m + d) & mask_n,
+            1: m & ~d & mask_n,
+            2: m ^ d,
+            3: m | d,
+            4: m if signed(m) >= signed(d) else d,
+            5: m if signed(m) <= signed(d) else d,
+            6: max(m, d),
+            7: min(m, d),
+        }[atomic_op]
+    mask = mask_n << (8 * offset)
+    return (old_line & ~mask) | (value << (8 * offset))
+
+
+class ProtocolModel(HomeModel):
+    """The reference model with every request of the protocol tables."""
+
+    def decide(self, request, sf_locked=0, slc_locked=0):
+        op = request.opcode
+        io = request.src >= N_CLUSTER
+        if op not in REQ_CODES or op == "LcrdReturn":
+            return self._protocol_error(request, 1, "Comp")
+        if io and op in ("ReadShared", "ReadClean", "ReadUnique"):
+            return self.decide_read_once(request, "ReadOnce")
+        if io and (op in ("CleanUnique", "MakeUnique", "Evict") or op in COPY_BACKS):
+            return self._protocol_error(request, 4, "CompDBIDResp" if op in COPY_BACKS else "Comp")
+        if op in ("ReadShared", "ReadClean"):
+            plan = self.decide_read(request, sf_locked, slc_locked)
+            plan.response = "CompData"
+            return plan
+        if op in ("ReadOnce", "ReadNoSnp"):
+            return self.decide_read_once(request, op)
+        if op == "ReadUnique":
+            return self.decide_read_unique(request, sf_locked)
+        if op in ("CleanUnique", "MakeUnique", "Evict"):
+            return self.decide_dataless(request, sf_locked)
+        if op in COPY_BACKS:
+            return self._plan(request, "CompDBIDResp", ST_I)
+        if op in WRITES or op in STASHES:
+            return self.decide_write(request)
+        if op in CMOS:
+            return self.decide_cmo(request)
+        if op in ATOMICS:
+            return self.decide_atomic(request)
+        raise ModelError(f"no rule for {op}")
+
+    # Shared steps
+    def _plan(self, request, response, grant, resp_err=ERR_OK):
+        plan = Plan(request)
+        plan.response = response
+        plan.grant = grant
+        plan.resp_err = resp_err
+        plan.beat_err = [resp_err, resp_err]
+        plan.source = None
+        return plan
+
+    def _protocol_error(self, request, code, response):
+        self.record_error(ERRK_PROTOCOL, request.line << 6, code)
+        plan = self._plan(request, response, ST_I, ERR_NDERR)
+        plan.protocol_error = code
+        plan.done = True
+        return plan
+
+    def _sf(self, request):
+        sf_set, sf_way = self.sf.lookup(request.line)
+        entry = self.sf.row(sf_set)[sf_way] if sf_way is not None else None
+        requester_bit = 1 << request.src if request.src < N_CLUSTER else 0
+        presence = entry.presence if entry else 0
+        others = presence & ~requester_bit
+        unique_owner = None
+        if entry and entry.unique and others:
+            unique_owner = others.bit_length() - 1
+        return sf_set, sf_way, entry, requester_bit, others, unique_owner
+
+    def _sf_write(self, plan, request, presence, unique, sf_locked=0, allocate=True):
+        """Write the final SF entry of a deciding pass: update, allocate (maybe back-invalidate) or invalidate."""
+        sf_set, sf_way = self.sf.lookup(request.line)
+        plan.sf_set = sf_set
+        plan.sf_pre = self.sf.snapshot(sf_set)
+        if presence == 0:
+            if sf_way is not None:
+                self.sf.invalidate(sf_set, sf_way)
+            plan.sf_way = sf_way
+            return
+        if sf_way is None:
+            if not allocate:
+                return
+            way = self.sf.free_way(sf_set)
+            if way is None:
+                way = self.sf.choose_victim(sf_set, sf_locked)
+                victim = self.sf.row(sf_set)[way]
+                plan.back_inv = BackInvalidation(self.sf.line_of(sf_set, way), victim.presence, victim.unique,
+                                                 sf_set, way)
+                self.events["SF_BACK_INV"] += 1
+                self.events["SNP_SENT"] += len(plan.back_inv.targets())
+            self.events["SF_ALLOC"] += 1
+            sf_way = way
+            plan.sf_new = (presence, unique)
+        self.sf.write(sf_set, sf_way, request.line, presence, unique)
+        self.sf.touch(sf_set, sf_way)
+        plan.sf_way = sf_way
+
+    def _snoop(self, plan, op, targets, forward=False):
+        plan.snoop_op = op
+        plan.snoop_targets = list(targets)
+        plan.forward = forward
+        self.events["SNP_SENT"] += len(plan.snoop_targets)
+        if forward:
+            self.events["DCT"] += len(plan.snoop_targets)
+
+    def _slc_hit_event(self, plan, read):
+        self.events["SLC_HIT" if plan.slc_hit else "SLC_MISS"] += 1
+        if read:
+            self.events["SLC_READ_HIT" if plan.slc_hit else "SLC_READ_MISS"] += 1
+
+    def _clear_monitors(self, line, keep=None):
+        for cluster, held in list(self.monitors.items()):
+            if held == line and cluster != keep:
+                del self.monitors[cluster]
+
+    def _drop_slc(self, plan, line, write_dirty=True):
+        slc_set, way = self.slc.lookup(line)
+        if way is None:
+            return
+        entry = self.slc.row(slc_set)[way]
+        if write_dirty and entry.dirty:
+            self.mem_write(line, self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0))
+            plan.mem_writes.append(line)
+        self.occupancy[entry.part_id] -= 1
+        self.slc.invalidate(slc_set, way)
+        self.slc_poison.pop((slc_set, way), None)
+
+    def keep_dirty(self, plan, data, poison=0, slc_locked=0, observed_victim=None):
+        self._fill(plan, data, poison, 1, slc_locked, observed_victim)
+
+    # ReadOnce and ReadNoSnp
+    def decide_read_once(self, request, op):
+        plan = self._plan(request, "CompData", ST_I)
+        plan.mem_node = self.cfg.mem_node(request.addr)
+        plan.unmapped = plan.mem_node is None
+        plan.slc_set, plan.slc_way = self.slc.lookup(request.line)
+        plan.slc_hit = plan.slc_way is not None
+        self._slc_hit_event(plan, True)
+        memory = "dmt" if self.cfg.dmt_en else "mem_node"
+        owner = None
+        if op == "ReadOnce":
+            _, _, entry, _, _, _ = self._sf(request)
+            if entry and entry.unique and entry.presence:
+                owner = entry.presence.bit_length() - 1
+                if owner == request.src:
+                    owner = None
+        if owner is not None:
+            self._snoop(plan, "SnpOnce", [owner])
+            plan.source = "snoop_data"
+            plan.fallback = "slc" if plan.slc_hit else memory
+        elif plan.slc_hit:
+            plan.source = "slc"
+            self.slc.hit(plan.slc_set, plan.slc_way)
+            self._data_from_slc(plan)
+        else:
+            plan.source = memory
+            if plan.unmapped:
+                self._unmapped(plan)
+            else:
+                self._data_from_memory(plan)
+        return plan
+
+    # ReadUnique
+    def decide_read_unique(self, request, sf_locked=0):
+        plan = self._plan(request, "CompData", ST_UC)
+        line = request.line
+        plan.mem_node = self.cfg.mem_node(request.addr)
+        plan.unmapped = plan.mem_node is None
+        plan.slc_set, plan.slc_way = self.slc.lookup(line)
+        plan.slc_hit = plan.slc_way is not None
+        plan.slc_dirty = plan.slc_hit and self.slc.row(plan.slc_set)[plan.slc_way].dirty
+        self._slc_hit_event(plan, True)
+        _, _, entry, requester_bit, others, owner = self._sf(request)
+        memory = "dmt" if self.cfg.dmt_en else "mem_node"
+        plan.fallback = "slc" if plan.slc_hit else memory
+        plan.fallback_grant = ST_UD if plan.slc_dirty else ST_UC
+        if owner is not None:
+            forward = self.cfg.dct_en
+            self._snoop(plan, "SnpUniqueFwd" if forward else "SnpUnique", [owner], forward)
+            plan.source = "snoop_fwd" if forward else "snoop_unique"
+        elif others:
+            self._snoop(plan, "SnpUnique", bits(others))
+            plan.source = "snoop_unique"
+        else:
+            plan.grant = plan.fallback_grant
+            plan.source = plan.fallback
+            if plan.slc_hit:
+                self._data_from_slc(plan)
+                self._drop_slc(plan, line, write_dirty=False)
+            elif plan.unmapped:
+                self._unmapped(plan)
+            else:
+                self._data_from_memory(plan)
+        self._sf_write(plan, request, requester_bit, 1, sf_locked)
+        self._clear_monitors(line, keep=request.src)
+        return plan
+
+    def read_unique_answers(self, plan):
+        """After every snoop answer: the data source and grant, and the SLC drop or discard."""
+        outcomes = list(plan.outcomes.values())
+        line = plan.request.line
+        if any(o.forwarded for o in outcomes):
+            plan.source_final = "owner"
+            self._drop_slc(plan, line, write_dirty=True)
+            return
+        dirty = [o for o in outcomes if o.data is not None and o.pass_dirty]
+        clean = [o for o in outcomes if o.data is not None and not o.pass_dirty]
+        if dirty or clean:
+            chosen = (dirty or clean)[0]
+            plan.grant = ST_UD if dirty else ST_UC
+            plan.data = chosen.data
+            plan.poison = chosen.poison
+            plan.source_final = "snoop_lb"
+            self._drop_slc(plan, line, write_dirty=True)
+            return
+        plan.grant = plan.fallback_grant
+        plan.source_final = plan.fallback
+        if plan.slc_hit:
+            slc_set, way = self.slc.lookup(line)
+            plan.slc_set, plan.slc_way = slc_set, way
+            self._data_from_slc(plan)
+            self._drop_slc(plan, line, write_dirty=False)
+        elif plan.unmapped:
+            self._unmapped(plan)
+        else:
+            self._data_from_memory(plan)
+
+    # CleanUnique, MakeUnique, Evict
+    def decide_dataless(self, request, sf_locked=0):
+        op = request.opcode
+        line = request.line
+        _, _, entry, requester_bit, others, _ = self._sf(request)
+        present = bool(entry and entry.presence & requester_bit)
+        plan = self._plan(request, "Comp", ST_I)
+        if op == "Evict":
+            if present:
+                self._sf_write(plan, request, entry.presence & ~requester_bit, 0, allocate=False)
+            plan.done = True
+            return plan
+        if op == "CleanUnique":
+            if not present:
+                plan.done = True
+                return plan
+            if request.excl and self.monitors.get(request.src) != line:
+                plan.grant = ST_SC
+                plan.done = True
+                return plan
+            self._snoop(plan, "SnpCleanInvalid", bits(others))
+            plan.grant = ST_UC
+            plan.resp_err = ERR_EXOK if request.excl else ERR_OK
+            self._sf_write(plan, request, requester_bit, 1, sf_locked)
+            self._drop_slc(plan, line, write_dirty=True)
+            self._clear_monitors(line)
+            plan.comp_ack = True
+            return plan
+        # MakeUnique
+        self._snoop(plan, "SnpMakeInvalid", bits(others))
+        plan.grant = ST_UC
+        self._sf_write(plan, request, requester_bit, 1, sf_locked)
+        self._drop_slc(plan, line, write_dirty=False)
+        self._clear_monitors(line, keep=request.src)
+        plan.comp_ack = True
+        return plan
+
+    def dirty_answers_to_memory(self, plan):
+        for outcome in plan.outcomes.values():
+            if outcome.data is not None and outcome.pass_dirty:
+                self.mem_write(plan.request.line, outcome.data, outcome.poison)
+                plan.mem_writes.append(plan.request.line)
+
+    # Copy-backs
+    def copy_back_data(self, plan, data, byte_enables, state, pass_dirty, poison=0, slc_locked=0,
+                       observed_victim=None):
+        request = plan.request
+        op = request.opcode
+        plan.done = True
+        if state == ST_I:
+            return "ignored"
+        dirty = 1 if (state == ST_UD or pass_dirty) else 0
+        line = request.line
+        slc_set, way = self.slc.lookup(line)
+        if op == "WriteBackPtl":
+            if way is not None:
+                entry = self.slc.row(slc_set)[way]
+                self.slc.data[(slc_set, way)] = merge(self.slc.data[(slc_set, way)], data, byte_enables)
+                entry.dirty = 1
+            else:
+                self._write_partial(plan, line, data, byte_enables, poison)
+        elif way is not None:
+            entry = self.slc.row(slc_set)[way]
+            if dirty or not entry.dirty:
+                self.slc.data[(slc_set, way)] = data
+                self.slc_poison[(slc_set, way)] = poison
+                entry.dirty |= dirty
+        else:
+            self._fill(plan, data, poison, dirty, slc_locked, observed_victim)
+        if op != "WriteCleanFull":
+            sf_set, sf_way = self.sf.lookup(line)
+            if sf_way is not None:
+                entry = self.sf.row(sf_set)[sf_way]
+                presence = entry.presence & ~(1 << request.src)
+                if presence:
+                    entry.presence = presence
+                    entry.unique = 0
+                else:
+                    self.sf.invalidate(sf_set, sf_way)
+        return "placed"
+
+    def _write_partial(self, plan, line, data, byte_enables, poison=0):
+        if self.cfg.mem_node(line << 6) is None:
+            self.record_error(ERRK_UNMAPPED, line << 6, REQ_CODES[plan.request.opcode])
+            plan.resp_err = ERR_NDERR
+            return
+        old, old_poison = self.mem_read(line)
+        self.memory[line] = (merge(old, data, byte_enables), old_poison)
+        self.events["MEM_WRITE"] += 1
+        if self.on_mem_write:
+            self.on_mem_write(line, self.memory[line][0], old_poison)
+        plan.mem_writes.append(line)
+
+    # WriteUnique, WriteNoSnp and the stashing writes
+    def decide_write(self, request):
+        op = request.opcode
+        plan = self._plan(request, "DBIDResp", ST_I)
+        line = request.line
+        stash = op in STASHES and request.stash_valid and request.stash_nid < N_CLUSTER
+        plan.stash_target = request.stash_nid if stash else None
+        base = op.replace("Stash", "")
+        _, _, entry, _, _, _ = self._sf(request)
+        presence = entry.presence if entry else 0
+        if base.startswith("WriteUnique"):
+            self._snoop(plan, "SnpMakeInvalid" if base == "WriteUniqueFull" else "SnpCleanInvalid", bits(presence))
+            if stash:
+                self._sf_write(plan, request, 1 << plan.stash_target, 1)
+            else:
+                self._sf_write(plan, request, 0, 0)
+            self._clear_monitors(line, keep=None if stash else request.src)
+        else:
+            self._clear_monitors(line, keep=request.src)
+        plan.partial = base.endswith("Ptl")
+        return plan
+
+    def write_data(self, plan, data, byte_enables, cancel=False, poison=0, slc_locked=0, observed_victim=None):
+        """The completing pass of a write once its snoops are answered and its data is in."""
+        request = plan.request
+        line = request.line
+        dirty_snoop = [o for o in plan.outcomes.values() if o.data is not None and o.pass_dirty]
+        if cancel:
+            if dirty_snoop:
+                self.keep_dirty(plan, dirty_snoop[0].data, dirty_snoop[0].poison, slc_locked, observed_victim)
+            plan.done = True
+            return
+        if plan.stash_target is not None:
+            return self._stash_line(plan, data, byte_enables, dirty_snoop)
+        slc_set, way = self.slc.lookup(line)
+        if dirty_snoop:
+            old = dirty_snoop[0].data
+        elif way is not None:
+            old = self.slc.data[(slc_set, way)]
+        else:
+            old = None
+        if way is not None:
+            self.slc.data[(slc_set, way)] = merge(old, data, byte_enables)
+            self.slc.row(slc_set)[way].dirty = 1
+        elif old is not None or not plan.partial:
+            new = merge(old or 0, data, byte_enables)
+            if self.cfg.mem_node(line << 6) is None:
+                self.record_error(ERRK_UNMAPPED, line << 6, REQ_CODES[request.opcode])
+                plan.resp_err = ERR_NDERR
+            else:
+                self.mem_write(line, new, 0)
+                plan.mem_writes.append(line)
+        else:
+            self._write_partial(plan, line, data, byte_enables)
+        plan.done = True
+
+    def _stash_line(self, plan, data, byte_enables, dirty_snoop):
+        line = plan.request.line
+        slc_set, way = self.slc.lookup(line)
+        if dirty_snoop:
+            old = dirty_snoop[0].data
+        elif way is not None:
+            old = self.slc.data[(slc_set, way)]
+        else:
+            old = self.mem_read(line)[0]
+        plan.stash_line = merge(old, data, byte_enables) if plan.partial else data
+        if way is not None:
+            self.occupancy[self.slc.row(slc_set)[way].part_id] -= 1
+            self.slc.invalidate(slc_set, way)
+        plan.snoop_stash = True
+        return plan.stash_line
+
+    def stash_answer(self, plan, accepted, slc_locked=0, observed_victim=None):
+        if not accepted:
+            self.keep_dirty(plan, plan.stash_line, 0, slc_locked, observed_victim)
+        plan.done = True
+
+    # Cache maintenance
+    def decide_cmo(self, request):
+        op = request.opcode
+        plan = self._plan(request, "Comp", ST_I)
+        line = request.line
+        _, _, entry, _, _, _ = self._sf(request)
+        presence = entry.presence if entry else 0
+        if op == "CleanShared":
+            if entry and entry.unique:
+                self._snoop(plan, "SnpCleanShared", bits(presence))
+            slc_set, way = self.slc.lookup(line)
+            if way is not None and self.slc.row(slc_set)[way].dirty:
+                self.mem_write(line, self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0))
+                plan.mem_writes.append(line)
+                self.slc.row(slc_set)[way].dirty = 0
+            if entry:
+                plan.sf_set, plan.sf_way = self.sf.lookup(line)
+                self.sf.touch(plan.sf_set, plan.sf_way)
+        elif op == "CleanInvalid":
+            self._snoop(plan, "SnpCleanInvalid", bits(presence))
+            self._drop_slc(plan, line, write_dirty=True)
+            self._sf_write(plan, request, 0, 0)
+        else:
+            self._snoop(plan, "SnpMakeInvalid", bits(presence))
+            self._drop_slc(plan, line, write_dirty=False)
+            self._sf_write(plan, request, 0, 0)
+        return plan
+
+    # Atomics
+    def decide_atomic(self, request):
+        plan = self._plan(request, "DBIDResp", ST_I)
+        _, _, entry, _, _, _ = self._sf(request)
+        presence = entry.presence if entry else 0
+        self._snoop(plan, "SnpUnique", bits(presence))
+        self._sf_write(plan, request, 0, 0)
+        self._clear_monitors(request.line, keep=request.src)
+        return plan
+
+    def atomic_data(self, plan, operand_line, slc_locked=0, observed_victim=None):
+        request = plan.request
+        line = request.line
+        snooped = [o for o in plan.outcomes.values() if o.data is not None]
+        slc_set, way = self.slc.lookup(line)
+        if snooped:
+            old = snooped[0].data
+        elif way is not None:
+            old = self.slc.data[(slc_set, way)]
+        else:
+            old = self.mem_read(line)[0]
+        new = atomic_result(request.opcode, request.atomic_op, request.size, request.addr, old, operand_line)
+        plan.done = True
+        if new is None:
+            self.record_error(ERRK_PROTOCOL, line << 6, 6)
+            plan.resp_err = ERR_NDERR
+            plan.data = 0
+            return None
+        plan.data = old
+        plan.grant = ST_I
+        if way is not None:
+            self.slc.data[(slc_set, way)] = new
+            self.slc.row(slc_set)[way].dirty = 1
+        else:
+            self.keep_dirty(plan, new, 0, slc_locked, observed_victim)
+        plan.response_final = "Comp" if request.opcode == "AtomicStore" else "CompData"
+        return old
