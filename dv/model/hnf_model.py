@@ -153,6 +153,10 @@ class Plan:
 
     def expected_data_source(self):
         """Where the requester's CompData comes from once the snoops are in."""
+        if self.source == "snoop_unique" or (self.source == "snoop_fwd" and self.request.opcode == "ReadUnique"):
+            if set(self.outcomes) != set(self.snoop_targets):
+                return None
+            return getattr(self, "source_final", None)
         if self.source in ("snoop_fwd", "snoop_data"):
             outcome = self.outcomes.get(self.snoop_targets[0])
             if outcome is None:

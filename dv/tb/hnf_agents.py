@@ -201,12 +201,15 @@ class Requester:
                 pass_dirty = 1 if state == ST_UD else 0
                 forward = op == "SnpSharedFwd"
                 send_data = not forward or state == ST_UD
-        elif op in ("SnpUnique", "SnpCleanInvalid", "SnpUniqueFwd"):
+        elif op == "SnpUniqueFwd":
+            if state in (ST_UC, ST_UD):
+                forward = True
+            final = ST_I
+        elif op in ("SnpUnique", "SnpCleanInvalid"):
             if state != ST_I:
                 final = ST_I
                 pass_dirty = 1 if state == ST_UD else 0
-                forward = op == "SnpUniqueFwd" and state in (ST_UC, ST_UD)
-                send_data = (state == ST_UD) if op != "SnpUnique" else state in (ST_UC, ST_UD)
+                send_data = state == ST_UD or (op == "SnpUnique" and state == ST_UC)
         elif op == "SnpMakeInvalid":
             final = ST_I
         elif op == "SnpCleanShared":
@@ -220,14 +223,14 @@ class Requester:
             raise AgentError(f"{cycle}: cluster {self.nid} got unsupported {flit}")
 
         if forward:
-            fwd_state = ST_SC if op == "SnpSharedFwd" else ST_UC
+            fwd_state = ST_SC if op == "SnpSharedFwd" else state
             self.env.forward_comp_data(self, flit, data, fwd_state, cycle)
         if final == ST_I:
             self.lines.pop(line, None)
         else:
             self.lines[line] = (final, data)
 
-        fwd_state = (ST_SC if op == "SnpSharedFwd" else ST_UC) if forward else 0
+        fwd_state = (ST_SC if op == "SnpSharedFwd" else state) if forward else 0
         self.env.scoreboard.snoop_answer(self, flit, state, final, pass_dirty, data if send_data else None,
                                          forward, cycle)
         if send_data:

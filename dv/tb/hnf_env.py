@@ -12,7 +12,8 @@ from hnf_agents import AgentError, Apb, MemoryNode, MemoryStore, QChannel, Reque
 from hnf_arrays import Geometry
 from hnf_flits import DAT, P, Registers, SNP_NAME, ST_SC, ST_UC, beat_data, resp, unpack
 from hnf_links import Inbound, Outbound
-from hnf_model import Config, HomeModel, Region, memory_init, reset_regions
+from hnf_model import Config, Region, memory_init, reset_regions
+from hnf_protocol import ProtocolModel
 from hnf_scoreboard import Scoreboard
 
 NODE_ID = 0x40
@@ -39,7 +40,7 @@ class HnfEnv:
         self.regs = Registers()
         self.in_reset = True
         self.config = Config(node_id=NODE_ID)
-        self.model = HomeModel(self.config, Geometry(P["SLC_SETS"], P["SF_SETS"]), seed=self.seed)
+        self.model = ProtocolModel(self.config, Geometry(P["SLC_SETS"], P["SF_SETS"]), seed=self.seed)
         self.store = MemoryStore(lambda line: memory_init(line, self.seed))
         self.requesters = {}
         for nid in range(32):

@@ -130,9 +130,9 @@ class Scoreboard:
             request = Request(txn.src, txn.txn_id, txn.opcode, txn.addr, txn.qos, txn.excl, txn.instr,
                               txn.part_id, txn.opcode)
             locked = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
-            if txn.opcode not in ("ReadShared", "ReadClean"):
-                self.fail(f"{txn}: the model has no rules for {txn.opcode} yet")
-            plan = self.model.decide_read(request, sf_locked=locked)
+            if txn.opcode not in ("ReadShared", "ReadClean", "ReadOnce", "ReadNoSnp", "ReadUnique"):
+                self.fail(f"{txn}: the testbench does not drive {txn.opcode} yet")
+            plan = self.model.decide(request, sf_locked=locked)
             plan.txn = txn
             plan.trk = None
             plan.snooped = set()
@@ -283,9 +283,16 @@ class Scoreboard:
         plan = self.plans.get(txn) if txn else None
         if plan is None:
             self.fail(f"snoop answer from {agent.nid} for {line:#x} matches no snoop")
-        self.model.snoop_response(plan, outcome)
-        if pass_dirty and data is not None:
-            self.model.complete(plan)
+        if plan.source == "snoop_unique" or plan.request.opcode == "ReadUnique":
+            if outcome.cluster not in plan.snoop_targets or outcome.cluster in plan.outcomes:
+                self.fail(f"unexpected snoop answer from {agent.nid} for {plan.request}")
+            plan.outcomes[outcome.cluster] = outcome
+            if set(plan.outcomes) == set(plan.snoop_targets):
+                self.model.read_unique_answers(plan)
+        else:
+            self.model.snoop_response(plan, outcome)
+            if pass_dirty and data is not None:
+                self.model.complete(plan)
         self._maybe_retire(plan)
 
     # Memory port
