@@ -626,3 +626,54 @@ async def test_header_matches_map(dut):
     assert "#define SHN_ERR(k)                (0x0300u + 0x20u * (k))" in text
     assert "#define SHN_EVT_SEL(c)            (0x0500u + 0x08u * (c))" in text
     assert "#define SHN_EVT_CNT(c)            (0x0504u + 0x08u * (c))" in text
+
+
+async def write_with_side_input(dut, addr, data, inputs):
+    """An APB write whose setup cycle also drives an input, so that its registered copy meets the
+    access cycle."""
+    await FallingEdge(dut.clk_i)
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 1
+    dut.paddr_i.value = addr
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF
+    for name, word in inputs.items():
+        getattr(dut, name).value = word
+    await FallingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    for name in inputs:
+        getattr(dut, name).value = 0
+    await FallingEdge(dut.clk_i)
+    Apb(dut).idle()
+
+
+@cocotb.test()
+async def test_same_cycle_rules(dut):
+    """A report wins over a clear, a counter write wins over an event, and granules saturate."""
+    apb = await start(dut)
+
+    # Report arrives in the cycle VALID is cleared: the new record is captured
+    await report_error(dut, 3, 0x1000, 0x11)
+    await settle(dut)
+    assert await apb.read(err(3, 0)) == 0x1
+    await write_with_side_input(dut, err(3, 0), 0x1,
+                                {"err_valid_i": 1 << 3, "err_rec_i": ((0x2040 << 8) | 0x22) << (ERR_REC_W * 3)})
+    await settle(dut)
+    assert await apb.read(err(3, 0)) == 0x1, "record not re-armed by the report"
+    assert await apb.read(err(3, 2)) == 0x2040
+    assert await apb.read(err(3, 4)) == 0x22
+    assert await apb.read(err(3, 1)) == 2
+
+    # An event in the cycle of a counter write is not counted and cannot wrap
+    await apb.write(evt_sel(4), 5)
+    await apb.write(evt_cnt(4), 0xFFFFFFFF)
+    await write_with_side_input(dut, evt_cnt(4), 0x1234, {"evt_i": 1 << 5})
+    await settle(dut)
+    assert await apb.read(evt_cnt(4)) == 0x1234
+    assert (await apb.read(0x0400)) & (1 << (8 + 4)) == 0, "wrap flagged for an event the write replaced"
+
+    # Granule codes 5 to 7 are stored as 4 KiB
+    for granule in (5, 6, 7):
+        await apb.write(mmap(2, 4), granule << 12 | 1)
+        assert await apb.read(mmap(2, 4)) == 4 << 12 | 1
