@@ -34,6 +34,7 @@ class Scoreboard:
         self.retries = 0
         self.grants = 0
         self.starve_thresh = None
+        self.presumed = []
         self.model.on_mem_write = self._model_wrote
 
     def _model_wrote(self, line, data, poison):
@@ -75,6 +76,9 @@ class Scoreboard:
             self.fail(f"RetryAck for {txn} carries credit type {flit['pcrd_type']}, expected {txn.pcrd_type}")
         if txn.accepted:
             self.fail(f"RetryAck for {txn}, which the node already served")
+        if getattr(txn, "presumed_retry", False):
+            self.presumed.remove(txn)
+            txn.presumed_retry = False
         txn.accepted = False
         queue = self.queues[txn.line]
         if txn in queue:
@@ -125,6 +129,8 @@ class Scoreboard:
     def plan_for(self, txn):
         plan = self.plans.get(txn)
         if plan is None:
+            if getattr(txn, "presumed_retry", False):
+                self.fail(f"{txn} was served after a later request for its line")
             if txn.accepted is None:
                 txn.accepted = True
             request = Request(txn.src, txn.txn_id, txn.opcode, txn.addr, txn.qos, txn.excl, txn.instr,
@@ -362,6 +368,12 @@ class Scoreboard:
         plan = self.plans.get(txn)
         if plan is None:
             head = self.head(txn.line, cycle)
+            while head is not txn and head is not None and head not in self.plans and head.allow_retry:
+                # Its RetryAck may still be held up on RSP out; confirmed or refuted when it comes
+                head.accepted = False
+                head.presumed_retry = True
+                self.presumed.append(head)
+                head = self.head(txn.line, cycle)
             if head is not txn:
                 self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
             plan = self.plan_for(txn)
@@ -474,6 +486,8 @@ class Scoreboard:
             problems.append(f"expected memory write of {line:#x} never came")
         for txn in self.waiting_retry:
             problems.append(f"{txn} was retried and never granted a credit")
+        for txn in self.presumed:
+            problems.append(f"{txn} was passed by a later request for its line and never got RetryAck")
         store = self.env.store
         for line, (data, poison) in self.model.memory.items():
             got = store.read(line)

@@ -19,7 +19,13 @@ async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4
         pool += [geo.sf_line(sf_set, rng.getrandbits(20)) << 6 for _ in range(lines_per_set)]
     pool += [rng.getrandbits(42) << 6 for _ in range(64)]
     issued = 0
+    # Outstanding reads stay below the general trackers, so no read is retried; the retry tests cover
+    # that, on lines that never meet
+    cap = 48
     while issued < requests:
+        if sum(len(a.outstanding) for a in env.requesters.values()) >= cap:
+            await env.wait_cycles(1)
+            continue
         agent = env.requesters[rng.randrange(32)]
         addr = rng.choice(pool)
         line = addr >> 6
