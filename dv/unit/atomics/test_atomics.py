@@ -1,0 +1,165 @@
+"""Atomics on line buffers and the exclusive monitors."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+import atomic_ref as ref
+from shn_pkg import load
+
+PKG = load()
+P = PKG.params
+CMD = PKG.structs["shn_atom_cmd_t"]
+LB_WR = PKG.structs["shn_lb_wr_t"]
+LB_RD = PKG.structs["shn_lb_rd_t"]
+LB_DATA = PKG.structs["shn_lb_data_t"]
+ALL_BE = (1 << 32) - 1
+EXCL_SET, EXCL_CHECK, EXCL_CLEAR = P["EXCL_SET"], P["EXCL_CHECK"], P["EXCL_CLEAR"]
+
+
+class Bench:
+    def __init__(self, dut, ready_prob=0.7):
+        self.dut = dut
+        self.ready_prob = ready_prob
+        self.lb = {i: [(random.getrandbits(256), random.getrandbits(4)) for _ in range(2)]
+                   for i in range(32)}
+        self.cmds = []
+        self.rd_pending = None
+        self.dones = []
+        self.excl = []
+        self.excl_seen = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.rst_ni.value = 0
+        for name in ("cmd_valid_i", "cmd_i", "lb_wr_ready_i", "lb_rd_ready_i", "lb_rd_data_i",
+                     "excl_valid_i", "excl_op_i", "excl_cluster_i", "excl_line_i"):
+            getattr(dut, name).value = 0
+        await ClockCycles(dut.clk_i, 2)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.loop())
+
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.cmd_valid_i.value = int(bool(self.cmds))
+            dut.cmd_i.value = CMD.pack(self.cmds[0]) if self.cmds else 0
+            dut.lb_wr_ready_i.value = int(random.random() < self.ready_prob)
+            dut.lb_rd_ready_i.value = int(random.random() < self.ready_prob)
+            if self.rd_pending is not None:
+                data, poison = self.rd_pending
+                dut.lb_rd_data_i.value = LB_DATA.pack(be=ALL_BE, data=data, poison=poison)
+            else:
+                dut.lb_rd_data_i.value = 0
+            op = self.excl.pop(0) if self.excl else None
+            dut.excl_valid_i.value = int(op is not None)
+            if op is not None:
+                dut.excl_op_i.value = op[0]
+                dut.excl_cluster_i.value = op[1]
+                dut.excl_line_i.value = op[2]
+            await ReadOnly()
+            if self.cmds and int(dut.cmd_ready_o.value):
+                self.cmds.pop(0)
+            self.rd_pending = None
+            if int(dut.lb_rd_valid_o.value) and int(dut.lb_rd_ready_i.value):
+                rd = LB_RD.unpack(dut.lb_rd_o.value)
+                self.rd_pending = self.lb[rd["lb"]][rd["beat"]]
+            if int(dut.lb_wr_valid_o.value) and int(dut.lb_wr_ready_i.value):
+                wr = LB_WR.unpack(dut.lb_wr_o.value)
+                assert wr["be"] == ALL_BE and wr["merge"] == 0
+                self.lb[wr["lb"]][wr["beat"]] = (wr["data"], wr["poison"])
+            if int(dut.done_valid_o.value):
+                self.dones.append(int(dut.done_trk_o.value))
+            if op is not None:
+                self.excl_seen.append((op, int(dut.excl_pass_o.value)))
+
+    async def wait(self, cond, limit=5000):
+        for _ in range(limit):
+            if cond():
+                return
+            await FallingEdge(self.dut.clk_i)
+        raise AssertionError("timed out")
+
+
+def random_atomic():
+    opcode = random.choice([ref.STORE, ref.LOAD, ref.SWAP, ref.COMPARE])
+    if opcode == ref.COMPARE:
+        size = random.randrange(1, 6)
+        half = (1 << size) // 2
+        offset = random.randrange(0, 64, half)
+    else:
+        size = random.randrange(4)
+        offset = random.randrange(0, 64, 1 << size)
+    return opcode, random.randrange(8), size, offset
+
+
+@cocotb.test()
+async def test_atomics_on_line_buffers(dut):
+    """Each atomic writes its new beat into line_lb and, unless a store, the old line into operand_lb."""
+    bench = Bench(dut)
+    await bench.start()
+    for trk in range(150):
+        opcode, aop, size, offset = random_atomic()
+        line_lb, operand_lb = random.sample(range(32), 2)
+        beat = offset >> 5
+        old_line = list(bench.lb[line_lb])
+        operand = list(bench.lb[operand_lb])
+        if opcode == ref.COMPARE and random.random() < 0.5:
+            # Make the compare succeed
+            data, poison = operand[beat]
+            half = (1 << size) // 2
+            o = offset & 31
+            mask = ((1 << (8 * half)) - 1) << (8 * o)
+            data = (data & ~mask) | (old_line[beat][0] & mask)
+            operand[beat] = (data, poison)
+            bench.lb[operand_lb] = list(operand)
+        new_data, written = ref.apply(opcode, aop, size, offset & 31, old_line[beat][0],
+                                      operand[beat][0])
+        touched = sum(1 << w for w in range(4) if (written >> (8 * w)) & 0xFF)
+        new_poison = old_line[beat][1] | (operand[beat][1] & touched)
+        bench.cmds.append(dict(trk=trk % 64, opcode=opcode, aop=aop, size=size, offset=offset,
+                               line_lb=line_lb, operand_lb=operand_lb))
+        count = len(bench.dones)
+        await bench.wait(lambda: len(bench.dones) > count)
+        assert bench.dones[-1] == trk % 64
+        expect_line = list(old_line)
+        expect_line[beat] = (new_data, new_poison)
+        assert bench.lb[line_lb] == expect_line, (trk, opcode, size, offset)
+        if opcode == ref.STORE:
+            assert bench.lb[operand_lb] == operand
+        else:
+            assert bench.lb[operand_lb] == old_line
+    await ClockCycles(dut.clk_i, 3)
+    assert not int(dut.busy_o.value)
+
+
+@cocotb.test()
+async def test_exclusive_monitors(dut):
+    """Set, check and clear against a model of 32 monitors, with few lines so they collide."""
+    bench = Bench(dut)
+    await bench.start()
+    lines = [random.getrandbits(P["LINE_W"]) for _ in range(5)]
+    model = {}
+    expected = []
+    for _ in range(3000):
+        op = random.choice([EXCL_SET, EXCL_CHECK, EXCL_CHECK, EXCL_CLEAR])
+        cluster = random.randrange(32)
+        line = random.choice(lines)
+        expected.append(int(model.get(cluster) == line) if op == EXCL_CHECK else None)
+        if op == EXCL_SET:
+            model[cluster] = line
+        elif op == EXCL_CLEAR:
+            model = {c: l for c, l in model.items() if l != line}
+        bench.excl.append((op, cluster, line))
+    await bench.wait(lambda: len(bench.excl_seen) == len(expected))
+    checks = 0
+    for (op, seen), expect in zip(bench.excl_seen, expected):
+        if expect is not None:
+            assert seen == expect, op
+            checks += 1
+    assert checks > 1000 and any(e == 1 for e in expected) and any(e == 0 for e in expected)
