@@ -1711,15 +1711,18 @@ slot at least once every ``FLUSH_RATE`` cycles while they wait (0 acts as 1).
 with ``qacceptn_o`` high.
 
 1. The controller lowers ``qreqn_i``.
-2. The node denies (raises ``qdeny_o``) while any deny condition holds, and otherwise accepts:
-   it puts every RAM group in RETAIN and lowers ``qacceptn_o``. The node is then stopped.
+2. The node denies (raises ``qdeny_o``) if any deny condition holds in the cycle it sees the
+   request, and otherwise accepts: it closes every unit clock, puts every RAM group that is not
+   OFF in RETAIN and lowers ``qacceptn_o``. The node is then stopped.
 3. After a deny the controller raises ``qreqn_i`` and the node lowers ``qdeny_o``. After an
    accept the controller raises ``qreqn_i`` when it wants the node back, and the node returns
-   its RAM groups to their previous states and raises ``qacceptn_o``.
+   its RAM groups to ON and raises ``qacceptn_o``.
 
 The deny conditions are: a tracker busy or held for a granted credit, a flit in any inbound
-buffer, a write-back queue entry, an outbound credit counter below its full value (8), array
-initialization, a flush, and a scrub step in flight. ``qactive_o`` is the OR of every inbound
+buffer, a write-back queue entry, an outbound credit counter below its full value (8) or a flit
+in an outbound register, array initialization, a flush walk or way-group transition, a scrub step
+in flight, and any unit that is busy or has a valid input. Nothing moves in a stopped node: the
+scrub timer, the flush walk and way-group transitions wait until it runs again. ``qactive_o`` is the OR of every inbound
 ``flitpend_i`` and of any busy tracker, and it is combinational from the flit-pending inputs so
 that the controller can wake the node. A sender must not send to a stopped node and must hold
 ``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
@@ -1737,11 +1740,14 @@ that the controller can wake the node. A sender must not send to a stopped node 
    write-back queue entry still has its data in the group, and no data-array operation on it is
    pending. ``sram_pwr_o[g]`` becomes OFF, ``WAYGRP_STATUS.OFF[g]`` rises and ``BUSY[g]`` falls.
 
-Clearing ``OFF_REQ[g]`` powers the group up: ``BUSY[g]`` rises, ``sram_pwr_o[g]`` becomes ON, and
-after ``PWR_UP_DELAY`` cycles the group opens for allocation with every way invalid, ``OFF[g]`` and
-``BUSY[g]`` fall. A change of ``OFF_REQ[g]`` during a transition is acted on when the transition
-ends. Lines flushed by the walk leave their partition's occupancy and are not counted as SLC
-evictions. A group that is OFF is never accessed.
+Clearing ``OFF_REQ[g]`` of a group that is OFF powers it up: ``BUSY[g]`` rises,
+``sram_pwr_o[g]`` becomes ON, and after ``PWR_UP_DELAY`` cycles the group opens for allocation
+with every way invalid, and ``OFF[g]`` and ``BUSY[g]`` fall. Clearing ``OFF_REQ[g]`` before the
+group is OFF stops the power-down: the group opens again at once (after the flush pass in flight,
+if any), and the lines already flushed stay invalid. Setting ``OFF_REQ[g]`` during a power-up
+takes effect when the power-up ends. One group is flushed at a time, the lowest-numbered waiting
+group first. Lines flushed by the walk leave their partition's occupancy and are not counted as
+SLC evictions. A group that is OFF is never accessed.
 
 Registers
 ---------
