@@ -1721,7 +1721,9 @@ with ``qacceptn_o`` high.
 The deny conditions are: a tracker busy or held for a granted credit, a flit in any inbound
 buffer, a write-back queue entry, an outbound credit counter below its full value (8) or a flit
 in an outbound register, array initialization, a flush walk or way-group transition, a scrub step
-in flight, and any unit that is busy or has a valid input. Nothing moves in a stopped node: the
+in flight, and any unit that is busy or has a valid input. An event counter that counts
+``EVT_CYCLES`` does not make the configuration unit busy for this purpose, and it does not count
+while the node is stopped. Nothing moves in a stopped node: the
 scrub timer, the flush walk and way-group transitions wait until it runs again. ``qactive_o`` is the OR of every inbound
 ``flitpend_i`` and of any busy tracker, and it is combinational from the flit-pending inputs so
 that the controller can wake the node. A sender must not send to a stopped node and must hold
