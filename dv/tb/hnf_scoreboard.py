@@ -8,6 +8,8 @@ from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, N_CLUSTER, N_RSV_T
 
 GENERAL_TRACKERS = N_TRK - N_RSV_TRK
 RETIRE_GRACE = 64
+STARVE_THRESH_RESET = 0x100
+GRANT_SLACK = 16
 
 
 class Mismatch(AssertionError):
@@ -33,7 +35,8 @@ class Scoreboard:
         self.latencies = []
         self.retries = 0
         self.grants = 0
-        self.starve_thresh = None
+        self.starve_thresh = STARVE_THRESH_RESET
+        self.retry_entries = {}
         self.presumed = []
         self.model.on_mem_write = self._model_wrote
 
@@ -50,6 +53,9 @@ class Scoreboard:
         self.back_invs.clear()
         self.waiting_retry.clear()
         self.granted.clear()
+        self.retry_entries = {}
+        self.starve_thresh = STARVE_THRESH_RESET
+        self.presumed = []
 
     # Arrival order
     def request_sent(self, txn, cycle):
@@ -89,28 +95,41 @@ class Scoreboard:
             self.fail(f"RetryAck for {txn} while at most {busy} trackers can be busy")
         txn.retry_cycle = cycle
         self.waiting_retry.append(txn)
+        self.retry_entries.setdefault((txn.src, txn.qos, txn.pcrd_type), cycle)
         self.retries += 1
         self.model.events["RETRY"] += 1
 
     def credit_grant(self, agent, flit, cycle):
-        waiting = [t for t in self.waiting_retry if t.pcrd_type == flit["pcrd_type"]]
-        mine = [t for t in waiting if t.src == agent.nid]
-        if not mine:
-            self.fail(f"PCrdGrant to {agent.nid} type {flit['pcrd_type']}, which has no retried request")
-        top = max(t.qos for t in waiting)
+        """Starving waiters first (longest first), else the highest QoS class, else the oldest entry."""
+        kind = flit["pcrd_type"]
         granted_class = flit["qos"]
-        if not any(t.qos == granted_class for t in mine):
-            self.fail(f"PCrdGrant to {agent.nid} for QoS {granted_class}, in which it has no retried request")
-        if granted_class != top:
-            starving = False
-            if self.starve_thresh is not None:
-                oldest = min(t.retry_cycle for t in waiting if t.qos == granted_class)
-                starving = cycle - oldest > self.starve_thresh
-            if not starving:
+        waiting = [t for t in self.waiting_retry if t.pcrd_type == kind]
+        mine = [t for t in waiting if t.src == agent.nid and t.qos == granted_class]
+        if not mine:
+            self.fail(f"PCrdGrant to {agent.nid} QoS {granted_class} type {kind}, which has no retried request there")
+        entries = self.retry_entries
+        key = (agent.nid, granted_class, kind)
+        threshold = self.starve_thresh
+        starving = [k for k, since in entries.items() if k[2] == kind and cycle - since > threshold + GRANT_SLACK]
+        if starving:
+            oldest = min(entries[k] for k in starving)
+            if cycle - entries[key] <= threshold and entries[key] > oldest + GRANT_SLACK:
+                self.fail(f"PCrdGrant to {key} while starving waiter {min(starving, key=entries.get)} waits")
+        else:
+            top = max(t.qos for t in waiting)
+            if granted_class != top and cycle - entries[key] <= threshold:
                 self.fail(f"PCrdGrant for QoS {granted_class} while QoS {top} waits")
-        txn = min((t for t in mine if t.qos == granted_class), key=lambda t: t.retry_cycle)
+            same = [k for k in entries if k[1] == granted_class and k[2] == kind]
+            oldest = min(entries[k] for k in same)
+            if entries[key] > oldest + GRANT_SLACK:
+                self.fail(f"PCrdGrant to {key}, but entry {min(same, key=entries.get)} of the class waited longer")
+        txn = min(mine, key=lambda t: t.retry_cycle)
         self.waiting_retry.remove(txn)
-        self.granted[(agent.nid, flit["pcrd_type"])] += 1
+        if any(t.src == agent.nid and t.qos == granted_class and t.pcrd_type == kind for t in self.waiting_retry):
+            entries[key] = cycle
+        else:
+            del entries[key]
+        self.granted[(agent.nid, kind)] += 1
         self.grants += 1
         self.model.events["PCRD_GRANT"] += 1
 

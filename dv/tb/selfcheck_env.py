@@ -355,6 +355,7 @@ def sf_pressure(runner, env):
 
 
 def retries(runner, env):
+    env.scoreboard.starve_thresh = 0xFFFF
     for node in env.memory:
         node.latency = (400, 400)
     txns = [env.requesters[i % 32].read("ReadShared", (0x100000 + i) << 6, qos=i % 16) for i in range(70)]

@@ -36,7 +36,8 @@ async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4
             agent.store(line, rng.getrandbits(512))
         elif len(agent.outstanding) < 6 and agent.state(line) == 0 and not any(
                 t.line == line for t in agent.outstanding.values()):
-            agent.read(rng.choice(["ReadShared", "ReadShared", "ReadClean"]), addr, qos=rng.randrange(16),
+            agent.read(rng.choice(["ReadShared", "ReadShared", "ReadClean"]), addr | rng.randrange(64),
+                       qos=rng.randrange(16),
                        excl=1 if rng.random() < 0.1 else 0)
             issued += 1
         await env.wait_cycles(rng.randrange(0, 3))

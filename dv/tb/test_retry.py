@@ -19,6 +19,8 @@ async def fill_trackers(env, count=60, latency=2000):
 @cocotb.test()
 async def retry_and_grant_by_qos(dut):
     env = await start(dut, dmt=True, dct=True)
+    await env.apb.write(env.regs.SHN_STARVE_THRESH, 0xFFFF)
+    env.scoreboard.starve_thresh = 0xFFFF
     reads = await fill_trackers(env)
     qos_order = [3, 15, 0, 9, 15, 7, 1, 12, 4, 9, 2, 14]
     late = [env.requesters[index].read("ReadShared", (0x20_0000 + index) << 6, qos=qos)
