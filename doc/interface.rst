@@ -871,9 +871,10 @@ transaction of the node uses. Trackers 60 to 63 are the reserved ones.
      -
      -
 
-A flit that the node receives with a ``txn_id`` that no live tracker (or write-back queue entry on
-the memory side) expects is dropped and recorded as a protocol error (code 3). A flit whose opcode
-or state the tracker does not expect at that point is dropped and recorded with code 2.
+A mesh flit that the node receives with a ``txn_id`` that no live tracker expects is dropped and
+recorded as a protocol error (code 3). A flit whose opcode or state the tracker does not expect at
+that point is dropped and recorded with code 2. Unexpected memory flits are memory errors (see
+Errors).
 
 Transactions
 ------------
@@ -1628,12 +1629,35 @@ A read whose data must come from memory gets CompData with zero data and ``resp_
 both beats and still expects CompAck. A write, atomic or CMO whose own memory access is unmapped
 changes nothing in memory and gets ``resp_err`` = NDERR in its Comp or CompData. A write-back of a
 victim or of back-invalidation data to an unmapped address is dropped. Each case makes an
-unmapped-address record with the line address and the request opcode as info.
+unmapped-address record with the line address, and info bits [5:0] hold the tracker index, which
+a model need not predict.
 
-**Memory errors.** CompData to the node or Comp for a write with ``resp_err`` DERR or NDERR makes
-a memory-error record with the line address and info = {memory node, ``resp_err``} (bits [4:2] and
-[1:0]). Read data with errors is passed to the requester with the same ``resp_err`` per beat and
-is not filled into the SLC. The node does not see DMT data, so errors in it are the requester's.
+**Memory errors.** The memory side makes memory-error records. Info bits [7:6] give the case and
+bits [5:0] an index:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - [7:6]
+     - Case
+     - Address, info [5:0]
+   * - 0
+     - CompData to the node with ``resp_err`` DERR or NDERR
+     - line address, tracker index
+   * - 1
+     - Comp for a write with ``resp_err`` DERR or NDERR
+     - line address, write-back queue entry
+   * - 2
+     - memory RSP flit that no outstanding memory request expects
+     - 0, ``txn_id[5:0]``
+   * - 3
+     - memory DAT flit that no outstanding read expects
+     - 0, ``txn_id[5:0]``
+
+Read data with errors is passed to the requester with the same ``resp_err`` per beat and is not
+filled into the SLC. The node does not see DMT data, so errors in it are the requester's. The
+unexpected memory flits of cases 2 and 3 are dropped.
 
 **Protocol errors.** The node drops or answers what it did not expect, and makes a protocol-error
 record with the code below in info bits [3:0].
@@ -1652,7 +1676,7 @@ record with the code below in info bits [3:0].
      - Response or data that the tracker does not expect
      - Dropped
    * - 3
-     - Response or data for no live tracker or queue entry
+     - Mesh response or data for no live tracker
      - Dropped
    * - 4
      - CleanUnique, MakeUnique, Evict or a copy-back from an I/O requester
