@@ -95,12 +95,22 @@
 #define SHN_ERR_ADDR_HI_MASK      0x0000FFFFu
 #define SHN_ERR_INFO_MASK         0x000000FFu
 
-/* Protocol error codes in SHN_ERR_INFO */
+/* Protocol error codes in SHN_ERR_INFO bits [3:0] */
 #define SHN_PERR_OPCODE           0x01u
-#define SHN_PERR_UNEXPECTED_RSP   0x02u
+#define SHN_PERR_UNEXPECTED       0x02u
 #define SHN_PERR_IDLE_TRACKER     0x03u
-#define SHN_PERR_UNEXPECTED_DAT   0x04u
+#define SHN_PERR_IO_SOURCE        0x04u
 #define SHN_PERR_LINK_OVERFLOW    0x05u
+#define SHN_PERR_ATOMIC           0x06u
+
+/* Memory error cases in SHN_ERR_INFO bits [7:6]; bits [5:0] hold an index */
+#define SHN_MERR_CASE_MASK        0xC0u
+#define SHN_MERR_CASE_SHIFT       6
+#define SHN_MERR_INDEX_MASK       0x3Fu
+#define SHN_MERR_READ_DATA        0u
+#define SHN_MERR_WRITE_COMP       1u
+#define SHN_MERR_UNEXPECTED_RSP   2u
+#define SHN_MERR_UNEXPECTED_DAT   3u
 
 /* Interrupts */
 #define SHN_IRQ_STATUS            0x0400u
