@@ -78,6 +78,8 @@ class Scoreboard:
         return live + recent + held + back_invs
 
     def retry(self, txn, flit, cycle):
+        if flit["src_id"] != self.node_id or flit["dbid"] != 0 or flit["qos"] != txn.qos:
+            self.fail(f"RetryAck {flit} for {txn}: src_id, dbid 0 or the request's QoS wrong")
         if flit["pcrd_type"] != txn.pcrd_type:
             self.fail(f"RetryAck for {txn} carries credit type {flit['pcrd_type']}, expected {txn.pcrd_type}")
         if txn.accepted:
@@ -103,6 +105,8 @@ class Scoreboard:
         """Starving waiters first (longest first), else the highest QoS class, else the oldest entry."""
         kind = flit["pcrd_type"]
         granted_class = flit["qos"]
+        if flit["src_id"] != self.node_id or flit["txn_id"] != 0 or flit["dbid"] != 0:
+            self.fail(f"PCrdGrant {flit} must come from the node with txn_id 0 and dbid 0")
         waiting = [t for t in self.waiting_retry if t.pcrd_type == kind]
         mine = [t for t in waiting if t.src == agent.nid and t.qos == granted_class]
         if not mine:
@@ -288,8 +292,8 @@ class Scoreboard:
             self.fail(f"{txn}: sent {name}, expected {plan.snoop_op}")
         if plan.forward and (flit["fwd_nid"] != txn.src or flit["fwd_txn_id"] != txn.txn_id):
             self.fail(f"{txn}: forwarding snoop {flit} names the wrong requester")
-        if flit["src_id"] != self.node_id:
-            self.fail(f"snoop {flit} src_id is not the node's ID {self.node_id:#x}")
+        if flit["src_id"] != self.node_id or flit["ret_to_src"] != 0:
+            self.fail(f"snoop {flit}: src_id must be the node's ID {self.node_id:#x} and ret_to_src 0")
         if flit["qos"] != txn.qos:
             self.fail(f"{txn}: snoop {flit} QoS differs from the request's {txn.qos}")
         plan.snooped.add(target)
