@@ -747,7 +747,7 @@ state carries the dirtiness instead.
      - Data error. An uncorrectable error was found in this beat, or memory reported one.
    * - 3
      - NDERR
-     - Non-data error. Unmapped address, illegal request or memory error on a write. No data was
+     - Non-data error. Unmapped address, illegal atomic or memory error on a write. No data was
        moved.
 
 .. list-table:: Protocol credit types, ``shn_pcrd_e``
@@ -1659,8 +1659,9 @@ Read data with errors is passed to the requester with the same ``resp_err`` per 
 filled into the SLC. The node does not see DMT data, so errors in it are the requester's. The
 unexpected memory flits of cases 2 and 3 are dropped.
 
-**Protocol errors.** The node drops or answers what it did not expect, and makes a protocol-error
-record with the code below in info bits [3:0].
+**Protocol errors.** The node drops what it did not expect and makes a protocol-error record with
+the code below in info bits [3:0]. A dropped request gets no answer, so its requester must not
+wait for one, and the request's REQ buffer entry is freed as usual.
 
 .. list-table:: Protocol error codes
    :header-rows: 1
@@ -1671,7 +1672,7 @@ record with the code below in info bits [3:0].
      - Action
    * - 1
      - Illegal request opcode
-     - Comp with NDERR, no other change
+     - Dropped without an answer, no other change
    * - 2
      - Response or data that the tracker does not expect
      - Dropped
@@ -1680,7 +1681,7 @@ record with the code below in info bits [3:0].
      - Dropped
    * - 4
      - CleanUnique, MakeUnique, Evict or a copy-back from an I/O requester
-     - Comp (CompDBIDResp for copy-backs, whose data is then dropped) with NDERR, no other change
+     - Dropped without an answer, no other change
    * - 5
      - Flit without a credit, or while link-up is low
      - Dropped
