@@ -16,9 +16,8 @@ Conventions
 -----------
 
 A *line* is 64 bytes, and the line address is PA[47:6], 42 bits. Every request except the atomics
-works on the whole line of its ``addr`` and ignores PA[5:0]. A
-*cluster* is a requester with node ID 0 to 31, and its ID is also its bit in the snoop filter
-presence vector. An *I/O requester* has a node ID from 32 to 63. *R* is the requester of the
+works on the whole line of its ``addr`` and ignores PA[5:0]. A *cluster* is a requester with node
+ID 0 to 31, and its ID is also its bit in the snoop filter presence vector. An *I/O requester* has a node ID from 32 to 63. *R* is the requester of the
 request being described. A flit field is written ``flit.field``. Cycles are cycles of ``clk_i``.
 "Sends" means that the flit is placed in the outbound channel, which may delay it for credits.
 
@@ -1538,8 +1537,9 @@ After reset region 0 maps every address to memory node 0.
      - WriteNoSnpPtl
      - Comp once the enabled bytes are written
 
-Every memory request has ``addr`` = the line address with PA[5:0] = 0, ``size`` = 6, the
-request's ``qos`` and ``part_id``, ``allow_retry`` = 1 and ``exp_comp_ack`` = 0. A DMT read for an
+Every memory request has ``addr`` = the line address with PA[5:0] = 0, ``size`` = 6, and the
+request's ``qos`` and ``part_id``. Every other field that the table does not name is 0, and memory
+nodes never answer RetryAck. A DMT read for an
 exclusive request has ``excl`` = 1, and the memory node then answers with ``resp_err`` = EXOK.
 Memory read data carries its poison bits, and a memory node reports an error in ``resp_err``
 (DERR on a beat, NDERR for the whole access). A memory node may send ReadReceipt, which the node
