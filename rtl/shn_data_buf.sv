@@ -145,6 +145,7 @@ module shn_data_buf
 
   assign dat_in_ready_o = !own_wr_valid || pool_wr_ready[P_OWN];
   assign dat_take = dat_in_valid_i && dat_in_ready_o;
+  // Write data and WriteDataCancel both come as two beats; the event follows the second
   assign wd_both = wd_seen_q[dat_trk][!dat_in_flit_i.data_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,7 +153,7 @@ module shn_data_buf
       wd_seen_q   <= '0;
       wd_poison_q <= '0;
     end else if (dat_take && !dat_bad) begin
-      if (dat_is_wdata && !wd_both) begin
+      if ((dat_is_wdata || dat_is_cancel) && !wd_both) begin
         wd_seen_q[dat_trk][dat_in_flit_i.data_id] <= 1'b1;
         wd_poison_q[dat_trk] <= (dat_in_flit_i.poison != '0);
       end else if (dat_is_wdata || dat_is_cancel) begin
@@ -183,7 +184,7 @@ module shn_data_buf
           resp: rsp_in_flit_i.resp,
           poison: 1'b0
       };
-      in_ev_valid_q[1] <= dat_take && !dat_bad && ((dat_is_wdata && wd_both) || dat_is_cancel);
+      in_ev_valid_q[1] <= dat_take && !dat_bad && (dat_is_wdata || dat_is_cancel) && wd_both;
       in_ev_q[1] <= '{
           trk: dat_trk,
           ev: dat_is_cancel ? EV_WDATA_CANCEL : EV_WDATA,
