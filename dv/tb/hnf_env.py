@@ -65,6 +65,12 @@ class HnfEnv:
         self.mem_dat_out = Outbound(dut, "mem_dat_out", "DAT", depth, rng, self._on_mem_dat_out,
                                     has_credits=False)
         self.outbound = [self.rsp_out, self.snp_out, self.dat_out, self.mem_req, self.mem_dat_out]
+        # TB_TRACE=1 writes every flit at the ports, with its cycle, to flits.log in the run folder
+        if os.environ.get("TB_TRACE") == "1":
+            trace = open("flits.log", "a")
+            trace.write(f"--- {self.seed}\n")
+            for link in self.inbound + self.outbound:
+                link.trace = trace
         self.mem_write_node = {}
         self.apb = Apb(dut, self.clock)
         self.qch = QChannel(dut, self.clock)

@@ -38,6 +38,7 @@ class Inbound:
         self.valid_q = 0
         self.gap = 0.0
         self.hold = False
+        self.trace = None
         self.sent = 0
         self.errors = []
         self.flitpend.value = 0
@@ -82,6 +83,8 @@ class Inbound:
             self.flit.value = word
             valid = 1
             self.sent += 1
+            if self.trace:
+                self.trace.write(f"{cycle + 1:8d} {self.name:12s} in  {unpack(self.channel, word)}\n")
             if callback:
                 callback(cycle + 1)
             if self.on_sent:
@@ -126,6 +129,7 @@ class Outbound:
         self.last_cycle = None
         self.lcrdv_q = None
         self.check_pending = True
+        self.trace = None
         self.lnkup.value = 0
         if self.lcrdv is not None:
             self.lcrdv.value = 0
@@ -169,6 +173,8 @@ class Outbound:
                         delay = self.rng.randint(1, 40)
                     self.to_return[pool].append(cycle + delay)
             self.received += 1
+            if self.trace:
+                self.trace.write(f"{cycle:8d} {self.name:12s} out {flit}\n")
             self.handler(flit, cycle)
         self.pend_q = pending or 0
 
