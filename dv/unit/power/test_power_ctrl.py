@@ -1,0 +1,438 @@
+"""Power controller: clock enables, Q-channel accept and deny, RAM power states, way-group sequences."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from shn_pkg import load
+
+PKG = load()
+P = PKG.params
+CFG = PKG.structs["shn_cfg_t"]
+LOCK = PKG.structs["shn_trk_lock_t"]
+
+N_UNIT = P["N_UNIT"]
+N_TRK = P["N_TRK"]
+N_WAYGRP = P["N_WAYGRP"]
+N_RAM_GRP = P["N_RAM_GRP"]
+SLC_SETS = P["SLC_SETS"]
+PWR_ON, PWR_RETAIN, PWR_OFF = P["PWR_ON"], P["PWR_RETAIN"], P["PWR_OFF"]
+ALL_TRK = (1 << N_TRK) - 1
+IDLE_LIMIT = 32
+
+
+class Bench:
+    """Drives the inputs from plain attributes each cycle and keeps a log of the outputs."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.cg_hold = 4
+        self.waygrp_off_req = 0
+        self.pwr_up_delay = 20
+        self.busy = 0
+        self.wake = 0
+        self.pulses = []
+        self.init_done = 1
+        self.trk_free = ALL_TRK
+        self.locks = {}
+        self.rx_empty = 0x1F
+        self.rx_pending = 0
+        self.tx_idle = 0x1F
+        self.wbq_empty = 1
+        self.wbq_grp_pending = 0
+        self.da_grp_pending = 0
+        self.scrub_active = 0
+        self.qreqn = 1
+        self.flush_ready_prob = 1.0
+        self.flush_latency = 3
+        self.blocked = {}
+        self.flush_results = []
+        self.flush_log = []
+        self.last_active = [None] * N_UNIT
+        self.errors = []
+        self.log = []
+        self.running = True
+
+    def cfg(self):
+        return CFG.pack(cg_hold=self.cg_hold, waygrp_off_req=self.waygrp_off_req,
+                        pwr_up_delay=self.pwr_up_delay)
+
+    def lock_word(self):
+        word = 0
+        for trk, way in self.locks.items():
+            word |= LOCK.pack(slc_valid=1, slc_set=trk, slc_way=way) << (LOCK.width * trk)
+        return word
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        dut.rst_ni.value = 0
+        self.drive()
+        dut.flush_done_valid_i.value = 0
+        dut.flush_done_whole_i.value = 0
+        dut.flush_ready_i.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.loop())
+
+    def drive(self):
+        dut = self.dut
+        dut.cfg_i.value = self.cfg()
+        busy = self.busy
+        wake = self.wake
+        for due, unit, kind in list(self.pulses):
+            if due == self.cycle:
+                if kind == "busy":
+                    busy |= 1 << unit
+                else:
+                    wake |= 1 << unit
+        self.now_busy = busy
+        self.now_wake = wake
+        dut.unit_busy_i.value = busy
+        dut.unit_wake_i.value = wake
+        dut.init_done_i.value = self.init_done
+        dut.trk_free_i.value = self.trk_free
+        dut.trk_lock_i.value = self.lock_word()
+        dut.rx_empty_i.value = self.rx_empty
+        dut.rx_pending_i.value = self.rx_pending
+        dut.tx_idle_i.value = self.tx_idle
+        dut.wbq_empty_i.value = self.wbq_empty
+        dut.wbq_grp_pending_i.value = self.wbq_grp_pending
+        dut.da_grp_pending_i.value = self.da_grp_pending
+        dut.scrub_active_i.value = self.scrub_active
+        dut.qreqn_i.value = self.qreqn
+
+    def expected_enable(self, unit):
+        """Busy or woken now, or within cg_hold cycles of the last such cycle."""
+        if (self.now_busy | self.now_wake) >> unit & 1:
+            return 1
+        last = self.last_active[unit]
+        return int(last is not None and self.cycle - last <= self.cg_hold)
+
+    async def loop(self):
+        dut = self.dut
+        while self.running:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            self.drive()
+
+            # Pipeline's flush client: takes passes, answers in order a few cycles later
+            ready = int(random.random() < self.flush_ready_prob)
+            dut.flush_ready_i.value = ready
+            result = None
+            if self.flush_results and self.flush_results[0][0] <= self.cycle:
+                result = self.flush_results.pop(0)
+            dut.flush_done_valid_i.value = int(result is not None)
+            dut.flush_done_whole_i.value = int(result[2]) if result else 0
+
+            await ReadOnly()
+            stopped = not int(dut.qacceptn_o.value)
+            enables = int(dut.cg_en_o.value)
+            for unit in range(N_UNIT):
+                expect = 0 if stopped else self.expected_enable(unit)
+                if (enables >> unit & 1) != expect:
+                    self.errors.append(f"cycle {self.cycle}: cg_en_o[{unit}] = {enables >> unit & 1}, "
+                                       f"expected {expect}")
+                if (self.now_busy | self.now_wake) >> unit & 1:
+                    self.last_active[unit] = self.cycle
+            if int(dut.flush_valid_o.value) and ready:
+                set_index = int(dut.flush_set_o.value)
+                group = int(dut.flush_grp_o.value)
+                tries = self.blocked.get(set_index, 0)
+                whole = tries == 0
+                if tries:
+                    self.blocked[set_index] = tries - 1
+                self.flush_results.append((self.cycle + self.flush_latency, set_index, whole, group))
+                self.flush_log.append((self.cycle, group, set_index, whole))
+            self.log.append(self.outputs())
+
+    def outputs(self):
+        dut = self.dut
+        return dict(
+            cycle=self.cycle,
+            qacceptn=int(dut.qacceptn_o.value),
+            qdeny=int(dut.qdeny_o.value),
+            qactive=int(dut.qactive_o.value),
+            ram=[(int(dut.ram_pwr_o.value) >> (2 * r)) & 3 for r in range(N_RAM_GRP)],
+            closed=int(dut.grp_closed_o.value),
+            off=int(dut.grp_off_o.value),
+            status=int(dut.status_o.value),
+            flush_active=int(dut.flush_active_o.value),
+            enables=int(dut.cg_en_o.value),
+        )
+
+    async def sample(self):
+        """The outputs in this cycle, read after every input of the cycle has settled."""
+        await ReadOnly()
+        return self.outputs()
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk_i)
+
+    def finish(self):
+        self.running = False
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+async def q_handshake(bench, limit=50):
+    """Lower qreqn, wait for accept or deny, raise it, wait for the return to run. Returns the answer."""
+    bench.qreqn = 0
+    answer = None
+    for _ in range(limit):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if not state["qacceptn"]:
+            answer = "accept"
+            break
+        if state["qdeny"]:
+            answer = "deny"
+            break
+    assert answer, "no answer to the Q-channel request"
+    stopped_view = dict(state)
+    await bench.cycles(3)
+    bench.qreqn = 1
+    for _ in range(limit):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if state["qacceptn"] and not state["qdeny"]:
+            return answer, stopped_view
+    raise AssertionError("Q-channel never returned to run")
+
+
+@cocotb.test()
+async def clock_enables(dut):
+    """Enables follow busy and wake, hold for cg_hold cycles, and every one is low within 32 idle cycles."""
+    random.seed(21)
+    bench = Bench(dut)
+    await bench.reset()
+    for hold in (0, 1, 4, 15):
+        bench.cg_hold = hold
+        await bench.cycles(2)
+        for _ in range(200):
+            for unit in range(N_UNIT):
+                if random.random() < 0.05:
+                    bench.pulses.append((bench.cycle + 1, unit, random.choice(("busy", "wake"))))
+            await bench.cycles(1)
+        # A long busy stretch on one unit, then silence everywhere
+        bench.busy = 1 << P["U_POC"]
+        await bench.cycles(10)
+        bench.busy = 0
+        bench.pulses = []
+        quiet_from = bench.cycle + 1
+        await bench.cycles(IDLE_LIMIT + 2)
+        state = await bench.sample()
+        lows = {}
+        for state in bench.log:
+            if state["cycle"] >= quiet_from:
+                for unit in range(N_UNIT):
+                    if unit not in lows and not (state["enables"] >> unit & 1):
+                        lows[unit] = state["cycle"] - quiet_from
+        assert len(lows) == N_UNIT and max(lows.values()) < IDLE_LIMIT, f"hold {hold}: enables low after {lows}"
+        assert state["enables"] == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def q_accept(dut):
+    """A quiet node accepts; while stopped every clock is off and every RAM retains; exit restores ON."""
+    random.seed(22)
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.cycles(IDLE_LIMIT)
+    state = await bench.sample()
+    assert state["ram"] == [PWR_ON] * N_RAM_GRP, "RAMs not ON after reset"
+    answer, stopped = await q_handshake(bench)
+    assert answer == "accept"
+    assert stopped["ram"] == [PWR_RETAIN] * N_RAM_GRP and stopped["enables"] == 0
+    assert state["ram"] == [PWR_ON] * N_RAM_GRP
+
+    # A flit arriving while stopped raises active at once, and its wake opens no clock until exit
+    bench.qreqn = 0
+    await bench.cycles(3)
+    bench.rx_pending = 0b00100
+    bench.wake = 1 << P["U_DBUF"]
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qacceptn"] == 0 and state["qactive"] == 1
+    assert state["enables"] == 0
+    await bench.cycles(1)
+    bench.qreqn = 1
+    await bench.cycles(2)
+    state = await bench.sample()
+    assert state["qacceptn"] == 1 and state["enables"] >> P["U_DBUF"] & 1
+    bench.rx_pending = 0
+    bench.wake = 0
+    await bench.cycles(IDLE_LIMIT)
+    bench.finish()
+
+
+@cocotb.test()
+async def q_deny(dut):
+    """Each reason to stay awake makes the node deny, including credits owed and a non-empty write-back queue."""
+    random.seed(23)
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.cycles(IDLE_LIMIT)
+    reasons = {
+        "tracker busy": ("trk_free", ALL_TRK & ~(1 << 37)),
+        "receive buffer holds a flit": ("rx_empty", 0b11101),
+        "credits owed on a channel": ("tx_idle", 0b10111),
+        "write-back queue not empty": ("wbq_empty", 0),
+        "initialization running": ("init_done", 0),
+        "scrub step in flight": ("scrub_active", 1),
+        "unit busy": ("busy", 1 << P["U_MEM"]),
+        "unit woken": ("wake", 1 << P["U_CFG"]),
+    }
+    for reason, (name, value) in reasons.items():
+        quiet = getattr(bench, name)
+        setattr(bench, name, value)
+        answer, view = await q_handshake(bench)
+        assert answer == "deny", f"{reason}: node answered {answer}"
+        assert view["qacceptn"] == 1
+        setattr(bench, name, quiet)
+        await bench.cycles(IDLE_LIMIT)
+        answer, _ = await q_handshake(bench)
+        assert answer == "accept", f"after {reason} cleared the node answered {answer}"
+    # Active follows the flit-pending inputs and busy trackers
+    bench.trk_free = ALL_TRK & ~1
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"] == 1
+    await bench.cycles(1)
+    bench.trk_free = ALL_TRK
+    bench.rx_pending = 0b10000
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"] == 1
+    await bench.cycles(1)
+    bench.rx_pending = 0
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"] == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def way_group_down_and_up(dut):
+    """Close, wait for locks, flush with replays of sets not flushed whole, drain, OFF, then wake after the delay."""
+    random.seed(24)
+    bench = Bench(dut)
+    bench.flush_ready_prob = 0.7
+    await bench.reset()
+    group = 2
+    # A hit holds way 9 (group 2) and a fill holds way 3 (group 0)
+    bench.locks = {5: 9, 6: 3}
+    bench.trk_free = ALL_TRK & ~((1 << 5) | (1 << 6))
+    bench.blocked = {17: 1, 600: 2, 1999: 1}
+    bench.waygrp_off_req = 1 << group
+    await bench.cycles(40)
+    state = await bench.sample()
+    assert state["closed"] >> group & 1, "group not closed to allocation"
+    assert not bench.flush_log, "flush started while a tracker held a way of the group"
+    assert state["ram"][group] == PWR_ON
+    answer, _ = await q_handshake(bench)
+    assert answer == "deny", "Q-channel accepted during a power-down"
+
+    await bench.cycles(1)
+    bench.locks = {6: 3}
+    bench.trk_free = ALL_TRK & ~(1 << 6)
+    bench.wbq_grp_pending = 1 << group
+    bench.da_grp_pending = 1 << group
+    for _ in range(20 * SLC_SETS):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if bench.flush_log and not state["flush_active"]:
+            break
+    assert not state["flush_active"], "flush walk never finished"
+    assert all(g == group for _, g, _, _ in bench.flush_log)
+    flushed = {s for _, _, s, _ in bench.flush_log}
+    assert flushed == set(range(SLC_SETS)), "some sets were never flushed"
+    # Every set's last result was whole, and the failed ones were walked again
+    last_whole = {}
+    for _, _, set_index, whole in bench.flush_log:
+        last_whole[set_index] = whole
+    assert all(last_whole.values())
+    again = [s for _, _, s, _ in bench.flush_log[SLC_SETS:]]
+    assert {17, 600, 1999} <= set(again) and len(again) <= 3 * (1999 - 17 + 1)
+
+    # Still drained by the write-back queue and the data array
+    await bench.cycles(30)
+    state = await bench.sample()
+    assert state["off"] == 0 and state["ram"][group] == PWR_ON
+    await bench.cycles(1)
+    bench.wbq_grp_pending = 0
+    await bench.cycles(10)
+    state = await bench.sample()
+    assert state["off"] == 0, "group went OFF with data-array work pending"
+    await bench.cycles(1)
+    bench.da_grp_pending = 0
+    await bench.cycles(4)
+    state = await bench.sample()
+    assert state["off"] == 1 << group and state["ram"][group] == PWR_OFF and state["status"] == 0
+    assert state["ram"][:N_WAYGRP] == [PWR_OFF if g == group else PWR_ON for g in range(N_WAYGRP)]
+
+    # Stopped with a group OFF: that group stays OFF, the others retain
+    bench.locks = {}
+    bench.trk_free = ALL_TRK
+    await bench.cycles(IDLE_LIMIT)
+    answer, view = await q_handshake(bench)
+    assert answer == "accept"
+    assert view["ram"] == [PWR_OFF if g == group else PWR_RETAIN for g in range(N_RAM_GRP)]
+
+    # Power up after the programmed delay
+    await bench.cycles(2)
+    bench.waygrp_off_req = 0
+    dropped = bench.cycle
+    for _ in range(bench.pwr_up_delay + 10):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if state["ram"][group] == PWR_ON:
+            break
+    on_at = state["cycle"]
+    assert bench.pwr_up_delay <= on_at - dropped <= bench.pwr_up_delay + 3, \
+        f"group ON {on_at - dropped} cycles after the request dropped, delay {bench.pwr_up_delay}"
+    assert state["off"] == 0 and state["closed"] == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def way_group_abort(dut):
+    """Software takes the request back during the flush: the walk stops and the group reopens."""
+    random.seed(25)
+    bench = Bench(dut)
+    await bench.reset()
+    bench.waygrp_off_req = 0b0001
+    await bench.cycles(200)
+    assert bench.outputs()["flush_active"]
+    bench.waygrp_off_req = 0
+    await bench.cycles(20)
+    state = await bench.sample()
+    assert not state["flush_active"] and state["closed"] == 0 and state["off"] == 0
+    issued = len(bench.flush_log)
+    assert 150 < issued < 250
+    await bench.cycles(20)
+    assert len(bench.flush_log) == issued, "flush passes after the walk stopped"
+    bench.finish()
+
+
+@cocotb.test()
+async def two_groups(dut):
+    """Two groups asked down together are flushed one after the other and both go OFF."""
+    random.seed(26)
+    bench = Bench(dut)
+    await bench.reset()
+    bench.waygrp_off_req = 0b1010
+    for _ in range(6 * SLC_SETS):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if state["off"] == 0b1010:
+            break
+    assert state["off"] == 0b1010
+    groups = [g for _, g, _, _ in bench.flush_log]
+    assert groups == [1] * SLC_SETS + [3] * SLC_SETS
+    bench.finish()
