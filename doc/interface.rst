@@ -1729,8 +1729,9 @@ clock.
 **Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber takes one step every
 ``SCRUB_INTERVAL`` cycles (0 acts as 1), walking the SLC sets in order and wrapping. A step reads
 and rewrites every valid, unlocked way of its set in the powered-up groups, corrects single-bit
-errors and poisons double-bit ones, with records as above. Flush and scrub passes get a pipeline
-slot at least once every ``FLUSH_RATE`` cycles while they wait (0 acts as 1).
+errors and poisons double-bit ones, with records as above. Flush and scrub passes yield to
+tracker passes, except that one that has waited ``FLUSH_RATE`` cycles takes the next slot. A value
+of 0 turns this guarantee off.
 
 **Q-channel.** The node follows the usual four-phase handshake, and it starts in the run state
 with ``qacceptn_o`` high.
@@ -1826,11 +1827,12 @@ value (and a W1C lane clears nothing).
    * - 0x001C
      - ``FLUSH_RATE``
      - RW
-     - [7:0] minimum rate of flush and scrub passes, one per this many cycles, reset 0x10
+     - [7:0] cycles a flush or scrub pass waits at most for the pipeline (0: no limit), reset
+       0x10
    * - 0x0020
      - ``BW_WINDOW``
      - RW
-     - [15:0] bandwidth window in cycles, reset 0x0400
+     - [15:0] bandwidth window in cycles (0 acts as 1), reset 0x0400
    * - 0x0024
      - ``PWR_UP_DELAY``
      - RW
