@@ -65,13 +65,38 @@ module shn_pipe_decide
   assign unique_other = sf_hit_i && sf_entry_i.unique_flag && (others != '0);
   assign shared_other = (others != '0) && !unique_other;
 
+  // Kinds of request in the decision table
+  logic      complete;
+  logic      read_coherent;
+  logic      read_once;
+  logic      full_copy_back;
+  shn_dsrc_e mem_src;
+  shn_dsrc_e home_src;
+
+  assign complete = (pass_i.kind == PASS_COMPLETE);
+  assign read_coherent = (pass_i.cls == CLS_READ) && is_cluster;
+  assign read_once = (pass_i.cls == CLS_READ_ONCE) || ((pass_i.cls == CLS_READ) && !is_cluster);
+  assign full_copy_back = (pass_i.opcode != REQ_WRITE_BACK_PTL);
+  assign mem_src = dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE;
+  assign home_src = slc_hit_i ? DSRC_SLC : mem_src;
+
+  // What the SLC keeps of the line buffer's data
+  typedef enum logic [1:0] {
+    KEEP_NONE    = 2'd0,
+    KEEP_CLEAN   = 2'd1,
+    KEEP_DIRTY   = 2'd2,
+    KEEP_PARTIAL = 2'd3
+  } keep_e;
+
   // Plan before replay checks
   shn_pass_res_t             plan;
+  keep_e                     keep;
   logic                      touch;
   logic                      fill;
   logic                      fill_dirty;
   logic                      mark_dirty;
   logic                      sf_write;
+  logic                      sf_remove;
   logic          [WAY_W-1:0] sf_way;
   shn_sf_entry_t             sf_entry;
   logic                      need_sf_alloc;
@@ -91,11 +116,15 @@ module shn_pipe_decide
     plan.sf_set     = sf_set_i;
     plan.grant      = '{pass_dirty: 1'b0, state: ST_I};
     plan.resp_err   = ERR_OK;
+    plan.slc_hit    = slc_hit_i;
+    plan.slc_dirty  = slc_hit_i && slc_hit_entry_i.dirty;
+    keep            = KEEP_NONE;
     touch           = 1'b0;
     fill            = 1'b0;
     fill_dirty      = 1'b0;
     mark_dirty      = 1'b0;
     sf_write        = 1'b0;
+    sf_remove       = 1'b0;
     sf_way          = sf_hit_i ? sf_way_i : sf_vic_way_i;
     sf_entry        = '0;
     need_sf_alloc   = 1'b0;
@@ -106,112 +135,164 @@ module shn_pipe_decide
     part_dec        = 1'b0;
     excl_set        = 1'b0;
 
-    unique case ({
-      pass_i.cls, pass_i.kind == PASS_COMPLETE
-    })
+    // A completing pass keeps the locks of the deciding pass
+    if (complete) begin
+      plan.slc_lock = own_lock_i.slc_valid;
+      plan.slc_way  = own_lock_i.slc_way;
+      plan.sf_lock  = own_lock_i.sf_valid;
+      plan.sf_way   = own_lock_i.sf_way;
+    end
 
-      // Reads: ReadShared, ReadClean and their exclusive forms
-      {
-        CLS_READ, 1'b0
-      } : begin
-        plan.grant.state = ST_SC;
-        plan.resp_err    = pass_i.excl ? ERR_EXOK : ERR_OK;
-        excl_set         = pass_i.excl && is_cluster;
-        plan.slc_hit     = slc_hit_i;
-        plan.slc_dirty   = slc_hit_i && slc_hit_entry_i.dirty;
-        plan.slc_lock    = slc_hit_i;
-        plan.slc_way     = slc_hit_way_i;
+    if (read_coherent && !complete) begin
+      // ReadShared, ReadClean and their exclusive forms from a cluster
+      plan.grant.state = ST_SC;
+      plan.resp_err    = pass_i.excl ? ERR_EXOK : ERR_OK;
+      excl_set         = pass_i.excl;
+      plan.slc_lock    = slc_hit_i;
+      plan.slc_way     = slc_hit_way_i;
+      if (unique_other) begin
+        // Forwarded data cannot carry EXOK, so an exclusive read takes the plain snoop
+        plan.snp_valid     = 1'b1;
+        plan.snp_targets   = others;
+        plan.snp_fwd       = dct_en_i && !pass_i.excl && $onehot(others);
+        plan.snp_op        = plan.snp_fwd ? SNP_SHARED_FWD : SNP_SHARED;
+        plan.dsrc          = DSRC_SNOOP;
+        plan.dsrc_fallback = home_src;
+        plan.complete_pass = 1'b1;
+      end else if (slc_hit_i) begin
+        plan.dsrc = DSRC_SLC;
+        touch     = 1'b1;
+      end else if (pass_i.instr && instr_alloc_en_i) begin
+        plan.dsrc = DSRC_MEM_NODE;
+        keep      = KEEP_CLEAN;
+      end else begin
+        plan.dsrc = mem_src;
+        if (!shared_other && (pass_i.opcode == REQ_READ_SHARED)) begin
+          plan.grant.state = ST_UC;
+        end
+      end
+      sf_write             = 1'b1;
+      need_sf_alloc        = !sf_hit_i;
+      sf_entry.valid       = 1'b1;
+      sf_entry.tag         = shn_sf_tag(pass_i.line);
+      sf_entry.presence    = others | req_bit;
+      sf_entry.unique_flag = (plan.grant.state == ST_UC);
+      sf_entry.nru         = 1'b1;
 
-        if (unique_other) begin
-          plan.snp_valid     = 1'b1;
-          plan.snp_targets   = others;
-          plan.snp_fwd       = dct_en_i && $onehot(others);
-          plan.snp_op        = plan.snp_fwd ? SNP_SHARED_FWD : SNP_SHARED;
-          plan.dsrc          = DSRC_SNOOP;
-          plan.dsrc_fallback = slc_hit_i ? DSRC_SLC : (dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE);
-          plan.complete_pass = 1'b1;
-        end else if (slc_hit_i) begin
-          plan.dsrc = DSRC_SLC;
-          touch     = 1'b1;
+    end else if (read_coherent) begin
+      // Dirty data of the unique holder stays with the node
+      if (pass_i.data_in_lb && pass_i.data_dirty) begin
+        keep = KEEP_DIRTY;
+      end
+
+    end else if (read_once && !complete) begin
+      // ReadOnce, and the coherent reads of an I/O requester
+      plan.slc_lock = slc_hit_i;
+      plan.slc_way  = slc_hit_way_i;
+      plan.sf_lock  = sf_hit_i;
+      plan.sf_way   = sf_way_i;
+      if (unique_other) begin
+        plan.snp_valid     = 1'b1;
+        plan.snp_targets   = others;
+        plan.snp_op        = SNP_ONCE;
+        plan.dsrc          = DSRC_SNOOP;
+        plan.dsrc_fallback = home_src;
+      end else begin
+        plan.dsrc = home_src;
+        touch     = slc_hit_i;
+      end
+
+    end else if ((pass_i.cls == CLS_READ_NOSNP) && !complete) begin
+      plan.slc_lock = slc_hit_i;
+      plan.slc_way  = slc_hit_way_i;
+      plan.dsrc     = home_src;
+      touch         = slc_hit_i;
+
+    end else if ((pass_i.cls == CLS_EVICT) && !complete) begin
+      sf_remove = is_cluster;
+
+    end else if (pass_i.cls == CLS_COPY_BACK) begin
+      // The deciding pass only answers; the data decides the outcome at the completing pass
+      if (!complete) begin
+        plan.complete_pass = 1'b1;
+      end else if (pass_i.data_in_lb) begin
+        if (!full_copy_back) begin
+          keep = KEEP_PARTIAL;
+        end else if (pass_i.data_dirty) begin
+          keep = KEEP_DIRTY;
         end else begin
-          if (!shared_other && is_cluster && (pass_i.opcode == REQ_READ_SHARED)) begin
-            plan.grant.state = ST_UC;
-          end
-          if (pass_i.instr && instr_alloc_en_i) begin
-            plan.dsrc = DSRC_MEM_NODE;
-            if (slc_vic_found_i) begin
-              fill            = 1'b1;
-              plan.fill       = 1'b1;
-              plan.slc_lock   = 1'b1;
-              plan.slc_way    = slc_vic_way_i;
-              part_inc        = 1'b1;
-              need_slc_victim = slc_vic_entry_i.valid;
-              part_dec        = slc_vic_entry_i.valid;
-              if (slc_vic_entry_i.valid && slc_vic_entry_i.dirty) begin
-                plan.evict_dirty = 1'b1;
-                need_wbq         = 1'b1;
-                wbq_victim       = 1'b1;
-              end
-            end
-          end else begin
-            plan.dsrc = dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE;
-          end
+          keep = KEEP_CLEAN;
         end
-
-        // SF: the requester joins, the unique flag follows the grant
-        if (is_cluster) begin
-          sf_write             = 1'b1;
-          need_sf_alloc        = !sf_hit_i;
-          plan.sf_lock         = 1'b1;
-          plan.sf_way          = sf_way;
-          sf_entry.valid       = 1'b1;
-          sf_entry.tag         = shn_sf_tag(pass_i.line);
-          sf_entry.presence    = others | req_bit;
-          sf_entry.unique_flag = (plan.grant.state == ST_UC);
-          sf_entry.nru         = 1'b1;
-        end
+        sf_remove = is_cluster && (pass_i.opcode != REQ_WRITE_CLEAN_FULL);
       end
 
-      // Read completion: keep dirty snoop data in the SLC, or send it to memory
-      {
-        CLS_READ, 1'b1
-      } : begin
-        plan.slc_lock = own_lock_i.slc_valid;
-        plan.slc_way  = own_lock_i.slc_way;
-        plan.sf_lock  = own_lock_i.sf_valid;
-        plan.sf_way   = own_lock_i.sf_way;
-        plan.slc_hit  = slc_hit_i;
-        if (pass_i.data_in_lb && pass_i.data_dirty) begin
-          if (slc_hit_i) begin
-            plan.fill     = 1'b1;
-            plan.slc_lock = 1'b1;
-            plan.slc_way  = slc_hit_way_i;
-            mark_dirty    = 1'b1;
-          end else if (slc_vic_found_i) begin
-            fill            = 1'b1;
-            fill_dirty      = 1'b1;
-            plan.fill       = 1'b1;
-            plan.slc_lock   = 1'b1;
-            plan.slc_way    = slc_vic_way_i;
-            part_inc        = 1'b1;
-            need_slc_victim = slc_vic_entry_i.valid;
-            part_dec        = slc_vic_entry_i.valid;
-            if (slc_vic_entry_i.valid && slc_vic_entry_i.dirty) begin
-              plan.evict_dirty = 1'b1;
-              need_wbq         = 1'b1;
-              wbq_victim       = 1'b1;
-            end
-          end else begin
-            plan.mem_write = 1'b1;
-            need_wbq       = 1'b1;
-          end
+    end else if ((pass_i.cls == CLS_BACK_INV) && complete) begin
+      // Dirty data of a back-invalidated line goes to memory
+      if (pass_i.data_in_lb && pass_i.data_dirty) begin
+        plan.mem_write = 1'b1;
+        need_wbq       = 1'b1;
+      end
+    end
+
+    // The requester leaves the SF entry; an entry left empty is invalidated
+    if (sf_remove && sf_hit_i && ((sf_entry_i.presence & req_bit) != '0)) begin
+      sf_write     = 1'b1;
+      plan.sf_lock = 1'b1;
+      plan.sf_way  = sf_way_i;
+      if (others != '0) begin
+        sf_entry.valid    = 1'b1;
+        sf_entry.tag      = sf_entry_i.tag;
+        sf_entry.presence = others;
+        sf_entry.nru      = 1'b1;
+      end
+    end
+    if (sf_write && !sf_remove) begin
+      plan.sf_lock = 1'b1;
+      plan.sf_way  = sf_way;
+    end
+
+    // Data kept in the SLC: the line's own way on a hit, else a victim, else memory if dirty
+    unique case (keep)
+      KEEP_DIRTY, KEEP_PARTIAL: begin
+        if (slc_hit_i) begin
+          plan.fill     = 1'b1;
+          plan.slc_lock = 1'b1;
+          plan.slc_way  = slc_hit_way_i;
+          mark_dirty    = 1'b1;
+        end else if (slc_vic_found_i && (keep == KEEP_DIRTY)) begin
+          fill       = 1'b1;
+          fill_dirty = 1'b1;
+        end else begin
+          plan.mem_write = 1'b1;
+          need_wbq       = 1'b1;
         end
       end
-
-      // Classes not decided here yet pass through with no action
-      default: begin
+      KEEP_CLEAN: begin
+        if (slc_hit_i) begin
+          // Clean data leaves a dirty line as it is
+          plan.fill     = !slc_hit_entry_i.dirty;
+          plan.slc_lock = 1'b1;
+          plan.slc_way  = slc_hit_way_i;
+        end else if (slc_vic_found_i) begin
+          fill = 1'b1;
+        end
       end
+      default: ;
     endcase
+
+    if (fill) begin
+      plan.fill       = 1'b1;
+      plan.slc_lock   = 1'b1;
+      plan.slc_way    = slc_vic_way_i;
+      part_inc        = 1'b1;
+      need_slc_victim = slc_vic_entry_i.valid;
+      part_dec        = slc_vic_entry_i.valid;
+      if (slc_vic_entry_i.valid && slc_vic_entry_i.dirty) begin
+        plan.evict_dirty = 1'b1;
+        need_wbq         = 1'b1;
+        wbq_victim       = 1'b1;
+      end
+    end
 
     plan.wbq_idx = wbq_idx_i;
   end
@@ -223,7 +304,7 @@ module shn_pipe_decide
 
   always_comb begin
     replay = RPL_NONE;
-    if ((pass_i.kind != PASS_COMPLETE) && wbq_hit_i) begin
+    if (!complete && (pass_i.cls != CLS_EVICT) && wbq_hit_i) begin
       replay = RPL_WBQ_HIT;
     end else if (sf_alloc_full && sf_vic_none_i) begin
       replay = RPL_WAYS_LOCKED;

@@ -570,12 +570,15 @@ module shn_tag_pipe
 
   // Events
   logic p3_lookup;
+  logic p3_read;
+
+  assign p3_read = p3_q.pass.cls inside {CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP, CLS_READ_UNIQUE};
 
   assign p3_lookup = p3_poc && (dec_res.replay == RPL_NONE) && (p3_q.pass.kind != PASS_COMPLETE);
   assign evt_hit_o = p3_lookup && p3_q.hit;
   assign evt_miss_o = p3_lookup && !p3_q.hit;
-  assign evt_read_hit_o = evt_hit_o && (p3_q.pass.cls == CLS_READ);
-  assign evt_read_miss_o = evt_miss_o && (p3_q.pass.cls == CLS_READ);
+  assign evt_read_hit_o = evt_hit_o && p3_read;
+  assign evt_read_miss_o = evt_miss_o && p3_read;
   assign evt_fill_o = p3_poc && dec_res.fill;
   assign evt_evict_o = p3_poc && dec_evict;
   assign evt_sf_alloc_o = p3_poc && dec_sf_alloc;

@@ -7,12 +7,15 @@ N_CLUSTER = 32
 WAYS_PER_GRP = 4
 
 # Encodings from the shared package
-CLS_READ = 0
+CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP = 0, 1, 2
+CLS_EVICT, CLS_COPY_BACK, CLS_BACK_INV = 5, 6, 11
 PASS_FIRST, PASS_COMPLETE, PASS_REPLAY = 0, 1, 2
-REQ_READ_SHARED, REQ_READ_CLEAN = 0x01, 0x02
+REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_ONCE, REQ_READ_NO_SNP = 0x01, 0x02, 0x03, 0x04
+REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL = 0x0B, 0x0C, 0x0D
+REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL = 0x0E, 0x0F
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 ERR_OK, ERR_EXOK = 0, 1
-SNP_SHARED, SNP_SHARED_FWD = 0x1, 0x8
+SNP_SHARED, SNP_ONCE, SNP_SHARED_FWD = 0x1, 0x3, 0x8
 DSRC_NONE, DSRC_SLC, DSRC_MEM_DMT, DSRC_MEM_NODE, DSRC_SNOOP = 0, 1, 2, 3, 4
 RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB = range(7)
 
@@ -225,7 +228,97 @@ class PipeModel:
         need_sf_alloc = need_slc_victim = need_wbq = wbq_victim = False
         slc_change = None
 
-        def fill_plan(dirty):
+        complete = p["kind"] == PASS_COMPLETE
+        others = (sf_entry["presence"] & ~mine) if sf_hit else 0
+        unique_other = sf_hit and sf_entry["unique_flag"] and others != 0
+        shared_other = others != 0 and not unique_other
+        mem_src = DSRC_MEM_DMT if self.dmt_en else DSRC_MEM_NODE
+        home_src = DSRC_SLC if slc_hit else mem_src
+        read_coherent = p["cls"] == CLS_READ and is_cluster
+        read_once = p["cls"] == CLS_READ_ONCE or (p["cls"] == CLS_READ and not is_cluster)
+        keep = None
+        sf_remove = False
+        if complete:
+            own = env["own_lock"]
+            res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
+                       sf_lock=own["sf_valid"], sf_way=own["sf_way"])
+        res["slc_hit"] = int(slc_hit)
+        res["slc_dirty"] = int(slc_hit and slc_row[slc_way]["dirty"])
+
+        if read_coherent and not complete:
+            res["grant"] = ST_SC
+            res["resp_err"] = ERR_EXOK if p["excl"] else ERR_OK
+            out.excl_set = bool(p["excl"])
+            if slc_hit:
+                res.update(slc_lock=1, slc_way=slc_way)
+            if unique_other:
+                fwd = self.dct_en and not p["excl"] and bin(others).count("1") == 1
+                res.update(snp_valid=1, snp_targets=others, snp_fwd=int(fwd),
+                           snp_op=SNP_SHARED_FWD if fwd else SNP_SHARED, dsrc=DSRC_SNOOP,
+                           dsrc_fallback=home_src, complete_pass=1)
+            elif slc_hit:
+                res["dsrc"] = DSRC_SLC
+                if slc_row[slc_way]["rrip"] != 0:
+                    slc_change = ("touch", slc_way)
+            elif p["instr"] and self.instr_alloc_en:
+                # Instruction fill: through a line buffer, SC because the SLC keeps a copy
+                res["dsrc"] = DSRC_MEM_NODE
+                keep = "clean"
+            else:
+                res["dsrc"] = mem_src
+                if not shared_other and p["opcode"] == REQ_READ_SHARED:
+                    res["grant"] = ST_UC
+            need_sf_alloc = not sf_hit
+            way = sf_way if sf_hit else self.sf.victim(line, env["sf_lock"])[2]
+            res.update(sf_lock=1, sf_way=way if way is not None else 0)
+            out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=others | mine,
+                                       unique_flag=int(res["grant"] == ST_UC), nru=1))
+        elif read_coherent:
+            if p["data_in_lb"] and p["data_dirty"]:
+                keep = "dirty"
+        elif read_once and not complete:
+            if slc_hit:
+                res.update(slc_lock=1, slc_way=slc_way)
+            if sf_hit:
+                res.update(sf_lock=1, sf_way=sf_way)
+            if unique_other:
+                res.update(snp_valid=1, snp_targets=others, snp_op=SNP_ONCE, dsrc=DSRC_SNOOP,
+                           dsrc_fallback=home_src)
+            else:
+                res["dsrc"] = home_src
+                if slc_hit and slc_row[slc_way]["rrip"] != 0:
+                    slc_change = ("touch", slc_way)
+        elif p["cls"] == CLS_READ_NOSNP and not complete:
+            if slc_hit:
+                res.update(slc_lock=1, slc_way=slc_way)
+                if slc_row[slc_way]["rrip"] != 0:
+                    slc_change = ("touch", slc_way)
+            res["dsrc"] = home_src
+        elif p["cls"] == CLS_EVICT and not complete:
+            sf_remove = is_cluster
+        elif p["cls"] == CLS_COPY_BACK:
+            if not complete:
+                res["complete_pass"] = 1
+            elif p["data_in_lb"]:
+                if p["opcode"] == REQ_WRITE_BACK_PTL:
+                    keep = "partial"
+                else:
+                    keep = "dirty" if p["data_dirty"] else "clean"
+                sf_remove = is_cluster and p["opcode"] != REQ_WRITE_CLEAN_FULL
+        elif p["cls"] == CLS_BACK_INV and complete:
+            if p["data_in_lb"] and p["data_dirty"]:
+                res["mem_write"] = 1
+                need_wbq = True
+
+        if sf_remove and sf_hit and sf_entry["presence"] & mine:
+            res.update(sf_lock=1, sf_way=sf_way)
+            if others:
+                entry = dict(sf_entry, presence=others, unique_flag=0, nru=1)
+            else:
+                entry = SfModel.empty()
+            out.sf_update = (sf_way, entry)
+
+        def allocate(dirty):
             nonlocal need_slc_victim, need_wbq, wbq_victim, slc_change
             res.update(fill=1, slc_lock=1, slc_way=vic_way)
             victim = slc_row[vic_way]
@@ -238,59 +331,21 @@ class PipeModel:
                     res["evict_dirty"] = 1
                     need_wbq = wbq_victim = True
 
-        if p["cls"] == CLS_READ and p["kind"] != PASS_COMPLETE:
-            res["grant"] = ST_SC
-            res["resp_err"] = ERR_EXOK if p["excl"] else ERR_OK
-            out.excl_set = bool(p["excl"]) and is_cluster
-            res["slc_hit"] = int(slc_hit)
-            res["slc_dirty"] = int(slc_hit and slc_row[slc_way]["dirty"])
+        if keep in ("dirty", "partial"):
             if slc_hit:
-                res.update(slc_lock=1, slc_way=slc_way)
-            others = (sf_entry["presence"] & ~mine) if sf_hit else 0
-            unique_other = sf_hit and sf_entry["unique_flag"] and others != 0
-            shared_other = others != 0 and not unique_other
-            if unique_other:
-                fwd = self.dct_en and bin(others).count("1") == 1
-                res.update(snp_valid=1, snp_targets=others, snp_fwd=int(fwd),
-                           snp_op=SNP_SHARED_FWD if fwd else SNP_SHARED, dsrc=DSRC_SNOOP,
-                           complete_pass=1,
-                           dsrc_fallback=DSRC_SLC if slc_hit else
-                           (DSRC_MEM_DMT if self.dmt_en else DSRC_MEM_NODE))
-            elif slc_hit:
-                res["dsrc"] = DSRC_SLC
-                if slc_row[slc_way]["rrip"] != 0:
-                    slc_change = ("touch", slc_way)
+                res.update(fill=1, slc_lock=1, slc_way=slc_way)
+                if not slc_row[slc_way]["dirty"]:
+                    slc_change = ("dirty", slc_way)
+            elif vic_way is not None and keep == "dirty":
+                allocate(dirty=1)
             else:
-                if not shared_other and is_cluster and p["opcode"] == REQ_READ_SHARED:
-                    res["grant"] = ST_UC
-                if p["instr"] and self.instr_alloc_en:
-                    res["dsrc"] = DSRC_MEM_NODE
-                    if vic_way is not None:
-                        fill_plan(dirty=0)
-                else:
-                    res["dsrc"] = DSRC_MEM_DMT if self.dmt_en else DSRC_MEM_NODE
-            if is_cluster:
-                need_sf_alloc = not sf_hit
-                full, none, free_way = self.sf.victim(line, env["sf_lock"])
-                way = sf_way if sf_hit else free_way
-                res.update(sf_lock=1, sf_way=way if way is not None else 0)
-                out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line),
-                                           presence=others | mine,
-                                           unique_flag=int(res["grant"] == ST_UC), nru=1))
-        elif p["cls"] == CLS_READ:
-            own = env["own_lock"]
-            res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
-                       sf_lock=own["sf_valid"], sf_way=own["sf_way"], slc_hit=int(slc_hit))
-            if p["data_in_lb"] and p["data_dirty"]:
-                if slc_hit:
-                    res.update(fill=1, slc_lock=1, slc_way=slc_way)
-                    if not slc_row[slc_way]["dirty"]:
-                        slc_change = ("dirty", slc_way)
-                elif vic_way is not None:
-                    fill_plan(dirty=1)
-                else:
-                    res["mem_write"] = 1
-                    need_wbq = True
+                res["mem_write"] = 1
+                need_wbq = True
+        elif keep == "clean":
+            if slc_hit:
+                res.update(fill=int(not slc_row[slc_way]["dirty"]), slc_lock=1, slc_way=slc_way)
+            elif vic_way is not None:
+                allocate(dirty=0)
 
         # Replay causes, first match wins
         sf_full = need_sf_alloc and self.sf.victim(line, env["sf_lock"])[0]
@@ -301,7 +356,7 @@ class PipeModel:
         slc_vic_line = geo.slc_line(slc_set, slc_row[vic_way]["tag"]) if need_slc_victim else None
         busy = env["busy_lines"]
         replay = RPL_NONE
-        if p["kind"] != PASS_COMPLETE and line in env["wbq_lines"]:
+        if not complete and p["cls"] != CLS_EVICT and line in env["wbq_lines"]:
             replay = RPL_WBQ_HIT
         elif sf_none:
             replay = RPL_WAYS_LOCKED

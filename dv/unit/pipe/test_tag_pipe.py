@@ -28,6 +28,11 @@ LINE_W = P["LINE_W"]
 WBQ_IDX = 5
 IO_NODE = 40
 ALL_WAYS = (1 << 16) - 1
+CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
+            M.REQ_READ_ONCE: M.CLS_READ_ONCE, M.REQ_READ_NO_SNP: M.CLS_READ_NOSNP,
+            M.REQ_EVICT: M.CLS_EVICT, M.REQ_WRITE_BACK_FULL: M.CLS_COPY_BACK,
+            M.REQ_WRITE_EVICT_FULL: M.CLS_COPY_BACK, M.REQ_WRITE_CLEAN_FULL: M.CLS_COPY_BACK,
+            M.REQ_WRITE_BACK_PTL: M.CLS_COPY_BACK}
 INIT_CYCLES = max(P["SLC_SETS"] // P["SLC_BANKS"], P["SF_SETS"] // P["SF_BANKS"]) + 20
 
 
@@ -55,6 +60,7 @@ class Bench:
         self.wbq_full = 0
         self.bi_avail = 1
         self.coverage = set()
+        self.outcomes = set()
         self.replays = {}
         self.cycle = 0
 
@@ -128,8 +134,9 @@ class Bench:
 
     @staticmethod
     def make_pass(trk, line, src_id, opcode=M.REQ_READ_SHARED, kind=M.PASS_FIRST, excl=0,
-                  instr=0, part_id=0, has_lb=0, lb=0, data_in_lb=0, data_dirty=0):
-        return dict(trk=trk, kind=kind, cls=M.CLS_READ, opcode=opcode, line=line, src_id=src_id,
+                  instr=0, part_id=0, has_lb=0, lb=0, data_in_lb=0, data_dirty=0, cls=None):
+        cls = CLASS_OF[opcode] if cls is None else cls
+        return dict(trk=trk, kind=kind, cls=cls, opcode=opcode, line=line, src_id=src_id,
                     part_id=part_id, excl=excl, instr=instr, has_lb=has_lb, lb=lb,
                     data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0)
 
@@ -212,8 +219,16 @@ class Bench:
         assert self.cycle - accepted == 3, f"result {self.cycle - accepted} cycles after the pass"
         side = self.sample_side()
         self.check(p, out, side)
-        if out.replay == M.RPL_NONE and p["kind"] != M.PASS_COMPLETE:
+        if out.replay == M.RPL_NONE and p["kind"] != M.PASS_COMPLETE and \
+                p["cls"] == M.CLS_READ and p["src_id"] < M.N_CLUSTER:
             self.coverage.add((state, slc_hit, p["opcode"]))
+        if out.replay == M.RPL_NONE:
+            res = out.res
+            for name in ("fill", "evict_dirty", "mem_write", "snp_valid"):
+                if res[name]:
+                    self.outcomes.add((p["opcode"], p["kind"], name))
+            if out.sf_update is not None and not out.sf_update[1]["valid"]:
+                self.outcomes.add((p["opcode"], p["kind"], "sf_invalidate"))
         self.replays[out.replay] = self.replays.get(out.replay, 0) + 1
         if out.replay == M.RPL_NONE:
             res = out.res
@@ -228,6 +243,12 @@ class Bench:
         self.locks[trk] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
 
 
+OPCODES = (M.REQ_READ_SHARED, M.REQ_READ_CLEAN, M.REQ_READ_ONCE, M.REQ_READ_NO_SNP, M.REQ_EVICT,
+           M.REQ_WRITE_BACK_FULL, M.REQ_WRITE_EVICT_FULL, M.REQ_WRITE_CLEAN_FULL,
+           M.REQ_WRITE_BACK_PTL)
+OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3)
+
+
 def line_pool():
     sf_sets = random.sample(range(P["SF_SETS"]), 3)
     slc_sets = random.sample(range(P["SLC_SETS"]), 3)
@@ -237,8 +258,8 @@ def line_pool():
 
 
 @cocotb.test()
-async def read_decisions_against_model(dut):
-    """Random ReadShared/ReadClean traffic on crowded sets, checked pass by pass against the model."""
+async def decisions_against_model(dut):
+    """Random reads, evictions and copy-backs on crowded sets, checked pass by pass against the model."""
     random.seed(int(cocotb.RANDOM_SEED))
     bench = Bench(dut)
     await bench.start()
@@ -274,8 +295,8 @@ async def read_decisions_against_model(dut):
             line = random.choice(idle)
             bench.busy[trk] = line
             src = random.choice(clusters) if random.random() < 0.95 else IO_NODE
-            p = Bench.make_pass(trk, line, src,
-                                opcode=random.choice((M.REQ_READ_SHARED, M.REQ_READ_CLEAN)),
+            opcode = random.choices(OPCODES, weights=OPCODE_WEIGHTS)[0]
+            p = Bench.make_pass(trk, line, src, opcode=opcode,
                                 excl=int(random.random() < 0.2),
                                 instr=int(random.random() < 0.4),
                                 part_id=random.randrange(4), has_lb=random.randrange(2),
@@ -292,11 +313,20 @@ async def read_decisions_against_model(dut):
                 bench.wbq_lines = []
             pending.append((kind, p))
         elif out.res["complete_pass"]:
+            dirty = {M.REQ_WRITE_EVICT_FULL: 0.0, M.REQ_WRITE_BACK_FULL: 0.9}.get(p["opcode"], 0.5)
             pending.append(("complete", dict(p, kind=M.PASS_COMPLETE, has_lb=1,
-                                             data_in_lb=random.randrange(2),
-                                             data_dirty=random.randrange(2))))
+                                             data_in_lb=int(random.random() < 0.85),
+                                             data_dirty=int(random.random() < dirty))))
         else:
             done.append(p["trk"])
+        # A back-invalidation takes a reserved tracker and comes back with the snoop outcome
+        free_reserved = [t for t in range(60, 64) if bench.busy[t] is None]
+        if out.bi is not None and free_reserved:
+            trk = free_reserved[0]
+            bench.busy[trk] = out.bi["line"]
+            pending.append(("complete", Bench.make_pass(
+                trk, out.bi["line"], 0, opcode=0, cls=M.CLS_BACK_INV, kind=M.PASS_COMPLETE,
+                has_lb=1, lb=3, data_in_lb=random.randrange(2), data_dirty=random.randrange(2))))
 
     expected = {(s, h, o) for s in ("miss", "self_only", "shared_other", "unique_other",
                                     "unique_self")
@@ -315,8 +345,15 @@ async def read_decisions_against_model(dut):
             continue
         line = GEO.slc_line(999, 3000 + tag)
         bench.busy[0] = line
-        out = await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
-        assert out.res["fill"] == 1 and out.res["grant"] == M.ST_UC
+        out = await bench.run_pass(Bench.make_pass(0, line, 1))
+        assert out.res["grant"] == M.ST_UC
+        bench.retire(0)
+        bench.busy[0] = line
+        await bench.run_pass(Bench.make_pass(0, line, 1, opcode=M.REQ_WRITE_CLEAN_FULL))
+        out = await bench.run_pass(Bench.make_pass(0, line, 1, opcode=M.REQ_WRITE_CLEAN_FULL,
+                                                   kind=M.PASS_COMPLETE, has_lb=1,
+                                                   data_in_lb=1, data_dirty=1))
+        assert out.res["fill"] == 1
         bench.retire(0)
         src = 1 if state == "unique_self" else 2
         bench.busy[0] = line
@@ -325,8 +362,17 @@ async def read_decisions_against_model(dut):
     missing = expected - bench.coverage
     dut._log.info("replays by cause: %s", bench.replays)
     assert not missing, f"SF/SLC states never reached: {sorted(missing)}"
-    for cause in (M.RPL_WBQ_HIT, M.RPL_VICTIM_BUSY, M.RPL_NO_BI_TRK):
+    for cause in (M.RPL_WBQ_HIT, M.RPL_VICTIM_BUSY, M.RPL_NO_BI_TRK, M.RPL_WBQ_FULL):
         assert bench.replays.get(cause, 0) > 0, f"replay cause {cause} never seen"
+    wanted = {(M.REQ_WRITE_BACK_FULL, M.PASS_COMPLETE, "evict_dirty"),
+              (M.REQ_WRITE_BACK_FULL, M.PASS_COMPLETE, "fill"),
+              (M.REQ_WRITE_EVICT_FULL, M.PASS_COMPLETE, "fill"),
+              (M.REQ_WRITE_BACK_PTL, M.PASS_COMPLETE, "mem_write"),
+              (M.REQ_WRITE_BACK_FULL, M.PASS_COMPLETE, "sf_invalidate"),
+              (M.REQ_EVICT, M.PASS_FIRST, "sf_invalidate"),
+              (M.REQ_READ_ONCE, M.PASS_FIRST, "snp_valid"),
+              (0, M.PASS_COMPLETE, "mem_write")}
+    assert not wanted - bench.outcomes, f"outcomes never seen: {wanted - bench.outcomes}"
 
 
 @cocotb.test()
