@@ -1011,6 +1011,75 @@ Requests from I/O requesters never set presence bits. ReadShared, ReadClean and 
 I/O requester are served as ReadOnce. CleanUnique, MakeUnique, Evict and the copy-backs from an
 I/O requester are out of protocol (see Errors).
 
+Snoop answers
+-------------
+
+A cluster answers every snoop with exactly one SnpResp, SnpRespFwded, SnpRespData (two beats) or
+SnpRespDataFwded (two beats), also while it has a request outstanding for the line. The answer
+carries the snoop's ``txn_id``, ``resp`` holds the cluster's state after the snoop, and data
+always comes with every byte enable set. A forwarded CompData goes to ``fwd_nid`` with
+``txn_id`` = ``fwd_txn_id``, ``dbid`` = the snoop's ``txn_id`` and ``home_nid`` = node.
+
+.. list-table:: Snoop answers by the cluster's state (``pd`` is ``pass_dirty``)
+   :header-rows: 1
+   :widths: 18 20 20 22 20
+
+   * - Snoop
+     - UD
+     - UC
+     - SC
+     - I
+   * - SnpShared, SnpClean
+     - SnpRespData SC, pd 1
+     - SnpRespData SC
+     - SnpResp SC
+     - SnpResp I
+   * - SnpOnce
+     - SnpRespData UD, keeps UD
+     - SnpRespData UC, keeps UC
+     - SnpResp SC
+     - SnpResp I
+   * - SnpUnique
+     - SnpRespData I, pd 1
+     - SnpRespData I or SnpResp I
+     - SnpResp I
+     - SnpResp I
+   * - SnpCleanShared
+     - SnpRespData UC, pd 1
+     - SnpResp UC
+     - SnpResp SC
+     - SnpResp I
+   * - SnpCleanInvalid
+     - SnpRespData I, pd 1
+     - SnpResp I
+     - SnpResp I
+     - SnpResp I
+   * - SnpMakeInvalid
+     - SnpResp I, data discarded
+     - SnpResp I
+     - SnpResp I
+     - SnpResp I
+   * - SnpSharedFwd
+     - CompData SC to R, SnpRespDataFwded SC, pd 1, ``fwd_state`` SC
+     - CompData SC to R, SnpRespFwded SC, ``fwd_state`` SC
+     - SnpResp SC
+     - SnpResp I
+   * - SnpUniqueFwd
+     - CompData UD to R, SnpRespFwded I, ``fwd_state`` UD
+     - CompData UC to R, SnpRespFwded I, ``fwd_state`` UC
+     - SnpResp I
+     - SnpResp I
+   * - SnpStash
+     - n/a
+     - n/a
+     - n/a
+     - SnpResp UD to accept, SnpResp I to decline
+
+``pd`` is 0 where the table does not give it. A stash target may accept only when it holds the
+line in I and has no request outstanding for it, and it declines otherwise. The node takes any of
+these answers from any present cluster, because the SF may show a cluster that has since dropped
+the line.
+
 Reads
 -----
 
@@ -1088,10 +1157,7 @@ read is otherwise the same.
      - nothing
 
 The forwarding form is used when ``CTRL.DCT_EN`` is set and the read is not exclusive, because
-forwarded data cannot carry EXOK. A forwarding cluster sends CompData with ``resp`` = SC,
-``dbid`` = the snoop's ``txn_id`` and ``home_nid`` = node, and R acknowledges it to the node.
-A forwarding snoop that reaches a cluster without the line in UC or UD is answered with SnpResp and
-no forwarding.
+forwarded data cannot carry EXOK. R acknowledges forwarded CompData to the node as usual.
 
 Exclusive ReadShared and ReadClean (``excl`` = 1 from a cluster) behave as above with the plain
 SnpShared, set R's exclusive monitor to the line, and carry ``resp_err`` = EXOK on both beats of
@@ -1129,9 +1195,8 @@ ReadOnce and ReadNoSnp
      - unchanged
      - RRIP 0 if hit
 
-A cluster answers SnpOnce from UC or UD with SnpRespData (``resp`` = its state, which it keeps,
-``pass_dirty`` = 0), and otherwise with SnpResp and its state. ReadNoSnp does not look at the SF,
-so it returns stale data for a line that a cluster holds dirty. That is the requester's choice.
+ReadNoSnp does not look at the SF, so it returns stale data for a line that a cluster holds
+dirty. That is the requester's choice.
 
 ReadUnique
 ~~~~~~~~~~
@@ -1174,11 +1239,7 @@ ReadUnique
 
 The SF entry after ReadUnique is R alone with the unique flag set, and every exclusive monitor on
 the line except R's own is cleared. CompData is sent only after every snooped cluster has
-answered. A cluster answers SnpUnique from UD with SnpRespData (I, ``pass_dirty`` = 1), from UC
-with SnpRespData (I, ``pass_dirty`` = 0) or SnpResp I, and otherwise with SnpResp I. It answers
-SnpUniqueFwd from UC or UD by sending CompData with its own state (UC or UD) to R and SnpRespFwded
-(I) to the node, and otherwise with SnpResp I. The node never gets the data of a forwarded
-ReadUnique.
+answered. The node never gets the data of a forwarded ReadUnique.
 
 Dataless requests
 -----------------
@@ -1232,8 +1293,8 @@ Dataless requests
 
 Comp I to a CleanUnique tells R that it lost the line to an earlier snoop. R must not write the
 line and must ask again with a read. Dirty data returned to SnpCleanInvalid is written to memory.
-A cluster answers SnpMakeInvalid with SnpResp I and never with data, whatever it held, because
-the requester will write the whole line.
+SnpMakeInvalid never returns data, whatever the cluster held, because the requester will write the
+whole line.
 
 Copy-backs
 ----------
@@ -1324,8 +1385,7 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
    line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
-4. T answers SnpResp with ``resp`` state UD to accept or I to decline. T may accept only when it
-   holds the line in I and has no request outstanding for it.
+4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers).
 5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
    CompAck. The SLC does not keep the line. Decline: the node keeps the new line (keep dirty).
 6. The node sends Comp to R after T's answer.
@@ -1361,9 +1421,8 @@ Cache maintenance
      - invalidated
      - after every answer
 
-Dirty snoop data returned to a CMO is written to memory. A cluster answers SnpCleanShared from UD
-with SnpRespData (UC, ``pass_dirty`` = 1) and keeps the line in UC, and otherwise with SnpResp
-and its state. "Complete" means that memory has answered Comp for every write the CMO caused.
+Dirty snoop data returned to a CMO is written to memory. "Complete" means that memory has
+answered Comp for every write the CMO caused.
 CMOs do not change the exclusive monitors.
 
 Atomics
