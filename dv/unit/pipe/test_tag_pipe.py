@@ -259,7 +259,7 @@ def line_pool():
 
 @cocotb.test()
 async def decisions_against_model(dut):
-    """Random reads, evictions and copy-backs on crowded sets, checked pass by pass against the model."""
+    """Random reads, evictions and copy-backs on crowded sets, checked pass by pass."""
     random.seed(int(cocotb.RANDOM_SEED))
     bench = Bench(dut)
     await bench.start()
@@ -608,3 +608,100 @@ async def scrub_and_flush(dut):
     await FallingEdge(dut.clk_i)
     await maintenance(dut.scrub_valid_i, dut.scrub_set_i, dut.scrub_ready_o, dut.scrub_res_valid_o)
     assert int(dut.scrub_res_ways_o.value) == 0b110000
+
+
+@cocotb.test()
+async def pipelined_bursts_against_model(dut):
+    """Bursts of back-to-back passes on crowded sets: interlock, forwarding and results in order.
+
+    Locks and busy lines stay fixed during a burst and are brought up to date between bursts, so
+    the model can take the passes one by one in the order the pipeline accepted them.
+    """
+    random.seed(int(cocotb.RANDOM_SEED) + 17)
+    bench = Bench(dut, dmt_en=1, dct_en=1, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    pool = line_pool()
+    results = []
+
+    async def monitor():
+        while True:
+            await ReadOnly()
+            if int(dut.res_valid_o.value):
+                results.append((bench.cycle, bench.sample_side()))
+            await FallingEdge(dut.clk_i)
+
+    watcher = cocotb.start_soon(monitor())
+    pending = []
+    done = []
+    stalls = passes = 0
+    for burst in range(60):
+        for trk in list(done):
+            if random.random() < 0.6:
+                done.remove(trk)
+                bench.retire(trk)
+
+        # Build a burst of distinct trackers and lines
+        burst_passes = []
+        lines = set()
+        for kind, p in list(pending):
+            if len(burst_passes) < 8 and p["line"] not in lines:
+                pending.remove((kind, p))
+                burst_passes.append(p)
+                lines.add(p["line"])
+        free = [t for t in range(60) if bench.busy[t] is None]
+        random.shuffle(free)
+        for trk in free[:random.randrange(10, 30)]:
+            idle = [line for line in pool if line not in bench.busy and line not in lines]
+            line = random.choice(idle)
+            bench.busy[trk] = line
+            lines.add(line)
+            opcode = random.choices(OPCODES, weights=OPCODE_WEIGHTS)[0]
+            burst_passes.append(Bench.make_pass(trk, line, random.choice((1, 2, 3, 9)),
+                                                opcode=opcode, instr=int(random.random() < 0.3),
+                                                part_id=random.randrange(4), has_lb=1,
+                                                lb=random.randrange(32)))
+        bench.bi_avail = int(random.random() < 0.8)
+        bench.wbq_full = int(random.random() < 0.1)
+        await FallingEdge(dut.clk_i)
+        bench.drive_env()
+
+        accepted = []
+        queue = list(burst_passes)
+        results.clear()
+        while queue:
+            await FallingEdge(dut.clk_i)
+            dut.pass_valid_i.value = 1
+            dut.pass_i.value = PASS.pack(queue[0])
+            await ReadOnly()
+            stalls += (int(dut.evt_o.value) >> 10) & 1
+            if int(dut.pass_ready_o.value):
+                p = queue.pop(0)
+                env = bench.model_env(p)
+                accepted.append((bench.cycle, p, bench.model.decide(p, env)))
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 0
+        await ClockCycles(dut.clk_i, 5)
+        await FallingEdge(dut.clk_i)
+
+        assert len(results) == len(accepted)
+        for (cycle, p, out), (res_cycle, side) in zip(accepted, results):
+            assert res_cycle - cycle == 3
+            bench.check(p, out, side)
+            passes += 1
+            if out.replay != M.RPL_NONE:
+                kind = M.PASS_COMPLETE if p["kind"] == M.PASS_COMPLETE else M.PASS_REPLAY
+                pending.append(("again", dict(p, kind=kind)))
+                continue
+            res = out.res
+            bench.locks[p["trk"]].update(slc_valid=res["slc_lock"], slc_set=res["slc_set"],
+                                         slc_way=res["slc_way"], sf_valid=res["sf_lock"],
+                                         sf_set=res["sf_set"], sf_way=res["sf_way"])
+            if res["complete_pass"]:
+                pending.append(("complete", dict(p, kind=M.PASS_COMPLETE, data_in_lb=1,
+                                                 data_dirty=random.randrange(2))))
+            else:
+                done.append(p["trk"])
+    watcher.cancel()
+    dut._log.info("%d passes checked, %d cycles held by the interlock", passes, stalls)
+    assert passes > 800 and stalls > 0
