@@ -1597,8 +1597,8 @@ After reset region 0 maps every address to memory node 0.
      - Comp once the enabled bytes are written
 
 Every memory request has ``addr`` = the line address with PA[5:0] = 0, ``size`` = 6, and the
-request's ``qos`` and ``part_id``. Every other field that the table does not name is 0, and memory
-nodes never answer RetryAck. A DMT read for an
+request's ``qos`` and ``part_id``. Reads also carry ``return_nid`` and ``return_txn_id`` (see
+Identifiers), every other field is 0, and memory nodes never answer RetryAck. A DMT read for an
 exclusive request has ``excl`` = 1, and the memory node then answers with ``resp_err`` = EXOK.
 Memory read data carries its poison bits, and a memory node reports an error in ``resp_err``
 (DERR on a beat, NDERR for the whole access). A memory node may send ReadReceipt, which the node
