@@ -149,6 +149,8 @@ module shn_slc_data
   logic                                    out_q_push;
   logic                                    out_q_ready;
   logic                                    out_q_valid;
+  logic                                    o_direct;
+  shn_da_cmd_t                             o_head;
   shn_da_cmd_t                             out_q_head;
   logic                                    out_q_pop;
   logic                                    lb_q_push;
@@ -535,8 +537,12 @@ module shn_slc_data
 
   assign out_credit_ok = (32'(out_buf_count) + 32'(pipe_inflight[P_OUT])) < OUT_BUF_DEPTH
                        && (32'(fix_count[P_OUT]) + 32'(pipe_inflight[P_OUT])) < FIX_DEPTH;
-  assign o_want = out_q_valid && out_credit_ok;
-  assign o_go = o_want && !taken_fix[out_q_head.way] && !(l_go && (l_way == out_q_head.way));
+  // An idle hit path reads the way in the cycle the command arrives; the command still enters
+  // the queue, where its second beat finds it
+  assign o_direct = !out_q_valid && out_q_push && out_q_ready;
+  assign o_head = o_direct ? cmd_i : out_q_head;
+  assign o_want = (out_q_valid || o_direct) && out_credit_ok;
+  assign o_go = o_want && !taken_fix[o_head.way] && !(l_go && (l_way == o_head.way));
   assign out_q_pop = o_go && o_beat_q;
 
   // Read issue
@@ -546,18 +552,18 @@ module shn_slc_data
     iss_ctx[P_OUT].fix_en   = 1'b1;
     iss_ctx[P_OUT].seq      = '0;
     iss_ctx[P_OUT].last     = o_beat_q;
-    iss_ctx[P_OUT].trk      = out_q_head.trk;
-    iss_ctx[P_OUT].op       = out_q_head.op;
-    iss_ctx[P_OUT].set      = out_q_head.set;
-    iss_ctx[P_OUT].way      = out_q_head.way;
+    iss_ctx[P_OUT].trk      = o_head.trk;
+    iss_ctx[P_OUT].op       = o_head.op;
+    iss_ctx[P_OUT].set      = o_head.set;
+    iss_ctx[P_OUT].way      = o_head.way;
     iss_ctx[P_OUT].beat     = o_beat_q;
-    iss_ctx[P_OUT].lb       = out_q_head.lb;
-    iss_ctx[P_OUT].line     = out_q_head.line;
-    iss_ctx[P_OUT].tgt_id   = out_q_head.tgt_id;
-    iss_ctx[P_OUT].txn_id   = out_q_head.txn_id;
-    iss_ctx[P_OUT].qos      = out_q_head.qos;
-    iss_ctx[P_OUT].resp     = out_q_head.resp;
-    iss_ctx[P_OUT].resp_err = out_q_head.resp_err;
+    iss_ctx[P_OUT].lb       = o_head.lb;
+    iss_ctx[P_OUT].line     = o_head.line;
+    iss_ctx[P_OUT].tgt_id   = o_head.tgt_id;
+    iss_ctx[P_OUT].txn_id   = o_head.txn_id;
+    iss_ctx[P_OUT].qos      = o_head.qos;
+    iss_ctx[P_OUT].resp     = o_head.resp;
+    iss_ctx[P_OUT].resp_err = o_head.resp_err;
 
     iss_fire[P_LB]          = l_go;
     iss_ctx[P_LB]           = '0;
@@ -722,9 +728,9 @@ module shn_slc_data
       end else if (iss_fire[P_LB] && (l_way == WAY_W'(w))) begin
         way_req[w]  = 1'b1;
         way_addr[w] = row_of(iss_ctx[P_LB].set, l_beat);
-      end else if (o_go && (out_q_head.way == WAY_W'(w))) begin
+      end else if (o_go && (o_head.way == WAY_W'(w))) begin
         way_req[w]  = 1'b1;
-        way_addr[w] = row_of(out_q_head.set, o_beat_q);
+        way_addr[w] = row_of(o_head.set, o_beat_q);
       end
     end
   end
@@ -929,7 +935,7 @@ module shn_slc_data
   always_comb begin
     way_rd_expect = '0;
     if (o_go) begin
-      way_rd_expect[out_q_head.way] = 1'b1;
+      way_rd_expect[o_head.way] = 1'b1;
     end
     if (iss_fire[P_LB]) begin
       way_rd_expect[l_way] = 1'b1;
@@ -939,7 +945,7 @@ module shn_slc_data
   // A hit reads exactly its own way, and no way is read without a command
   `SHN_ASSERT(a_rd_only_cmd_way, way_rd == way_rd_expect, clk_i, rst_ni)
   `SHN_ASSERT(a_one_way_per_pipe, $countones(way_rd) <= N_PIPE, clk_i, rst_ni)
-  `SHN_ASSERT(a_hit_one_way, o_go |-> !(iss_fire[P_LB] && l_way == out_q_head.way), clk_i, rst_ni)
+  `SHN_ASSERT(a_hit_one_way, o_go |-> !(iss_fire[P_LB] && l_way == o_head.way), clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_lb_rd_stable, lb_rd_valid_o, lb_rd_ready_i, lb_rd_o, clk_i, rst_ni)
   `SHN_ASSERT(a_ws_never_blocked, ws_q.valid |-> way_req[ws_q.way] && way_we[ws_q.way], clk_i,
               rst_ni)

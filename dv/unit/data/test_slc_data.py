@@ -246,7 +246,7 @@ async def test_fill_then_hit(dut):
 
 @cocotb.test()
 async def test_hit_latency(dut):
-    """An idle array returns the first beat four cycles after the command is taken."""
+    """An idle array returns the first beat three cycles after the command is taken."""
     bench = Bench(dut)
     await bench.start()
     await bench.fill(7, 3, 2)
@@ -256,7 +256,7 @@ async def test_hit_latency(dut):
     await bench.wait_dones(2)
     latency = bench.dat_valid_cycles[0] - bench.accepted[-1]
     dut._log.info("command taken to first beat valid: %d cycles", latency)
-    assert latency <= 4, latency
+    assert latency <= 3, latency
 
 
 @cocotb.test()
@@ -474,3 +474,49 @@ async def test_scrubber(dut):
     assert bench.ue[0]["addr"] == (((1 << WAY_W) | 4) << 6) | (1 << 5) | (3 << 3)
     assert bench.scrub_active_cycles > 0
     assert not int(dut.scrub_active_o.value)
+
+
+@cocotb.test()
+async def test_throughput_mix(dut):
+    """Hits at 0.36 and fills at 0.225 commands a cycle are taken with few stalls."""
+    bench = Bench(dut, ready_prob=1.0)
+    await bench.start()
+    cycles = 3000
+    stalls = 0
+    offered = 0
+    for cycle in range(cycles):
+        if random.random() < 0.36:
+            bench.cmd(trk=random.randrange(64), op=READ_OUT, set_idx=random.randrange(SETS),
+                      way=random.randrange(WAYS))
+            offered += 1
+        if random.random() < 0.225:
+            bench.cmd(trk=random.randrange(64), op=WRITE_LB, set_idx=random.randrange(SETS),
+                      way=random.randrange(WAYS), lb=random.randrange(32))
+            offered += 1
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(dut.cmd_valid_i.value) and not int(dut.cmd_ready_o.value):
+            stalls += 1
+    await bench.wait_dones(offered, limit=5000)
+    backlog = len(bench.queue)
+    dut._log.info("offered %d commands in %d cycles, %d stall cycles", offered, cycles, stalls)
+    assert stalls < cycles * 0.02, stalls
+    assert backlog == 0
+    assert len(bench.flits) == 2 * sum(1 for d in bench.dones if d["op"] == READ_OUT)
+
+
+@cocotb.test()
+async def test_streaming_hits(dut):
+    """Back-to-back hits keep the DAT output valid at least 85% of the cycles."""
+    bench = Bench(dut, ready_prob=1.0)
+    await bench.start()
+    for index in range(400):
+        bench.cmd(trk=index % 64, op=READ_OUT, set_idx=random.randrange(SETS),
+                  way=random.randrange(WAYS))
+    await FallingEdge(dut.clk_i)
+    first = bench.cycle
+    await bench.wait_dones(400, limit=5000)
+    busy = len(bench.dat_valid_cycles)
+    span = bench.dat_valid_cycles[-1] - bench.dat_valid_cycles[0] + 1
+    dut._log.info("%d beats over %d cycles", busy, span)
+    assert busy == 800 and busy >= 0.85 * span, (busy, span, first)
