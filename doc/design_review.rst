@@ -57,7 +57,7 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
      - Two credit types. Reserved trackers are granted only to copy-backs. A waiting
        back-invalidation gets a freed tracker before any grant.
      - ``dv/tb/test_back_invalidation.py::back_invalidation_uses_a_reserved_tracker``,
-       ``dv/tb/test_retry.py::test_reserved_only_for_copy_backs`` (not written yet)
+       ``dv/tb/test_review.py::reads_never_take_reserved_trackers``
    * - 6
      - CleanUnique from A with B and C sharing writes presence {A, B, C} without the unique flag
        and no later pass narrows it. A writes the line, and a ReadShared from D is served stale
@@ -89,8 +89,9 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
        rebuild in one cycle, about 3.1 ns against 2.5 ns at the slow corner.
      - misses the clock
      - Same-set interlock: a younger pass to a set that an older pass will still write waits.
-     - ``dv/unit/pipe/test_tag_pipe.py::back_to_back_and_interlock``, timing of ``make synth``
-       and ``make pnr``
+     - ``dv/unit/pipe/test_tag_pipe.py::back_to_back_and_interlock``,
+       ``dv/tb/test_review.py::same_set_passes_back_to_back``, timing of ``make synth`` and
+       ``make pnr``
    * - 10
      - Snoop-outcome narrowing passes on 30% of the mix push the pipeline past one pass a cycle
        (0.87 requests a cycle at half of them finding a holder).
