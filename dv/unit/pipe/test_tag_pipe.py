@@ -705,3 +705,51 @@ async def pipelined_bursts_against_model(dut):
     watcher.cancel()
     dut._log.info("%d passes checked, %d cycles held by the interlock", passes, stalls)
     assert passes > 800 and stalls > 0
+
+
+@cocotb.test()
+async def maintenance_minimum_rate(dut):
+    """Under a steady stream of tracker passes a scrub waits at most about FLUSH_RATE cycles."""
+    bench = Bench(dut)
+    await bench.start()
+    rate = 6
+    bench.apply_cfg(flush_min_rate=rate)
+    random.seed(9)
+
+    def line_in_banks(slc_bank, sf_bank):
+        while True:
+            line = random.getrandbits(LINE_W)
+            if GEO.slc_set(line) % 8 == slc_bank and GEO.sf_set(line) % 16 == sf_bank:
+                return line
+
+    stream = [Bench.make_pass(i % 60, line_in_banks(i % 8, i % 16), 1, opcode=M.REQ_READ_ONCE)
+              for i in range(120)]
+    waits = []
+    waiting = 0
+    dut.scrub_set_i.value = 5
+    while stream:
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 1
+        dut.pass_i.value = PASS.pack(stream[0])
+        dut.scrub_valid_i.value = 1
+        await ReadOnly()
+        if int(dut.pass_ready_o.value):
+            stream.pop(0)
+        if int(dut.scrub_ready_o.value):
+            waits.append(waiting)
+            waiting = 0
+        else:
+            waiting += 1
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    # The scrub request is held until it is taken
+    while True:
+        await ReadOnly()
+        if int(dut.scrub_ready_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.scrub_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 5)
+    assert len(waits) >= 10, f"scrub granted {len(waits)} times"
+    assert max(waits) <= rate + 3, f"scrub waited {max(waits)} cycles"
