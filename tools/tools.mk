@@ -8,5 +8,11 @@ DEFAULT_SIM_COMMAND := tools/cocotb_poppy.sh
 ELAB_COMMAND = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox $(CLOCK_GATE)
 ELAB_FINDINGS := ^(Warning|ERROR)
 
+# SV-258 is waived. With the clock gate black-boxed, its output clock counts as made from the
+# registers behind its enable, so each gated register is reported as racing them. The gate's
+# latch holds the enable while the clock is high, so there is no race; the same design read with
+# the gate's own body gives no SV-258.
+ELAB_WAIVED := SV-258
+
 synth_run = tools/synth.sh $(1) full $(FILELIST)
 pnr_run = tools/pnr.sh $(1) $(FILELIST)
