@@ -55,7 +55,8 @@ elab: check-filelist
 	  echo "elab ($$build)"; \
 	  rc=0; $(ELAB_COMMAND) $$defines -f $(FILELIST) > $$log 2>&1 || rc=$$?; \
 	  cat $$log; \
-	  if [[ $$rc != 0 ]] || grep -Eq '$(ELAB_FINDINGS)' $$log; then echo "elab ($$build) failed: $$log"; exit 1; fi; \
+	  if [[ $$rc != 0 ]] || grep -E '$(ELAB_FINDINGS)' $$log | grep -Evq '$(or $(ELAB_WAIVED),^$$)'; then \
+	    echo "elab ($$build) failed: $$log"; exit 1; fi; \
 	done
 
 # Tests: every dv/unit/<unit>/test_*.py and dv/tb/test_*.py (or those in TESTS), one simulator run a module
