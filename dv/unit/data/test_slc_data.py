@@ -107,6 +107,18 @@ class Bench:
         self.write_row(way, set_idx, beat, row)
         return (row >> (73 * word)) & ((1 << 73) - 1)
 
+    def preload(self, count):
+        """Lines written straight into the way RAMs, so that reads never find unknown rows."""
+        lines = set()
+        while len(lines) < count:
+            lines.add((random.randrange(SETS), random.randrange(WAYS)))
+        for set_idx, way in lines:
+            beats = [random_beat(), random_beat()]
+            for beat in range(2):
+                self.write_row(way, set_idx, beat, self.expected_row(*beats[beat]))
+            self.model[(set_idx, way)] = beats
+        return sorted(lines)
+
     def expected_row(self, data, poison):
         row = 0
         for w in range(WORDS):
@@ -481,13 +493,14 @@ async def test_throughput_mix(dut):
     """Hits at 0.36 and fills at 0.225 commands a cycle are taken with few stalls."""
     bench = Bench(dut, ready_prob=1.0)
     await bench.start()
+    lines = bench.preload(256)
     cycles = 3000
     stalls = 0
     offered = 0
     for cycle in range(cycles):
         if random.random() < 0.36:
-            bench.cmd(trk=random.randrange(64), op=READ_OUT, set_idx=random.randrange(SETS),
-                      way=random.randrange(WAYS))
+            set_idx, way = random.choice(lines)
+            bench.cmd(trk=random.randrange(64), op=READ_OUT, set_idx=set_idx, way=way)
             offered += 1
         if random.random() < 0.225:
             bench.cmd(trk=random.randrange(64), op=WRITE_LB, set_idx=random.randrange(SETS),
@@ -510,9 +523,11 @@ async def test_streaming_hits(dut):
     """Back-to-back hits keep the DAT output valid at least 85% of the cycles."""
     bench = Bench(dut, ready_prob=1.0)
     await bench.start()
+    lines = bench.preload(128)
+    await FallingEdge(dut.clk_i)
     for index in range(400):
-        bench.cmd(trk=index % 64, op=READ_OUT, set_idx=random.randrange(SETS),
-                  way=random.randrange(WAYS))
+        set_idx, way = random.choice(lines)
+        bench.cmd(trk=index % 64, op=READ_OUT, set_idx=set_idx, way=way)
     await FallingEdge(dut.clk_i)
     first = bench.cycle
     await bench.wait_dones(400, limit=5000)

@@ -88,11 +88,15 @@ class BeatModel:
     @staticmethod
     def check(snap, got, tag):
         valid, data, poison = snap
+        unknown = got.get("unknown", {"be": 0, "data": 0, "poison": 0})
+        assert unknown["be"] == 0, tag
         assert got["be"] == valid, (tag, hex(got["be"]), hex(valid))
         mask = byte_mask(valid)
+        assert unknown["data"] & mask == 0, (tag, "unknown bytes where valid")
         assert got["data"] & mask == data & mask, (tag, "data")
         for w in range(WORDS):
             if (valid >> (8 * w)) & 0xFF:
+                assert not (unknown["poison"] >> w) & 1, (tag, "unknown poison", w)
                 assert (got["poison"] >> w) & 1 == (poison >> w) & 1, (tag, "poison", w)
 
 
@@ -201,10 +205,15 @@ class Bench:
 
             await ReadOnly()
             # Read data of last cycle's accepted reads
-            rd_data = int(dut.rd_data_o.value)
+            # Ports that read nothing may show unknown values in a four-state simulator
+            rd_data = dut.rd_data_o.value
             for port in range(3):
                 if self.rd_expect[port] is not None:
-                    got = LB_DATA.unpack(rd_data >> (port * LB_DATA.width))
+                    low = port * LB_DATA.width
+                    bits = str(rd_data[low + LB_DATA.width - 1:low])
+                    unknown = int(bits.translate(str.maketrans("01xXzZuUwW-", "00111111111")), 2)
+                    got = LB_DATA.unpack(int(bits.translate(str.maketrans("xXzZuUwW-", "000000000")), 2))
+                    got["unknown"] = LB_DATA.unpack(unknown)
                     tag, snap = self.rd_expect[port]
                     BeatModel.check(snap, got, (port,) + tag)
                     self.rd_done[port] += 1
