@@ -535,3 +535,40 @@ async def test_streaming_hits(dut):
     span = bench.dat_valid_cycles[-1] - bench.dat_valid_cycles[0] + 1
     dut._log.info("%d beats over %d cycles", busy, span)
     assert busy == 800 and busy >= 0.85 * span, (busy, span, first)
+
+
+@cocotb.test()
+async def test_power_groups(dut):
+    """A powered-down group is never touched, the scrubber skips it, and pending follows the work."""
+    bench = Bench(dut, ready_prob=0.5)
+    await bench.start()
+    await bench.fill(40, 13, 1)
+    # Group 3 (ways 12..15) retains, then turns off; the others keep working
+    dut.grp_pwr_i.value = P["PWR_OFF"] << 6
+    pending_seen = set()
+    for trial in range(20):
+        way = random.randrange(12)
+        set_idx = random.randrange(SETS)
+        await bench.fill(set_idx, way, trial % 32, trk=trial)
+        bench.cmd(trk=trial, op=READ_OUT, set_idx=set_idx, way=way)
+        for _ in range(60):
+            await FallingEdge(dut.clk_i)
+            pending = int(dut.grp_pending_o.value)
+            pending_seen.add(pending)
+            assert not (pending >> 3) & 1
+            if len(bench.dones) >= 2 * (trial + 1) + 1:
+                break
+        await bench.idle()
+        assert int(dut.grp_pending_o.value) == 0
+    assert any(p for p in pending_seen)
+    for set_idx in range(4):
+        await bench.fill(set_idx, 2, set_idx)
+    bench.scrub_ways = {s: (1 << 13) | (1 << 2) for s in range(4)}
+    dut.cfg_i.value = CFG.pack(scrub_en=1, scrub_interval=5)
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+        if len(bench.scrub_asks) >= 4:
+            break
+    await bench.idle()
+    assert len(bench.scrub_asks) >= 4
+    assert not bench.ce and not bench.ue
