@@ -533,7 +533,10 @@ module shn_mem_if
 
       if (dat_take) begin
         rd_beats_q[dat_trk] <= dat_beats;
-        if (dat_err_beat) begin
+        // NDERR for the whole access outranks DERR on a beat
+        if ((dat_flit_i.resp_err == ERR_NDERR) || (rd_err_q[dat_trk] == ERR_NDERR)) begin
+          rd_err_q[dat_trk] <= ERR_NDERR;
+        end else if (dat_err_beat) begin
           rd_err_q[dat_trk] <= ERR_DERR;
         end
         if (dat_last) begin

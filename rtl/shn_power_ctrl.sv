@@ -86,9 +86,11 @@ module shn_power_ctrl
     end
   end
 
+  // The configuration port keeps its clock while stopped, so APB works then
   always_comb begin
     for (int unsigned u = 0; u < N_UNIT; u++) begin
-      cg_en_o[u] = !stopped && (unit_busy_i[u] || unit_wake_i[u] || (hold_q[u] != '0));
+      cg_en_o[u] = (!stopped || (u == U_CFG))
+                 && (unit_busy_i[u] || unit_wake_i[u] || (hold_q[u] != '0));
     end
   end
 
@@ -273,7 +275,7 @@ module shn_power_ctrl
           G_DRAIN: begin
             if (!cfg_i.waygrp_off_req[g]) begin
               grp_state_q[g] <= G_ON;
-            end else if (!wbq_grp_pending_i[g] && !da_grp_pending_i[g]) begin
+            end else if (!wbq_grp_pending_i[g] && !da_grp_pending_i[g] && !grp_locked_q[g]) begin
               grp_state_q[g] <= G_OFF;
             end
           end
@@ -304,7 +306,8 @@ module shn_power_ctrl
       grp_closed_o[g] = (grp_state_q[g] != G_ON);
       grp_off_o[g] = (grp_state_q[g] inside {G_OFF, G_WAKE});
       grp_moving[g] = !(grp_state_q[g] inside {G_ON, G_OFF});
-      if (grp_off_o[g]) begin
+      // A waking group is powered while it stays closed for the delay
+      if (grp_state_q[g] == G_OFF) begin
         ram_pwr_o[RG_DATA0+g] = PWR_OFF;
       end else if (stopped) begin
         ram_pwr_o[RG_DATA0+g] = PWR_RETAIN;
@@ -332,8 +335,9 @@ module shn_power_ctrl
       q_state_q <= Q_RUN;
     end else begin
       unique case (q_state_q)
+        // A request seen during initialization is answered once it is done
         Q_RUN: begin
-          if (!qreqn_i) begin
+          if (!qreqn_i && init_done_i) begin
             q_state_q <= quiet ? Q_STOPPED : Q_DENIED;
           end
         end
@@ -349,19 +353,19 @@ module shn_power_ctrl
 
   assign qacceptn_o = !stopped;
   assign qdeny_o = (q_state_q == Q_DENIED);
-  assign qactive_o = (rx_pending_i != '0) || (trk_free_i != '1);
+  assign qactive_o = init_done_i && ((rx_pending_i != '0) || (trk_free_i != '1));
 
   // Q-channel protocol, both sides
   `SHN_ASSERT_NEVER(a_q_accept_and_deny, !qacceptn_o && qdeny_o, clk_i, rst_ni)
   `SHN_ASSERT(a_q_accept_on_req, $fell(qacceptn_o) |-> $past(!qreqn_i && quiet), clk_i, rst_ni)
   `SHN_ASSERT(a_q_exit_on_req, $rose(qacceptn_o) |-> $past(qreqn_i), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn_i), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn_i && init_done_i), clk_i, rst_ni)
   `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn_i), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> $past(qacceptn_o && !qdeny_o), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
 
   // While stopped every clock is off and every RAM retains or is off
-  `SHN_ASSERT(a_stop_clocks, stopped |-> (cg_en_o == '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_stop_clocks, stopped |-> ((cg_en_o & ~(N_UNIT'(1) << U_CFG)) == '0), clk_i, rst_ni)
   for (genvar r = 0; r < N_RAM_GRP; r++) begin : g_ram_inv
     `SHN_ASSERT(a_stop_ram, stopped |-> (ram_pwr_o[r] != PWR_ON), clk_i, rst_ni)
   end
@@ -385,7 +389,7 @@ module shn_power_ctrl
   // No access to a group that is off: no tracker holds one of its ways
   for (genvar g = 0; g < N_WAYGRP; g++) begin : g_grp_inv
     `SHN_ASSERT(a_off_closed, grp_off_o[g] |-> grp_closed_o[g], clk_i, rst_ni)
-    `SHN_ASSERT(a_off_ram, grp_off_o[g] == (ram_pwr_o[RG_DATA0+g] == PWR_OFF), clk_i, rst_ni)
+    `SHN_ASSERT(a_off_ram, (ram_pwr_o[RG_DATA0+g] == PWR_OFF) |-> grp_off_o[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_unlocked, grp_off_o[g] |-> !grp_locked[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_after_drain,
                 $rose(grp_off_o[g]) |-> $past(!wbq_grp_pending_i[g] && !da_grp_pending_i[g]), clk_i,

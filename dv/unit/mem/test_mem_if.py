@@ -102,7 +102,9 @@ class Read:
         self.qos = qos
         self.part = part
         self.excl = excl
-        self.data_err = data_err
+        # Per beat: an error code for beat 1 alone, or a pair for beats 0 and 1
+        self.beat_err = data_err if isinstance(data_err, tuple) else (ERR_OK, data_err)
+        self.data_err = ERR_NDERR if ERR_NDERR in self.beat_err else max(self.beat_err)
         self.sent_cycle = None
         self.accept_cycle = None
         self.wbq_idx = 0
@@ -230,7 +232,7 @@ class Bench:
         if not dmt:
             beats = [0, 1] if random.random() < 0.7 else [1, 0]
             for order, beat in enumerate(beats):
-                err = read.data_err if beat == 1 else ERR_OK
+                err = read.beat_err[beat]
                 word = DAT.pack(tgt_id=NODE_ID, src_id=node, txn_id=read.trk, opcode=P["DAT_COMP_DATA"],
                                 resp_err=err, data_id=beat, be=FULL_BE, data=line_data(read.line, beat),
                                 poison=0b0010 if err else 0)
@@ -304,7 +306,7 @@ class Bench:
             self.error(f"tracker {read.trk}: beat {beat} written twice")
         read.beats_written.add(beat)
         self.check_fields(f"line buffer write of tracker {read.trk}", wr, dict(
-            merge=0, be=FULL_BE, data=line_data(read.line, beat), poison=0b0010 if (beat == 1 and read.data_err) else 0))
+            merge=0, be=FULL_BE, data=line_data(read.line, beat), poison=0b0010 if read.beat_err[beat] else 0))
         self.lb[(wr["lb"], beat)] = (wr["be"], wr["data"], wr["poison"])
 
     def on_release(self, lb):
@@ -604,6 +606,7 @@ async def errors(dut):
     await bench.reset()
     good = random_line(bench.regions)
     bench.cmd_queue.append(Read(3, READ_NODE, good, lb=7, data_err=ERR_DERR))
+    bench.cmd_queue.append(Read(4, READ_NODE, random_line(bench.regions), lb=8, data_err=(ERR_NDERR, ERR_DERR)))
     bad_write = random_line(bench.regions)
     bench.comp_err[bad_write] = ERR_DERR
     preload(bench, 9)
@@ -623,8 +626,8 @@ async def errors(dut):
     await bench.drain()
     bench.finish()
     causes = sorted(rec["info"] >> 6 for rec in bench.mem_err)
-    assert causes == [0, 1, 2, 2, 3], f"error records {bench.mem_err}"
-    read_err = [rec for rec in bench.mem_err if rec["info"] >> 6 == 0][0]
+    assert causes == [0, 0, 1, 2, 2, 3], f"error records {bench.mem_err}"
+    read_err = [rec for rec in bench.mem_err if rec["info"] == 3][0]
     assert read_err["addr"] == good << 6 and read_err["info"] & 0x3F == 3
     assert [rec["addr"] for rec in bench.unmapped] == [unmapped_line << 6]
 

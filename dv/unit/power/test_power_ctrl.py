@@ -133,7 +133,8 @@ class Bench:
             stopped = not int(dut.qacceptn_o.value)
             enables = int(dut.cg_en_o.value)
             for unit in range(N_UNIT):
-                expect = 0 if stopped else self.expected_enable(unit)
+                # The configuration unit keeps its clock while stopped, for APB
+                expect = 0 if stopped and unit != P["U_CFG"] else self.expected_enable(unit)
                 if (enables >> unit & 1) != expect:
                     self.errors.append(f"cycle {self.cycle}: cg_en_o[{unit}] = {enables >> unit & 1}, "
                                        f"expected {expect}")
@@ -268,6 +269,25 @@ async def q_accept(dut):
     bench.rx_pending = 0
     bench.wake = 0
     await bench.cycles(IDLE_LIMIT)
+
+    # APB while stopped: the configuration clock runs and the node stays stopped and inactive
+    bench.qreqn = 0
+    await bench.cycles(3)
+    state = await bench.sample()
+    assert state["qacceptn"] == 0
+    await bench.cycles(1)
+    bench.wake = 1 << P["U_CFG"]
+    await bench.cycles(1)
+    bench.wake = 0
+    bench.busy = 1 << P["U_CFG"]
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qacceptn"] == 0 and state["qactive"] == 0
+    assert state["enables"] == 1 << P["U_CFG"], f"enables {state['enables']:#x} during APB while stopped"
+    await bench.cycles(1)
+    bench.busy = 0
+    bench.qreqn = 1
+    await bench.cycles(IDLE_LIMIT)
     bench.finish()
 
 
@@ -283,7 +303,6 @@ async def q_deny(dut):
         "receive buffer holds a flit": ("rx_empty", 0b11101),
         "credits owed on a channel": ("tx_idle", 0b10111),
         "write-back queue not empty": ("wbq_empty", 0),
-        "initialization running": ("init_done", 0),
         "scrub step in flight": ("scrub_active", 1),
         "unit busy": ("busy", 1 << P["U_MEM"]),
         "unit woken": ("wake", 1 << P["U_CFG"]),
@@ -298,6 +317,28 @@ async def q_deny(dut):
         await bench.cycles(IDLE_LIMIT)
         answer, _ = await q_handshake(bench)
         assert answer == "accept", f"after {reason} cleared the node answered {answer}"
+    # During initialization a request waits for its answer, and active stays low
+    bench.init_done = 0
+    bench.rx_pending = 0b00001
+    bench.qreqn = 0
+    for _ in range(20):
+        await bench.cycles(1)
+        state = await bench.sample()
+        assert state["qacceptn"] == 1 and state["qdeny"] == 0 and state["qactive"] == 0
+    await bench.cycles(1)
+    bench.init_done = 1
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"] == 1
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qacceptn"] == 0, "no answer once initialization was done"
+    bench.rx_pending = 0
+    bench.qreqn = 1
+    await bench.cycles(3)
+    state = await bench.sample()
+    assert state["qacceptn"] == 1
+
     # Active follows the flit-pending inputs and busy trackers
     bench.trk_free = ALL_TRK & ~1
     await bench.cycles(1)
@@ -384,19 +425,24 @@ async def way_group_down_and_up(dut):
     assert answer == "accept"
     assert view["ram"] == [PWR_OFF if g == group else PWR_RETAIN for g in range(N_RAM_GRP)]
 
-    # Power up after the programmed delay
+    # Power up: the RAMs go ON at once, and the group opens after the programmed delay
     await bench.cycles(2)
     bench.waygrp_off_req = 0
     dropped = bench.cycle
+    powered = None
     for _ in range(bench.pwr_up_delay + 10):
         await bench.cycles(1)
         state = await bench.sample()
-        if state["ram"][group] == PWR_ON:
+        if powered is None and state["ram"][group] == PWR_ON:
+            powered = state["cycle"]
+            assert state["off"] >> group & 1 and state["closed"] >> group & 1 and state["status"] >> group & 1
+        if not state["off"]:
             break
-    on_at = state["cycle"]
-    assert bench.pwr_up_delay <= on_at - dropped <= bench.pwr_up_delay + 3, \
-        f"group ON {on_at - dropped} cycles after the request dropped, delay {bench.pwr_up_delay}"
-    assert state["off"] == 0 and state["closed"] == 0
+    open_at = state["cycle"]
+    assert powered is not None and powered - dropped <= 3, "RAMs not ON at the start of the power-up"
+    assert bench.pwr_up_delay <= open_at - powered <= bench.pwr_up_delay + 2, \
+        f"group open {open_at - powered} cycles after power-up began, delay {bench.pwr_up_delay}"
+    assert state["closed"] == 0 and state["status"] == 0 and state["ram"][group] == PWR_ON
     bench.finish()
 
 
