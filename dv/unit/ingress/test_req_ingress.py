@@ -1,0 +1,262 @@
+"""Request ingress: allocation, RetryAck, QoS-ordered PCrdGrants, starvation, reserved trackers
+and back-invalidation priority."""
+
+import cocotb
+
+from ingress_env import N_GEN, N_TRK, NODE_ID, P, IngressEnv, Req
+
+GENERAL = range(N_GEN)
+RESERVED = range(N_GEN, N_TRK)
+
+
+@cocotb.test()
+async def allocate_in_one_cycle(dut):
+    """Reads take distinct general trackers, one a cycle, with the decoded class and the flit."""
+    env = IngressEnv(dut)
+    await env.start()
+    reqs = [env.send(Req(src=1 + i, txn=i, qos=i % 16)) for i in range(8)]
+    env.send(Req(src=9, txn=9, op="REQ_READ_CLEAN"))
+    await env.run(14)
+    allocs = env.req_allocs()
+    assert len(allocs) == 9 and not env.rsps
+    cycles = [a[0] for a in allocs]
+    assert cycles == list(range(cycles[0], cycles[0] + 9)), f"not one a cycle: {cycles}"
+    trackers = [a[2] for a in allocs]
+    assert len(set(trackers)) == 9 and all(t in GENERAL for t in trackers)
+    for (_, _, _, alloc, head), req in zip(allocs, reqs):
+        assert alloc["kind"] == P["TRK_REQ"] and alloc["cls"] == P["CLS_READ"]
+        assert alloc["req"] == req.word() and head is req
+    assert allocs[-1][3]["cls"] == P["CLS_READ"]
+
+
+@cocotb.test()
+async def copy_backs_use_reserved_first(dut):
+    """Copy-backs take reserved trackers first, then general ones; reads never take reserved ones."""
+    env = IngressEnv(dut)
+    await env.start()
+    for i, op in enumerate(("REQ_WRITE_BACK_FULL", "REQ_EVICT", "REQ_WRITE_CLEAN_FULL",
+                            "REQ_WRITE_EVICT_FULL", "REQ_WRITE_BACK_PTL")):
+        env.send(Req(src=2, txn=i, op=op))
+    await env.run(10)
+    trackers = [a[2] for a in env.req_allocs()]
+    assert sorted(trackers[:4]) == list(RESERVED), trackers
+    assert trackers[4] in GENERAL
+    assert [a[3]["cls"] for a in env.req_allocs()] == [
+        P["CLS_COPY_BACK"], P["CLS_EVICT"], P["CLS_COPY_BACK"], P["CLS_COPY_BACK"],
+        P["CLS_COPY_BACK"]]
+
+    # Every general tracker busy and reserved ones free: a read is retried
+    env.busy = 0
+    env.occupy(GENERAL)
+    env.send(Req(src=5, txn=0x40, qos=7))
+    await env.run(5)
+    _, flit = env.retry_acks()[-1]
+    assert flit["pcrd_type"] == P["PCRD_GENERAL"] and flit["qos"] == 7
+    assert (flit["tgt_id"], flit["txn_id"], flit["src_id"]) == (5, 0x40, NODE_ID)
+    assert len(env.req_allocs()) == 5
+
+
+@cocotb.test()
+async def grants_by_qos_then_round_robin(dut):
+    """PCrdGrants go to the highest waiting class; within a class, the entry counted or granted
+    longest ago, so two requesters of one class take turns. Resent requests take the held tracker."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=10, txn=1, qos=3))
+    env.send(Req(src=10, txn=2, qos=3))
+    env.send(Req(src=11, txn=1, qos=3))
+    env.send(Req(src=12, txn=1, qos=12))
+    await env.run(10)
+    acks = env.retry_acks()
+    assert [f["tgt_id"] for _, f in acks] == [10, 10, 11, 12]
+    assert all(f["pcrd_type"] == P["PCRD_GENERAL"] for _, f in acks)
+    assert int(dut.busy_o.value) == 1, "waiters must keep the unit busy"
+
+    for index, trk in enumerate((5, 17, 30, 44)):
+        env.free_at(env.cycle_no + 2 + 12 * index, trk)
+    await env.run(60)
+    grants = env.grants()
+    assert [(f["tgt_id"], f["qos"]) for _, f in grants] == [(12, 12), (10, 3), (11, 3), (10, 3)]
+    assert all(f["src_id"] == NODE_ID and f["txn_id"] == 0 for _, f in grants)
+    # Each resend took the tracker that was held for it
+    taken = [(a[4].src, a[2]) for a in env.req_allocs()]
+    assert taken == [(12, 5), (10, 17), (11, 30), (10, 44)], taken
+    assert all(a[4].allow_retry == 0 for a in env.req_allocs())
+    await env.run(3)
+    assert int(dut.busy_o.value) == 0
+
+
+@cocotb.test()
+async def held_tracker_not_taken_by_new_request(dut):
+    """A tracker held for a grant is not free: a new request is retried; the resend takes it."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    first = env.send(Req(src=20, txn=1, qos=4))
+    await env.run(4)
+    env.free_at(env.cycle_no + 1, 9)
+    await env.run(4)
+    assert [f["tgt_id"] for _, f in env.grants()] == [20]
+    assert int(dut.busy_o.value) == 1
+    env.send(Req(src=21, txn=1, qos=15))
+    await env.run(4)
+    assert [f["tgt_id"] for _, f in env.retry_acks()] == [20, 21]
+    assert not env.req_allocs()
+    env.send(first.resend())
+    await env.run(4)
+    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(20, 9)]
+
+
+async def starvation_run(dut, thresh):
+    """One waiter of class 0 and twelve of class 14; one tracker freed every 8 cycles."""
+    env = IngressEnv(dut, starve_thresh=thresh)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=30, txn=1, qos=0))
+    for i in range(12):
+        env.send(Req(src=31 + i % 3, txn=0x10 + i, qos=14))
+    await env.run(20)
+    assert len(env.retry_acks()) == 13
+    start = env.cycle_no
+    for i in range(8):
+        env.free_at(start + 8 * i, i)
+    await env.run(70)
+    grants = env.grants()
+    assert len(grants) == 8, grants
+    return [f["tgt_id"] for _, f in grants]
+
+
+@cocotb.test()
+async def starvation_threshold(dut):
+    """A waiter not granted for more than the threshold goes ahead of higher classes: the class-0
+    waiter, counted first, starves by the second grant and takes it."""
+    order = await starvation_run(dut, 20)
+    assert 30 in order[:2], f"low-QoS waiter starved: grant order {order}"
+
+
+@cocotb.test()
+async def no_starvation_below_threshold(dut):
+    """With the threshold at its maximum, class 14 takes every grant while it has waiters."""
+    order = await starvation_run(dut, 0xFFFF)
+    assert 30 not in order, f"grant order {order}"
+    assert order[:3] == [31, 32, 33], f"class 14 did not take turns: {order}"
+
+
+@cocotb.test()
+async def reserved_only_to_copy_backs(dut):
+    """A freed reserved tracker is granted only to a copy-back waiter, or kept free."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=40, txn=1, qos=15))
+    await env.run(6)
+    env.free_at(env.cycle_no + 1, 62)
+    await env.run(10)
+    assert not env.grants(), "a reserved tracker went to a read"
+    assert env.bi_avail_trace[-1] == 1
+    env.send(Req(src=41, txn=2, qos=1, op="REQ_WRITE_BACK_FULL"))
+    await env.run(10)
+    # The copy-back finds the free reserved tracker at once
+    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(41, 62)]
+    env.send(Req(src=42, txn=3, qos=1, op="REQ_EVICT"))
+    await env.run(6)
+    assert [f["pcrd_type"] for _, f in env.retry_acks()] == [P["PCRD_GENERAL"], P["PCRD_COPY_BACK"]]
+    env.free_at(env.cycle_no + 1, 61)
+    await env.run(10)
+    grants = env.grants()
+    assert [(f["tgt_id"], f["pcrd_type"]) for _, f in grants] == [(42, P["PCRD_COPY_BACK"])]
+    assert env.req_allocs()[-1][2] == 61 and env.req_allocs()[-1][4].src == 42
+    env.free_at(env.cycle_no + 1, 3)
+    await env.run(10)
+    assert [(f["tgt_id"], f["pcrd_type"]) for _, f in env.grants()][-1] == (40, P["PCRD_GENERAL"])
+    assert env.req_allocs()[-1][2] == 3
+
+
+@cocotb.test()
+async def back_invalidation_first(dut):
+    """A back-invalidation wins over a request in the same cycle, and a freed tracker goes to a
+    waiting back-invalidation before any grant."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.send(Req(src=50, txn=1))
+    env.back_invalidate(0, presence=0x11)
+    await env.run(4)
+    kinds = [(a[1], a[0]) for a in env.allocs]
+    assert kinds[0][0] == "bi" and kinds[1][0] == "req" and kinds[1][1] == kinds[0][1] + 1
+    assert env.allocs[0][3]["bi_presence"] == 0x11
+
+    # No tracker free: the back-invalidation is turned away and asks again
+    env.busy = 0
+    env.occupy(range(N_TRK))
+    env.send(Req(src=51, txn=2, qos=15))
+    await env.run(5)
+    assert len(env.retry_acks()) == 1
+    env.back_invalidate(env.cycle_no, presence=0x2)
+    await env.run(2)
+    assert env.bi_avail_trace[-1] == 0
+    env.free_at(env.cycle_no + 1, 7)
+    await env.run(4)
+    assert not env.grants(), "a grant took the tracker a back-invalidation waits for"
+    assert env.allocs[-1][1] == "bi" and env.allocs[-1][2] == 7
+    env.free_at(env.cycle_no + 1, 8)
+    await env.run(8)
+    assert [f["tgt_id"] for _, f in env.grants()] == [51]
+
+
+@cocotb.test()
+async def no_credit_request_waits(dut):
+    """A request with allow_retry = 0 and no held credit is not retried: it waits for a tracker."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=60, txn=1, allow_retry=0, pcrd=P["PCRD_GENERAL"]))
+    await env.run(10)
+    assert not env.rsps and not env.allocs
+    assert env.req_ready_trace[-1] == 0
+    env.free_at(env.cycle_no + 1, 61)
+    await env.run(4)
+    assert not env.allocs, "a read took a reserved tracker"
+    env.free_at(env.cycle_no + 1, 33)
+    await env.run(4)
+    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(60, 33)]
+
+
+@cocotb.test()
+async def retry_table_full(dut):
+    """With every retry-table entry in use, a request of a new requester waits until one drains."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    for src in range(32):
+        env.send(Req(src=src, txn=1, qos=src % 16))
+    await env.run(40)
+    assert len(env.retry_acks()) == 32
+    env.send(Req(src=100, txn=1, qos=0))
+    env.send(Req(src=0, txn=2, qos=0))
+    await env.run(10)
+    assert len(env.retry_acks()) == 32 and env.req_ready_trace[-1] == 0
+    env.free_at(env.cycle_no + 1, 0)
+    await env.run(10)
+    # The grant went to the highest class; its entry drained, so the new requester is counted
+    assert [f["qos"] for _, f in env.grants()] == [15]
+    assert [f["tgt_id"] for _, f in env.retry_acks()][32:] == [100, 0]
+
+
+@cocotb.test()
+async def response_backpressure(dut):
+    """RetryAck and PCrdGrant hold while the response path is stalled, and come out in order."""
+    env = IngressEnv(dut, rsp_ready=lambda cycle: int(cycle % 3 == 0))
+    await env.start()
+    env.occupy(range(N_TRK))
+    for i in range(6):
+        env.send(Req(src=70 + i, txn=i, qos=i))
+    await env.run(30)
+    assert [f["tgt_id"] for _, f in env.retry_acks()] == [70, 71, 72, 73, 74, 75]
+    env.free_at(env.cycle_no + 1, 1)
+    env.free_at(env.cycle_no + 2, 2)
+    await env.run(30)
+    assert [f["tgt_id"] for _, f in env.grants()] == [75, 74]
+    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(75, 1), (74, 2)]
