@@ -86,7 +86,7 @@ async def finish(env, limit=40_000):
 async def read(env, requester, opcode, addr, **fields):
     """Issue one read, wait for its CompAck and, where the RAM names are known, check the arrays."""
     txn = env.requesters[requester].read(opcode, addr, **fields)
-    await env.wait_done([txn])
+    await env.wait_done([txn], limit=5_000)
     if ARRAY_PATHS is not None:
         await env.drain()
         arrays_status(env)

@@ -67,7 +67,7 @@ class HnfEnv:
         self.outbound = [self.rsp_out, self.snp_out, self.dat_out, self.mem_req, self.mem_dat_out]
         # TB_TRACE=1 writes every flit at the ports, with its cycle, to flits.log in the run folder
         if os.environ.get("TB_TRACE") == "1":
-            trace = open("flits.log", "a")
+            trace = open("flits.log", "a", buffering=1)
             trace.write(f"--- {self.seed}\n")
             for link in self.inbound + self.outbound:
                 link.trace = trace

@@ -85,10 +85,10 @@ class Flit(dict):
         return table.get(self["opcode"], f"op{self['opcode']:#x}")
 
     def __repr__(self):
-        keys = [k for k in ("tgt_id", "src_id", "txn_id", "dbid", "addr", "resp", "resp_err", "data_id",
-                            "fwd_nid", "fwd_txn_id", "return_nid", "return_txn_id", "pcrd_type", "qos")
-                if k in self]
+        keys = [k for k in self if k not in ("opcode", "data", "be") and (self[k] or k in ("tgt_id", "txn_id"))]
         text = ",".join(f"{k}={self[k]:#x}" for k in keys)
+        if "data" in self:
+            text += f",be={self['be']:#x},data={self['data']:#x}"[:200]
         return f"{self.channel}:{self.opname()}({text})"
 
 

@@ -39,6 +39,7 @@ class Inbound:
         self.gap = 0.0
         self.hold = False
         self.trace = None
+        self.first_credit_cycle = None
         self.sent = 0
         self.errors = []
         self.flitpend.value = 0
@@ -49,6 +50,7 @@ class Inbound:
         self.queue.clear()
         self.credits = 0
         self.up = False
+        self.first_credit_cycle = None
 
     def send(self, word, callback=None):
         self.queue.append((word, callback))
@@ -67,6 +69,8 @@ class Inbound:
             return
         self.up = True
         if credit == 1:
+            if self.first_credit_cycle is None:
+                self.first_credit_cycle = cycle
             self.credits += 1
             if self.credits > self.depth:
                 self.errors.append(f"{cycle}: {self.name} holds {self.credits} credits, more than the "

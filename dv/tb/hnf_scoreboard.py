@@ -330,8 +330,11 @@ class Scoreboard:
         line = flit["addr"] >> 6
         if flit["src_id"] != self.node_id:
             self.fail(f"memory request {flit} src_id is not the node's ID")
-        if flit["addr"] & 0x3F or flit["size"] != 6 or flit["allow_retry"] != 1 or flit["exp_comp_ack"] != 0:
-            self.fail(f"memory request {flit} breaks the memory-port field rules (addr[5:0] = 0, size 6, "
+        wrong = [f"{name}={flit[name]:#x}" for name, bad in (
+            ("addr", flit["addr"] & 0x3F), ("size", flit["size"] != 6), ("allow_retry", flit["allow_retry"] != 1),
+            ("exp_comp_ack", flit["exp_comp_ack"] != 0)) if bad]
+        if wrong:
+            self.fail(f"memory request {flit}: {', '.join(wrong)} (the memory port wants addr[5:0] = 0, size 6, "
                       f"allow_retry 1, exp_comp_ack 0)")
         if name.startswith("Write"):
             if name not in ("WriteNoSnpFull", "WriteNoSnpPtl") or not 0x40 <= flit["txn_id"] <= 0x4F:

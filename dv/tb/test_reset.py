@@ -72,13 +72,11 @@ async def request_in_first_allowed_cycle(dut):
     env = await start(dut, dmt=True, dct=True)
     await env.reset(cycles=3)
     txn = env.requesters[2].read("ReadShared", 0xA000)
-    credit_cycle = None
     while txn.sent_cycle is None:
         await RisingEdge(dut.clk_i)
-        if credit_cycle is None and env.req_link.credits > 0:
-            credit_cycle = env.cycle
         expect(env.cycle < 50_000, "the request never went out")
-    expect(txn.sent_cycle == credit_cycle + 1, f"request sent at {txn.sent_cycle}, first credit at {credit_cycle}")
+    credit_cycle = env.req_link.first_credit_cycle
+    expect(txn.sent_cycle == credit_cycle + 1, f"request taken at edge {txn.sent_cycle}, first credit at {credit_cycle}")
     await env.wait_done([txn])
     expect(txn.data_origin == "memory 0", f"after reset every address maps to memory node 0 ({txn.data_origin})")
     await finish(env)

@@ -40,17 +40,23 @@ async def low_qos_not_starved(dut):
     threshold = 300
     await env.apb.write(env.regs.SHN_STARVE_THRESH, threshold)
     env.scoreboard.starve_thresh = threshold
-    reads = await fill_trackers(env, latency=100)
-    low = env.requesters[31].read("ReadShared", 0x30_0000 << 6, qos=0)
-    high = []
-    for index in range(400):
-        cluster = index % 30
-        if len(env.requesters[cluster].outstanding) < 3:
-            high.append(env.requesters[cluster].read("ReadShared", (0x31_0000 + index) << 6, qos=15))
-        await env.wait_cycles(2)
-        if low.done.is_set():
+    for node in env.memory:
+        node.latency = (150, 150)
+    rng = env.rng
+    stream = []
+    low = None
+    for index in range(3000):
+        cluster = rng.randrange(30)
+        if len(env.requesters[cluster].outstanding) < 4:
+            stream.append(env.requesters[cluster].read("ReadShared", (0x31_0000 + index) << 6, qos=15))
+        if index == 400:
+            low = env.requesters[31].read("ReadShared", 0x30_0000 << 6, qos=0)
+        await env.wait_cycles(1)
+        if low is not None and low.done.is_set():
             break
-    await env.wait_done([low], limit=5_000)
+    expect(low is not None and low.done.is_set(), "the low-QoS read was not served while high-QoS traffic went on")
     expect(low.retries >= 1, "the low-QoS read was never retried, so starvation was not exercised")
-    await env.wait_done(reads + high, limit=30_000)
+    waited = low.first_beat_cycle - low.first_sent_cycle
+    env.log.info(f"low-QoS read served after {waited} cycles, {low.retries} retries, threshold {threshold}")
+    await env.wait_done(stream, limit=30_000)
     await finish(env)
