@@ -97,6 +97,7 @@ module shn_pipe_decide
   logic                      mark_dirty;
   logic                      sf_write;
   logic                      sf_remove;
+  logic                      sf_touch;
   logic          [WAY_W-1:0] sf_way;
   shn_sf_entry_t             sf_entry;
   logic                      need_sf_alloc;
@@ -125,6 +126,7 @@ module shn_pipe_decide
     mark_dirty      = 1'b0;
     sf_write        = 1'b0;
     sf_remove       = 1'b0;
+    sf_touch        = 1'b0;
     sf_way          = sf_hit_i ? sf_way_i : sf_vic_way_i;
     sf_entry        = '0;
     need_sf_alloc   = 1'b0;
@@ -191,6 +193,7 @@ module shn_pipe_decide
       plan.slc_way  = slc_hit_way_i;
       plan.sf_lock  = sf_hit_i;
       plan.sf_way   = sf_way_i;
+      sf_touch      = 1'b1;
       if (unique_other) begin
         plan.snp_valid     = 1'b1;
         plan.snp_targets   = others;
@@ -210,6 +213,7 @@ module shn_pipe_decide
 
     end else if ((pass_i.cls == CLS_EVICT) && !complete) begin
       sf_remove = is_cluster;
+      sf_touch  = is_cluster;
 
     end else if (pass_i.cls == CLS_COPY_BACK) begin
       // The deciding pass only answers; the data decides the outcome at the completing pass
@@ -245,6 +249,13 @@ module shn_pipe_decide
         sf_entry.presence = others;
         sf_entry.nru      = 1'b1;
       end
+    end else if (sf_touch && sf_hit_i && !sf_entry_i.nru) begin
+      // A pass that finds the line marks its entry used
+      sf_write     = 1'b1;
+      plan.sf_lock = 1'b1;
+      plan.sf_way  = sf_way_i;
+      sf_entry     = sf_entry_i;
+      sf_entry.nru = 1'b1;
     end
     if (sf_write && !sf_remove) begin
       plan.sf_lock = 1'b1;

@@ -237,7 +237,7 @@ class PipeModel:
         read_coherent = p["cls"] == CLS_READ and is_cluster
         read_once = p["cls"] == CLS_READ_ONCE or (p["cls"] == CLS_READ and not is_cluster)
         keep = None
-        sf_remove = False
+        sf_remove = sf_touch = False
         if complete:
             own = env["own_lock"]
             res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
@@ -277,6 +277,7 @@ class PipeModel:
             if p["data_in_lb"] and p["data_dirty"]:
                 keep = "dirty"
         elif read_once and not complete:
+            sf_touch = True
             if slc_hit:
                 res.update(slc_lock=1, slc_way=slc_way)
             if sf_hit:
@@ -295,7 +296,7 @@ class PipeModel:
                     slc_change = ("touch", slc_way)
             res["dsrc"] = home_src
         elif p["cls"] == CLS_EVICT and not complete:
-            sf_remove = is_cluster
+            sf_remove = sf_touch = is_cluster
         elif p["cls"] == CLS_COPY_BACK:
             if not complete:
                 res["complete_pass"] = 1
@@ -317,6 +318,10 @@ class PipeModel:
             else:
                 entry = SfModel.empty()
             out.sf_update = (sf_way, entry)
+        elif sf_touch and sf_hit and not sf_entry["nru"]:
+            # Finding the line marks its entry used
+            res.update(sf_lock=1, sf_way=sf_way)
+            out.sf_update = (sf_way, dict(sf_entry, nru=1))
 
         def allocate(dirty):
             nonlocal need_slc_victim, need_wbq, wbq_victim, slc_change

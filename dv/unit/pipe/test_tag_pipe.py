@@ -332,7 +332,7 @@ async def decisions_against_model(dut):
                                     "unique_self")
                 for h in (False, True) for o in (M.REQ_READ_SHARED, M.REQ_READ_CLEAN)}
 
-    # A unique holder next to an SLC copy is rare in random traffic: build the missing ones
+    # States that random traffic missed are built on fresh lines and checked the same way
     await FallingEdge(dut.clk_i)
     for trk in range(N_TRK):
         bench.retire(trk)
@@ -341,23 +341,27 @@ async def decisions_against_model(dut):
     bench.model.instr_alloc_en = 1
     bench.apply_cfg()
     for tag, (state, hit, opcode) in enumerate(sorted(expected - bench.coverage)):
-        if not hit or state not in ("unique_other", "unique_self"):
-            continue
         line = GEO.slc_line(999, 3000 + tag)
-        bench.busy[0] = line
-        out = await bench.run_pass(Bench.make_pass(0, line, 1))
-        assert out.res["grant"] == M.ST_UC
-        bench.retire(0)
-        bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, opcode=M.REQ_WRITE_CLEAN_FULL))
-        out = await bench.run_pass(Bench.make_pass(0, line, 1, opcode=M.REQ_WRITE_CLEAN_FULL,
-                                                   kind=M.PASS_COMPLETE, has_lb=1,
-                                                   data_in_lb=1, data_dirty=1))
-        assert out.res["fill"] == 1
-        bench.retire(0)
-        src = 1 if state == "unique_self" else 2
-        bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, src, opcode=opcode))
+        holder = 1 if state in ("self_only", "unique_self") else 2
+        setup = []
+        if state == "miss" and hit:
+            setup = [dict(src=3, opcode=M.REQ_READ_CLEAN, instr=1), dict(src=3, opcode=M.REQ_EVICT)]
+        elif state in ("self_only", "shared_other"):
+            setup = [dict(src=holder, opcode=M.REQ_READ_CLEAN, instr=int(hit))]
+        elif state in ("unique_self", "unique_other"):
+            setup = [dict(src=holder, opcode=M.REQ_READ_SHARED)]
+            if hit:
+                # WriteCleanFull leaves a dirty SLC copy next to the unique holder
+                setup.append(dict(src=holder, opcode=M.REQ_WRITE_CLEAN_FULL))
+                setup.append(dict(src=holder, opcode=M.REQ_WRITE_CLEAN_FULL,
+                                  kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1, data_dirty=1))
+        for step in setup + [dict(src=1, opcode=opcode)]:
+            bench.busy[0] = line
+            src = step.pop("src")
+            out = await bench.run_pass(Bench.make_pass(0, line, src, **step))
+            assert out.replay == M.RPL_NONE
+            if not out.res["complete_pass"]:
+                bench.retire(0)
         bench.retire(0)
     missing = expected - bench.coverage
     dut._log.info("replays by cause: %s", bench.replays)
