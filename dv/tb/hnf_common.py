@@ -10,6 +10,25 @@ from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
 ARRAY_PATHS = None
 
 
+# The SLC data RAMs: (path of a way's storage array with {way} in it, row of (set, beat), bit width of
+# one stored word, offset of the data bits inside it). Not known to the testbench yet.
+DATA_RAM = None
+
+
+def flip_data_bits(env, set_index, way, beat, word, count):
+    """Flip data bits of one stored 64-bit word in the data RAM model, as a soft error would."""
+    if DATA_RAM is None:
+        raise AssertionError("the SLC data RAM instance names and word layout are not known yet, "
+                             "so no error can be injected")
+    path, row_of, word_bits, data_lsb = DATA_RAM
+    handle = _row_handle(env.dut, path.format(way=way), row_of(set_index, beat))
+    value = int(handle.value)
+    for bit in range(count):
+        value ^= 1 << (word * word_bits + data_lsb + 7 + 13 * bit)
+    handle.value = value
+    env.model.corrupt.setdefault((set_index, way), {})[beat * 4 + word] = count
+
+
 def _row_handle(dut, path, index):
     handle = dut
     for part in path.split("."):
