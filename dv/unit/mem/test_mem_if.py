@@ -133,7 +133,7 @@ class Entry:
 
 class Bench:
     def __init__(self, dut, regions=DEFAULT_MAP, lb_wr_ready=1.0, lb_rd_ready=1.0, wdat_ready=1.0,
-                 mem_delay=(5, 30), credits=4, comp_err=None):
+                 mem_delay=(5, 30), credits=4, comp_err=None, early_comp=False):
         self.dut = dut
         self.regions = regions
         self.lb_wr_ready = lb_wr_ready
@@ -143,6 +143,7 @@ class Bench:
         self.credits = [credits] * N_MEM
         self.max_credits = [credits] * N_MEM
         self.comp_err = comp_err or {}
+        self.early_comp = early_comp
         self.cycle = 0
         self.cmd_queue = []
         self.alloc_queue = []
@@ -207,6 +208,11 @@ class Bench:
                 self.error(f"write request for queue entry {index} that is not ready")
                 return
             entry.sent = True
+            # A memory node that completes on the request alone answers before the data is in
+            if self.early_comp:
+                comp = RSP.pack(tgt_id=NODE_ID, src_id=node, txn_id=0x40 | index, opcode=P["RSP_COMP"])
+                self.rsp_queue.append((self.cycle + 1, comp))
+                entry.comp_sent = True
             expect = dict(common, opcode=P["REQ_WRITE_NO_SNP_FULL"], addr=entry.line << 6,
                           tgt_id=memory_node(self.regions, entry.line), part_id=entry.part,
                           qos=entry.qos, excl=0)
@@ -261,6 +267,7 @@ class Bench:
             for b in (0, 1):
                 if entry.beats[b] != entry.data[b]:
                     self.error(f"entry {index}: beat {b} data differs from line buffer {entry.lb}")
+        if len(entry.beats) == 2 and not self.early_comp:
             err = self.comp_err.get(entry.line, ERR_OK)
             comp = RSP.pack(tgt_id=NODE_ID, src_id=flit["tgt_id"], txn_id=0x40 | index, opcode=P["RSP_COMP"],
                             resp_err=err)
@@ -573,6 +580,25 @@ async def write_back_queue(dut):
     bench.finish()
     assert len(bench.releases) == N_WBQ
     assert len(bench.done) == N_WBQ
+
+
+@cocotb.test()
+async def comp_before_data(dut):
+    """A Comp that overtakes the write data frees the entry only after both beats have left."""
+    random.seed(18)
+    bench = Bench(dut, wdat_ready=0.2, lb_rd_ready=0.5, early_comp=True)
+    await bench.reset()
+    for number in range(8):
+        preload(bench, number)
+        bench.alloc_queue.append((random_line(bench.regions), number, number))
+    await ClockCycles(dut.clk_i, 12)
+    for index, entry in sorted(bench.entries.items()):
+        cmd = Read(index, WRITE, entry.line, lb=entry.lb)
+        cmd.wbq_idx = index
+        bench.cmd_queue.append(cmd)
+    await bench.drain()
+    bench.finish()
+    assert len(bench.releases) == 8
 
 
 @cocotb.test()
