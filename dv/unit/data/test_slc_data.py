@@ -572,3 +572,26 @@ async def test_power_groups(dut):
     await bench.idle()
     assert len(bench.scrub_asks) >= 4
     assert not bench.ce and not bench.ue
+
+
+@cocotb.test()
+async def test_errors_in_both_pipelines(dut):
+    """Corrected errors found by the hit pipeline and the line-buffer pipeline together are both kept."""
+    bench = Bench(dut, ready_prob=1.0)
+    await bench.start()
+    for trial in range(8):
+        await bench.fill(trial, 1, 3)
+        await bench.fill(trial, 2, 4)
+        await bench.idle()
+        flipped_out = bench.flip(1, trial, 1, 0, [random.randrange(72)])
+        flipped_lb = bench.flip(2, trial, 0, 3, [random.randrange(72)])
+        before = len(bench.ce)
+        lb_cmd = bench.cmd(trk=1, op=READ_LB, set_idx=trial, way=2, lb=9)
+        out_cmd = bench.cmd(trk=2, op=READ_OUT, set_idx=trial, way=1)
+        await bench.wait_dones(len(bench.dones) + 2)
+        await bench.idle()
+        got = sorted((rec["addr"], rec["info"]) for rec in bench.ce[before:])
+        expect = sorted([((out_cmd["line"] << 6) | (1 << 5), secded.syndrome(flipped_out)),
+                         ((lb_cmd["line"] << 6) | (3 << 3), secded.syndrome(flipped_lb))])
+        assert got == expect, (trial, got, expect)
+    assert bench.evt_ce == len(bench.ce) == 16
