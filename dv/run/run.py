@@ -15,6 +15,9 @@ CONFIG_NAME = "sim.toml"
 
 
 def read_config(suite: Path) -> dict:
+    """A suite's sim.toml. Keys: toplevel, files (sources and .f lists, paths from the repository
+    root), and optionally includes, defines, parameters, python_path and random_init (the module
+    that starts from random two-state values)."""
     path = suite / CONFIG_NAME
     if not path.is_file():
         sys.exit(f"{suite}: no {CONFIG_NAME} naming the toplevel and its files")
