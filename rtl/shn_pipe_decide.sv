@@ -75,7 +75,8 @@ module shn_pipe_decide
 
   assign complete = (pass_i.kind == PASS_COMPLETE);
   assign read_coherent = (pass_i.cls == CLS_READ) && is_cluster;
-  assign read_once = (pass_i.cls == CLS_READ_ONCE) || ((pass_i.cls == CLS_READ) && !is_cluster);
+  assign read_once = (pass_i.cls == CLS_READ_ONCE)
+                   || ((pass_i.cls inside {CLS_READ, CLS_READ_UNIQUE}) && !is_cluster);
   assign full_copy_back = (pass_i.opcode != REQ_WRITE_BACK_PTL);
   assign mem_src = dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE;
   assign home_src = slc_hit_i ? DSRC_SLC : mem_src;

@@ -7,10 +7,11 @@ N_CLUSTER = 32
 WAYS_PER_GRP = 4
 
 # Encodings from the shared package
-CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP = 0, 1, 2
+CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP, CLS_READ_UNIQUE = 0, 1, 2, 3
 CLS_EVICT, CLS_COPY_BACK, CLS_BACK_INV = 5, 6, 11
 PASS_FIRST, PASS_COMPLETE, PASS_REPLAY = 0, 1, 2
 REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_ONCE, REQ_READ_NO_SNP = 0x01, 0x02, 0x03, 0x04
+REQ_READ_UNIQUE = 0x05
 REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL = 0x0B, 0x0C, 0x0D
 REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL = 0x0E, 0x0F
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
@@ -235,7 +236,8 @@ class PipeModel:
         mem_src = DSRC_MEM_DMT if self.dmt_en else DSRC_MEM_NODE
         home_src = DSRC_SLC if slc_hit else mem_src
         read_coherent = p["cls"] == CLS_READ and is_cluster
-        read_once = p["cls"] == CLS_READ_ONCE or (p["cls"] == CLS_READ and not is_cluster)
+        read_once = p["cls"] == CLS_READ_ONCE or \
+            (p["cls"] in (CLS_READ, CLS_READ_UNIQUE) and not is_cluster)
         keep = None
         sf_remove = sf_touch = False
         if complete:

@@ -32,7 +32,7 @@ CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
             M.REQ_READ_ONCE: M.CLS_READ_ONCE, M.REQ_READ_NO_SNP: M.CLS_READ_NOSNP,
             M.REQ_EVICT: M.CLS_EVICT, M.REQ_WRITE_BACK_FULL: M.CLS_COPY_BACK,
             M.REQ_WRITE_EVICT_FULL: M.CLS_COPY_BACK, M.REQ_WRITE_CLEAN_FULL: M.CLS_COPY_BACK,
-            M.REQ_WRITE_BACK_PTL: M.CLS_COPY_BACK}
+            M.REQ_WRITE_BACK_PTL: M.CLS_COPY_BACK, M.REQ_READ_UNIQUE: M.CLS_READ_UNIQUE}
 INIT_CYCLES = max(P["SLC_SETS"] // P["SLC_BANKS"], P["SF_SETS"] // P["SF_BANKS"]) + 20
 
 
@@ -296,6 +296,8 @@ async def decisions_against_model(dut):
             bench.busy[trk] = line
             src = random.choice(clusters) if random.random() < 0.95 else IO_NODE
             opcode = random.choices(OPCODES, weights=OPCODE_WEIGHTS)[0]
+            if src == IO_NODE and random.random() < 0.3:
+                opcode = M.REQ_READ_UNIQUE
             p = Bench.make_pass(trk, line, src, opcode=opcode,
                                 excl=int(random.random() < 0.2),
                                 instr=int(random.random() < 0.4),
@@ -375,6 +377,7 @@ async def decisions_against_model(dut):
               (M.REQ_WRITE_BACK_FULL, M.PASS_COMPLETE, "sf_invalidate"),
               (M.REQ_EVICT, M.PASS_FIRST, "sf_invalidate"),
               (M.REQ_READ_ONCE, M.PASS_FIRST, "snp_valid"),
+              (M.REQ_READ_UNIQUE, M.PASS_FIRST, "snp_valid"),
               (0, M.PASS_COMPLETE, "mem_write")}
     assert not wanted - bench.outcomes, f"outcomes never seen: {wanted - bench.outcomes}"
 
