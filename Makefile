@@ -122,9 +122,10 @@ formal:
 	  then echo "PASS   $$name"; else echo "FAIL   $$name (log: $(formal_dir)/$$name.log)"; failed=1; fi; \
 	done; exit $$failed
 
-# Planted faults, applied to copies of the design
+# Planted faults, applied to copies of the design; MUTANTS may name some ids (m01,m07)
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT)
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT) \
+	  $(if $(MUTANTS),--only $(MUTANTS))
 
 # Synthesis at full size, and the layout at reduced sizes
 synth: check-filelist
@@ -134,5 +135,5 @@ pnr: check-filelist
 	$(call pnr_run,$(BUILD_DIR)/pnr)
 
 clean:
-	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
-	  $(BUILD_DIR)/synth $(BUILD_DIR)/pnr
+	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/elab $(BUILD_DIR)/formal \
+	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth $(BUILD_DIR)/pnr
