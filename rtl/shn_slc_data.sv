@@ -220,65 +220,39 @@ module shn_slc_data
   end
 
   // Read pipelines: [0] hit data out, [1] line-buffer engine and scrub
-  logic     [N_PIPE-1:0]                                      iss_fire;
-  rd_ctx_t  [N_PIPE-1:0]                                      iss_ctx;
-  logic     [N_PIPE-1:0]                                      c1_valid_q;
-  rd_ctx_t  [N_PIPE-1:0]                                      c1_ctx_q;
-  logic     [N_PIPE-1:0]                                      c2_valid_q;
-  rd_ctx_t  [N_PIPE-1:0]                                      c2_ctx_q;
-  ram_row_t [N_PIPE-1:0]                                      c2_row_q;
-  logic     [N_PIPE-1:0][WORDS_PER_BEAT-1:0][SEC_CHECK_W-1:0] c2_syn_q;
-  logic     [N_PIPE-1:0]                                      acc_poison_q;
+  logic    [N_PIPE-1:0]                                      iss_fire;
+  rd_ctx_t [N_PIPE-1:0]                                      iss_ctx;
+  logic    [N_PIPE-1:0][               1:0]                  pipe_inflight;
+  logic    [N_PIPE-1:0]                                      c2_valid_q;
+  rd_ctx_t [N_PIPE-1:0]                                      c2_ctx_q;
+  logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0][SEC_CHECK_W-1:0] c2_syn_q;
+  logic    [N_PIPE-1:0][        DATA_W-1:0]                  c2_data;
+  logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_poison;
+  logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_ce;
+  logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_ue;
+  logic    [N_PIPE-1:0]                                      c2_line_poison;
 
-  logic     [N_PIPE-1:0][        DATA_W-1:0]                  c2_data;
-  logic     [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_poison;
-  logic     [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_ce;
-  logic     [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_ue;
-  logic     [N_PIPE-1:0]                                      c2_line_poison;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_valid_q   <= '0;
-      c2_valid_q   <= '0;
-      acc_poison_q <= '0;
-    end else begin
-      c1_valid_q <= iss_fire;
-      c2_valid_q <= c1_valid_q;
-      for (int unsigned p = 0; p < N_PIPE; p++) begin
-        if (c2_valid_q[p] && !c2_ctx_q[p].beat) begin
-          acc_poison_q[p] <= |c2_poison[p];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < N_PIPE; p++) begin
-      if (iss_fire[p]) begin
-        c1_ctx_q[p] <= iss_ctx[p];
-      end
-      if (c1_valid_q[p]) begin
-        c2_ctx_q[p] <= c1_ctx_q[p];
-        c2_row_q[p] <= way_rdata[c1_ctx_q[p].way];
-        for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
-          c2_syn_q[p][w] <= sec_syndrome(way_rdata[c1_ctx_q[p].way][w]);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < N_PIPE; p++) begin
-      for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
-        shn_ecc_fix_t fix;
-        fix = sec_correct(c2_row_q[p][w], c2_syn_q[p][w]);
-        c2_data[p][w*WORD_W+:WORD_W] = fix.data;
-        c2_poison[p][w] = fix.poison || fix.ue;
-        c2_ce[p][w] = fix.ce;
-        c2_ue[p][w] = fix.ue;
-      end
-      c2_line_poison[p] = (|c2_poison[p]) || (c2_ctx_q[p].beat && acc_poison_q[p]);
-    end
+  for (genvar p = 0; p < N_PIPE; p++) begin : g_pipe
+    shn_slc_rd_pipe #(
+        .CTX_T(rd_ctx_t)
+    ) u_pipe (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .iss_valid_i  (iss_fire[p]),
+        .iss_way_i    (iss_ctx[p].way),
+        .iss_beat_i   (iss_ctx[p].beat),
+        .iss_ctx_i    (iss_ctx[p]),
+        .way_rdata_i  (way_rdata),
+        .inflight_o   (pipe_inflight[p]),
+        .valid_o      (c2_valid_q[p]),
+        .ctx_o        (c2_ctx_q[p]),
+        .data_o       (c2_data[p]),
+        .poison_o     (c2_poison[p]),
+        .ce_o         (c2_ce[p]),
+        .ue_o         (c2_ue[p]),
+        .syndrome_o   (c2_syn_q[p]),
+        .line_poison_o(c2_line_poison[p])
+    );
   end
 
   // Fix-up queues: corrected or newly poisoned words go back to their row
@@ -449,29 +423,28 @@ module shn_slc_data
     LBE_DRAIN
   } lbe_state_e;
 
-  lbe_state_e                       lbe_state_q;
+  lbe_state_e                  lbe_state_q;
   // The CompData header fields of a command are not needed by this engine
   /* verilator lint_off UNUSEDSIGNAL */
-  shn_da_cmd_t                      lbe_cmd_q;
+  shn_da_cmd_t                 lbe_cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [          1:0]      rd_cnt_q;
-  logic        [          1:0]      lr_cnt_q;
-  logic        [          1:0]      swap_seq_q;
-  logic                             scr_beat_q;
-  logic        [ SLC_WAYS-1:0]      lbe_ways_q;
-  logic        [SLC_SET_W-1:0]      lbe_set_q;
-  logic        [    WAY_W-1:0]      scr_way;
-  logic                             need_rd;
-  logic                             need_lr;
-  logic                             cmd_finish;
+  logic        [          1:0] rd_cnt_q;
+  logic        [          1:0] lr_cnt_q;
+  logic        [          1:0] swap_seq_q;
+  logic                        scr_beat_q;
+  logic        [ SLC_WAYS-1:0] lbe_ways_q;
+  logic        [SLC_SET_W-1:0] lbe_set_q;
+  logic        [    WAY_W-1:0] scr_way;
+  logic                        need_rd;
+  logic                        need_lr;
+  logic                        cmd_finish;
 
-  logic                             l_rd;
-  logic        [    WAY_W-1:0]      l_way;
-  logic                             l_beat;
-  logic                             l_go;
-  logic                             lr_go;
-  logic                             lb_credit_ok;
-  logic        [   N_PIPE-1:0][1:0] pipe_inflight;
+  logic                        l_rd;
+  logic        [    WAY_W-1:0] l_way;
+  logic                        l_beat;
+  logic                        l_go;
+  logic                        lr_go;
+  logic                        lb_credit_ok;
 
   always_comb begin
     scr_way = '0;
@@ -480,10 +453,6 @@ module shn_slc_data
         scr_way = WAY_W'(w);
       end
     end
-  end
-
-  for (genvar p = 0; p < N_PIPE; p++) begin : g_inflight
-    assign pipe_inflight[p] = 2'(c1_valid_q[p]) + 2'(c2_valid_q[p]);
   end
 
   assign lb_credit_ok = (32'(lbw_count) + 32'(pipe_inflight[P_LB])) < LBW_BUF_DEPTH;
@@ -605,7 +574,7 @@ module shn_slc_data
                        && ((lb_q_head.op == DA_READ_LB) || (fix_valid == '0));
   assign lb_q_pop = lbe_take_cmd;
   assign scr_step_ready = lbe_take_scrub;
-  assign lbe_drained = !c1_valid_q[P_LB] && !c2_valid_q[P_LB] && !fix_valid[P_LB];
+  assign lbe_drained = (pipe_inflight[P_LB] == '0) && !fix_valid[P_LB];
   assign scr_step_done = (lbe_state_q == LBE_DRAIN) && lbe_drained;
   assign rd_cnt_next = rd_cnt_q + 2'(l_go);
   assign lr_cnt_next = lr_cnt_q + 2'(lr_go);
@@ -921,7 +890,7 @@ module shn_slc_data
       .busy_o           (scr_busy)
   );
 
-  assign busy_o = out_q_valid || lb_q_valid || (lbe_state_q != LBE_IDLE) || (c1_valid_q != '0)
+  assign busy_o = out_q_valid || lb_q_valid || (lbe_state_q != LBE_IDLE) || (pipe_inflight != '0)
                || (c2_valid_q != '0) || (fix_valid != '0) || out_buf_valid || lbw_valid
                || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid
                || done_out_q.valid || done_valid_o || ce_valid_o || ue_valid_o || scr_busy;
