@@ -47,7 +47,9 @@ module shn_pipe_decide
     output logic                           wbq_victim_o,
     output logic                           part_inc_o,
     output logic                           part_dec_o,
+    output logic                           slc_discard_o,
     output logic                           excl_set_o,
+    output logic                           excl_clear_o,
     output logic                           evict_o,
     output logic                           sf_alloc_o
 );
@@ -108,6 +110,8 @@ module shn_pipe_decide
   logic                      part_inc;
   logic                      part_dec;
   logic                      excl_set;
+  logic                      excl_clear;
+  logic                      discard;
   shn_replay_e               replay;
 
   always_comb begin
@@ -137,6 +141,8 @@ module shn_pipe_decide
     part_inc        = 1'b0;
     part_dec        = 1'b0;
     excl_set        = 1'b0;
+    excl_clear      = 1'b0;
+    discard         = 1'b0;
 
     // A completing pass keeps the locks of the deciding pass
     if (complete) begin
@@ -211,6 +217,23 @@ module shn_pipe_decide
       plan.slc_way  = slc_hit_way_i;
       plan.dsrc     = home_src;
       touch         = slc_hit_i;
+
+    end else if ((pass_i.cls == CLS_DATALESS) && (pass_i.opcode == REQ_MAKE_UNIQUE) && is_cluster
+                 && !complete) begin
+      // MakeUnique: the others are invalidated, the SLC copy is discarded unwritten
+      plan.grant.state     = ST_UC;
+      plan.snp_valid       = (others != '0);
+      plan.snp_op          = SNP_MAKE_INVALID;
+      plan.snp_targets     = others;
+      discard              = slc_hit_i;
+      excl_clear           = 1'b1;
+      sf_write             = 1'b1;
+      need_sf_alloc        = !sf_hit_i;
+      sf_entry.valid       = 1'b1;
+      sf_entry.tag         = shn_sf_tag(pass_i.line);
+      sf_entry.presence    = req_bit;
+      sf_entry.unique_flag = 1'b1;
+      sf_entry.nru         = 1'b1;
 
     end else if ((pass_i.cls == CLS_EVICT) && !complete) begin
       sf_remove = is_cluster;
@@ -360,6 +383,8 @@ module shn_pipe_decide
   assign part_inc_o       = go && part_inc;
   assign part_dec_o       = go && part_dec;
   assign excl_set_o       = go && excl_set;
+  assign excl_clear_o     = go && excl_clear;
+  assign slc_discard_o    = go && discard;
   assign evict_o          = go && need_slc_victim;
   assign sf_alloc_o       = go && need_sf_alloc;
 

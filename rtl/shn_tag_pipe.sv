@@ -407,6 +407,8 @@ module shn_tag_pipe
   logic                      dec_part_inc;
   logic                      dec_part_dec;
   logic                      dec_excl_set;
+  logic                      dec_excl_clear;
+  logic                      dec_discard;
   logic                      dec_evict;
   logic                      dec_sf_alloc;
 
@@ -448,7 +450,9 @@ module shn_tag_pipe
       .wbq_victim_o    (dec_wbq_victim),
       .part_inc_o      (dec_part_inc),
       .part_dec_o      (dec_part_dec),
+      .slc_discard_o   (dec_discard),
       .excl_set_o      (dec_excl_set),
+      .excl_clear_o    (dec_excl_clear),
       .evict_o         (dec_evict),
       .sf_alloc_o      (dec_sf_alloc)
   );
@@ -526,9 +530,12 @@ module shn_tag_pipe
     if (p3_flush && flush_any) begin
       tag_wr_row[flush_way].valid = 1'b0;
     end
+    if (dec_discard) begin
+      tag_wr_row[p3_q.hit_way].valid = 1'b0;
+    end
   end
 
-  assign tag_wr_valid = (p3_poc && (dec_touch || dec_mark_dirty || dec_fill))
+  assign tag_wr_valid = (p3_poc && (dec_touch || dec_mark_dirty || dec_fill || dec_discard))
                       || (p3_flush && flush_any);
 
   // Results and side requests
@@ -560,13 +567,21 @@ module shn_tag_pipe
 
   assign part_inc_valid_o    = p3_poc && dec_part_inc;
   assign part_inc_id_o       = p3_q.pass.part_id;
-  assign part_dec_valid_o    = (p3_poc && dec_part_dec) || (p3_flush && flush_any);
-  assign part_dec_id_o       = p3_flush ? p3_q.row[flush_way].part_id : p3_vic_entry.part_id;
+  // A pass evicts a victim or discards its own line, never both
+  always_comb begin
+    part_dec_valid_o = (p3_poc && (dec_part_dec || dec_discard)) || (p3_flush && flush_any);
+    part_dec_id_o    = p3_vic_entry.part_id;
+    if (p3_flush) begin
+      part_dec_id_o = p3_q.row[flush_way].part_id;
+    end else if (dec_discard) begin
+      part_dec_id_o = p3_hit_entry.part_id;
+    end
+  end
 
-  assign excl_valid_o        = p3_poc && dec_excl_set;
-  assign excl_op_o           = EXCL_SET;
-  assign excl_cluster_o      = p3_q.pass.src_id[CL_W-1:0];
-  assign excl_line_o         = p3_q.pass.line;
+  assign excl_valid_o   = p3_poc && (dec_excl_set || dec_excl_clear);
+  assign excl_op_o      = dec_excl_clear ? EXCL_CLEAR : EXCL_SET;
+  assign excl_cluster_o = p3_q.pass.src_id[CL_W-1:0];
+  assign excl_line_o    = p3_q.pass.line;
 
   // Events
   logic p3_lookup;
@@ -605,6 +620,7 @@ module shn_tag_pipe
                         clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_scrub_hold, scrub_valid_i, scrub_ready_o, scrub_set_i, clk_i, rst_ni)
   `SHN_ASSERT(a_bi_avail, bi_req_valid_o |-> bi_avail_i, clk_i, rst_ni)
+  `SHN_ASSERT(a_one_dec, !(dec_discard && dec_part_dec), clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_room, wbq_alloc_valid_o |-> !wbq_full_i, clk_i, rst_ni)
   `SHN_ASSERT(a_victim_unlocked, dec_fill |-> !p3_q.slc_lock[p3_q.vic_way] && p3_q.vic_found,
               clk_i, rst_ni)

@@ -8,15 +8,15 @@ WAYS_PER_GRP = 4
 
 # Encodings from the shared package
 CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP, CLS_READ_UNIQUE = 0, 1, 2, 3
-CLS_EVICT, CLS_COPY_BACK, CLS_BACK_INV = 5, 6, 11
+CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK, CLS_BACK_INV = 4, 5, 6, 11
 PASS_FIRST, PASS_COMPLETE, PASS_REPLAY = 0, 1, 2
 REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_ONCE, REQ_READ_NO_SNP = 0x01, 0x02, 0x03, 0x04
-REQ_READ_UNIQUE = 0x05
+REQ_READ_UNIQUE, REQ_MAKE_UNIQUE = 0x05, 0x0A
 REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL = 0x0B, 0x0C, 0x0D
 REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL = 0x0E, 0x0F
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 ERR_OK, ERR_EXOK = 0, 1
-SNP_SHARED, SNP_ONCE, SNP_SHARED_FWD = 0x1, 0x3, 0x8
+SNP_SHARED, SNP_ONCE, SNP_MAKE_INVALID, SNP_SHARED_FWD = 0x1, 0x3, 0x7, 0x8
 DSRC_NONE, DSRC_SLC, DSRC_MEM_DMT, DSRC_MEM_NODE, DSRC_SNOOP = 0, 1, 2, 3, 4
 RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB = range(7)
 
@@ -177,6 +177,7 @@ class Outcome:
         self.part_inc = None
         self.part_dec = None
         self.excl_set = False
+        self.excl_clear = False
         self.slc_change = None
 
 
@@ -297,6 +298,19 @@ class PipeModel:
                 if slc_row[slc_way]["rrip"] != 0:
                     slc_change = ("touch", slc_way)
             res["dsrc"] = home_src
+        elif p["cls"] == CLS_DATALESS and p["opcode"] == REQ_MAKE_UNIQUE and is_cluster \
+                and not complete:
+            res.update(grant=ST_UC, snp_valid=int(others != 0), snp_op=SNP_MAKE_INVALID,
+                       snp_targets=others)
+            out.excl_clear = True
+            if slc_hit:
+                slc_change = ("discard", slc_way)
+                out.part_dec = slc_row[slc_way]["part_id"]
+            need_sf_alloc = not sf_hit
+            way = sf_way if sf_hit else self.sf.victim(line, env["sf_lock"])[2]
+            res.update(sf_lock=1, sf_way=way if way is not None else 0)
+            out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=mine,
+                                       unique_flag=1, nru=1))
         elif p["cls"] == CLS_EVICT and not complete:
             sf_remove = sf_touch = is_cluster
         elif p["cls"] == CLS_COPY_BACK:
@@ -383,7 +397,7 @@ class PipeModel:
             out.res.update(trk=p["trk"], kind=p["kind"], replay=replay)
             out.sf_update = None
             out.part_inc = out.part_dec = None
-            out.excl_set = False
+            out.excl_set = out.excl_clear = False
             return out
 
         if sf_full:
@@ -407,6 +421,8 @@ class PipeModel:
                 slc_row[slc_change[1]]["rrip"] = 0
             elif slc_change[0] == "dirty":
                 slc_row[slc_change[1]]["dirty"] = 1
+            elif slc_change[0] == "discard":
+                slc_row[slc_change[1]]["valid"] = 0
             else:
                 _, way, dirty, rrip = slc_change
                 for w in range(SLC_WAYS):

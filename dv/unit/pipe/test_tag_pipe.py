@@ -26,13 +26,15 @@ N_TRK = P["N_TRK"]
 N_WBQ = P["N_WBQ"]
 LINE_W = P["LINE_W"]
 WBQ_IDX = 5
+EXCL_SET, EXCL_CLEAR = 0, 2
 IO_NODE = 40
 ALL_WAYS = (1 << 16) - 1
 CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
             M.REQ_READ_ONCE: M.CLS_READ_ONCE, M.REQ_READ_NO_SNP: M.CLS_READ_NOSNP,
             M.REQ_EVICT: M.CLS_EVICT, M.REQ_WRITE_BACK_FULL: M.CLS_COPY_BACK,
             M.REQ_WRITE_EVICT_FULL: M.CLS_COPY_BACK, M.REQ_WRITE_CLEAN_FULL: M.CLS_COPY_BACK,
-            M.REQ_WRITE_BACK_PTL: M.CLS_COPY_BACK, M.REQ_READ_UNIQUE: M.CLS_READ_UNIQUE}
+            M.REQ_WRITE_BACK_PTL: M.CLS_COPY_BACK, M.REQ_READ_UNIQUE: M.CLS_READ_UNIQUE,
+            M.REQ_MAKE_UNIQUE: M.CLS_DATALESS}
 INIT_CYCLES = max(P["SLC_SETS"] // P["SLC_BANKS"], P["SF_SETS"] // P["SF_BANKS"]) + 20
 
 
@@ -154,8 +156,8 @@ class Bench:
             else None
         side["part_dec"] = int(dut.part_dec_id_o.value) if int(dut.part_dec_valid_o.value) \
             else None
-        side["excl"] = (int(dut.excl_cluster_o.value), int(dut.excl_line_o.value)) \
-            if int(dut.excl_valid_o.value) else None
+        side["excl"] = (int(dut.excl_op_o.value), int(dut.excl_cluster_o.value),
+                        int(dut.excl_line_o.value)) if int(dut.excl_valid_o.value) else None
         return side
 
     def check(self, p, out, side):
@@ -188,7 +190,10 @@ class Bench:
         assert side["part_inc"] == out.part_inc
         assert side["part_dec"] == out.part_dec
         if out.excl_set:
-            assert side["excl"] == (p["src_id"] & 31, p["line"])
+            assert side["excl"] == (EXCL_SET, p["src_id"] & 31, p["line"])
+        elif out.excl_clear:
+            assert side["excl"] is not None and side["excl"][0] == EXCL_CLEAR
+            assert side["excl"][2] == p["line"]
         else:
             assert side["excl"] is None
 
@@ -227,6 +232,8 @@ class Bench:
             for name in ("fill", "evict_dirty", "mem_write", "snp_valid"):
                 if res[name]:
                     self.outcomes.add((p["opcode"], p["kind"], name))
+            if out.slc_change is not None and out.slc_change[0] == "discard":
+                self.outcomes.add((p["opcode"], p["kind"], "slc_discard"))
             if out.sf_update is not None and not out.sf_update[1]["valid"]:
                 self.outcomes.add((p["opcode"], p["kind"], "sf_invalidate"))
         self.replays[out.replay] = self.replays.get(out.replay, 0) + 1
@@ -245,8 +252,8 @@ class Bench:
 
 OPCODES = (M.REQ_READ_SHARED, M.REQ_READ_CLEAN, M.REQ_READ_ONCE, M.REQ_READ_NO_SNP, M.REQ_EVICT,
            M.REQ_WRITE_BACK_FULL, M.REQ_WRITE_EVICT_FULL, M.REQ_WRITE_CLEAN_FULL,
-           M.REQ_WRITE_BACK_PTL)
-OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3)
+           M.REQ_WRITE_BACK_PTL, M.REQ_MAKE_UNIQUE)
+OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3, 5)
 
 
 def line_pool():
@@ -378,6 +385,8 @@ async def decisions_against_model(dut):
               (M.REQ_EVICT, M.PASS_FIRST, "sf_invalidate"),
               (M.REQ_READ_ONCE, M.PASS_FIRST, "snp_valid"),
               (M.REQ_READ_UNIQUE, M.PASS_FIRST, "snp_valid"),
+              (M.REQ_MAKE_UNIQUE, M.PASS_FIRST, "snp_valid"),
+              (M.REQ_MAKE_UNIQUE, M.PASS_FIRST, "slc_discard"),
               (0, M.PASS_COMPLETE, "mem_write")}
     assert not wanted - bench.outcomes, f"outcomes never seen: {wanted - bench.outcomes}"
 
