@@ -429,6 +429,9 @@ module shn_hnf_top
   logic [1:0][LB_W-1:0] lb_free_idx;
   logic                 wbq_release;
   logic                 poc_proto_err;
+  logic                 snoop_proto_err;
+  logic                 dbuf_proto_err;
+  logic [3:0]           proto_code;
   logic [TRK_W:0]       trk_occupancy;
 
   // Snoop filter port of the pipeline
@@ -752,7 +755,7 @@ module shn_hnf_top
       .dat_flit_i   (snp_dat_flit),
       .evt_snp_o    (evt[EVT_SNP_SENT]),
       .evt_dct_o    (evt[EVT_DCT]),
-      .proto_err_o  (),
+      .proto_err_o  (snoop_proto_err),
       .busy_o       (unit_busy[U_SNOOP])
   );
 
@@ -860,7 +863,7 @@ module shn_hnf_top
       .snp_rsp_flit_o (snp_rsp_flit),
       .snp_dat_valid_o(snp_dat_valid),
       .snp_dat_flit_o (snp_dat_flit),
-      .proto_err_o    (),
+      .proto_err_o    (dbuf_proto_err),
       .busy_o         (unit_busy[U_DBUF])
   );
 
@@ -916,7 +919,7 @@ module shn_hnf_top
   assign unit_wake[U_INGRESS] = req_valid | bi_req_valid;
   assign unit_wake[U_POC] = alloc_valid | res_valid | snp_done_valid | mem_done_valid
                           | da_done_valid | (|trk_ev_valid) | atom_done_valid | wbq_release;
-  assign unit_wake[U_PIPE] = pass_valid | flush_valid | scrub_valid | ~init_done;
+  assign unit_wake[U_PIPE] = pass_valid | flush_valid | flush_active | scrub_valid | ~init_done;
   assign unit_wake[U_SF] = sf_lk_valid | sf_upd_valid | ~sf_init_done;
   assign unit_wake[U_DATA] = da_cmd_valid | scrub_res_valid;
   assign unit_wake[U_SNOOP] = snp_cmd_valid | snp_rsp_valid | snp_dat_valid;
@@ -968,8 +971,23 @@ module shn_hnf_top
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
   assign evt[EVT_CYCLES] = 1'b1;
   assign evt[N_EVT-1:EVT_CYCLES+1] = '0;
-  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | (|rx_overflow);
-  assign err_rec[ERRK_PROTOCOL] = '0;
+  // Protocol error codes of the specification: 2 unexpected by its tracker, 3 no live tracker,
+  // 5 a flit without a credit
+  always_comb begin
+    proto_code = 4'd0;
+    if (dbuf_proto_err) begin
+      proto_code = 4'd3;
+    end
+    if (poc_proto_err || snoop_proto_err) begin
+      proto_code = 4'd2;
+    end
+    if (|rx_overflow) begin
+      proto_code = 4'd5;
+    end
+  end
+
+  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | (|rx_overflow);
+  assign err_rec[ERRK_PROTOCOL] = '{addr: '0, info: {4'd0, proto_code}};
 
   shn_cfg_regs u_cfg (
       .clk_i             (unit_clk[U_CFG]),

@@ -48,7 +48,6 @@ package shn_pkg;
   localparam int unsigned BE_W = DATA_W / 8;
   localparam int unsigned WORD_W = 64;
   localparam int unsigned WORDS_PER_BEAT = DATA_W / WORD_W;
-  localparam int unsigned ECC_W = 8;
   localparam int unsigned BEATS = 2;
 
   localparam int unsigned N_EVT_CNT = 8;
@@ -81,7 +80,6 @@ package shn_pkg;
   localparam int unsigned MEM_RSP_RX_DEPTH = 8;
   localparam int unsigned MEM_DAT_RX_DEPTH = 8;
   localparam int unsigned LCRD_MAX = 15;
-  localparam int unsigned LCRD_W = 4;
 
   // Request opcodes
   typedef enum logic [5:0] {

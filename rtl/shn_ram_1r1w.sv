@@ -32,22 +32,42 @@ module shn_ram_1r1w
     end
   end
 
-  assign rdata_o = rdata_q;
-
 `ifndef SYNTHESIS
+  // An access to a RAM that is not ON is an error. OFF loses the contents: each
+  // row remembers the power epoch it was written in, and a read of a row from an
+  // earlier epoch returns unknown data.
+  int unsigned epoch_q;
+  int unsigned row_epoch[DEPTH];
+  shn_pwr_e    pwr_q;
+  logic        lost_q;
+
+  initial begin
+    epoch_q = 0;
+    pwr_q = PWR_ON;
+  end
+
   always @(posedge clk_i) begin
+    pwr_q <= pwr_i;
+    if ((pwr_i == PWR_OFF) && (pwr_q != PWR_OFF)) begin
+      epoch_q <= epoch_q + 1;
+    end
     if ((we_i || re_i) && (pwr_i != PWR_ON)) begin
       $error("shn_ram_1r1w %m: access while power state is %s", pwr_i.name());
     end
   end
 
-  always @(pwr_i) begin
-    if (pwr_i == PWR_OFF) begin
-      for (int unsigned row = 0; row < DEPTH; row++) begin
-        mem[row] = 'x;
-      end
+  always @(posedge clk_i) begin
+    if (we_i) begin
+      row_epoch[waddr_i] <= epoch_q;
+    end
+    if (re_i) begin
+      lost_q <= (row_epoch[raddr_i] != epoch_q);
     end
   end
+
+  assign rdata_o = lost_q ? 'x : rdata_q;
+`else
+  assign rdata_o = rdata_q;
 `endif
 
 endmodule
