@@ -187,6 +187,8 @@ class HomeModel:
         self.corrupt = {}
         self.on_mem_write = None
         self.occupancy = collections.Counter()
+        self.fill_seq = collections.Counter()
+        self._undo_memory = None
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
@@ -210,6 +212,8 @@ class HomeModel:
         if self.cfg.mem_node(line << 6) is None:
             self.record_error(ERRK_UNMAPPED, line << 6, None)
             return
+        if self._undo_memory is not None and line not in self._undo_memory:
+            self._undo_memory[line] = self.memory.get(line)
         self.memory[line] = (data, poison)
         self.events["MEM_WRITE"] += 1
         if self.on_mem_write:
@@ -407,6 +411,15 @@ class HomeModel:
             self.slc_poison[(slc_set, hit_way)] = poison
             plan.fill = ("update", slc_set, hit_way, None)
             return
+        plan.fill_undo = {
+            "set": slc_set, "rows": self.slc.snapshot(slc_set),
+            "data": {w: self.slc.data.get((slc_set, w)) for w in range(16)},
+            "poison": {w: self.slc_poison.get((slc_set, w)) for w in range(16)},
+            "occupancy": self.occupancy.copy(), "events": self.events.copy(),
+            "memory": {}, "args": (data, poison, dirty), "seq": self.fill_seq[slc_set],
+        }
+        self.fill_seq[slc_set] += 1
+        self._undo_memory = plan.fill_undo["memory"]
         way_mask = self.cfg.way_masks[request.part_id]
         own = request.part_id if self.occupancy[request.part_id] >= self.cfg.cap_limits[request.part_id] else None
         choices = {}
@@ -428,6 +441,7 @@ class HomeModel:
                 self.mem_write(request.line, data, poison)
                 plan.mem_writes.append(request.line)
             plan.fill = ("memory" if dirty else "dropped", slc_set, None, None)
+            self._undo_memory = None
             return
         victim = self.slc.row(slc_set)[way]
         victim_line = None
@@ -446,6 +460,44 @@ class HomeModel:
         self.corrupt.pop((slc_set, way), None)
         self.events["SLC_FILL"] += 1
         plan.fill = ("fill", slc_set, way, victim_line)
+        self._undo_memory = None
+
+    def redo_fill(self, plan, victim_line, possibly_locked):
+        """The node evicted another SLC line than predicted; accept it if some set of locks explains it.
+
+        Returns the lines whose predicted write-backs are withdrawn, or None if no lock set allows it."""
+        undo = getattr(plan, "fill_undo", None)
+        if undo is None or undo["seq"] != self.fill_seq[undo["set"]] - 1:
+            return None
+        slc_set = undo["set"]
+        ways = [w for w, e in enumerate(undo["rows"]) if e.valid and e.dirty
+                and self.geo.slc_line(slc_set, e.tag) == victim_line]
+        if not ways:
+            return None
+        self.slc.sets[slc_set] = [e.copy() for e in undo["rows"]]
+        for way in range(16):
+            for table, key in ((self.slc.data, "data"), (self.slc_poison, "poison")):
+                if undo[key][way] is None:
+                    table.pop((slc_set, way), None)
+                else:
+                    table[(slc_set, way)] = undo[key][way]
+        withdrawn = []
+        for line, old in undo["memory"].items():
+            withdrawn.append(line)
+            if old is None:
+                self.memory.pop(line, None)
+            else:
+                self.memory[line] = old
+        self.occupancy = undo["occupancy"]
+        self.events = undo["events"]
+        plan.mem_writes = [line for line in plan.mem_writes if line not in withdrawn]
+        self.fill_seq[slc_set] -= 1
+        data, poison, dirty = undo["args"]
+        try:
+            self._fill(plan, data, poison, dirty, possibly_locked, ways[0])
+        except ModelError:
+            return None
+        return withdrawn
 
     def redo_sf_victim(self, plan, line, possibly_locked):
         """The node took another SF victim than predicted; accept it if some set of locks explains it."""

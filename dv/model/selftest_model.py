@@ -219,5 +219,25 @@ def test_stash_and_cmo():
     check(m.mem_read(line)[0] == 0x5151 and m.sf.entry(line) is None, "the dirty line reached memory")
 
 
+def test_victim_repairs():
+    from hnf_model import Plan
+    m = model()
+    geo = m.geo
+    slc_set = 0x77
+    lines = [geo.slc_line(slc_set, 0x100 + way) for way in range(17)]
+    for way in range(16):
+        m.slc.fill(slc_set, way, lines[way], way, 1, 0)
+        m.slc.row(slc_set)[way].rrip = 3
+    writes = []
+    m.on_mem_write = lambda line, data, poison: writes.append(line)
+    plan = Plan(Request(1, 0, "ReadShared", lines[16] << 6))
+    m._fill(plan, 0xF00D, 0, 1, 0, None)
+    check(plan.fill[2] == 0 and writes == [lines[0]], "no locks: way 0 is the victim")
+    withdrawn = m.redo_fill(plan, lines[2], 0b0011)
+    check(withdrawn == [lines[0]] and plan.fill[2] == 2, "ways 0 and 1 locked explain victim way 2")
+    check(m.memory.get(lines[0]) is None and m.memory[lines[2]][0] == 2, "memory follows the repaired victim")
+    check(m.redo_fill(plan, lines[9], 0b0011) is None, "way 9 is not explained by those locks")
+
+
 if __name__ == "__main__":
     sys.exit(main())

@@ -380,14 +380,46 @@ class Scoreboard:
         expected_node = self.model.cfg.mem_node(flit["addr"])
         if node.number != expected_node:
             self.fail(f"memory write of {line:#x} went to node {node.number}, the map says {expected_node}")
-        for index, (want_line, want_data, want_poison) in enumerate(self.write_log):
-            if want_line == line:
-                if want_data != data or want_poison != poison:
-                    self.fail(f"memory write of {line:#x}: data {data:#x} poison {poison:#x}, expected "
-                              f"{want_data:#x} poison {want_poison:#x}")
-                del self.write_log[index]
-                return
+        for attempt in range(2):
+            for index, (want_line, want_data, want_poison) in enumerate(self.write_log):
+                if want_line == line:
+                    if want_data != data or want_poison != poison:
+                        self.fail(f"memory write of {line:#x}: data {data:#x} poison {poison:#x}, expected "
+                                  f"{want_data:#x} poison {want_poison:#x}")
+                    del self.write_log[index]
+                    return
+            if attempt == 0 and not self._repair_fill(line):
+                break
         self.fail(f"memory write of {line:#x} that the model does not expect")
+
+    def _repair_fill(self, line):
+        """A dirty SLC victim other than the predicted one, which a different set of locks allows."""
+        slc_set = self.model.geo.slc_set(line)
+        for txn, plan in self.plans.items():
+            undo = getattr(plan, "fill_undo", None)
+            if undo is None or undo["set"] != slc_set:
+                continue
+            locked = 0
+            for other, other_plan in self.plans.items():
+                if other is txn or other_plan.slc_set != slc_set:
+                    continue
+                recent = other_plan.retired and self.env.cycle - (other.done_cycle or 0) < RETIRE_GRACE
+                if not other_plan.retired or recent:
+                    if other_plan.slc_way is not None:
+                        locked |= 1 << other_plan.slc_way
+                    if other_plan.fill and other_plan.fill[2] is not None:
+                        locked |= 1 << other_plan.fill[2]
+            withdrawn = self.model.redo_fill(plan, line, locked)
+            if withdrawn is None:
+                continue
+            for gone in withdrawn:
+                for index, entry in enumerate(self.write_log):
+                    if entry[0] == gone:
+                        del self.write_log[index]
+                        break
+            self.notes.append(f"SLC victim of {txn} is {line:#x} (locks)")
+            return True
+        return False
 
     # Data to the requester
     def comp_data(self, txn, cycle):
