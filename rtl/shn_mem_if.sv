@@ -1,9 +1,10 @@
 // Memory interface: maps each line to its memory node, sends reads and
 // write-backs on the memory REQ channel, and returns read data to the line
-// buffers. A read waits in its tracker's slot until its node has a credit; a
-// direct memory transfer is done once sent, a read to the node once both beats
-// are in the line buffer. Write-backs leave from the write-back queue with both
-// beats read from the entry's line buffer straight after the request.
+// buffers. A read waits in its tracker's slot until its node has a credit, so
+// one busy node never holds up the others. A DMT read is done once sent and a
+// read to the node once both beats are in its line buffer. Write-backs leave
+// from the write-back queue, their two beats read from the line buffer right
+// after the request.
 module shn_mem_if
   import shn_pkg::*;
 (
@@ -230,7 +231,7 @@ module shn_mem_if
   assign rd_req = rd_any_under ? rd_under : rd_over;
   assign wr_req = wr_any_under ? wr_under : wr_over;
 
-  // Reads and writes take turns among equals; a class with in-limit requests beats one without
+  // Reads and writes take turns, but a class with in-limit requests goes before one without
   always_comb begin
     if (rd_any_under != wr_any_under) begin
       pick_write = wr_any_under;
@@ -544,7 +545,7 @@ module shn_mem_if
         end
       end
 
-      // Writes are done once the queue holds them; unmapped reads at once
+      // Writes are done once the queue holds them, and unmapped reads at once
       if (cmd_take) begin
         rd_beats_q[cmd_i.trk] <= '0;
         if (cmd_write) begin

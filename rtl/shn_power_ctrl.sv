@@ -1,9 +1,9 @@
 // Power controller, on the free-running clock. It keeps each unit's clock
 // enable open while the unit is busy or has a valid input, and for cg_hold
-// cycles after. It answers the Q-channel, accepting only when the whole node
-// is quiet, and holds every clock and RAM in retention while stopped. It also
-// sequences way groups down (close, wait for locks, flush every set, drain,
-// OFF) and back up on software request.
+// cycles after. It accepts a Q-channel request only when the whole node is
+// quiet, then stops every unit clock but the configuration port's and puts the
+// RAMs in retention. It also takes way groups down (close, wait for locks,
+// flush every set, drain, OFF) and back up when software asks.
 module shn_power_ctrl
   import shn_pkg::*;
 (
@@ -236,7 +236,7 @@ module shn_power_ctrl
 
   assign flush_active_o = walk_q;
 
-  // Way-group sequences; nothing moves while the node is stopped
+  // Way-group sequences, frozen while stopped
   logic [N_WAYGRP-1:0][15:0] wake_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

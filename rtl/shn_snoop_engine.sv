@@ -1,10 +1,9 @@
-// Snoop engine: one table entry per tracker holding the snoop being sent and
-// the responses still expected. Entries with flits left to send share the SNP
-// channel round robin, one flit a cycle, through an output register. Snoop
-// responses from RSP in and SnpRespData headers from DAT in (two beats a
-// response) close the target they come from, and a finished entry reports one
-// summary to its tracker. Snoop data itself goes to the line buffer through the
-// response unit, so the engine only sees the headers.
+// Snoop engine: a table with one entry per tracker holds the snoop to send and
+// the answers still expected. Entries with flits left share the SNP channel
+// round robin, one flit a cycle through an output register. Each answer (a
+// SnpResp, or both beats of a SnpRespData) closes its target, and a finished
+// entry reports one summary. The data goes to the line buffer through the
+// response unit, so only headers arrive here.
 module shn_snoop_engine
   import shn_pkg::*;
 (

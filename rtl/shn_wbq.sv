@@ -1,8 +1,8 @@
 // Write-back queue: sixteen entries, each holding one dirty line bound for
 // memory. The pipeline allocates an entry at the deciding pass, before the
 // data has left the data array, so every later pass finds the line here and
-// waits. A MEM_WRITE command makes the entry ready to send; the memory's Comp
-// (after both data beats have gone) lets the entry go, freeing its line buffer.
+// waits. A MEM_WRITE command readies the entry, and the memory's Comp after
+// both data beats retires it and frees its line buffer.
 module shn_wbq
   import shn_pkg::*;
 (
@@ -139,7 +139,7 @@ module shn_wbq
         state_q[sent_idx_i] <= WB_SENT;
       end
 
-      // Comp normally follows the data; one that overtakes it waits for the last beat
+      // A Comp that overtakes the data waits for the last beat
       if (comp_valid_i && comp_ok_o) begin
         if (state_q[comp_idx_i] == WB_WAIT_COMP) begin
           state_q[comp_idx_i] <= WB_RELEASE;
