@@ -10,20 +10,20 @@ module shn_pipe_decide
     input  logic                           dmt_en_i,
     input  logic                           dct_en_i,
     input  logic                           instr_alloc_en_i,
-    // Only some fields of the shared structs matter to the decision
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  shn_pass_req_t                  pass_i,
-    input  shn_trk_lock_t                  own_lock_i,
     input  logic           [SLC_SET_W-1:0] slc_set_i,
     input  logic           [ SF_SET_W-1:0] sf_set_i,
     input  logic                           slc_hit_i,
     input  logic           [    WAY_W-1:0] slc_hit_way_i,
-    input  shn_tag_entry_t                 slc_hit_entry_i,
     input  logic                           slc_vic_found_i,
     input  logic           [    WAY_W-1:0] slc_vic_way_i,
-    input  shn_tag_entry_t                 slc_vic_entry_i,
     input  logic                           sf_hit_i,
     input  logic           [    WAY_W-1:0] sf_way_i,
+    // Only some fields of the shared structs matter to the decision
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  shn_pass_req_t                  pass_i,
+    input  shn_trk_lock_t                  own_lock_i,
+    input  shn_tag_entry_t                 slc_hit_entry_i,
+    input  shn_tag_entry_t                 slc_vic_entry_i,
     input  shn_sf_entry_t                  sf_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           sf_vic_valid_i,
@@ -67,18 +67,43 @@ module shn_pipe_decide
   assign unique_other = sf_hit_i && sf_entry_i.unique_flag && (others != '0);
   assign shared_other = (others != '0) && !unique_other;
 
-  // Kinds of request in the decision table
-  logic      complete;
-  logic      read_coherent;
-  logic      read_once;
-  logic      full_copy_back;
-  shn_dsrc_e mem_src;
-  shn_dsrc_e home_src;
+  // Row of the decision table: class, SF state and SLC state as the requester sees them
+  typedef enum logic [1:0] {
+    SFS_NONE   = 2'd0,
+    SFS_SHARED = 2'd1,
+    SFS_UNIQUE = 2'd2
+  } sf_state_e;
 
+  typedef enum logic [1:0] {
+    SLCS_MISS  = 2'd0,
+    SLCS_CLEAN = 2'd1,
+    SLCS_DIRTY = 2'd2
+  } slc_state_e;
+
+  shn_req_cls_e table_cls;
+  sf_state_e    sf_state;
+  slc_state_e   slc_state;
+  logic         complete;
+  logic         full_copy_back;
+  shn_dsrc_e    mem_src;
+  shn_dsrc_e    home_src;
+
+  // An I/O requester's coherent reads are served as ReadOnce, and its other coherent requests
+  // are out of protocol
+  always_comb begin
+    table_cls = pass_i.cls;
+    if (!is_cluster) begin
+      if (pass_i.cls inside {CLS_READ, CLS_READ_UNIQUE}) begin
+        table_cls = CLS_READ_ONCE;
+      end else if (pass_i.cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK}) begin
+        table_cls = CLS_ILLEGAL;
+      end
+    end
+  end
+
+  assign sf_state = unique_other ? SFS_UNIQUE : (shared_other ? SFS_SHARED : SFS_NONE);
+  assign slc_state = !slc_hit_i ? SLCS_MISS : (slc_hit_entry_i.dirty ? SLCS_DIRTY : SLCS_CLEAN);
   assign complete = (pass_i.kind == PASS_COMPLETE);
-  assign read_coherent = (pass_i.cls == CLS_READ) && is_cluster;
-  assign read_once = (pass_i.cls == CLS_READ_ONCE)
-                   || ((pass_i.cls inside {CLS_READ, CLS_READ_UNIQUE}) && !is_cluster);
   assign full_copy_back = (pass_i.opcode != REQ_WRITE_BACK_PTL);
   assign mem_src = dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE;
   assign home_src = slc_hit_i ? DSRC_SLC : mem_src;
@@ -152,115 +177,144 @@ module shn_pipe_decide
       plan.sf_way   = own_lock_i.sf_way;
     end
 
-    if (read_coherent && !complete) begin
+    unique case (table_cls)
+
       // ReadShared, ReadClean and their exclusive forms from a cluster
-      plan.grant.state = ST_SC;
-      plan.resp_err    = pass_i.excl ? ERR_EXOK : ERR_OK;
-      excl_set         = pass_i.excl;
-      plan.slc_lock    = slc_hit_i;
-      plan.slc_way     = slc_hit_way_i;
-      if (unique_other) begin
-        // Forwarded data cannot carry EXOK, so an exclusive read takes the plain snoop
-        plan.snp_valid     = 1'b1;
-        plan.snp_targets   = others;
-        plan.snp_fwd       = dct_en_i && !pass_i.excl && $onehot(others);
-        plan.snp_op        = plan.snp_fwd ? SNP_SHARED_FWD : SNP_SHARED;
-        plan.dsrc          = DSRC_SNOOP;
-        plan.dsrc_fallback = home_src;
-        plan.complete_pass = 1'b1;
-      end else if (slc_hit_i) begin
-        plan.dsrc = DSRC_SLC;
-        touch     = 1'b1;
-      end else if (pass_i.instr && instr_alloc_en_i) begin
-        plan.dsrc = DSRC_MEM_NODE;
-        keep      = KEEP_CLEAN;
-      end else begin
-        plan.dsrc = mem_src;
-        if (!shared_other && (pass_i.opcode == REQ_READ_SHARED)) begin
-          plan.grant.state = ST_UC;
-        end
-      end
-      sf_write             = 1'b1;
-      need_sf_alloc        = !sf_hit_i;
-      sf_entry.valid       = 1'b1;
-      sf_entry.tag         = shn_sf_tag(pass_i.line);
-      sf_entry.presence    = others | req_bit;
-      sf_entry.unique_flag = (plan.grant.state == ST_UC);
-      sf_entry.nru         = 1'b1;
-
-    end else if (read_coherent) begin
-      // Dirty data of the unique holder stays with the node
-      if (pass_i.data_in_lb && pass_i.data_dirty) begin
-        keep = KEEP_DIRTY;
-      end
-
-    end else if (read_once && !complete) begin
-      // ReadOnce, and the coherent reads of an I/O requester
-      plan.slc_lock = slc_hit_i;
-      plan.slc_way  = slc_hit_way_i;
-      plan.sf_lock  = sf_hit_i;
-      plan.sf_way   = sf_way_i;
-      sf_touch      = 1'b1;
-      if (unique_other) begin
-        plan.snp_valid     = 1'b1;
-        plan.snp_targets   = others;
-        plan.snp_op        = SNP_ONCE;
-        plan.dsrc          = DSRC_SNOOP;
-        plan.dsrc_fallback = home_src;
-      end else begin
-        plan.dsrc = home_src;
-        touch     = slc_hit_i;
-      end
-
-    end else if ((pass_i.cls == CLS_READ_NOSNP) && !complete) begin
-      plan.slc_lock = slc_hit_i;
-      plan.slc_way  = slc_hit_way_i;
-      plan.dsrc     = home_src;
-      touch         = slc_hit_i;
-
-    end else if ((pass_i.cls == CLS_DATALESS) && (pass_i.opcode == REQ_MAKE_UNIQUE) && is_cluster
-                 && !complete) begin
-      // MakeUnique: the others are invalidated, the SLC copy is discarded unwritten
-      plan.grant.state     = ST_UC;
-      plan.snp_valid       = (others != '0);
-      plan.snp_op          = SNP_MAKE_INVALID;
-      plan.snp_targets     = others;
-      discard              = slc_hit_i;
-      excl_clear           = 1'b1;
-      sf_write             = 1'b1;
-      need_sf_alloc        = !sf_hit_i;
-      sf_entry.valid       = 1'b1;
-      sf_entry.tag         = shn_sf_tag(pass_i.line);
-      sf_entry.presence    = req_bit;
-      sf_entry.unique_flag = 1'b1;
-      sf_entry.nru         = 1'b1;
-
-    end else if ((pass_i.cls == CLS_EVICT) && !complete) begin
-      sf_remove = is_cluster;
-      sf_touch  = is_cluster;
-
-    end else if (pass_i.cls == CLS_COPY_BACK) begin
-      // The deciding pass only answers; the data decides the outcome at the completing pass
-      if (!complete) begin
-        plan.complete_pass = 1'b1;
-      end else if (pass_i.data_in_lb) begin
-        if (!full_copy_back) begin
-          keep = KEEP_PARTIAL;
-        end else if (pass_i.data_dirty) begin
+      CLS_READ: begin
+        if (!complete) begin
+          plan.grant.state = ST_SC;
+          plan.resp_err    = pass_i.excl ? ERR_EXOK : ERR_OK;
+          excl_set         = pass_i.excl;
+          plan.slc_lock    = slc_hit_i;
+          plan.slc_way     = slc_hit_way_i;
+          unique case (sf_state)
+            SFS_UNIQUE: begin
+              // Forwarded data cannot carry EXOK, so an exclusive read takes the plain snoop
+              plan.snp_valid     = 1'b1;
+              plan.snp_targets   = others;
+              plan.snp_fwd       = dct_en_i && !pass_i.excl && $onehot(others);
+              plan.snp_op        = plan.snp_fwd ? SNP_SHARED_FWD : SNP_SHARED;
+              plan.dsrc          = DSRC_SNOOP;
+              plan.dsrc_fallback = home_src;
+              plan.complete_pass = 1'b1;
+            end
+            default: begin
+              unique case (slc_state)
+                SLCS_MISS: begin
+                  if (pass_i.instr && instr_alloc_en_i) begin
+                    plan.dsrc = DSRC_MEM_NODE;
+                    keep      = KEEP_CLEAN;
+                  end else begin
+                    plan.dsrc = mem_src;
+                    if ((sf_state == SFS_NONE) && (pass_i.opcode == REQ_READ_SHARED)) begin
+                      plan.grant.state = ST_UC;
+                    end
+                  end
+                end
+                default: begin
+                  plan.dsrc = DSRC_SLC;
+                  touch     = 1'b1;
+                end
+              endcase
+            end
+          endcase
+          sf_write             = 1'b1;
+          need_sf_alloc        = !sf_hit_i;
+          sf_entry.valid       = 1'b1;
+          sf_entry.tag         = shn_sf_tag(pass_i.line);
+          sf_entry.presence    = others | req_bit;
+          sf_entry.unique_flag = (plan.grant.state == ST_UC);
+          sf_entry.nru         = 1'b1;
+        end else if (pass_i.data_in_lb && pass_i.data_dirty) begin
+          // Dirty data of the unique holder stays with the node
           keep = KEEP_DIRTY;
-        end else begin
-          keep = KEEP_CLEAN;
         end
-        sf_remove = is_cluster && (pass_i.opcode != REQ_WRITE_CLEAN_FULL);
       end
 
-    end else if ((pass_i.cls == CLS_BACK_INV) && complete) begin
-      // Dirty data of a back-invalidated line goes to memory
-      if (pass_i.data_in_lb && pass_i.data_dirty) begin
-        plan.mem_write = 1'b1;
-        need_wbq       = 1'b1;
+      // ReadOnce, and the coherent reads of an I/O requester
+      CLS_READ_ONCE: begin
+        if (!complete) begin
+          plan.slc_lock = slc_hit_i;
+          plan.slc_way  = slc_hit_way_i;
+          plan.sf_lock  = sf_hit_i;
+          plan.sf_way   = sf_way_i;
+          sf_touch      = 1'b1;
+          unique case (sf_state)
+            SFS_UNIQUE: begin
+              plan.snp_valid     = 1'b1;
+              plan.snp_targets   = others;
+              plan.snp_op        = SNP_ONCE;
+              plan.dsrc          = DSRC_SNOOP;
+              plan.dsrc_fallback = home_src;
+            end
+            default: begin
+              plan.dsrc = home_src;
+              touch     = slc_hit_i;
+            end
+          endcase
+        end
       end
-    end
+
+      CLS_READ_NOSNP: begin
+        if (!complete) begin
+          plan.slc_lock = slc_hit_i;
+          plan.slc_way  = slc_hit_way_i;
+          plan.dsrc     = home_src;
+          touch         = slc_hit_i;
+        end
+      end
+
+      // MakeUnique: the others are invalidated, the SLC copy is discarded unwritten
+      CLS_DATALESS: begin
+        if (!complete && (pass_i.opcode == REQ_MAKE_UNIQUE)) begin
+          plan.grant.state     = ST_UC;
+          plan.snp_valid       = (others != '0);
+          plan.snp_op          = SNP_MAKE_INVALID;
+          plan.snp_targets     = others;
+          discard              = slc_hit_i;
+          excl_clear           = 1'b1;
+          sf_write             = 1'b1;
+          need_sf_alloc        = !sf_hit_i;
+          sf_entry.valid       = 1'b1;
+          sf_entry.tag         = shn_sf_tag(pass_i.line);
+          sf_entry.presence    = req_bit;
+          sf_entry.unique_flag = 1'b1;
+          sf_entry.nru         = 1'b1;
+        end
+      end
+
+      CLS_EVICT: begin
+        sf_remove = !complete;
+        sf_touch  = !complete;
+      end
+
+      // The deciding pass only answers; the data decides the outcome at the completing pass
+      CLS_COPY_BACK: begin
+        if (!complete) begin
+          plan.complete_pass = 1'b1;
+        end else if (pass_i.data_in_lb) begin
+          if (!full_copy_back) begin
+            keep = KEEP_PARTIAL;
+          end else if (pass_i.data_dirty) begin
+            keep = KEEP_DIRTY;
+          end else begin
+            keep = KEEP_CLEAN;
+          end
+          sf_remove = (pass_i.opcode != REQ_WRITE_CLEAN_FULL);
+        end
+      end
+
+      // Dirty data of a back-invalidated line goes to memory
+      CLS_BACK_INV: begin
+        if (complete && pass_i.data_in_lb && pass_i.data_dirty) begin
+          plan.mem_write = 1'b1;
+          need_wbq       = 1'b1;
+        end
+      end
+
+      // The other classes take no action in this pipeline
+      default: ;
+    endcase
 
     // The requester leaves the SF entry; an entry left empty is invalidated
     if (sf_remove && sf_hit_i && ((sf_entry_i.presence & req_bit) != '0)) begin

@@ -313,7 +313,7 @@ class PipeModel:
                                        unique_flag=1, nru=1))
         elif p["cls"] == CLS_EVICT and not complete:
             sf_remove = sf_touch = is_cluster
-        elif p["cls"] == CLS_COPY_BACK:
+        elif p["cls"] == CLS_COPY_BACK and is_cluster:
             if not complete:
                 res["complete_pass"] = 1
             elif p["data_in_lb"]:

@@ -301,10 +301,12 @@ async def decisions_against_model(dut):
             trk = random.choice(free)
             line = random.choice(idle)
             bench.busy[trk] = line
-            src = random.choice(clusters) if random.random() < 0.95 else IO_NODE
+            src = random.choice(clusters) if random.random() < 0.9 else IO_NODE
             opcode = random.choices(OPCODES, weights=OPCODE_WEIGHTS)[0]
-            if src == IO_NODE and random.random() < 0.3:
-                opcode = M.REQ_READ_UNIQUE
+            if src == IO_NODE:
+                # I/O requesters send no evictions, copy-backs or upgrades
+                opcode = random.choice((M.REQ_READ_SHARED, M.REQ_READ_UNIQUE, M.REQ_READ_ONCE,
+                                        M.REQ_READ_NO_SNP))
             p = Bench.make_pass(trk, line, src, opcode=opcode,
                                 excl=int(random.random() < 0.2),
                                 instr=int(random.random() < 0.4),
