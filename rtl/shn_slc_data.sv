@@ -570,7 +570,9 @@ module shn_slc_data
 
   // A fill or swap starts only after every fix-up has reached its row
   assign lbe_take_scrub = (lbe_state_q == LBE_IDLE) && scr_step_valid;
-  assign lbe_take_cmd   = (lbe_state_q == LBE_IDLE) && !scr_step_valid && lb_q_valid
+  // The next command follows the last step of the current one without a gap
+  assign lbe_take_cmd   = ((lbe_state_q == LBE_IDLE) || ((lbe_state_q == LBE_CMD) && cmd_finish))
+                       && !scr_step_valid && lb_q_valid
                        && ((lb_q_head.op == DA_READ_LB) || (fix_valid == '0));
   assign lb_q_pop = lbe_take_cmd;
   assign scr_step_ready = lbe_take_scrub;
@@ -615,7 +617,14 @@ module shn_slc_data
         LBE_CMD: begin
           rd_cnt_q <= rd_cnt_next;
           lr_cnt_q <= lr_cnt_next;
-          if (cmd_finish) begin
+          if (lbe_take_cmd) begin
+            rd_cnt_q  <= '0;
+            lr_cnt_q  <= '0;
+            lbe_cmd_q <= lb_q_head;
+            if (lb_q_head.op == DA_SWAP_LB) begin
+              swap_seq_q <= swap_seq_q + 1'b1;
+            end
+          end else if (cmd_finish) begin
             lbe_state_q <= LBE_IDLE;
           end
         end

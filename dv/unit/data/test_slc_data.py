@@ -490,12 +490,13 @@ async def test_scrubber(dut):
 
 @cocotb.test()
 async def test_throughput_mix(dut):
-    """Hits at 0.36 and fills at 0.225 commands a cycle are taken with few stalls."""
+    """Hits at 0.36 and fills or swaps at 0.225 commands a cycle wait only on a busy DAT output."""
     bench = Bench(dut, ready_prob=1.0)
     await bench.start()
     lines = bench.preload(256)
     cycles = 3000
-    stalls = 0
+    hit_stalls = 0
+    fill_stalls = 0
     offered = 0
     for cycle in range(cycles):
         if random.random() < 0.36:
@@ -503,18 +504,24 @@ async def test_throughput_mix(dut):
             bench.cmd(trk=random.randrange(64), op=READ_OUT, set_idx=set_idx, way=way)
             offered += 1
         if random.random() < 0.225:
-            bench.cmd(trk=random.randrange(64), op=WRITE_LB, set_idx=random.randrange(SETS),
+            # About one fill in four evicts a dirty victim
+            op = SWAP_LB if random.random() < 0.25 else WRITE_LB
+            bench.cmd(trk=random.randrange(64), op=op, set_idx=random.randrange(SETS),
                       way=random.randrange(WAYS), lb=random.randrange(32))
             offered += 1
         await FallingEdge(dut.clk_i)
         await ReadOnly()
         if int(dut.cmd_valid_i.value) and not int(dut.cmd_ready_o.value):
-            stalls += 1
+            # A hit may wait while DAT out moves a beat every cycle, its physical limit
+            if bench.holding["op"] != READ_OUT:
+                fill_stalls += 1
+            elif not int(dut.dat_valid_o.value):
+                hit_stalls += 1
     await bench.wait_dones(offered, limit=5000)
-    backlog = len(bench.queue)
-    dut._log.info("offered %d commands in %d cycles, %d stall cycles", offered, cycles, stalls)
-    assert stalls < cycles * 0.02, stalls
-    assert backlog == 0
+    dut._log.info("offered %d commands in %d cycles; stalls: %d hit with DAT out idle, %d fill",
+                  offered, cycles, hit_stalls, fill_stalls)
+    assert hit_stalls < cycles * 0.01 and fill_stalls < cycles * 0.01, (hit_stalls, fill_stalls)
+    assert not bench.queue
     assert len(bench.flits) == 2 * sum(1 for d in bench.dones if d["op"] == READ_OUT)
 
 
