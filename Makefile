@@ -73,8 +73,9 @@ check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_I
 test coverage:
 	@mkdir -p $(BUILD_DIR)/$@
 	@$(if $(tests),$(MAKE) --no-print-directory -j$(JOBS) $(call test_runs,$@))
-	@$(call check_runs,$@)
-	@$(if $(filter coverage,$@),$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET))
+	@status=0; $(call check_runs,$@) || status=$$?; \
+	  $(if $(filter coverage,$@),$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET) $(tests) || status=1;) \
+	  exit $$status
 
 # A path below BUILD_DIR starts with the mode (test or coverage) and goes on with the suite or module.
 # Each run records its exit code, so that the checker sees every module, also after a failed build.

@@ -13,11 +13,16 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=Path, required=True, help="coverage run folder")
     parser.add_argument("--target", type=float, required=True, help="percent required of each")
+    parser.add_argument("tests", type=Path, nargs="*", help="test modules that were run")
     args = parser.parse_args()
 
-    data = sorted(args.out.rglob("coverage.dat"))
+    runs = [args.out / test.with_suffix("").resolve().relative_to(ROOT) for test in args.tests]
+    data = [run / "coverage.dat" for run in runs if (run / "coverage.dat").is_file()]
+    for run in runs:
+        if not (run / "coverage.dat").is_file():
+            print(f"warning: {run} left no coverage.dat, so its test counts for nothing")
     if not data:
-        print(f"error: no coverage.dat below {args.out}, so nothing was measured")
+        print(f"error: no run below {args.out} left coverage data, so nothing was measured")
         return 1
     info = args.out / "coverage.info"
     subprocess.run(["verilator_coverage", "--write-info", str(info)] + [str(d) for d in data], check=True)

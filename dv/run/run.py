@@ -120,6 +120,7 @@ def test(test_file: Path, out: Path) -> int:
     out.mkdir(parents=True, exist_ok=True)
     results = out / "results.xml"
     results.unlink(missing_ok=True)
+    (out / "coverage.dat").unlink(missing_ok=True)
     env = test_env(config, suite, module, results)
 
     command = os.environ.get("SIM_COMMAND")
