@@ -506,8 +506,9 @@ async def test_throughput_mix(dut):
         if random.random() < 0.225:
             # About one fill in four evicts a dirty victim
             op = SWAP_LB if random.random() < 0.25 else WRITE_LB
-            bench.cmd(trk=random.randrange(64), op=op, set_idx=random.randrange(SETS),
-                      way=random.randrange(WAYS), lb=random.randrange(32))
+            set_idx, way = random.choice(lines)
+            bench.cmd(trk=random.randrange(64), op=op, set_idx=set_idx, way=way,
+                      lb=random.randrange(32))
             offered += 1
         await FallingEdge(dut.clk_i)
         await ReadOnly()
