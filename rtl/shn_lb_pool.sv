@@ -265,23 +265,31 @@ module shn_lb_pool
     end
   end
 
-  // Read data returns from the bank each port read
-  logic [N_RD-1:0] rd_bank_q;
+  // Read data returns from the bank each port read. A row keeps the byte enables of its last
+  // owner until it is written again, so they are masked with the byte-valid state of the read.
+  logic [N_RD-1:0]           rd_bank_q;
+  logic [N_RD-1:0][BE_W-1:0] rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_q <= '0;
+      rd_bank_q  <= '0;
+      rd_valid_q <= '0;
     end else begin
       for (int unsigned i = 0; i < N_RD; i++) begin
         if (rd_ready_o[i]) begin
-          rd_bank_q[i] <= rd_i[i].beat;
+          rd_bank_q[i]  <= rd_i[i].beat;
+          rd_valid_q[i] <= valid_q[rd_i[i].beat][rd_i[i].lb];
         end
       end
     end
   end
 
   for (genvar i = 0; i < N_RD; i++) begin : g_rd_data
-    assign rd_data_o[i] = ram_rdata[rd_bank_q[i]];
+    assign rd_data_o[i] = '{
+            be: ram_rdata[rd_bank_q[i]].be & rd_valid_q[i],
+            data: ram_rdata[rd_bank_q[i]].data,
+            poison: ram_rdata[rd_bank_q[i]].poison
+        };
   end
 
   assign busy_o = (rmw_q[0].valid || rmw_q[1].valid);

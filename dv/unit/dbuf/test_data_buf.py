@@ -337,6 +337,17 @@ async def test_ports_and_merges(dut):
                 bench.rd_q[port].append(dict(lb=lb, beat=beat))
     await bench.drain()
     assert sum(bench.rd_done) > 100
+    # A buffer allocated again shows no byte valid until it is written
+    bench.free_next = list(lbs)
+    await ClockCycles(dut.clk_i, 6)
+    again = await bench.allocate(8)
+    assert sorted(again) == sorted(lbs)
+    before = sum(bench.rd_done)
+    for lb in again:
+        for beat in range(2):
+            bench.rd_q[lb % 3].append(dict(lb=lb, beat=beat))
+    await bench.drain()
+    assert sum(bench.rd_done) == before + 16
 
 
 @cocotb.test()
@@ -531,3 +542,35 @@ async def test_back_to_back_beats(dut):
     cycles = [c for c, _ in bench.dat_out]
     assert len(cycles) == 100
     assert cycles[-1] - cycles[0] == 99, "gaps in a back-to-back stream"
+
+
+@cocotb.test()
+async def test_write_bandwidth(dut):
+    """About one write a cycle from four sources and half a read a cycle keep up with the banks."""
+    bench = Bench(dut)
+    await bench.start()
+    lbs = await bench.allocate(24)
+    for trk in range(N_TRK):
+        bench.trk_lb[trk] = lbs[16 + trk % 8]
+    bench.drive_trk_lb()
+    cycles = 2000
+    max_backlog = 0
+    for cycle in range(cycles):
+        for port in range(3):
+            if random.random() < 0.22:
+                bench.wr_q[port].append(dict(lb=lbs[port * 5 + random.randrange(5)],
+                                             beat=random.randrange(2), merge=0, be=ALL_BE,
+                                             data=random.getrandbits(256), poison=0))
+            if random.random() < 0.15:
+                bench.rd_q[port].append(dict(lb=lbs[random.randrange(15)], beat=random.randrange(2)))
+        if random.random() < 0.22:
+            bench.dat_in.append(dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=random.randrange(8),
+                                     data_id=random.randrange(2), be=ALL_BE,
+                                     data=random.getrandbits(256), poison=0, resp=1))
+        await FallingEdge(dut.clk_i)
+        backlog = sum(len(q) for q in bench.wr_q) + len(bench.dat_in)
+        max_backlog = max(max_backlog, backlog)
+    await bench.drain()
+    dut._log.info("largest write backlog %d, inbound stalls %d", max_backlog, bench.dat_in_stalls)
+    assert max_backlog < 16, max_backlog
+    assert bench.dat_in_stalls == 0
