@@ -58,6 +58,8 @@ class Request:
         self.passes = []
         self.data_sent = []
         self.seen_busy = False
+        self.at = 0
+        self.alloc_at = None
         self.retired_at = None
 
     def alloc_word(self):
@@ -122,6 +124,14 @@ class PocEnv:
         self.alloc_queue.append(request)
         return request
 
+    def inject(self, cycle, port, word):
+        """A completion at a chosen cycle, kept in time order with the stand-ins' own."""
+        queue = {"snp": self.snp_done, "mem": self.mem_done, "da": self.da_done,
+                 "ev0": self.events[0], "ev1": self.events[1], "ev2": self.events[2]}[port]
+        items = sorted(list(queue) + [(cycle, word)], key=lambda item: item[0])
+        queue.clear()
+        queue.extend(items)
+
     def note(self, what, **info):
         self.log.append((self.cycle_no, what, info))
 
@@ -141,11 +151,13 @@ class PocEnv:
         if self.alloc_queue:
             free = int(dut.trk_free_o.value)
             head = self.alloc_queue[0]
-            if head.trk is None:
+            if head.at > now:
+                head = None
+            elif head.trk is None:
                 choices = [t for t in range(N_TRK) if (free >> t) & 1]
                 if choices and self.rng.random() < 0.7:
                     head.trk = self.rng.choice(choices)
-            if head.trk is not None and (free >> head.trk) & 1:
+            if head is not None and head.trk is not None and (free >> head.trk) & 1:
                 alloc = self.alloc_queue.popleft()
         dut.alloc_valid_i.value = int(alloc is not None)
         dut.alloc_trk_i.value = alloc.trk if alloc else 0
@@ -225,6 +237,11 @@ class PocEnv:
                 release):
         dut = self.dut
         if alloc:
+            # A tracker is given out again in the first cycle it shows free
+            previous = self.requests.get(alloc.trk)
+            if previous is not None and previous.retired_at is None:
+                previous.retired_at = now
+                self.note("retire", trk=alloc.trk)
             self.requests[alloc.trk] = alloc
             self.all_requests.append(alloc)
             alloc.alloc_at = now

@@ -1,0 +1,341 @@
+"""POC queue: same-line chains, pass priority and age order, replays, victim search, protocol
+errors, and a random mix of every read flow."""
+
+import random
+
+import cocotb
+
+from poc_env import EV, MEM_DONE, P, RES, SNP_DONE, DA_DONE, PocEnv, Request, resp
+
+ST_SC, ST_UC = 1, 2
+LINE = 0x3_0000_1000
+
+
+def hit(request, word):
+    return dict(slc_set=request.trk, slc_way=1, slc_lock=1, dsrc=P["DSRC_SLC"], grant=resp(ST_SC))
+
+
+def replay(kind):
+    return dict(replay=P[kind])
+
+
+# A tracker counts as retired from the first cycle it shows free; the next tracker of its line
+# may act in that same cycle.
+def first_pass(env, trk):
+    passes = env.events_of("pass", trk)
+    assert passes, f"tracker {trk} never had a pass"
+    return passes[0][0]
+
+
+@cocotb.test()
+async def same_line_chain_in_arrival_order(dut):
+    """Three trackers of one line act one after the other in arrival order, not index order;
+    a tracker of another line is not held up."""
+    env = PocEnv(dut, hit)
+    await env.start()
+    chain = [env.add(Request(trk=trk, line=LINE)) for trk in (5, 2, 9)]
+    other = env.add(Request(trk=30, line=LINE + 1))
+    await env.run_until_idle()
+    for older, younger in zip(chain, chain[1:]):
+        assert first_pass(env, younger.trk) >= older.retired_at, (
+            f"tracker {younger.trk} passed at {first_pass(env, younger.trk)} before tracker "
+            f"{older.trk} retired at {older.retired_at}")
+        assert len(env.events_of("pass", younger.trk)) == 1
+    assert first_pass(env, other.trk) < chain[0].retired_at
+    for request in chain + [other]:
+        assert [how for _, how in request.data_sent] == ["slc"]
+    env.check_clean()
+
+
+@cocotb.test()
+async def chain_behind_back_invalidation(dut):
+    """A read of a line under back-invalidation waits for it, and a later one waits for the read."""
+
+    def plan(request, word):
+        if request.kind == P["TRK_BACK_INV"]:
+            return dict(mem_write=1, wbq_idx=2)
+        return hit(request, word)
+
+    env = PocEnv(dut, plan, snoop_reply=lambda r, c: dict(data_rcvd=1, data_dirty=1, delay=12))
+    await env.start()
+    bi = env.add(Request(trk=62, line=LINE, kind=P["TRK_BACK_INV"], presence=0x5))
+    read = env.add(Request(trk=0, line=LINE))
+    last = env.add(Request(trk=63, line=LINE))
+    await env.run_until_idle()
+    assert first_pass(env, read.trk) >= bi.retired_at
+    assert first_pass(env, last.trk) >= read.retired_at
+    env.check_clean()
+
+
+@cocotb.test()
+async def first_passes_oldest_first_then_replays(dut):
+    """Waiting first passes go oldest first; replays then go oldest first and ahead of a newer
+    tracker's first pass."""
+    counts = {}
+
+    def plan(request, word):
+        counts[request.trk] = counts.get(request.trk, 0) + 1
+        return replay("RPL_WAYS_LOCKED") if counts[request.trk] == 1 else hit(request, word)
+
+    env = PocEnv(dut, plan)
+    env.gate["pass"] = lambda cycle: 10 <= cycle < 13 or cycle >= 25
+    await env.start()
+    for trk, line in ((20, 1), (3, 2), (50, 3)):
+        env.add(Request(trk=trk, line=LINE + line))
+    late = Request(trk=1, line=LINE + 4)
+    late.at = 14
+    env.add(late)
+    await env.run_until_idle()
+    order = [(info["trk"], info["kind"]) for _, info in env.events_of("pass")]
+    first, replays = P["PASS_FIRST"], P["PASS_REPLAY"]
+    assert order == [(20, first), (3, first), (50, first), (20, replays), (3, replays),
+                     (50, replays), (1, first), (1, replays)], order
+    env.check_clean()
+
+
+@cocotb.test()
+async def completing_pass_before_replay_before_first(dut):
+    """A stalled pipeline keeps the pass it was offered. Meanwhile a completing pass, a replay and a
+    first pass come to wait, younger to older; once the offered pass is taken they go in that
+    order, against their age."""
+
+    def plan(request, word):
+        if request.trk == 41 and env.cycle_no < 44:
+            return replay("RPL_VICTIM_BUSY")
+        if request.trk == 40 and word["kind"] == P["PASS_COMPLETE"]:
+            return dict(mem_write=1, wbq_idx=1)
+        if request.trk in (40, 43):
+            return dict(snp_valid=1, snp_op=P["SNP_SHARED_FWD"], snp_targets=2, snp_fwd=1,
+                        dsrc=P["DSRC_SNOOP"], dsrc_fallback=P["DSRC_SLC"], grant=resp(ST_SC))
+        return hit(request, word)
+
+    def reply(request, cmd):
+        if request.trk == 43:
+            return dict(fwded=1, delay=20)
+        return dict(fwded=1, data_rcvd=1, data_dirty=1, delay=12)
+
+    env = PocEnv(dut, plan, snoop_reply=reply)
+    env.gate["pass"] = lambda cycle: cycle < 15 or cycle >= 44
+    await env.start()
+    env.add(Request(trk=43, line=LINE))
+    env.add(Request(trk=42, line=LINE))
+    env.add(Request(trk=40, line=LINE + 2))
+    late = env.add(Request(trk=41, line=LINE + 1))
+    late.at = 8
+    offered = env.add(Request(trk=39, line=LINE + 3))
+    offered.at = 14
+    await env.run_until_idle()
+    after = [(info["trk"], info["kind"]) for cycle, info in env.events_of("pass") if cycle >= 44]
+    assert after[:4] == [(39, P["PASS_FIRST"]), (40, P["PASS_COMPLETE"]), (41, P["PASS_REPLAY"]),
+                         (42, P["PASS_FIRST"])], after
+    env.check_clean()
+
+
+@cocotb.test()
+async def replay_waits_for_write_back_release(dut):
+    """RPL_WBQ_HIT: no new pass until the write-back queue releases; a release seen while the pass
+    was in flight lets it ask again at once."""
+    counts = {}
+
+    def plan(request, word):
+        counts[request.trk] = counts.get(request.trk, 0) + 1
+        if counts[request.trk] == 1:
+            if request.trk == 21:
+                env.wbq_release = 1
+            return replay("RPL_WBQ_HIT")
+        return hit(request, word)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    waiting = env.add(Request(trk=20, line=LINE))
+    for _ in range(40):
+        await env.step()
+    assert len(env.events_of("pass", 20)) == 1, "replayed without a release"
+    release_cycle = env.cycle_no
+    env.wbq_release = 1
+    await env.run_until_idle()
+    passes = env.events_of("pass", 20)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_REPLAY"]]
+    assert passes[1][0] > release_cycle
+    assert [how for _, how in waiting.data_sent] == ["slc"]
+
+    quick = env.add(Request(trk=21, line=LINE + 8))
+    await env.run_until_idle()
+    passes = env.events_of("pass", 21)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_REPLAY"]]
+    assert passes[1][0] - passes[0][0] <= 6, passes
+    assert [how for _, how in quick.data_sent] == ["slc"]
+    env.check_clean()
+
+
+@cocotb.test()
+async def victim_search(dut):
+    """Both victim ports hit on any busy tracker's line, and on a line entering in that cycle."""
+
+    def plan(request, word):
+        return dict(dsrc=P["DSRC_MEM_DMT"], grant=resp(ST_UC))
+
+    env = PocEnv(dut, plan, mem_err=lambda r, c: P["ERR_OK"])
+    await env.start()
+    env.add(Request(trk=7, line=LINE))
+    await env.step()
+    env.vcam = (0b11, LINE, LINE + 5)
+    await env.step()
+    assert env.vcam_hits[-1] == 0b01
+    env.vcam = (0b10, LINE + 5, LINE)
+    await env.step()
+    assert env.vcam_hits[-1] == 0b10
+    env.vcam = (0b00, LINE, LINE)
+    await env.step()
+    assert env.vcam_hits[-1] == 0
+    env.add(Request(trk=8, line=LINE + 9))
+    env.vcam = (0b01, LINE + 9, 0)
+    await env.step()
+    assert env.events_of("alloc", 8)[0][0] == env.cycle_no - 1
+    assert env.vcam_hits[-1] == 0b01, "the line allocated in this cycle was missed"
+    env.vcam = (0, 0, 0)
+    await env.run_until_idle()
+    env.vcam = (0b11, LINE, LINE + 9)
+    await env.step()
+    assert env.vcam_hits[-1] == 0, "a retired tracker still matches"
+    env.check_clean()
+
+
+@cocotb.test()
+async def unexpected_completions(dut):
+    """Completions for trackers that do not expect them pulse the protocol error and are dropped;
+    the live transaction is not disturbed."""
+
+    def plan(request, word):
+        return dict(snp_valid=1, snp_op=P["SNP_SHARED_FWD"], snp_targets=8, snp_fwd=1,
+                    dsrc=P["DSRC_SNOOP"], dsrc_fallback=P["DSRC_SLC"], grant=resp(ST_SC))
+
+    env = PocEnv(dut, plan, snoop_reply=lambda r, c: dict(fwded=1, delay=40))
+    await env.start()
+    live = env.add(Request(trk=4, line=LINE))
+    for _ in range(12):
+        await env.step()
+    assert env.events_of("snp", 4), "the live tracker should be waiting for its snoop"
+    start = env.cycle_no
+    injections = [
+        ("ev0", EV.pack(trk=50, ev=P["EV_COMP_ACK"])),
+        ("snp", SNP_DONE.pack(trk=50, data_rcvd=1)),
+        ("mem", MEM_DONE.pack(trk=4, kind=P["MEM_READ_DMT"])),
+        ("da", DA_DONE.pack(trk=4, op=P["DA_READ_OUT"])),
+        ("ev2", EV.pack(trk=4, ev=P["EV_RSP_SENT"])),
+        ("ev0", EV.pack(trk=4, ev=P["EV_RSP_SENT"])),
+        ("ev1", EV.pack(trk=4, ev=P["EV_WDATA"], resp=resp(3))),
+    ]
+    for index, (port, word) in enumerate(injections):
+        env.inject(start + 3 * index, port, word)
+    await env.run_until_idle()
+    assert env.proto_errs == len(injections), f"{env.proto_errs} pulses for {len(injections)}"
+    assert [how for _, how in live.data_sent] == ["dct"]
+    assert len(env.events_of("pass", 4)) == 1
+    env.proto_errs = 0
+    env.check_clean()
+
+
+FLOWS = ("hit", "dmt", "node", "unmapped", "dct_clean", "dct_dirty", "dct_gone", "snoop_data",
+         "snoop_dirty", "snoop_none", "instr_fill", "back_inv")
+
+
+def random_plan(rng):
+    def plan(request, word):
+        if request.replays > 0 and word["kind"] != P["PASS_COMPLETE"]:
+            request.replays -= 1
+            return replay(rng.choice(("RPL_WAYS_LOCKED", "RPL_VICTIM_BUSY", "RPL_WBQ_HIT",
+                                      "RPL_NO_BI_TRK")))
+        flow = request.flow
+        base = dict(slc_set=rng.randrange(2048), slc_way=rng.randrange(16), slc_lock=1,
+                    sf_set=rng.randrange(4096), sf_way=rng.randrange(16), sf_lock=1,
+                    grant=resp(ST_SC))
+        if word["kind"] == P["PASS_COMPLETE"]:
+            choice = rng.randrange(4)
+            return dict(base, fill=int(choice in (1, 2)), evict_dirty=int(choice == 2),
+                        mem_write=int(choice == 3), wbq_idx=rng.randrange(16))
+        if flow == "hit":
+            return dict(base, dsrc=P["DSRC_SLC"])
+        if flow in ("dmt", "unmapped"):
+            return dict(base, dsrc=P["DSRC_MEM_DMT"])
+        if flow == "node":
+            return dict(base, dsrc=P["DSRC_MEM_NODE"])
+        if flow == "instr_fill":
+            return dict(base, dsrc=P["DSRC_MEM_NODE"], fill=1, evict_dirty=rng.randrange(2),
+                        wbq_idx=rng.randrange(16))
+        fwd = flow.startswith("dct")
+        return dict(base, snp_valid=1, snp_op=P["SNP_SHARED_FWD" if fwd else "SNP_SHARED"],
+                    snp_targets=1 << rng.randrange(32), snp_fwd=int(fwd), dsrc=P["DSRC_SNOOP"],
+                    dsrc_fallback=rng.choice((P["DSRC_SLC"], P["DSRC_MEM_DMT"])))
+
+    return plan
+
+
+def random_reply(request, cmd):
+    delay = 2 + request.line % 9
+    return {
+        "dct_clean": dict(fwded=1), "dct_dirty": dict(fwded=1, data_rcvd=1, data_dirty=1),
+        "dct_gone": dict(), "snoop_data": dict(data_rcvd=1),
+        "snoop_dirty": dict(data_rcvd=1, data_dirty=1), "snoop_none": dict(),
+        "back_inv": dict(data_rcvd=request.txn_id & 1, data_dirty=request.txn_id & 1),
+    }[request.flow] | dict(delay=delay)
+
+
+@cocotb.test()
+async def random_read_mix(dut):
+    """Every read flow, back-invalidations and replays on a few lines, under backpressure: each read
+    gets exactly one CompData, each line is served in arrival order, and every buffer comes back."""
+    rng = random.Random(int(cocotb.RANDOM_SEED))
+    env = PocEnv(dut, random_plan(rng), snoop_reply=random_reply,
+                 mem_err=lambda r, c: P["ERR_NDERR"] if r.flow == "unmapped" else P["ERR_OK"],
+                 ready=0.6, seed=rng.randrange(1 << 30))
+    await env.start()
+    hot = [LINE + 64 * i for i in range(4)]
+    cold = [LINE + 0x10000 + 64 * i for i in range(40)]
+    for index in range(400):
+        flow = rng.choice(FLOWS)
+        request = Request(trk=None, line=rng.choice(hot if rng.random() < 0.5 else cold), txn_id=index & 0xFF, qos=rng.randrange(16),
+                          src_id=rng.randrange(64),
+                          kind=P["TRK_BACK_INV"] if flow == "back_inv" else P["TRK_REQ"],
+                          presence=rng.getrandbits(32) | 1)
+        request.flow = flow
+        request.replays = rng.choice((0, 0, 0, 1, 2)) if flow != "back_inv" else 0
+        env.add(request)
+    for cycle in range(30000):
+        if cycle % 23 == 0:
+            env.wbq_release = 1
+        await env.step()
+        if not env.alloc_queue and all(r.retired_at is not None for r in env.all_requests):
+            break
+    stuck = [r for r in env.all_requests if r.retired_at is None]
+    for request in stuck[:5]:
+        cocotb.log.error("stuck: tracker %s flow %s replays %s passes %s data %s", request.trk,
+                         request.flow, request.replays, request.passes, request.data_sent)
+        cocotb.log.error("  events %s", [(c, w) for c, w, i in env.log if i.get("trk") == request.trk
+                                         and c >= (request.alloc_at or 0)][:30])
+    assert not stuck, f"{len(stuck)} requests never retired"
+    await env.run_until_idle()
+
+    assert len(env.all_requests) == 400
+    for request in env.all_requests:
+        sent = [how for _, how in request.data_sent]
+        if request.flow == "back_inv":
+            assert sent == [], (request.trk, sent)
+        else:
+            assert len(sent) == 1, (request.trk, request.flow, sent)
+        assert request.retired_at is not None
+    by_line = {}
+    for request in env.all_requests:
+        by_line.setdefault(request.line, []).append(request)
+    for line, chain in by_line.items():
+        chain.sort(key=lambda r: r.alloc_at)
+        for older, younger in zip(chain, chain[1:]):
+            passes = [c for c, i in env.events_of("pass")
+                      if i["trk"] == younger.trk and younger.alloc_at <= c <= younger.retired_at]
+            snoops = [c for c, i in env.events_of("snp")
+                      if i["trk"] == younger.trk and younger.alloc_at <= c <= younger.retired_at]
+            acted = min(passes + snoops)
+            assert acted >= older.retired_at, (
+                f"line {line:#x}: tracker {younger.trk} acted at {acted} before tracker "
+                f"{older.trk} retired at {older.retired_at}")
+    env.check_clean()
