@@ -3,16 +3,17 @@
 from hnf_env import HnfEnv
 from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
 
-# The RAM instances holding the SLC tags and the snoop filter are not known to the testbench yet, so
-# every test reports the array contents as not checked, and test_arrays fails until they are. Each
-# entry is (path of a bank's storage array with {bank} in it, number of banks); set s lives in bank
-# s % banks at row s // banks.
-ARRAY_PATHS = None
+# The RAM models holding the SLC tags and the snoop filter: (path of a bank's storage array with
+# {bank} in it, number of banks). Set s lives in bank s % banks at row s // banks. The names were
+# read from the simulator's hierarchy and the row order from the contents, so they wait for the
+# designers' confirmation; with ARRAY_PATHS = None every test reports the contents as not checked.
+ARRAY_PATHS = {"slc": ("u_dut.u_pipe.u_tag_array.g_bank[{bank}].u_ram.mem", 8),
+               "sf": ("u_dut.u_sf.u_array.g_bank[{bank}].u_ram.mem", 16)}
 
 
 # The SLC data RAMs: (path of a way's storage array with {way} in it, row of (set, beat), bit width of
-# one stored word, offset of the data bits inside it). Not known to the testbench yet.
-DATA_RAM = None
+# one stored word, offset of the data bits inside it), found the same way as ARRAY_PATHS.
+DATA_RAM = ("u_dut.u_data.g_way[{way}].u_ram.mem", lambda set_index, beat: 2 * set_index + beat, 73, 0)
 
 
 def flip_data_bits(env, set_index, way, beat, word, count):
