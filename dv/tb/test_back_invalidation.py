@@ -10,6 +10,8 @@ SF_SET = 0x5A5
 @cocotb.test()
 async def full_set_back_invalidates_nru_victim(dut):
     env = await start(dut, dmt=True, dct=True)
+    regs = env.regs
+    await env.apb.write(regs.SHN_EVT_SEL(0), regs.SHN_EVT_SF_BACK_INV)
     lines = sf_set_lines(env, SF_SET, 18)
     for index, addr in enumerate(lines[:16]):
         await read(env, index, "ReadShared", addr)
@@ -22,6 +24,9 @@ async def full_set_back_invalidates_nru_victim(dut):
     await read(env, 21, "ReadClean", lines[0])
     expect(env.store.read(lines[0] >> 6)[0] == 0xD1E7 << 64, "dirty victim data reached memory")
     await finish(env)
+    count = await env.apb.read(regs.SHN_EVT_CNT(0))
+    expect(count == env.model.events["SF_BACK_INV"], f"back-invalidation counter {count}, model "
+           f"{env.model.events['SF_BACK_INV']}")
 
 
 @cocotb.test()

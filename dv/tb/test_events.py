@@ -4,7 +4,7 @@ import cocotb
 
 from hnf_common import expect, finish, read, sf_set_lines, start
 
-COUNTED = ["SLC_READ_HIT", "SLC_READ_MISS", "SF_ALLOC", "SF_BACK_INV", "SNP_SENT", "MEM_READ", "DMT", "DCT"]
+COUNTED = ["SLC_READ_HIT", "SLC_READ_MISS", "SF_ALLOC", "SLC_FILL", "SNP_SENT", "MEM_READ", "DMT", "DCT"]
 
 
 @cocotb.test()
@@ -16,13 +16,13 @@ async def counters_follow_the_model(dut):
         await env.apb.write(regs.SHN_EVT_CNT(counter), 0)
     env.model.events.clear()
 
-    lines = sf_set_lines(env, 0x321, 17)
+    lines = sf_set_lines(env, 0x321, 12)
     for index, addr in enumerate(lines):
         await read(env, index % 32, "ReadShared", addr)
-    await read(env, 30, "ReadShared", lines[16])
-    env.requesters[30].store(lines[16] >> 6, 1 << 500)
-    await read(env, 31, "ReadShared", lines[16])
-    await read(env, 29, "ReadShared", lines[16])
+    await read(env, 30, "ReadClean", lines[11])
+    env.requesters[10].store(lines[10] >> 6, 1 << 500)
+    await read(env, 31, "ReadShared", lines[10])
+    await read(env, 29, "ReadShared", lines[10])
     await env.drain()
 
     for counter, name in enumerate(COUNTED):
