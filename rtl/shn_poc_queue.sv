@@ -404,7 +404,7 @@ module shn_poc_queue
       clk_i, rst_ni)
   `SHN_ASSERT(
       a_poc_rsp_has_lb,
-      rsp_cmd_valid_o && rsp_cmd_o.kind == RC_COMP_DATA_LB |-> lb_valid[rsp_cmd_o.trk] && trk_lb_o[rsp_cmd_o.trk] == rsp_cmd_o.lb,
+      rsp_cmd_valid_o && rsp_cmd_o.kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID} |-> lb_valid[rsp_cmd_o.trk] && trk_lb_o[rsp_cmd_o.trk] == rsp_cmd_o.lb,
       clk_i, rst_ni)
 
   // Locks live exactly as long as their tracker

@@ -133,6 +133,15 @@ module shn_trk_entry
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
       || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait);
 
+  // CompAck follows every CompData and the Comp of CleanUnique and MakeUnique, nothing else
+  logic ack_expected;
+  logic rsp_needs_lb;
+
+  assign ack_expected = q.info.kind == TRK_REQ && (q.info.cls inside {CLS_READ, CLS_READ_ONCE,
+      CLS_READ_NOSNP, CLS_READ_UNIQUE, CLS_DATALESS} || (q.info.cls == CLS_ATOMIC
+      && q.info.req.opcode != REQ_ATOMIC_STORE));
+  assign rsp_needs_lb = q.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID};
+
   always_comb begin
     d = q;
     dispatch = 1'b0;
@@ -233,8 +242,15 @@ module shn_trk_entry
           d.snp_targets = res_i.snp_targets;
           d.snp_fwd = res_i.snp_fwd;
           d.complete = res_i.complete_pass;
-          d.ack_wait = q.info.kind == TRK_REQ && (q.info.cls == CLS_READ || q.info.req.exp_comp_ack);
-          if (res_i.snp_valid) begin
+          d.ack_wait = ack_expected;
+          if (q.info.cls == CLS_COPY_BACK) begin
+            // CompDBIDResp only once the write data has a buffer to land in
+            d.lb_need = !q.lb_valid;
+            d.rsp_pend = 1'b1;
+            d.rsp_kind = RC_COMP_DBID;
+            d.rsp_err = ERR_OK;
+            d.wdata_wait = 1'b1;
+          end else if (res_i.snp_valid) begin
             d.lb_need  = !q.lb_valid;
             d.snp_pend = 1'b1;
           end else begin
@@ -432,7 +448,7 @@ module shn_trk_entry
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
   assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid);
   assign da_req_o = q.busy && q.da_pend && (q.da_op == DA_READ_OUT || q.lb_valid);
-  assign rsp_req_o = q.busy && q.rsp_pend && (q.rsp_kind != RC_COMP_DATA_LB || q.lb_valid);
+  assign rsp_req_o = q.busy && q.rsp_pend && (!rsp_needs_lb || q.lb_valid);
 
   assign exp_res_o = q.busy && q.pass_fly;
   assign exp_snp_o = q.busy && q.snp_wait;
@@ -518,7 +534,7 @@ module shn_trk_entry
   assign lb_in_use = q.snp_pend || q.snp_wait
       || ((q.mem_pend || q.mem_wait) && q.mem_kind != MEM_READ_DMT)
       || ((q.da_pend || q.da_wait) && q.da_op != DA_READ_OUT)
-      || ((q.rsp_pend || q.rsp_wait) && q.rsp_kind == RC_COMP_DATA_LB);
+      || ((q.rsp_pend || q.rsp_wait) && rsp_needs_lb) || q.wdata_wait;
 
   `SHN_ASSERT(a_trk_alloc_free, alloc_i |-> !q.busy, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_lock_busy, (q.lock.slc_valid || q.lock.sf_valid) |-> q.busy, clk_i, rst_ni)

@@ -14,6 +14,8 @@ S = PKG.structs
 N_TRK = P["N_TRK"]
 N_LB = P["N_LB"]
 PIPE_DEPTH = 3
+COPY_BACK_OPS = (P["REQ_WRITE_BACK_FULL"], P["REQ_WRITE_BACK_PTL"], P["REQ_WRITE_CLEAN_FULL"],
+                 P["REQ_WRITE_EVICT_FULL"])
 
 ALLOC = S["shn_trk_alloc_t"]
 REQ = S["shn_req_flit_t"]
@@ -58,6 +60,8 @@ class Request:
         self.passes = []
         self.data_sent = []
         self.seen_busy = False
+        # State the cluster reports with its copy-back data
+        self.wdata_resp = resp(3)
         self.at = 0
         self.alloc_at = None
         self.retired_at = None
@@ -66,7 +70,14 @@ class Request:
         req = REQ.pack(qos=self.qos, src_id=self.src_id, txn_id=self.txn_id, opcode=self.opcode,
                        addr=self.line << P["LINE_OFS_W"], allow_retry=1, excl=self.excl,
                        instr=self.instr, part_id=self.part_id, exp_comp_ack=1)
-        cls = P["CLS_BACK_INV"] if self.kind == P["TRK_BACK_INV"] else P["CLS_READ"]
+        if self.kind == P["TRK_BACK_INV"]:
+            cls = P["CLS_BACK_INV"]
+        elif self.opcode == P["REQ_EVICT"]:
+            cls = P["CLS_EVICT"]
+        elif self.opcode in COPY_BACK_OPS:
+            cls = P["CLS_COPY_BACK"]
+        else:
+            cls = P["CLS_READ"]
         return ALLOC.pack(kind=self.kind, cls=cls, req=req, bi_presence=self.presence)
 
 
@@ -318,6 +329,12 @@ class PocEnv:
             if cmd["kind"] == P["RC_COMP_DATA_LB"]:
                 self._own_lb(trk, cmd["lb"], now, "response")
             self.events[2].append((now + 2, EV.pack(trk=trk, ev=P["EV_RSP_SENT"])))
+            if cmd["kind"] in (P["RC_COMP_DBID"], P["RC_DBID"]):
+                self._own_lb(trk, cmd["lb"], now, "response")
+                self.events[1].append((now + 5, EV.pack(trk=trk, ev=P["EV_WDATA"],
+                                                        resp=self.requests[trk].wdata_resp)))
+            if cmd["kind"] == P["RC_COMP"]:
+                self.requests[trk].data_sent.append((now + 2, "comp"))
             if cmd["kind"] in (P["RC_COMP_DATA_LB"], P["RC_COMP_DATA_ERR"]):
                 self._deliver_later(trk, now + 2, "lb" if cmd["kind"] == P["RC_COMP_DATA_LB"] else "err")
 

@@ -384,3 +384,47 @@ async def back_invalidation(dut):
     assert not env.events_of("pass", 8) and not env.events_of("mem", 8)
     assert len(env.events_of("lb_free")) == 1
     env.check_clean()
+
+
+@cocotb.test()
+async def copy_back_flows(dut):
+    """WriteBackFull: lb, CompDBIDResp, write data, completing pass, fill; data in state I only
+    frees the buffer. Evict: Comp. Neither expects CompAck."""
+
+    def plan(request, word):
+        if word["kind"] == P["PASS_COMPLETE"]:
+            if request.trk == 60:
+                return dict(slc_set=0x66, slc_way=6, slc_lock=1, fill=1)
+            return dict()
+        return dict(sf_set=0x12, sf_way=2, sf_lock=1)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    dirty = env.add(Request(trk=60, line=LINE, opcode=P["REQ_WRITE_BACK_FULL"], txn_id=0x70))
+    lost = env.add(Request(trk=61, line=LINE + 1, opcode=P["REQ_WRITE_CLEAN_FULL"]))
+    lost.wdata_resp = resp(ST_I)
+    evict = env.add(Request(trk=62, line=LINE + 2, opcode=P["REQ_EVICT"]))
+    await env.run_until_idle()
+
+    for request in (dirty, lost):
+        rsp_cycle, info = only(env.events_of("rsp", request.trk), "response command")
+        cmd = info["cmd"]
+        assert cmd["kind"] == P["RC_COMP_DBID"] and cmd["resp_err"] == P["ERR_OK"]
+        assert (cmd["tgt_id"], cmd["txn_id"]) == (request.src_id, request.txn_id)
+        passes = env.events_of("pass", request.trk)
+        assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+        assert passes[1][0] > rsp_cycle + 5, "completed before the write data was in"
+        assert passes[1][1]["word"]["has_lb"] == 1
+    assert env.events_of("pass", 60)[1][1]["word"]["data_in_lb"] == 1
+    assert env.events_of("pass", 60)[1][1]["word"]["data_dirty"] == 1
+    assert env.events_of("pass", 61)[1][1]["word"]["data_in_lb"] == 0
+    _, info = only(env.events_of("da", 60), "data-array command")
+    assert info["cmd"]["op"] == P["DA_WRITE_LB"] and (info["cmd"]["set"], info["cmd"]["way"]) == (0x66, 6)
+    assert not env.events_of("da", 61) and not env.events_of("mem")
+    assert len(env.events_of("lb_free")) == 2
+    _, info = only(env.events_of("rsp", 62), "response command")
+    assert info["cmd"]["kind"] == P["RC_COMP"]
+    assert not env.events_of("lb_alloc", 62)
+    for request in (dirty, lost, evict):
+        assert request.retired_at is not None
+    env.check_clean()
