@@ -941,6 +941,14 @@ module shn_slc_data
   `SHN_ASSERT_HANDSHAKE(a_lb_wr_stable, lb_wr_valid_o, lb_wr_ready_i, lb_wr_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
 
+  // A fill never overtakes a fix-up still waiting for the same row
+  for (genvar p = 0; p < N_PIPE; p++) begin : g_fix_chk
+    `SHN_ASSERT_NEVER(
+        a_fill_after_fix,
+        ws_q.valid && fix_valid[p] && fix_head[p].way == ws_q.way && fix_head[p].row == ws_q.row,
+        clk_i, rst_ni)
+  end
+
   for (genvar w = 0; w < SLC_WAYS; w++) begin : g_pwr_chk
     `SHN_ASSERT_NEVER(a_access_powered, way_req[w] && grp_pwr_i[w/WAYS_PER_GRP] != PWR_ON, clk_i,
                       rst_ni)
