@@ -47,6 +47,12 @@ async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4
 
 
 @cocotb.test()
+async def seed_5_spread_lines_backpressure(dut):
+    """Lines spread over the whole snoop filter, so no set fills up."""
+    await random_traffic(dut, 5, 1500, dmt=True, dct=True, withhold=0.3, gap=0.2, sf_sets=0)
+
+
+@cocotb.test()
 async def seed_1_no_backpressure(dut):
     await random_traffic(dut, 1, 1500, dmt=True, dct=True, withhold=0.0, gap=0.0)
 
