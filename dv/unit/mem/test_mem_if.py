@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from shn_pkg import load
 
@@ -168,10 +168,13 @@ class Bench:
         self.max_in_flight = [0] * N_MEM
         self.running = True
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         dut.rst_ni.value = 0
+        # Reset is low before the first clock edge, so no assertion sees the random start state
+        if start_clock:
+            await Timer(1, unit="ns")
+            cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         dut.cfg_i.value = cfg_word(self.regions)
         dut.node_id_i.value = NODE_ID
         for name in ("cmd_valid_i", "cmd_i", "wbq_search_line_i", "wbq_alloc_valid_i", "wbq_alloc_i",
@@ -338,8 +341,14 @@ class Bench:
         cmd = None
         dat_hold = None
         rsp_hold = None
-        while self.running:
-            await FallingEdge(dut.clk_i)
+        # The first cycle is the one in which the reset ends
+        first = True
+        while True:
+            if not first:
+                await FallingEdge(dut.clk_i)
+            first = False
+            if not self.running:
+                break
             self.cycle += 1
 
             for due, node in list(self.credit_returns):
@@ -698,3 +707,51 @@ async def random_traffic(dut):
             bench.cmd_queue.append(cmd)
     await bench.drain(limit=60000)
     bench.finish()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic empties the queue and clears every output; the first cycle after it works."""
+    random.seed(19)
+    bench = Bench(dut, wdat_ready=0.5)
+    await bench.reset()
+    for number in range(6):
+        preload(bench, 16 + number)
+        bench.alloc_queue.append((random_line(bench.regions), 16 + number, number))
+    for trk in range(20):
+        bench.cmd_queue.append(Read(trk, random.choice((READ_DMT, READ_NODE)), random_line(bench.regions), lb=trk))
+    await ClockCycles(dut.clk_i, 8)
+    for index in list(bench.entries)[:3]:
+        cmd = Read(40 + index, WRITE, bench.entries[index].line, lb=bench.entries[index].lb)
+        cmd.wbq_idx = index
+        bench.cmd_queue.append(cmd)
+    await ClockCycles(dut.clk_i, 20)
+    assert bench.outstanding and bench.entries and bench.sent, "nothing in flight when the reset came"
+    bench.running = False
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    for name in ("cmd_valid_i", "wbq_alloc_valid_i", "rsp_valid_i", "dat_valid_i"):
+        getattr(dut, name).value = 0
+    await ReadOnly()
+    for name in ("req_valid_o", "wdat_valid_o", "done_valid_o", "lb_wr_valid_o", "lb_rd_valid_o",
+                 "lb_free_valid_o", "wbq_release_o", "mem_err_valid_o", "unmapped_valid_o", "busy_o",
+                 "wbq_full_o", "wbq_grp_pending_o", "bw_evt_valid_o"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    assert int(dut.wbq_empty_o.value) == 1 and int(dut.cmd_ready_o.value) == 1
+    await RisingEdge(dut.clk_i)
+
+    bench = Bench(dut)
+    line = random_line(bench.regions)
+    bench.cmd_queue.append(Read(9, READ_NODE, line, lb=9))
+    preload(bench, 30)
+    bench.alloc_queue.append((random_line(bench.regions), 30, 4))
+    await bench.reset(start_clock=False)
+    await ClockCycles(dut.clk_i, 4)
+    assert bench.accepted[0].accept_cycle == 1, "command of the first cycle after reset not taken"
+    assert 0 in bench.entries, "allocation of the first cycle after reset did not get entry 0"
+    cmd = Read(10, WRITE, bench.entries[0].line, lb=30)
+    cmd.wbq_idx = 0
+    bench.cmd_queue.append(cmd)
+    await bench.drain()
+    bench.finish()
+    assert len(bench.done) == 2 and len(bench.releases) == 1

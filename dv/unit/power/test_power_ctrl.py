@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from shn_pkg import load
 
@@ -66,10 +66,13 @@ class Bench:
             word |= LOCK.pack(slc_valid=1, slc_set=trk, slc_way=way) << (LOCK.width * trk)
         return word
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         dut.rst_ni.value = 0
+        # Reset is low before the first clock edge, so no assertion sees the random start state
+        if start_clock:
+            await Timer(1, unit="ns")
+            cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         self.drive()
         dut.flush_done_valid_i.value = 0
         dut.flush_done_whole_i.value = 0
@@ -115,8 +118,14 @@ class Bench:
 
     async def loop(self):
         dut = self.dut
-        while self.running:
-            await FallingEdge(dut.clk_i)
+        # The first cycle is the one in which the reset ends
+        first = True
+        while True:
+            if not first:
+                await FallingEdge(dut.clk_i)
+            first = False
+            if not self.running:
+                break
             self.cycle += 1
             self.drive()
 
@@ -481,4 +490,48 @@ async def two_groups(dut):
     assert state["off"] == 0b1010
     groups = [g for _, g, _, _ in bench.flush_log]
     assert groups == [1] * SLC_SETS + [3] * SLC_SETS
+    bench.finish()
+
+
+@cocotb.test()
+async def reset_in_flush(dut):
+    """A reset during a flush walk and a denied request returns everything to run with every group ON."""
+    random.seed(27)
+    bench = Bench(dut)
+    await bench.reset()
+    bench.waygrp_off_req = 0b0100
+    bench.busy = 1 << P["U_PIPE"]
+    await bench.cycles(100)
+    bench.qreqn = 0
+    await bench.cycles(2)
+    state = await bench.sample()
+    assert state["flush_active"] and state["qdeny"], "no flush walk and denied request when the reset came"
+    await RisingEdge(dut.clk_i)
+    bench.running = False
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    dut.cfg_i.value = 0
+    dut.qreqn_i.value = 1
+    dut.unit_busy_i.value = 0
+    await ReadOnly()
+    assert int(dut.qacceptn_o.value) == 1 and int(dut.qdeny_o.value) == 0
+    assert int(dut.flush_valid_o.value) == 0 and int(dut.flush_active_o.value) == 0
+    assert int(dut.grp_closed_o.value) == 0 and int(dut.grp_off_o.value) == 0 and int(dut.status_o.value) == 0
+    assert [(int(dut.ram_pwr_o.value) >> (2 * r)) & 3 for r in range(N_RAM_GRP)] == [PWR_ON] * N_RAM_GRP
+    await RisingEdge(dut.clk_i)
+
+    # A request in the first cycle after reset is answered at once
+    bench = Bench(dut)
+    bench.qreqn = 0
+    await bench.reset(start_clock=False)
+    state = await bench.sample()
+    assert state["qacceptn"] == 1 and state["qdeny"] == 0
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qacceptn"] == 0, "request of the first cycle after reset not accepted"
+    await bench.cycles(2)
+    bench.qreqn = 1
+    await bench.cycles(2)
+    state = await bench.sample()
+    assert state["qacceptn"] == 1 and not bench.flush_log
     bench.finish()

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from shn_pkg import load
 
@@ -103,10 +103,13 @@ class Bench:
         self.errors = []
         self.running = True
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         dut.rst_ni.value = 0
+        # Reset is low before the first clock edge, so no assertion sees the random start state
+        if start_clock:
+            await Timer(1, unit="ns")
+            cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         dut.node_id_i.value = NODE_ID
         dut.cmd_valid_i.value = 0
         dut.cmd_i.value = 0
@@ -188,8 +191,14 @@ class Bench:
     async def loop(self):
         dut = self.dut
         holding = None
-        while self.running:
-            await FallingEdge(dut.clk_i)
+        # The first cycle is the one in which the reset ends
+        first = True
+        while True:
+            if not first:
+                await FallingEdge(dut.clk_i)
+            first = False
+            if not self.running:
+                break
             self.cycle += 1
 
             # Commands, held until taken
@@ -402,3 +411,33 @@ async def random_traffic(dut):
     await bench.drain(limit=40000)
     bench.finish()
     assert len(bench.done) == 400
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic clears every output, and a command in the first cycle after it is taken."""
+    random.seed(8)
+    bench = Bench(dut, ready_prob=0.7)
+    await bench.reset()
+    for _ in range(60):
+        clusters = random.sample(range(N_CLUSTER), random.randrange(1, 6))
+        bench.issue(Snoop(random.randrange(N_TRK), random.choice(PLAIN_OPS),
+                          {c: Reply(data=random.random() < 0.3, delay=random.randrange(5, 40)) for c in clusters}))
+    await ClockCycles(dut.clk_i, 40)
+    assert bench.active and bench.flits, "nothing in flight when the reset came"
+    bench.running = False
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ReadOnly()
+    for name in ("snp_valid_o", "done_valid_o", "busy_o", "evt_snp_o", "evt_dct_o"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await RisingEdge(dut.clk_i)
+
+    bench = Bench(dut)
+    bench.issue(Snoop(5, P["SNP_SHARED"], {3: Reply(data=True, state=ST_SC, pass_dirty=1)}))
+    bench.issue(Snoop(6, P["SNP_UNIQUE"], {3: Reply(), 4: Reply(delay=3)}))
+    await bench.reset(start_clock=False)
+    await bench.drain()
+    bench.finish()
+    assert bench.accepts[5] == 1, f"command of the first cycle after reset taken in cycle {bench.accepts[5]}"
+    assert len(bench.done) == 2
