@@ -329,13 +329,14 @@ class HomeModel:
         return plan
 
     def _unmapped(self, plan):
+        """Zero data with NDERR; the record's info holds the tracker index, which is not predicted."""
         plan.source = "err"
         plan.resp_err = ERR_NDERR
         plan.data = 0
         plan.poison = 0
         plan.beat_err = [ERR_NDERR, ERR_NDERR]
         plan.fill_clean = False
-        self.record_error(ERRK_UNMAPPED, plan.request.line << 6, REQ_CODES[plan.request.opcode])
+        self.record_error(ERRK_UNMAPPED, plan.request.line << 6, None)
 
     def _data_from_slc(self, plan):
         """Single-bit errors are corrected and written back; double-bit errors poison the word."""

@@ -85,11 +85,11 @@ class ProtocolModel(HomeModel):
         op = request.opcode
         io = request.src >= N_CLUSTER
         if op not in REQ_CODES or op == "LcrdReturn":
-            return self._protocol_error(request, 1, "Comp")
+            return self._protocol_error(request, 1)
         if io and op in ("ReadShared", "ReadClean", "ReadUnique"):
             return self.decide_read_once(request, "ReadOnce")
         if io and (op in ("CleanUnique", "MakeUnique", "Evict") or op in COPY_BACKS):
-            return self._protocol_error(request, 4, "CompDBIDResp" if op in COPY_BACKS else "Comp")
+            return self._protocol_error(request, 4)
         if op in ("ReadShared", "ReadClean"):
             plan = self.decide_read(request, sf_locked, slc_locked)
             plan.response = "CompData"
@@ -120,9 +120,10 @@ class ProtocolModel(HomeModel):
         plan.source = None
         return plan
 
-    def _protocol_error(self, request, code, response):
+    def _protocol_error(self, request, code):
+        """The request is dropped without an answer."""
         self.record_error(ERRK_PROTOCOL, request.line << 6, code)
-        plan = self._plan(request, response, ST_I, ERR_NDERR)
+        plan = self._plan(request, None, ST_I, ERR_OK)
         plan.protocol_error = code
         plan.done = True
         return plan
@@ -379,7 +380,7 @@ class ProtocolModel(HomeModel):
 
     def _write_partial(self, plan, line, data, byte_enables, poison=0):
         if self.cfg.mem_node(line << 6) is None:
-            self.record_error(ERRK_UNMAPPED, line << 6, REQ_CODES[plan.request.opcode])
+            self.record_error(ERRK_UNMAPPED, line << 6, None)
             plan.resp_err = ERR_NDERR
             return
         old, old_poison = self.mem_read(line)
@@ -436,7 +437,7 @@ class ProtocolModel(HomeModel):
         elif old is not None or not plan.partial:
             new = merge(old or 0, data, byte_enables)
             if self.cfg.mem_node(line << 6) is None:
-                self.record_error(ERRK_UNMAPPED, line << 6, REQ_CODES[request.opcode])
+                self.record_error(ERRK_UNMAPPED, line << 6, None)
                 plan.resp_err = ERR_NDERR
             else:
                 self.mem_write(line, new, 0)

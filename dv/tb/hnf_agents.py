@@ -75,6 +75,9 @@ class Requester:
         self.retried = collections.deque()
         self.next_txn = 0
         self.snoop_delay = (0, 3)
+        self.stash_accept = 1.0
+        self.stash_pending = {}
+        self.stash_beats = {}
         self.log = env.log
 
     def reset(self):
@@ -142,6 +145,9 @@ class Requester:
     def on_dat(self, flit, cycle, origin="node"):
         if flit.opname() != "CompData":
             raise AgentError(f"{cycle}: requester {self.nid} got unexpected {flit}")
+        if origin == "node" and flit["txn_id"] in self.stash_pending:
+            self._stash_data(flit, cycle)
+            return
         txn = self.outstanding.get(flit["txn_id"])
         if txn is None:
             raise AgentError(f"{cycle}: requester {self.nid} got {flit} from {origin} for no request")
@@ -177,6 +183,24 @@ class Requester:
             txn.done.set()
 
         self.env.rsp_link.send(ack, acked)
+
+    def _stash_data(self, flit, cycle):
+        """An accepted stash: the line arrives as UD with txn_id = dbid = the node's tracker."""
+        trk = flit["txn_id"]
+        beats = self.stash_beats.setdefault(trk, {})
+        beats[flit["data_id"]] = flit
+        if len(beats) < 2:
+            return
+        line = self.stash_pending.pop(trk)
+        del self.stash_beats[trk]
+        state, _ = resp_state(beats[0]["resp"])
+        if state != ST_UD or flit["dbid"] != trk:
+            raise AgentError(f"{cycle}: stash data {flit} for cluster {self.nid} is not UD with dbid = txn_id")
+        self.lines[line] = (ST_UD, beat_data_join(beats))
+        self.env.scoreboard.stash_data(self, line, beats, cycle)
+        ack = RSP.pack(qos=flit["qos"], tgt_id=flit["home_nid"], src_id=self.nid, txn_id=trk,
+                       opcode=RSP_OP["CompAck"])
+        self.env.rsp_link.send(ack)
 
     # Snoops
     def on_snp(self, flit, cycle):
@@ -219,13 +243,20 @@ class Requester:
                 send_data = True
         elif op == "SnpOnce":
             send_data = state in (ST_UC, ST_UD)
+        elif op == "SnpStash":
+            busy = any(t.line == line for t in self.outstanding.values())
+            if state == ST_I and not busy and self.env.rng.random() < self.stash_accept:
+                final = ST_UD
+                self.stash_pending[trk] = line
         else:
             raise AgentError(f"{cycle}: cluster {self.nid} got unsupported {flit}")
 
         if forward:
             fwd_state = ST_SC if op == "SnpSharedFwd" else state
             self.env.forward_comp_data(self, flit, data, fwd_state, cycle)
-        if final == ST_I:
+        if op == "SnpStash":
+            pass
+        elif final == ST_I:
             self.lines.pop(line, None)
         else:
             self.lines[line] = (final, data)

@@ -330,12 +330,16 @@ class Scoreboard:
         line = flit["addr"] >> 6
         if flit["src_id"] != self.node_id:
             self.fail(f"memory request {flit} src_id is not the node's ID")
-        wrong = [f"{name}={flit[name]:#x}" for name, bad in (
-            ("addr", flit["addr"] & 0x3F), ("size", flit["size"] != 6), ("allow_retry", flit["allow_retry"] != 1),
-            ("exp_comp_ack", flit["exp_comp_ack"] != 0)) if bad]
+        read = name.startswith("Read")
+        zero = ["allow_retry", "pcrd_type", "instr", "stash_valid", "stash_nid", "atomic_op", "exp_comp_ack"]
+        if not read:
+            zero += ["return_nid", "return_txn_id", "excl"]
+        wrong = [f"{field}={flit[field]:#x}" for field in zero if flit[field]]
+        if flit["addr"] & 0x3F or flit["size"] != 6:
+            wrong.append(f"addr={flit['addr']:#x} size={flit['size']}")
         if wrong:
             self.fail(f"memory request {flit}: {', '.join(wrong)} (the memory port wants addr[5:0] = 0, size 6, "
-                      f"allow_retry 1, exp_comp_ack 0)")
+                      f"and every field that the specification does not name at 0)")
         if name.startswith("Write"):
             if name not in ("WriteNoSnpFull", "WriteNoSnpPtl") or not 0x40 <= flit["txn_id"] <= 0x4F:
                 self.fail(f"memory write {flit}: opcode or write-back queue txn_id out of range")
@@ -370,8 +374,9 @@ class Scoreboard:
             if flit["excl"] != (1 if plan.resp_err == ERR_EXOK else 0):
                 self.fail(f"{owner}: direct memory read excl={flit['excl']}, expected {int(plan.resp_err == ERR_EXOK)}")
         else:
-            if name != "ReadNoSnp" or flit["return_txn_id"] != flit["txn_id"]:
-                self.fail(f"{owner}: memory read to the node {flit} must be ReadNoSnp returning to the tracker")
+            if name != "ReadNoSnp" or flit["return_txn_id"] != flit["txn_id"] or flit["excl"]:
+                self.fail(f"{owner}: memory read to the node {flit} must be ReadNoSnp returning to the "
+                          f"tracker, excl 0")
         if flit["part_id"] != owner.part_id:
             self.fail(f"{owner}: memory read {flit} part_id {flit['part_id']}, expected {owner.part_id}")
 
@@ -522,6 +527,9 @@ class Scoreboard:
             for back_inv in items:
                 if not back_inv.retired and set(back_inv.outcomes) == set(back_inv.targets()):
                     back_inv.retired = True
+
+    def stash_data(self, agent, line, beats, cycle):
+        self.fail(f"cluster {agent.nid} got stash data for {line:#x}; the testbench does not drive stashing writes yet")
 
     # End of test
     def final_check(self):

@@ -190,7 +190,7 @@ class StandIn:
                 return_nid=request.src if direct else 0x40,
                 return_txn_id=request.txn_id if direct else request.trk,
                 opcode=REQ_OP[{1: "ReadClean", 2: "ReadUnique"}[plan.grant] if direct else "ReadNoSnp"],
-                addr=request.addr & ~0x3F, excl=request.excl if direct else 0, size=6, allow_retry=1,
+                addr=request.addr & ~0x3F, excl=request.excl if direct else 0, size=6,
                 qos=request.qos, part_id=request.part_id))
 
     def _on_rsp_in(self, flit):
@@ -289,7 +289,7 @@ class Runner:
                 line, data, poison = self.node_writes.pop(0)
                 self.node.queues["mem_req"].append(REQ.pack(tgt_id=self.node.model.cfg.mem_node(line << 6),
                                                              src_id=0x40, txn_id=0x40, opcode=REQ_OP["WriteNoSnpFull"],
-                                                             addr=line << 6, size=6, allow_retry=1))
+                                                             addr=line << 6, size=6))
                 for beat in range(2):
                     self.node.queues["mem_dat_out"].append(DAT.pack(
                         tgt_id=0, src_id=0x40, txn_id=0x40, opcode=DAT_OP["NonCopyBackWrData"], data_id=beat,

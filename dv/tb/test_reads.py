@@ -118,8 +118,6 @@ async def unmapped_address(dut):
     low = await env.apb.read(regs.SHN_ERR_ADDR_LO(regs.SHN_ERR_UNMAPPED))
     high = await env.apb.read(regs.SHN_ERR_ADDR_HI(regs.SHN_ERR_UNMAPPED))
     expect(high << 32 | low == 0x0100_0000_0000, f"recorded address {high:#x}_{low:#010x}")
-    info = await env.apb.read(regs.SHN_ERR_INFO(regs.SHN_ERR_UNMAPPED))
-    expect(info == 0x01, f"recorded info {info:#x}, expected the ReadShared opcode")
     count = await env.apb.read(regs.SHN_ERR_COUNT(regs.SHN_ERR_UNMAPPED))
     expect(count == 1, f"error count {count}")
     expect(int(dut.irq_err_o.value) == 1, "error interrupt raised (enabled at reset)")
