@@ -34,6 +34,7 @@ module shn_pipe_decide
     input  logic                           wbq_full_i,
     input  logic           [    WBQ_W-1:0] wbq_idx_i,
     input  logic                           bi_avail_i,
+    input  logic                           excl_pass_i,
     output shn_pass_res_t                  res_o,
     output logic                           slc_touch_o,
     output logic                           slc_fill_o,
@@ -60,12 +61,14 @@ module shn_pipe_decide
   logic [N_CLUSTER-1:0] others;
   logic                 unique_other;
   logic                 shared_other;
+  logic                 r_present;
 
   assign is_cluster   = (pass_i.src_id < NID_W'(N_CLUSTER));
   assign req_bit      = is_cluster ? (N_CLUSTER'(1) << pass_i.src_id[CL_W-1:0]) : '0;
   assign others       = sf_hit_i ? (sf_entry_i.presence & ~req_bit) : '0;
   assign unique_other = sf_hit_i && sf_entry_i.unique_flag && (others != '0);
   assign shared_other = (others != '0) && !unique_other;
+  assign r_present    = sf_hit_i && ((sf_entry_i.presence & req_bit) != '0);
 
   // Row of the decision table: class, SF state and SLC state as the requester sees them
   typedef enum logic [1:0] {
@@ -137,6 +140,8 @@ module shn_pipe_decide
   logic                      excl_set;
   logic                      excl_clear;
   logic                      discard;
+  logic                      drop;
+  logic                      sf_own;
   shn_replay_e               replay;
 
   always_comb begin
@@ -168,6 +173,8 @@ module shn_pipe_decide
     excl_set        = 1'b0;
     excl_clear      = 1'b0;
     discard         = 1'b0;
+    drop            = 1'b0;
+    sf_own          = 1'b0;
 
     // A completing pass keeps the locks of the deciding pass
     if (complete) begin
@@ -267,19 +274,76 @@ module shn_pipe_decide
       // MakeUnique: the others are invalidated, the SLC copy is discarded unwritten
       CLS_DATALESS: begin
         if (!complete && (pass_i.opcode == REQ_MAKE_UNIQUE)) begin
-          plan.grant.state     = ST_UC;
-          plan.snp_valid       = (others != '0);
-          plan.snp_op          = SNP_MAKE_INVALID;
-          plan.snp_targets     = others;
-          discard              = slc_hit_i;
-          excl_clear           = 1'b1;
-          sf_write             = 1'b1;
-          need_sf_alloc        = !sf_hit_i;
-          sf_entry.valid       = 1'b1;
-          sf_entry.tag         = shn_sf_tag(pass_i.line);
-          sf_entry.presence    = req_bit;
-          sf_entry.unique_flag = 1'b1;
-          sf_entry.nru         = 1'b1;
+          plan.grant.state = ST_UC;
+          plan.snp_valid   = (others != '0);
+          plan.snp_op      = SNP_MAKE_INVALID;
+          plan.snp_targets = others;
+          discard          = slc_hit_i;
+          excl_clear       = 1'b1;
+          sf_own           = 1'b1;
+        end else if (!complete && !r_present) begin
+          // CleanUnique from a cluster that lost the line: Comp I, nothing changes
+          plan.grant.state = ST_I;
+        end else if (!complete && pass_i.excl && !excl_pass_i) begin
+          // Exclusive CleanUnique whose monitor no longer holds the line
+          plan.grant.state = ST_SC;
+        end else if (!complete) begin
+          // CleanUnique: the SLC copy is dropped, a dirty one once the snoops are in
+          plan.grant.state   = ST_UC;
+          plan.resp_err      = pass_i.excl ? ERR_EXOK : ERR_OK;
+          plan.snp_valid     = (others != '0);
+          plan.snp_op        = SNP_CLEAN_INVALID;
+          plan.snp_targets   = others;
+          plan.slc_lock      = slc_hit_i;
+          plan.slc_way       = slc_hit_way_i;
+          plan.complete_pass = (others != '0) || (slc_state == SLCS_DIRTY);
+          discard            = (slc_state == SLCS_CLEAN);
+          excl_clear         = 1'b1;
+          sf_own             = 1'b1;
+        end else if (pass_i.opcode == REQ_CLEAN_UNIQUE) begin
+          // Dirty snoop data goes to memory and is newer than any SLC copy
+          if (pass_i.data_in_lb && pass_i.data_dirty) begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+            discard        = slc_hit_i;
+          end else begin
+            drop = slc_hit_i;
+          end
+        end
+      end
+
+      // ReadUnique from a cluster
+      CLS_READ_UNIQUE: begin
+        if (!complete) begin
+          plan.grant.state = (slc_state == SLCS_DIRTY) ? ST_UD : ST_UC;
+          plan.slc_lock    = slc_hit_i;
+          plan.slc_way     = slc_hit_way_i;
+          excl_clear       = 1'b1;
+          sf_own           = 1'b1;
+          unique case (sf_state)
+            SFS_NONE: begin
+              plan.dsrc = home_src;
+              discard   = slc_hit_i;
+            end
+            default: begin
+              // The grant is the one for home data; snoop data brings its own state
+              plan.snp_valid     = 1'b1;
+              plan.snp_targets   = others;
+              plan.snp_fwd       = dct_en_i && (sf_state == SFS_UNIQUE) && $onehot(others);
+              plan.snp_op        = plan.snp_fwd ? SNP_UNIQUE_FWD : SNP_UNIQUE;
+              plan.dsrc          = DSRC_SNOOP;
+              plan.dsrc_fallback = home_src;
+              plan.complete_pass = (slc_state == SLCS_DIRTY);
+              discard            = (slc_state == SLCS_CLEAN);
+            end
+          endcase
+        end else if (slc_hit_i) begin
+          // A dirty SLC copy goes to memory when a snoop sent or forwarded the data
+          if (pass_i.data_in_lb) begin
+            drop = 1'b1;
+          end else begin
+            discard = 1'b1;
+          end
         end
       end
 
@@ -315,6 +379,27 @@ module shn_pipe_decide
       // The other classes take no action in this pipeline
       default: ;
     endcase
+
+    // The requester becomes the only holder, unique
+    if (sf_own) begin
+      sf_write             = 1'b1;
+      need_sf_alloc        = !sf_hit_i;
+      sf_entry.valid       = 1'b1;
+      sf_entry.tag         = shn_sf_tag(pass_i.line);
+      sf_entry.presence    = req_bit;
+      sf_entry.unique_flag = 1'b1;
+      sf_entry.nru         = 1'b1;
+    end
+
+    // A dirty SLC copy is swapped into the line buffer and written to memory, and the tag dropped
+    if (drop) begin
+      discard          = 1'b1;
+      plan.fill        = 1'b1;
+      plan.evict_dirty = 1'b1;
+      plan.slc_lock    = 1'b1;
+      plan.slc_way     = slc_hit_way_i;
+      need_wbq         = 1'b1;
+    end
 
     // The requester leaves the SF entry; an entry left empty is invalidated
     if (sf_remove && sf_hit_i && ((sf_entry_i.presence & req_bit) != '0)) begin

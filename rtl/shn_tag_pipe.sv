@@ -437,6 +437,7 @@ module shn_tag_pipe
       .wbq_full_i      (wbq_full_i),
       .wbq_idx_i       (wbq_alloc_idx_i),
       .bi_avail_i      (bi_avail_i),
+      .excl_pass_i     (excl_pass_i),
       .res_o           (dec_res),
       .slc_touch_o     (dec_touch),
       .slc_fill_o      (dec_fill),
@@ -558,15 +559,23 @@ module shn_tag_pipe
     bi_req_o.bi_unique        = p3_q.sf_vic_entry.unique_flag;
   end
 
-  assign bi_req_valid_o      = p3_poc && dec_bi;
+  assign bi_req_valid_o    = p3_poc && dec_bi;
 
-  assign wbq_alloc_valid_o   = p3_poc && dec_wbq;
-  assign wbq_alloc_o.line    = dec_wbq_victim ? p3_q.vic_line : p3_q.pass.line;
-  assign wbq_alloc_o.lb      = p3_q.pass.lb;
-  assign wbq_alloc_o.part_id = dec_wbq_victim ? p3_vic_entry.part_id : p3_q.pass.part_id;
+  assign wbq_alloc_valid_o = p3_poc && dec_wbq;
+  assign wbq_alloc_o.line  = dec_wbq_victim ? p3_q.vic_line : p3_q.pass.line;
+  assign wbq_alloc_o.lb    = p3_q.pass.lb;
+  // A victim or a dropped SLC line is accounted to its own partition
+  always_comb begin
+    wbq_alloc_o.part_id = p3_q.pass.part_id;
+    if (dec_wbq_victim) begin
+      wbq_alloc_o.part_id = p3_vic_entry.part_id;
+    end else if (p3_q.hit) begin
+      wbq_alloc_o.part_id = p3_hit_entry.part_id;
+    end
+  end
 
-  assign part_inc_valid_o    = p3_poc && dec_part_inc;
-  assign part_inc_id_o       = p3_q.pass.part_id;
+  assign part_inc_valid_o = p3_poc && dec_part_inc;
+  assign part_inc_id_o    = p3_q.pass.part_id;
   // A pass evicts a victim or discards its own line, never both
   always_comb begin
     part_dec_valid_o = (p3_poc && (dec_part_dec || dec_discard)) || (p3_flush && flush_any);
@@ -594,7 +603,7 @@ module shn_tag_pipe
   assign evt_miss_o = p3_lookup && !p3_q.hit;
   assign evt_read_hit_o = evt_hit_o && p3_read;
   assign evt_read_miss_o = evt_miss_o && p3_read;
-  assign evt_fill_o = p3_poc && dec_res.fill;
+  assign evt_fill_o = p3_poc && dec_res.fill && !dec_discard;
   assign evt_evict_o = p3_poc && dec_evict;
   assign evt_sf_alloc_o = p3_poc && dec_sf_alloc;
   assign evt_sf_bi_o = bi_req_valid_o;
@@ -605,9 +614,6 @@ module shn_tag_pipe
   assign busy_o = (stage_q[0].valid || stage_q[1].valid || stage_q[2].valid) || tag_busy
                 || !init_done_o;
 
-  // The exclusive check is for exclusive CleanUnique, which this pipeline does not decide yet
-  logic unused_excl;
-  assign unused_excl = excl_pass_i;
 
   // Assertions
 

@@ -11,12 +11,13 @@ CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP, CLS_READ_UNIQUE = 0, 1, 2, 3
 CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK, CLS_BACK_INV = 4, 5, 6, 11
 PASS_FIRST, PASS_COMPLETE, PASS_REPLAY = 0, 1, 2
 REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_ONCE, REQ_READ_NO_SNP = 0x01, 0x02, 0x03, 0x04
-REQ_READ_UNIQUE, REQ_MAKE_UNIQUE = 0x05, 0x0A
+REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE = 0x05, 0x09, 0x0A
 REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL = 0x0B, 0x0C, 0x0D
 REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL = 0x0E, 0x0F
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 ERR_OK, ERR_EXOK = 0, 1
-SNP_SHARED, SNP_ONCE, SNP_MAKE_INVALID, SNP_SHARED_FWD = 0x1, 0x3, 0x7, 0x8
+SNP_SHARED, SNP_ONCE, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID = 0x1, 0x3, 0x4, 0x6, 0x7
+SNP_SHARED_FWD, SNP_UNIQUE_FWD = 0x8, 0x9
 DSRC_NONE, DSRC_SLC, DSRC_MEM_DMT, DSRC_MEM_NODE, DSRC_SNOOP = 0, 1, 2, 3, 4
 RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB = range(7)
 
@@ -241,6 +242,7 @@ class PipeModel:
             (p["cls"] in (CLS_READ, CLS_READ_UNIQUE) and not is_cluster)
         keep = None
         sf_remove = sf_touch = False
+        own_sf = discard = drop = False
         if complete:
             own = env["own_lock"]
             res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
@@ -298,19 +300,59 @@ class PipeModel:
                 if slc_row[slc_way]["rrip"] != 0:
                     slc_change = ("touch", slc_way)
             res["dsrc"] = home_src
-        elif p["cls"] == CLS_DATALESS and p["opcode"] == REQ_MAKE_UNIQUE and is_cluster \
-                and not complete:
-            res.update(grant=ST_UC, snp_valid=int(others != 0), snp_op=SNP_MAKE_INVALID,
-                       snp_targets=others)
-            out.excl_clear = True
-            if slc_hit:
-                slc_change = ("discard", slc_way)
-                out.part_dec = slc_row[slc_way]["part_id"]
-            need_sf_alloc = not sf_hit
-            way = sf_way if sf_hit else self.sf.victim(line, env["sf_lock"])[2]
-            res.update(sf_lock=1, sf_way=way if way is not None else 0)
-            out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=mine,
-                                       unique_flag=1, nru=1))
+        elif p["cls"] == CLS_DATALESS and is_cluster:
+            present = sf_hit and bool(sf_entry["presence"] & mine)
+            slc_dirty = slc_hit and slc_row[slc_way]["dirty"]
+            if p["opcode"] == REQ_MAKE_UNIQUE and not complete:
+                res.update(grant=ST_UC, snp_valid=int(others != 0), snp_op=SNP_MAKE_INVALID,
+                           snp_targets=others)
+                out.excl_clear = True
+                discard = slc_hit
+                own_sf = True
+            elif p["opcode"] == REQ_CLEAN_UNIQUE and not complete:
+                if not present:
+                    res["grant"] = ST_I
+                elif p["excl"] and not env["excl_pass"]:
+                    res["grant"] = ST_SC
+                else:
+                    res.update(grant=ST_UC, resp_err=ERR_EXOK if p["excl"] else ERR_OK,
+                               snp_valid=int(others != 0), snp_op=SNP_CLEAN_INVALID,
+                               snp_targets=others,
+                               complete_pass=int(others != 0 or bool(slc_dirty)))
+                    if slc_hit:
+                        res.update(slc_lock=1, slc_way=slc_way)
+                    discard = slc_hit and not slc_dirty
+                    out.excl_clear = True
+                    own_sf = True
+            elif p["opcode"] == REQ_CLEAN_UNIQUE:
+                if p["data_in_lb"] and p["data_dirty"]:
+                    res["mem_write"] = 1
+                    need_wbq = True
+                    discard = slc_hit
+                else:
+                    drop = slc_hit
+        elif p["cls"] == CLS_READ_UNIQUE and is_cluster:
+            slc_dirty = slc_hit and slc_row[slc_way]["dirty"]
+            if not complete:
+                res["grant"] = ST_UD if slc_dirty else ST_UC
+                if slc_hit:
+                    res.update(slc_lock=1, slc_way=slc_way)
+                out.excl_clear = True
+                own_sf = True
+                if not others:
+                    res["dsrc"] = home_src
+                    discard = slc_hit
+                else:
+                    fwd = self.dct_en and unique_other and bin(others).count("1") == 1
+                    res.update(snp_valid=1, snp_targets=others, snp_fwd=int(fwd),
+                               snp_op=SNP_UNIQUE_FWD if fwd else SNP_UNIQUE, dsrc=DSRC_SNOOP,
+                               dsrc_fallback=home_src, complete_pass=int(bool(slc_dirty)))
+                    discard = slc_hit and not slc_dirty
+            elif slc_hit:
+                if p["data_in_lb"]:
+                    drop = True
+                else:
+                    discard = True
         elif p["cls"] == CLS_EVICT and not complete:
             sf_remove = sf_touch = is_cluster
         elif p["cls"] == CLS_COPY_BACK and is_cluster:
@@ -327,6 +369,19 @@ class PipeModel:
                 res["mem_write"] = 1
                 need_wbq = True
 
+        if own_sf:
+            need_sf_alloc = not sf_hit
+            way = sf_way if sf_hit else self.sf.victim(line, env["sf_lock"])[2]
+            res.update(sf_lock=1, sf_way=way if way is not None else 0)
+            out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=mine,
+                                       unique_flag=1, nru=1))
+        if drop:
+            discard = True
+            res.update(fill=1, evict_dirty=1, slc_lock=1, slc_way=slc_way)
+            need_wbq = True
+        if discard:
+            slc_change = ("discard", slc_way)
+            out.part_dec = slc_row[slc_way]["part_id"]
         if sf_remove and sf_hit and sf_entry["presence"] & mine:
             res.update(sf_lock=1, sf_way=sf_way)
             if others:
@@ -409,7 +464,8 @@ class PipeModel:
                 out.wbq = dict(line=slc_vic_line, lb=p["lb"],
                                part_id=slc_row[vic_way]["part_id"])
             else:
-                out.wbq = dict(line=line, lb=p["lb"], part_id=p["part_id"])
+                part = slc_row[slc_way]["part_id"] if slc_hit else p["part_id"]
+                out.wbq = dict(line=line, lb=p["lb"], part_id=part)
         out.res = res
         out.slc_change = slc_change
 

@@ -34,7 +34,7 @@ CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
             M.REQ_EVICT: M.CLS_EVICT, M.REQ_WRITE_BACK_FULL: M.CLS_COPY_BACK,
             M.REQ_WRITE_EVICT_FULL: M.CLS_COPY_BACK, M.REQ_WRITE_CLEAN_FULL: M.CLS_COPY_BACK,
             M.REQ_WRITE_BACK_PTL: M.CLS_COPY_BACK, M.REQ_READ_UNIQUE: M.CLS_READ_UNIQUE,
-            M.REQ_MAKE_UNIQUE: M.CLS_DATALESS}
+            M.REQ_MAKE_UNIQUE: M.CLS_DATALESS, M.REQ_CLEAN_UNIQUE: M.CLS_DATALESS}
 INIT_CYCLES = max(P["SLC_SETS"] // P["SLC_BANKS"], P["SF_SETS"] // P["SF_BANKS"]) + 20
 
 
@@ -61,6 +61,7 @@ class Bench:
         self.wbq_lines = []
         self.wbq_full = 0
         self.bi_avail = 1
+        self.excl_pass = 0
         self.coverage = set()
         self.outcomes = set()
         self.replays = {}
@@ -113,6 +114,7 @@ class Bench:
         dut.wbq_line_i.value = pack_array(LINE_W, lines)
         dut.wbq_full_i.value = self.wbq_full
         dut.bi_avail_i.value = self.bi_avail
+        dut.excl_pass_i.value = self.excl_pass
 
     def lock_masks(self, p):
         slc_set, sf_set = GEO.slc_set(p["line"]), GEO.sf_set(p["line"])
@@ -132,7 +134,7 @@ class Bench:
         return dict(slc_lock=slc, sf_lock=sf, way_mask=self.way_mask, at_limit=self.at_limit,
                     shut_groups=self.closed, own_lock=self.locks[p["trk"]], busy_lines=busy,
                     wbq_lines=set(self.wbq_lines), wbq_full=self.wbq_full,
-                    bi_avail=self.bi_avail, wbq_idx=WBQ_IDX)
+                    bi_avail=self.bi_avail, wbq_idx=WBQ_IDX, excl_pass=self.excl_pass)
 
     @staticmethod
     def make_pass(trk, line, src_id, opcode=M.REQ_READ_SHARED, kind=M.PASS_FIRST, excl=0,
@@ -252,8 +254,8 @@ class Bench:
 
 OPCODES = (M.REQ_READ_SHARED, M.REQ_READ_CLEAN, M.REQ_READ_ONCE, M.REQ_READ_NO_SNP, M.REQ_EVICT,
            M.REQ_WRITE_BACK_FULL, M.REQ_WRITE_EVICT_FULL, M.REQ_WRITE_CLEAN_FULL,
-           M.REQ_WRITE_BACK_PTL, M.REQ_MAKE_UNIQUE)
-OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3, 5)
+           M.REQ_WRITE_BACK_PTL, M.REQ_MAKE_UNIQUE, M.REQ_READ_UNIQUE, M.REQ_CLEAN_UNIQUE)
+OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3, 5, 10, 5)
 
 
 def line_pool():
@@ -286,6 +288,7 @@ async def decisions_against_model(dut):
         bench.at_limit = int(random.random() < 0.1)
         bench.closed = 0 if random.random() < 0.9 else 1 << random.randrange(4)
         bench.wbq_lines = random.sample(pool, 2) if random.random() < 0.2 else []
+        bench.excl_pass = random.randrange(2)
 
         roll = random.random()
         if done and (roll < 0.3 or len(done) > 20):
@@ -389,6 +392,12 @@ async def decisions_against_model(dut):
               (M.REQ_READ_UNIQUE, M.PASS_FIRST, "snp_valid"),
               (M.REQ_MAKE_UNIQUE, M.PASS_FIRST, "snp_valid"),
               (M.REQ_MAKE_UNIQUE, M.PASS_FIRST, "slc_discard"),
+              (M.REQ_READ_UNIQUE, M.PASS_FIRST, "slc_discard"),
+              (M.REQ_READ_UNIQUE, M.PASS_COMPLETE, "evict_dirty"),
+              (M.REQ_READ_UNIQUE, M.PASS_COMPLETE, "slc_discard"),
+              (M.REQ_CLEAN_UNIQUE, M.PASS_FIRST, "snp_valid"),
+              (M.REQ_CLEAN_UNIQUE, M.PASS_COMPLETE, "mem_write"),
+              (M.REQ_CLEAN_UNIQUE, M.PASS_COMPLETE, "evict_dirty"),
               (0, M.PASS_COMPLETE, "mem_write")}
     assert not wanted - bench.outcomes, f"outcomes never seen: {wanted - bench.outcomes}"
 
