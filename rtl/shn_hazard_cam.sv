@@ -69,10 +69,12 @@ module shn_hazard_cam
 
   assign head_o = busy_i & ~wait_q;
 
-  // Victim search, including a tracker that enters in this cycle
+  // Only busy trackers are searched, so the result has no path from this cycle's allocation.
+  // The pipeline searches in the cycle of its back-invalidation request, which wins that
+  // cycle's allocation, so no new tracker of the victim line is missed.
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
-      vcam_hit_o[p] = vcam_valid_i[p] && alloc_valid_i && alloc_line_i == vcam_line_i[p];
+      vcam_hit_o[p] = 1'b0;
       for (int unsigned t = 0; t < N_TRK; t++) begin
         if (vcam_valid_i[p] && busy_i[t] && line_i[t] == vcam_line_i[p]) begin
           vcam_hit_o[p] = 1'b1;

@@ -170,7 +170,7 @@ async def replay_waits_for_write_back_release(dut):
 
 @cocotb.test()
 async def victim_search(dut):
-    """Both victim ports hit on any busy tracker's line, and on a line entering in that cycle."""
+    """Both victim ports hit on any busy tracker's line, from the cycle after its allocation."""
 
     def plan(request, word):
         return dict(dsrc=P["DSRC_MEM_DMT"], grant=resp(ST_UC))
@@ -192,7 +192,9 @@ async def victim_search(dut):
     env.vcam = (0b01, LINE + 9, 0)
     await env.step()
     assert env.events_of("alloc", 8)[0][0] == env.cycle_no - 1
-    assert env.vcam_hits[-1] == 0b01, "the line allocated in this cycle was missed"
+    assert env.vcam_hits[-1] == 0, "a tracker matched before it was busy"
+    await env.step()
+    assert env.vcam_hits[-1] == 0b01, "the tracker allocated in the cycle before was missed"
     env.vcam = (0, 0, 0)
     await env.run_until_idle()
     env.vcam = (0b11, LINE, LINE + 9)
