@@ -99,13 +99,14 @@ class Request:
 
 
 class SnoopOutcome:
-    def __init__(self, cluster, state, pass_dirty=0, data=None, poison=0, forwarded=False):
+    def __init__(self, cluster, state, pass_dirty=0, data=None, poison=0, forwarded=False, fwd_state=None):
         self.cluster = cluster
         self.state = state
         self.pass_dirty = pass_dirty
         self.data = data
         self.poison = poison
         self.forwarded = forwarded
+        self.fwd_state = fwd_state
 
 
 class BackInvalidation:

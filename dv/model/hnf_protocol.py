@@ -271,8 +271,10 @@ class ProtocolModel(HomeModel):
         """After every snoop answer: the data source and grant, and the SLC drop or discard."""
         outcomes = list(plan.outcomes.values())
         line = plan.request.line
-        if any(o.forwarded for o in outcomes):
+        forwarded = [o for o in outcomes if o.forwarded]
+        if forwarded:
             plan.source_final = "owner"
+            plan.grant = forwarded[0].fwd_state if forwarded[0].fwd_state is not None else ST_UC
             self._drop_slc(plan, line, write_dirty=True)
             return
         dirty = [o for o in outcomes if o.data is not None and o.pass_dirty]

@@ -300,7 +300,10 @@ class Scoreboard:
 
     def snoop_answer(self, agent, flit, old_state, final_state, pass_dirty, data, forwarded, cycle):
         line = flit["addr"]
-        outcome = SnoopOutcome(agent.nid, final_state, pass_dirty, data, 0, forwarded)
+        fwd_state = None
+        if forwarded:
+            fwd_state = ST_SC if flit.opname() == "SnpSharedFwd" else old_state
+        outcome = SnoopOutcome(agent.nid, final_state, pass_dirty, data, 0, forwarded, fwd_state)
         for back_inv in self.back_invs.get(line, []):
             if not back_inv.retired and agent.nid in back_inv.snooped and agent.nid not in back_inv.outcomes:
                 self.model.back_inv_response(back_inv, outcome)
