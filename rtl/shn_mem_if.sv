@@ -605,4 +605,12 @@ module shn_mem_if
   `SHN_ASSERT_NEVER(a_mem_wdat_overrun, out_push && !out_push_ready, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_mem_wd_queue_full, send_write && !wd_push_ready, clk_i, rst_ni)
 
+  // Cases the tests must reach
+  `SHN_COVER(c_mem_over_limit_waits, send && (rd_over != '0) && rd_any_under, clk_i, rst_ni)
+  `SHN_COVER(c_mem_no_credit_waits, (rd_state_q != {N_TRK{RD_IDLE}}) && !rd_any && !wr_any, clk_i,
+             rst_ni)
+  `SHN_COVER(c_mem_read_and_write_ready, rd_any && wr_any, clk_i, rst_ni)
+  `SHN_COVER(c_mem_beat_one_first, dat_take && dat_flit_i.data_id && !rd_beats_q[dat_trk][0],
+             clk_i, rst_ni)
+
 endmodule

@@ -396,4 +396,11 @@ module shn_power_ctrl
                 rst_ni)
   end
 
+  // Cases the tests must reach
+  `SHN_COVER(c_pwr_walk_again, walk_end && !walk_abort && retry_any, clk_i, rst_ni)
+  `SHN_COVER(c_pwr_walk_abort, walk_end && walk_abort, clk_i, rst_ni)
+  `SHN_COVER(c_pwr_q_accept, $fell(qacceptn_o), clk_i, rst_ni)
+  `SHN_COVER(c_pwr_q_deny, $rose(qdeny_o), clk_i, rst_ni)
+  `SHN_COVER(c_pwr_cfg_while_stopped, stopped && cg_en_o[U_CFG], clk_i, rst_ni)
+
 endmodule

@@ -324,4 +324,10 @@ module shn_snoop_engine
                 rst_ni)
   end
 
+  // Cases the tests must reach
+  `SHN_COVER(c_snp_fwd_sent, evt_dct_o, clk_i, rst_ni)
+  `SHN_COVER(c_snp_rsp_and_dat, rsp_ok && dat_ok, clk_i, rst_ni)
+  `SHN_COVER(c_snp_two_done, $countones(complete) > 1, clk_i, rst_ni)
+  `SHN_COVER(c_snp_backpressure, snp_valid_o && !snp_ready_i && send_any, clk_i, rst_ni)
+
 endmodule

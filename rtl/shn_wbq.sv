@@ -184,4 +184,10 @@ module shn_wbq
     `SHN_ASSERT(a_wbq_comp_seen_sent, comp_seen_q[e] |-> state_q[e] == WB_SENT, clk_i, rst_ni)
   end
 
+  // Cases the tests must reach
+  `SHN_COVER(c_wbq_full, full_o, clk_i, rst_ni)
+  `SHN_COVER(c_wbq_comp_early, comp_valid_i && comp_ok_o && (state_q[comp_idx_i] == WB_SENT),
+             clk_i, rst_ni)
+  `SHN_COVER(c_wbq_unmapped, write_valid_i && write_ok_o && !mapped_q[write_idx_i], clk_i, rst_ni)
+
 endmodule
