@@ -151,6 +151,8 @@ class Plan:
         self.fill = None
         self.mem_writes = []
         self.done = False
+        self.response = "CompData"
+        self.stash_target = None
 
     def expected_data_source(self):
         """Where the requester's CompData comes from once the snoops are in."""
@@ -392,18 +394,18 @@ class HomeModel:
                 self._data_from_memory(plan)
         return source
 
-    def complete(self, plan, slc_locked=0, observed_victim=None):
+    def complete(self, plan, slc_locked=0, observed_victim=None, base_locked=0):
         """The completing pass: dirty snoop data or an instruction fill goes into the SLC."""
         request = plan.request
         dirty = [o for o in plan.outcomes.values() if o.pass_dirty and o.data is not None]
         if dirty:
-            self._fill(plan, dirty[0].data, dirty[0].poison, 1, slc_locked, observed_victim)
+            self._fill(plan, dirty[0].data, dirty[0].poison, 1, slc_locked, observed_victim, base_locked)
         elif plan.fill_clean and plan.source == "mem_node":
-            self._fill(plan, plan.data, plan.poison, 0, slc_locked, observed_victim)
+            self._fill(plan, plan.data, plan.poison, 0, slc_locked, observed_victim, base_locked)
         plan.done = True
         return plan.fill
 
-    def _fill(self, plan, data, poison, dirty, slc_locked, observed_victim):
+    def _fill(self, plan, data, poison, dirty, slc_locked, observed_victim, base_locked=0):
         request = plan.request
         slc_set, hit_way = self.slc.lookup(request.line)
         if hit_way is not None:
@@ -418,7 +420,7 @@ class HomeModel:
             "data": {w: self.slc.data.get((slc_set, w)) for w in range(16)},
             "poison": {w: self.slc_poison.get((slc_set, w)) for w in range(16)},
             "occupancy": self.occupancy.copy(), "events": self.events.copy(),
-            "memory": {}, "args": (data, poison, dirty), "seq": self.fill_seq[slc_set],
+            "memory": {}, "args": (data, poison, dirty, base_locked), "seq": self.fill_seq[slc_set],
         }
         self.fill_seq[slc_set] += 1
         self._undo_memory = plan.fill_undo["memory"]
@@ -427,7 +429,7 @@ class HomeModel:
         choices = {}
         for locked in lock_subsets(slc_locked):
             trial = self.slc.snapshot(slc_set)
-            candidates = self.slc.candidates(slc_set, way_mask, locked, self.cfg.group_on, own)
+            candidates = self.slc.candidates(slc_set, way_mask, locked | base_locked, self.cfg.group_on, own)
             way = self.slc.choose_victim(slc_set, candidates)
             choices.setdefault(way, (locked, self.slc.snapshot(slc_set)))
             self.slc.sets[slc_set] = trial
@@ -494,9 +496,9 @@ class HomeModel:
         self.events = undo["events"]
         plan.mem_writes = [line for line in plan.mem_writes if line not in withdrawn]
         self.fill_seq[slc_set] -= 1
-        data, poison, dirty = undo["args"]
+        data, poison, dirty, base_locked = undo["args"]
         try:
-            self._fill(plan, data, poison, dirty, possibly_locked, ways[0])
+            self._fill(plan, data, poison, dirty, possibly_locked & ~base_locked, ways[0], base_locked)
         except ModelError:
             return None
         return withdrawn

@@ -197,8 +197,8 @@ class ProtocolModel(HomeModel):
         self.slc.invalidate(slc_set, way)
         self.slc_poison.pop((slc_set, way), None)
 
-    def keep_dirty(self, plan, data, poison=0, slc_locked=0, observed_victim=None):
-        self._fill(plan, data, poison, 1, slc_locked, observed_victim)
+    def keep_dirty(self, plan, data, poison=0, slc_locked=0, observed_victim=None, base_locked=0):
+        self._fill(plan, data, poison, 1, slc_locked, observed_victim, base_locked)
 
     # ReadOnce and ReadNoSnp
     def decide_read_once(self, request, op):
@@ -344,7 +344,7 @@ class ProtocolModel(HomeModel):
 
     # Copy-backs
     def copy_back_data(self, plan, data, byte_enables, state, pass_dirty, poison=0, slc_locked=0,
-                       observed_victim=None):
+                       observed_victim=None, base_locked=0):
         request = plan.request
         op = request.opcode
         plan.done = True
@@ -367,7 +367,7 @@ class ProtocolModel(HomeModel):
                 self.slc_poison[(slc_set, way)] = poison
                 entry.dirty |= dirty
         else:
-            self._fill(plan, data, poison, dirty, slc_locked, observed_victim)
+            self._fill(plan, data, poison, dirty, slc_locked, observed_victim, base_locked)
         if op != "WriteCleanFull":
             sf_set, sf_way = self.sf.lookup(line)
             if sf_way is not None:

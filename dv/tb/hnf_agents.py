@@ -40,6 +40,12 @@ class Transaction:
         self.done_cycle = None
         self.plan = None
         self.accepted = None
+        self.write_data = None
+        self.write_be = 0
+        self.stash_nid = None
+        self.comp = None
+        self.dbid_resp = None
+        self.held_ack = None
 
     @property
     def data(self):
@@ -76,6 +82,8 @@ class Requester:
         self.next_txn = 0
         self.snoop_delay = (0, 3)
         self.stash_accept = 1.0
+        self.hold_acks = False
+        self.held = []
         self.stash_pending = {}
         self.stash_beats = {}
         self.log = env.log
@@ -103,11 +111,90 @@ class Requester:
         self._send_request(txn)
         return txn
 
+    def request(self, opcode, addr, qos=0, excl=0, data=None, be=(1 << 64) - 1, stash_nid=None, part_id=0):
+        """A copy-back, write, dataless request or Evict; data is the line written by writes."""
+        txn = Transaction(self, opcode, addr, self._txn_id(), qos, excl, 0, part_id)
+        txn.write_data = data
+        txn.write_be = be
+        txn.stash_nid = stash_nid
+        self.outstanding[txn.txn_id] = txn
+        txn.issue_cycle = self.env.cycle
+        if opcode == "Evict":
+            self.lines.pop(txn.line, None)
+        self._send_request(txn)
+        return txn
+
+    def release_acks(self):
+        """Send every CompAck that the test held back."""
+        for txn in [t for t in self.held if t.held_ack is not None]:
+            word, acked = txn.held_ack
+            txn.held_ack = None
+            self.env.rsp_link.send(word, acked)
+        self.held = []
+
+    def _finish(self, txn, cycle):
+        self.outstanding.pop(txn.txn_id, None)
+        txn.done_cycle = cycle
+        txn.done.set()
+
+    def _send_data(self, txn, dbid, opcode, state, data, be, cycle):
+        for beat in range(2):
+            word = DAT.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=dbid,
+                            opcode=DAT_OP[opcode], resp=resp(state), data_id=beat,
+                            be=(be >> (32 * beat)) & BE_ALL, data=beat_data(data, beat))
+            callback = None
+            if beat == 1:
+                def callback(sent_cycle, txn=txn):
+                    self.env.scoreboard.write_data_sent(txn, sent_cycle)
+                    if not txn.opcode.startswith("Write") or txn.opcode in ("WriteBackFull", "WriteBackPtl",
+                                                                             "WriteCleanFull", "WriteEvictFull"):
+                        self._finish(txn, sent_cycle)
+            self.env.dat_link.send(word, callback)
+
+    def _on_write_response(self, txn, flit, cycle):
+        name = flit.opname()
+        if name == "CompDBIDResp" and txn.opcode in COPY_BACK_OPS and txn.opcode != "Evict":
+            txn.dbid = flit["dbid"]
+            self.env.scoreboard.response(txn, flit, cycle)
+            state, data = self.lines.get(txn.line, (ST_I, 0))
+            txn.sent_state = state
+            txn.write_data = data
+            if txn.opcode == "WriteCleanFull":
+                if state == ST_UD:
+                    self.lines[txn.line] = (ST_UC, data)
+            else:
+                self.lines.pop(txn.line, None)
+            self._send_data(txn, flit["dbid"], "CopyBackWrData", state, data or 0, (1 << 64) - 1, cycle)
+        elif name == "DBIDResp" and txn.write_data is not None:
+            txn.dbid = flit["dbid"]
+            self.env.scoreboard.response(txn, flit, cycle)
+            self._send_data(txn, flit["dbid"], "NonCopyBackWrData", ST_I, txn.write_data, txn.write_be, cycle)
+        elif name == "Comp":
+            self.env.scoreboard.response(txn, flit, cycle)
+            txn.comp = flit
+            state, _ = resp_state(flit["resp"])
+            if txn.opcode in ("CleanUnique", "MakeUnique"):
+                current = self.lines.get(txn.line)
+                if state in (ST_UC, ST_UD) and txn.opcode == "MakeUnique":
+                    self.lines[txn.line] = (ST_UD, txn.write_data or 0)
+                elif state in (ST_UC, ST_UD) and current is not None:
+                    self.lines[txn.line] = (ST_UC, current[1])
+                ack = RSP.pack(qos=txn.qos, tgt_id=flit["src_id"], src_id=self.nid, txn_id=flit["dbid"],
+                               opcode=RSP_OP["CompAck"])
+                self.env.rsp_link.send(ack, lambda c, txn=txn: (self.env.scoreboard.comp_ack(txn, c),
+                                                               self._finish(txn, c)))
+            else:
+                self._finish(txn, cycle)
+        else:
+            raise AgentError(f"{cycle}: requester {self.nid} got {flit} for {txn}")
+
     def _send_request(self, txn):
+        expect_ack = 1 if (txn.opcode.startswith("Read") or txn.opcode in ("CleanUnique", "MakeUnique")) else 0
         word = REQ.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=txn.txn_id,
                         opcode=REQ_OP[txn.opcode], size=6, addr=txn.addr, allow_retry=txn.allow_retry,
                         pcrd_type=txn.pcrd_type, excl=txn.excl, instr=txn.instr, part_id=txn.part_id,
-                        exp_comp_ack=1)
+                        exp_comp_ack=expect_ack, stash_valid=1 if txn.stash_nid is not None else 0,
+                        stash_nid=txn.stash_nid or 0)
 
         def sent(cycle):
             txn.sent_cycle = cycle
@@ -139,6 +226,8 @@ class Requester:
             txn.allow_retry = 0
             txn.pcrd_type = flit["pcrd_type"]
             self._send_request(txn)
+        elif name in ("Comp", "CompDBIDResp", "DBIDResp") and flit["txn_id"] in self.outstanding:
+            self._on_write_response(self.outstanding[flit["txn_id"]], flit, cycle)
         else:
             raise AgentError(f"{cycle}: requester {self.nid} got unexpected {flit}")
 
@@ -182,6 +271,11 @@ class Requester:
             self.env.scoreboard.comp_ack(txn, sent_cycle)
             txn.done.set()
 
+        if self.hold_acks:
+            txn.held_ack = (ack, acked)
+            self.held.append(txn)
+            txn.data_done = True
+            return
         self.env.rsp_link.send(ack, acked)
 
     def _stash_data(self, flit, cycle):
@@ -301,6 +395,7 @@ class MemoryNode:
         self.number = number
         self.store = store
         self.latency = (20, 20)
+        self.write_latency = None
         self.writes = {}
         self.reads = 0
         self.write_count = 0
@@ -357,7 +452,12 @@ class MemoryNode:
         delay = self.env.rng.randint(*self.latency)
         word = RSP.pack(qos=request["qos"], tgt_id=request["src_id"], src_id=self.number,
                         txn_id=request["txn_id"], opcode=RSP_OP["Comp"])
-        self.env.at(cycle + delay, lambda c: self.env.mem_rsp_link.send(word))
+        delay = self.write_latency if self.write_latency is not None else delay
+
+        def complete(now):
+            self.env.mem_rsp_link.send(word, lambda taken: self.env.scoreboard.memory_write_done(line))
+
+        self.env.at(cycle + delay, complete)
 
     def _read_data(self, flit, cycle):
         """CompData to return_nid: the requester by direct transfer, or the node."""

@@ -3,6 +3,10 @@
 import collections
 
 from hnf_flits import BE_ALL, P, ST_SC, ST_UC, beat_data, beat_poison, resp_state
+
+
+def beat_data_join_flits(beats):
+    return sum(beats[beat]["data"] << (256 * beat) for beat in beats)
 from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, N_CLUSTER, N_RSV_TRK, N_TRK, ModelError, Request,
                        SnoopOutcome, STATE_NAMES)
 
@@ -38,6 +42,7 @@ class Scoreboard:
         self.starve_thresh = STARVE_THRESH_RESET
         self.retry_entries = {}
         self.presumed = []
+        self.writes_in_memory = collections.Counter()
         self.model.on_mem_write = self._model_wrote
 
     def _model_wrote(self, line, data, poison):
@@ -159,8 +164,8 @@ class Scoreboard:
             request = Request(txn.src, txn.txn_id, txn.opcode, txn.addr, txn.qos, txn.excl, txn.instr,
                               txn.part_id, txn.opcode)
             locked = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
-            if txn.opcode not in ("ReadShared", "ReadClean", "ReadOnce", "ReadNoSnp", "ReadUnique"):
-                self.fail(f"{txn}: the testbench does not drive {txn.opcode} yet")
+            request.stash_valid = 1 if txn.stash_nid is not None else 0
+            request.stash_nid = txn.stash_nid or 0
             plan = self.model.decide(request, sf_locked=locked)
             plan.txn = txn
             plan.trk = None
@@ -267,6 +272,12 @@ class Scoreboard:
         owner = self._owner_of(line, cycle, f"snoop {flit}", back_inv_snoop)
         target = flit["tgt_id"]
         name = flit.opname()
+        if flit.opname() == "SnpStash":
+            plan = self.plans.get(owner)
+            if plan is None or not getattr(plan, "stash_offered", False) or target != plan.stash_target:
+                self.fail(f"SnpStash {flit} with no stash offer due")
+            self._bind_tracker(plan, flit["txn_id"], f"snoop {flit}")
+            return
         if hasattr(owner, "presence"):
             back_inv = owner
             self._bind_tracker(back_inv, flit["txn_id"], f"snoop {flit}")
@@ -315,6 +326,21 @@ class Scoreboard:
         plan = self.plans.get(txn) if txn else None
         if plan is None:
             self.fail(f"snoop answer from {agent.nid} for {line:#x} matches no snoop")
+        if flit.opname() == "SnpStash":
+            if not getattr(plan, "stash_offered", False) or agent.nid != plan.stash_target:
+                self.fail(f"SnpStash answer from {agent.nid} for {plan.request} matches no stash offer")
+            plan.stash_accepted = final_state == 3
+            self.model.stash_answer(plan, plan.stash_accepted)
+            plan.stash_answered = True
+            if not plan.stash_accepted:
+                plan.finished_stash = True
+            return
+        if plan.response != "CompData":
+            if outcome.cluster not in plan.snoop_targets or outcome.cluster in plan.outcomes:
+                self.fail(f"unexpected snoop answer from {agent.nid} for {plan.request}")
+            plan.outcomes[outcome.cluster] = outcome
+            self._advance(plan)
+            return
         if plan.source == "snoop_unique" or plan.request.opcode == "ReadUnique":
             if outcome.cluster not in plan.snoop_targets or outcome.cluster in plan.outcomes:
                 self.fail(f"unexpected snoop answer from {agent.nid} for {plan.request}")
@@ -324,7 +350,8 @@ class Scoreboard:
         else:
             self.model.snoop_response(plan, outcome)
             if pass_dirty and data is not None:
-                self.model.complete(plan)
+                sure, _ = self.slc_locks(self.model.geo.slc_set(plan.request.line), plan.txn)
+                self.model.complete(plan, base_locked=sure)
         self._maybe_retire(plan)
 
     # Memory port
@@ -346,7 +373,10 @@ class Scoreboard:
         if name.startswith("Write"):
             if name not in ("WriteNoSnpFull", "WriteNoSnpPtl") or not 0x40 <= flit["txn_id"] <= 0x4F:
                 self.fail(f"memory write {flit}: opcode or write-back queue txn_id out of range")
+            self.writes_in_memory[line] += 1
             return
+        if self.writes_in_memory[line]:
+            self.fail(f"memory read {flit} of a line whose write-back memory has not completed")
         if name not in ("ReadNoSnp", "ReadClean", "ReadUnique"):
             self.fail(f"memory request {flit} has an opcode the node never sends to memory")
         owner = self._owner_of(line, cycle, f"memory read {flit}")
@@ -400,6 +430,26 @@ class Scoreboard:
                 break
         self.fail(f"memory write of {line:#x} that the model does not expect")
 
+    def slc_locks(self, slc_set, txn):
+        """SLC ways held by live trackers other than txn: (surely held, possibly held)."""
+        sure = possible = 0
+        for other, plan in self.plans.items():
+            if other is txn or plan.slc_set != slc_set:
+                continue
+            ways = 0
+            if plan.slc_way is not None and plan.slc_hit:
+                ways |= 1 << plan.slc_way
+            if plan.fill and plan.fill[2] is not None:
+                ways |= 1 << plan.fill[2]
+            if not plan.retired and (other.held_ack is not None or not getattr(plan, "acked", False)):
+                if other.held_ack is not None:
+                    sure |= ways
+                else:
+                    possible |= ways
+            elif plan.retired and self.env.cycle - (other.done_cycle or 0) < RETIRE_GRACE:
+                possible |= ways
+        return sure, possible & ~sure
+
     def _repair_fill(self, line):
         """A dirty SLC victim other than the predicted one, which a different set of locks allows."""
         slc_set = self.model.geo.slc_set(line)
@@ -428,6 +478,10 @@ class Scoreboard:
             self.notes.append(f"SLC victim of {txn} is {line:#x} (locks)")
             return True
         return False
+
+    def memory_write_done(self, line):
+        """The memory node sent Comp for a write of this line."""
+        self.writes_in_memory[line] -= 1
 
     # Data to the requester
     def comp_data(self, txn, cycle):
@@ -512,6 +566,8 @@ class Scoreboard:
     def _maybe_retire(self, plan):
         if plan.retired or not getattr(plan, "acked", False):
             return
+        if plan.stash_target is not None and not getattr(plan, "finished_stash", False):
+            return
         if set(plan.outcomes) != set(plan.snoop_targets) or plan.snooped != set(plan.snoop_targets):
             return
         txn = plan.txn
@@ -532,7 +588,84 @@ class Scoreboard:
                     back_inv.retired = True
 
     def stash_data(self, agent, line, beats, cycle):
-        self.fail(f"cluster {agent.nid} got stash data for {line:#x}; the testbench does not drive stashing writes yet")
+        for plan in self.plans.values():
+            if getattr(plan, "stash_accepted", False) and plan.stash_target == agent.nid and plan.request.line == line:
+                data = beat_data_join_flits(beats)
+                if data != plan.stash_line:
+                    self.fail(f"stash data to cluster {agent.nid}: {data:#x}, expected {plan.stash_line:#x}")
+                plan.finished_stash = True
+                self._advance(plan)
+                return
+        self.fail(f"cluster {agent.nid} got stash data for {line:#x} without an accepted stash")
+
+    # Copy-backs, writes, dataless requests and Evict
+    def response(self, txn, flit, cycle):
+        """CompDBIDResp, DBIDResp or Comp to the requester of a non-read request."""
+        plan = self.plans.get(txn)
+        if plan is None:
+            head = self.head(txn.line, cycle)
+            if head is not txn:
+                self.fail(f"{flit.opname()} for {txn} while {head} is ahead of it on the line")
+            plan = self.plan_for(txn)
+        name = flit.opname()
+        self._bind_tracker(plan, flit["dbid"], f"{name} {flit}")
+        if flit["src_id"] != self.node_id or flit["qos"] != txn.qos:
+            self.fail(f"{txn}: {flit} src_id or QoS wrong")
+        if name in ("CompDBIDResp", "DBIDResp"):
+            if name != plan.response:
+                self.fail(f"{txn}: got {name}, expected {plan.response}")
+            if flit["resp"] or flit["resp_err"]:
+                self.fail(f"{txn}: {name} must carry state I and OK")
+            plan.dbid_seen = True
+            return
+        # Comp
+        if plan.response == "Comp":
+            if set(plan.outcomes) != set(plan.snoop_targets):
+                self.fail(f"{txn}: Comp before every snoop was answered")
+        else:
+            if not getattr(plan, "placed", False):
+                self.fail(f"{txn}: Comp before the write was placed")
+            if plan.stash_target is not None and not getattr(plan, "stash_answered", False):
+                self.fail(f"{txn}: Comp before the stash target answered")
+        state, pass_dirty = resp_state(flit["resp"])
+        want = plan.grant if txn.opcode in ("CleanUnique", "MakeUnique") else 0
+        if state != want or pass_dirty or flit["resp_err"] != plan.resp_err:
+            self.fail(f"{txn}: Comp {STATE_NAMES[state]} resp_err {flit['resp_err']}, expected "
+                      f"{STATE_NAMES[want]} resp_err {plan.resp_err}")
+        plan.comp_seen = True
+        if txn.opcode not in ("CleanUnique", "MakeUnique"):
+            plan.acked = True
+        self._advance(plan)
+
+    def write_data_sent(self, txn, cycle):
+        plan = self.plans[txn]
+        plan.data_sent = True
+        self._advance(plan)
+
+    def _advance(self, plan):
+        """Completing steps of non-read requests once their inputs are in."""
+        txn = plan.txn
+        op = txn.opcode
+        answered = set(plan.outcomes) == set(plan.snoop_targets)
+        if op in ("WriteBackFull", "WriteBackPtl", "WriteCleanFull", "WriteEvictFull"):
+            if getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
+                plan.placed = True
+                state = txn.sent_state
+                sure, _ = self.slc_locks(self.model.geo.slc_set(txn.line), txn)
+                self.model.copy_back_data(plan, txn.write_data or 0, (1 << 64) - 1, state, 0, base_locked=sure)
+                plan.acked = True
+        elif op in ("CleanUnique", "MakeUnique"):
+            if answered and not getattr(plan, "placed", False):
+                plan.placed = True
+                if op == "CleanUnique":
+                    self.model.dirty_answers_to_memory(plan)
+        elif op.startswith("Write"):
+            if answered and getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
+                plan.placed = True
+                line = self.model.write_data(plan, txn.write_data, txn.write_be)
+                if plan.stash_target is not None:
+                    plan.stash_offered = True
+        self._maybe_retire(plan)
 
     # End of test
     def final_check(self):
