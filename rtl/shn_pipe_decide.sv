@@ -83,13 +83,17 @@ module shn_pipe_decide
     SLCS_DIRTY = 2'd2
   } slc_state_e;
 
-  shn_req_cls_e table_cls;
-  sf_state_e    sf_state;
-  slc_state_e   slc_state;
-  logic         complete;
-  logic         full_copy_back;
-  shn_dsrc_e    mem_src;
-  shn_dsrc_e    home_src;
+  shn_req_cls_e                 table_cls;
+  sf_state_e                    sf_state;
+  slc_state_e                   slc_state;
+  logic                         complete;
+  logic                         full_copy_back;
+  logic                         full_write;
+  logic                         stash_write;
+  logic         [N_CLUSTER-1:0] present;
+  shn_dsrc_e                    home_node_src;
+  shn_dsrc_e                    mem_src;
+  shn_dsrc_e                    home_src;
 
   // An I/O requester's coherent reads are served as ReadOnce, and its other coherent requests
   // are out of protocol
@@ -108,6 +112,10 @@ module shn_pipe_decide
   assign slc_state = !slc_hit_i ? SLCS_MISS : (slc_hit_entry_i.dirty ? SLCS_DIRTY : SLCS_CLEAN);
   assign complete = (pass_i.kind == PASS_COMPLETE);
   assign full_copy_back = (pass_i.opcode != REQ_WRITE_BACK_PTL);
+  assign full_write = (pass_i.opcode == REQ_WRITE_UNIQUE_FULL);
+  assign stash_write = pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH};
+  assign present = sf_hit_i ? sf_entry_i.presence : '0;
+  assign home_node_src = slc_hit_i ? DSRC_SLC : DSRC_MEM_NODE;
   assign mem_src = dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE;
   assign home_src = slc_hit_i ? DSRC_SLC : mem_src;
 
@@ -142,6 +150,7 @@ module shn_pipe_decide
   logic                      discard;
   logic                      drop;
   logic                      sf_own;
+  logic                      sf_clear;
   shn_replay_e               replay;
 
   always_comb begin
@@ -175,6 +184,7 @@ module shn_pipe_decide
     discard         = 1'b0;
     drop            = 1'b0;
     sf_own          = 1'b0;
+    sf_clear        = 1'b0;
 
     // A completing pass keeps the locks of the deciding pass
     if (complete) begin
@@ -376,9 +386,88 @@ module shn_pipe_decide
         end
       end
 
+      // WriteUnique and WriteNoSnp: the completing pass places the merged line
+      CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP: begin
+        if (!complete && !stash_write) begin
+          plan.complete_pass = 1'b1;
+          plan.slc_lock      = slc_hit_i;
+          plan.slc_way       = slc_hit_way_i;
+          excl_clear         = 1'b1;
+          if (table_cls == CLS_WRITE_UNIQUE) begin
+            plan.snp_valid   = (present != '0);
+            plan.snp_op      = full_write ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
+            plan.snp_targets = present;
+            sf_clear         = 1'b1;
+          end
+        end else if (complete && pass_i.data_in_lb) begin
+          if (slc_hit_i) begin
+            plan.fill     = 1'b1;
+            plan.slc_lock = 1'b1;
+            plan.slc_way  = slc_hit_way_i;
+            mark_dirty    = 1'b1;
+          end else begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
+        end
+      end
+
+      // CleanInvalid and MakeInvalid leave no copy; CleanShared is not decided here
+      CLS_CMO: begin
+        if (!complete && (pass_i.opcode == REQ_MAKE_INVALID)) begin
+          plan.snp_valid   = (present != '0);
+          plan.snp_op      = SNP_MAKE_INVALID;
+          plan.snp_targets = present;
+          sf_clear         = 1'b1;
+          discard          = slc_hit_i;
+        end else if (!complete && (pass_i.opcode == REQ_CLEAN_INVALID)) begin
+          plan.snp_valid     = (present != '0);
+          plan.snp_op        = SNP_CLEAN_INVALID;
+          plan.snp_targets   = present;
+          plan.slc_lock      = slc_hit_i;
+          plan.slc_way       = slc_hit_way_i;
+          plan.complete_pass = (present != '0) || (slc_state == SLCS_DIRTY);
+          sf_clear           = 1'b1;
+          discard            = (slc_state == SLCS_CLEAN);
+        end else if (complete && (pass_i.opcode == REQ_CLEAN_INVALID)) begin
+          if (pass_i.data_in_lb && pass_i.data_dirty) begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+            discard        = slc_hit_i;
+          end else begin
+            drop = slc_hit_i;
+          end
+        end
+      end
+
+      // Atomics: every copy is invalidated, and the result stays with the node as dirty data
+      CLS_ATOMIC: begin
+        if (!complete) begin
+          plan.snp_valid     = (present != '0);
+          plan.snp_op        = SNP_UNIQUE;
+          plan.snp_targets   = present;
+          plan.dsrc          = (present != '0) ? DSRC_SNOOP : home_node_src;
+          plan.dsrc_fallback = home_node_src;
+          plan.slc_lock      = slc_hit_i;
+          plan.slc_way       = slc_hit_way_i;
+          plan.complete_pass = 1'b1;
+          excl_clear         = 1'b1;
+          sf_clear           = 1'b1;
+        end else if (pass_i.data_in_lb) begin
+          keep = KEEP_DIRTY;
+        end
+      end
+
       // The other classes take no action in this pipeline
       default: ;
     endcase
+
+    // Every holder is snooped out and the entry invalidated
+    if (sf_clear && sf_hit_i) begin
+      sf_write     = 1'b1;
+      plan.sf_lock = 1'b1;
+      plan.sf_way  = sf_way_i;
+    end
 
     // The requester becomes the only holder, unique
     if (sf_own) begin

@@ -9,11 +9,16 @@ WAYS_PER_GRP = 4
 # Encodings from the shared package
 CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP, CLS_READ_UNIQUE = 0, 1, 2, 3
 CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK, CLS_BACK_INV = 4, 5, 6, 11
+CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP, CLS_CMO, CLS_ATOMIC = 7, 8, 9, 10
 PASS_FIRST, PASS_COMPLETE, PASS_REPLAY = 0, 1, 2
 REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_ONCE, REQ_READ_NO_SNP = 0x01, 0x02, 0x03, 0x04
 REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE = 0x05, 0x09, 0x0A
 REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL = 0x0B, 0x0C, 0x0D
 REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL = 0x0E, 0x0F
+REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL = 0x10, 0x11
+REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL = 0x14, 0x15
+REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID = 0x06, 0x07, 0x08
+REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE = 0x18, 0x19, 0x1A, 0x1B
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 ERR_OK, ERR_EXOK = 0, 1
 SNP_SHARED, SNP_ONCE, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID = 0x1, 0x3, 0x4, 0x6, 0x7
@@ -242,7 +247,8 @@ class PipeModel:
             (p["cls"] in (CLS_READ, CLS_READ_UNIQUE) and not is_cluster)
         keep = None
         sf_remove = sf_touch = False
-        own_sf = discard = drop = False
+        own_sf = discard = drop = sf_clear = False
+        present = sf_entry["presence"] if sf_hit else 0
         if complete:
             own = env["own_lock"]
             res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
@@ -353,6 +359,59 @@ class PipeModel:
                     drop = True
                 else:
                     discard = True
+        elif p["cls"] in (CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP):
+            if not complete:
+                res["complete_pass"] = 1
+                if slc_hit:
+                    res.update(slc_lock=1, slc_way=slc_way)
+                out.excl_clear = True
+                if p["cls"] == CLS_WRITE_UNIQUE:
+                    res.update(snp_valid=int(present != 0), snp_targets=present,
+                               snp_op=SNP_MAKE_INVALID if p["opcode"] == REQ_WRITE_UNIQUE_FULL
+                               else SNP_CLEAN_INVALID)
+                    sf_clear = True
+            elif p["data_in_lb"]:
+                if slc_hit:
+                    res.update(fill=1, slc_lock=1, slc_way=slc_way)
+                    if not slc_row[slc_way]["dirty"]:
+                        slc_change = ("dirty", slc_way)
+                else:
+                    res["mem_write"] = 1
+                    need_wbq = True
+        elif p["cls"] == CLS_CMO:
+            slc_dirty = slc_hit and slc_row[slc_way]["dirty"]
+            if p["opcode"] == REQ_MAKE_INVALID and not complete:
+                res.update(snp_valid=int(present != 0), snp_op=SNP_MAKE_INVALID,
+                           snp_targets=present)
+                sf_clear = True
+                discard = slc_hit
+            elif p["opcode"] == REQ_CLEAN_INVALID and not complete:
+                res.update(snp_valid=int(present != 0), snp_op=SNP_CLEAN_INVALID,
+                           snp_targets=present,
+                           complete_pass=int(present != 0 or bool(slc_dirty)))
+                if slc_hit:
+                    res.update(slc_lock=1, slc_way=slc_way)
+                sf_clear = True
+                discard = slc_hit and not slc_dirty
+            elif p["opcode"] == REQ_CLEAN_INVALID:
+                if p["data_in_lb"] and p["data_dirty"]:
+                    res["mem_write"] = 1
+                    need_wbq = True
+                    discard = slc_hit
+                else:
+                    drop = slc_hit
+        elif p["cls"] == CLS_ATOMIC:
+            home_node = DSRC_SLC if slc_hit else DSRC_MEM_NODE
+            if not complete:
+                res.update(snp_valid=int(present != 0), snp_op=SNP_UNIQUE, snp_targets=present,
+                           dsrc=DSRC_SNOOP if present else home_node, dsrc_fallback=home_node,
+                           complete_pass=1)
+                if slc_hit:
+                    res.update(slc_lock=1, slc_way=slc_way)
+                out.excl_clear = True
+                sf_clear = True
+            elif p["data_in_lb"]:
+                keep = "dirty"
         elif p["cls"] == CLS_EVICT and not complete:
             sf_remove = sf_touch = is_cluster
         elif p["cls"] == CLS_COPY_BACK and is_cluster:
@@ -369,6 +428,9 @@ class PipeModel:
                 res["mem_write"] = 1
                 need_wbq = True
 
+        if sf_clear and sf_hit:
+            res.update(sf_lock=1, sf_way=sf_way)
+            out.sf_update = (sf_way, SfModel.empty())
         if own_sf:
             need_sf_alloc = not sf_hit
             way = sf_way if sf_hit else self.sf.victim(line, env["sf_lock"])[2]

@@ -34,7 +34,11 @@ CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
             M.REQ_EVICT: M.CLS_EVICT, M.REQ_WRITE_BACK_FULL: M.CLS_COPY_BACK,
             M.REQ_WRITE_EVICT_FULL: M.CLS_COPY_BACK, M.REQ_WRITE_CLEAN_FULL: M.CLS_COPY_BACK,
             M.REQ_WRITE_BACK_PTL: M.CLS_COPY_BACK, M.REQ_READ_UNIQUE: M.CLS_READ_UNIQUE,
-            M.REQ_MAKE_UNIQUE: M.CLS_DATALESS, M.REQ_CLEAN_UNIQUE: M.CLS_DATALESS}
+            M.REQ_MAKE_UNIQUE: M.CLS_DATALESS, M.REQ_CLEAN_UNIQUE: M.CLS_DATALESS,
+            M.REQ_WRITE_UNIQUE_FULL: M.CLS_WRITE_UNIQUE, M.REQ_WRITE_UNIQUE_PTL: M.CLS_WRITE_UNIQUE,
+            M.REQ_WRITE_NO_SNP_FULL: M.CLS_WRITE_NOSNP, M.REQ_WRITE_NO_SNP_PTL: M.CLS_WRITE_NOSNP,
+            M.REQ_CLEAN_INVALID: M.CLS_CMO, M.REQ_MAKE_INVALID: M.CLS_CMO,
+            M.REQ_ATOMIC_LOAD: M.CLS_ATOMIC, M.REQ_ATOMIC_COMPARE: M.CLS_ATOMIC}
 INIT_CYCLES = max(P["SLC_SETS"] // P["SLC_BANKS"], P["SF_SETS"] // P["SF_BANKS"]) + 20
 
 
@@ -254,8 +258,10 @@ class Bench:
 
 OPCODES = (M.REQ_READ_SHARED, M.REQ_READ_CLEAN, M.REQ_READ_ONCE, M.REQ_READ_NO_SNP, M.REQ_EVICT,
            M.REQ_WRITE_BACK_FULL, M.REQ_WRITE_EVICT_FULL, M.REQ_WRITE_CLEAN_FULL,
-           M.REQ_WRITE_BACK_PTL, M.REQ_MAKE_UNIQUE, M.REQ_READ_UNIQUE, M.REQ_CLEAN_UNIQUE)
-OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3, 5, 10, 5)
+           M.REQ_WRITE_BACK_PTL, M.REQ_MAKE_UNIQUE, M.REQ_READ_UNIQUE, M.REQ_CLEAN_UNIQUE,
+           M.REQ_WRITE_UNIQUE_FULL, M.REQ_WRITE_UNIQUE_PTL, M.REQ_WRITE_NO_SNP_FULL,
+           M.REQ_CLEAN_INVALID, M.REQ_MAKE_INVALID, M.REQ_ATOMIC_LOAD, M.REQ_ATOMIC_COMPARE)
+OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3, 5, 10, 5, 5, 5, 2, 2, 2, 2, 2)
 
 
 def line_pool():
@@ -309,7 +315,8 @@ async def decisions_against_model(dut):
             if src == IO_NODE:
                 # I/O requesters send no evictions, copy-backs or upgrades
                 opcode = random.choice((M.REQ_READ_SHARED, M.REQ_READ_UNIQUE, M.REQ_READ_ONCE,
-                                        M.REQ_READ_NO_SNP))
+                                        M.REQ_READ_NO_SNP, M.REQ_WRITE_UNIQUE_FULL,
+                                        M.REQ_WRITE_UNIQUE_PTL, M.REQ_ATOMIC_LOAD))
             p = Bench.make_pass(trk, line, src, opcode=opcode,
                                 excl=int(random.random() < 0.2),
                                 instr=int(random.random() < 0.4),
@@ -398,6 +405,14 @@ async def decisions_against_model(dut):
               (M.REQ_CLEAN_UNIQUE, M.PASS_FIRST, "snp_valid"),
               (M.REQ_CLEAN_UNIQUE, M.PASS_COMPLETE, "mem_write"),
               (M.REQ_CLEAN_UNIQUE, M.PASS_COMPLETE, "evict_dirty"),
+              (M.REQ_WRITE_UNIQUE_PTL, M.PASS_FIRST, "snp_valid"),
+              (M.REQ_WRITE_UNIQUE_FULL, M.PASS_COMPLETE, "fill"),
+              (M.REQ_WRITE_UNIQUE_FULL, M.PASS_COMPLETE, "mem_write"),
+              (M.REQ_WRITE_NO_SNP_FULL, M.PASS_COMPLETE, "mem_write"),
+              (M.REQ_CLEAN_INVALID, M.PASS_COMPLETE, "evict_dirty"),
+              (M.REQ_MAKE_INVALID, M.PASS_FIRST, "sf_invalidate"),
+              (M.REQ_ATOMIC_LOAD, M.PASS_FIRST, "snp_valid"),
+              (M.REQ_ATOMIC_LOAD, M.PASS_COMPLETE, "fill"),
               (0, M.PASS_COMPLETE, "mem_write")}
     assert not wanted - bench.outcomes, f"outcomes never seen: {wanted - bench.outcomes}"
 
