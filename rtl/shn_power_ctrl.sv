@@ -86,11 +86,23 @@ module shn_power_ctrl
     end
   end
 
+  // Every unit clock runs through reset and the cycle after it, so each unit
+  // sees its reset on a running clock even if the reset never had an edge
+  logic reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_q <= 1'b1;
+    end else begin
+      reset_q <= 1'b0;
+    end
+  end
+
   // The configuration port keeps its clock while stopped, so APB works then
   always_comb begin
     for (int unsigned u = 0; u < N_UNIT; u++) begin
-      cg_en_o[u] = (!stopped || (u == U_CFG))
-                 && (unit_busy_i[u] || unit_wake_i[u] || (hold_q[u] != '0));
+      cg_en_o[u] = reset_q || ((!stopped || (u == U_CFG))
+                 && (unit_busy_i[u] || unit_wake_i[u] || (hold_q[u] != '0)));
     end
   end
 

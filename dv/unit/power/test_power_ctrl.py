@@ -110,8 +110,8 @@ class Bench:
         dut.qreqn_i.value = self.qreqn
 
     def expected_enable(self, unit):
-        """Busy or woken now, or within cg_hold cycles of the last such cycle."""
-        if (self.now_busy | self.now_wake) >> unit & 1:
+        """Open in the cycle reset ends, then busy or woken now, or within cg_hold cycles of that."""
+        if self.cycle <= 1 or (self.now_busy | self.now_wake) >> unit & 1:
             return 1
         last = self.last_active[unit]
         return int(last is not None and self.cycle - last <= self.cg_hold)
@@ -143,7 +143,7 @@ class Bench:
             enables = int(dut.cg_en_o.value)
             for unit in range(N_UNIT):
                 # The configuration unit keeps its clock while stopped, for APB
-                expect = 0 if stopped and unit != P["U_CFG"] else self.expected_enable(unit)
+                expect = 0 if stopped and unit != P["U_CFG"] and self.cycle > 1 else self.expected_enable(unit)
                 if (enables >> unit & 1) != expect:
                     self.errors.append(f"cycle {self.cycle}: cg_en_o[{unit}] = {enables >> unit & 1}, "
                                        f"expected {expect}")
