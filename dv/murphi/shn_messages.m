@@ -3,13 +3,24 @@
 const
   DCT_EN: true;
   EXCL_EN: true;
+  READ_CLEAN_EN: true;
+  WRITE_EVICT_EN: true;
+  EVICT_EN: true;
+  SLC_EVICT_EN: true;
+  IO_EN: true;
   STASH_EN: true;
+  STASH_FIX: true;
   QUEUE_DEPTH: 5;
+  -- requests in flight at once, clusters and I/O together
+  MAX_OUTSTANDING: 2;
+  -- CompAck travels on its own, or reaches the home with the data receipt
+  ACK_IN_FLIGHT: false;
 
 type
   Cl: scalarset(3);
   Ln: scalarset(2);
-  Val: 0..2;
+  -- data is kept as its age: 0 is the last write, 1 is any older one
+  Val: 0..1;
   Depth: 0..QUEUE_DEPTH;
   Slot: 0..QUEUE_DEPTH-1;
 
@@ -117,14 +128,11 @@ var
   mem: array[Ln] of Val;
   mon: array[Cl] of Monitor;
 
-  -- last value written to each line
-  last: array[Ln] of Val;
-
 -- helpers
 
-function next_val(v: Val): Val;
+function older(v: Val): Val;
 begin
-  if v = 2 then return 0; else return v + 1; endif;
+  return 1;
 end;
 
 function sf_hit(l: Ln): boolean;
@@ -142,9 +150,20 @@ begin
   return exists o: Cl do o != c & present(l, o) end;
 end;
 
+function outstanding(): 0..4;
+var n: 0..4;
+begin
+  n := 0;
+  for c: Cl do
+    if exists l: Ln do cl[c][l].busy | cl[c][l].stash_wait end then n := n + 1; endif;
+  end;
+  if io_busy then n := n + 1; endif;
+  return n;
+end;
+
 function cl_idle(c: Cl): boolean;
 begin
-  return forall l: Ln do !cl[c][l].busy & !cl[c][l].stash_wait end;
+  return (forall l: Ln do !cl[c][l].busy & !cl[c][l].stash_wait end) & outstanding() < MAX_OUTSTANDING;
 end;
 
 function head_cl(l: Ln): Cl;
@@ -225,6 +244,28 @@ begin
     slc[l].valid := true;
     slc[l].dirty := dirty;
     slc[l].val := v;
+  endif;
+end;
+
+-- a new write ages every other copy of the line, in caches, home and flight
+procedure new_write(l: Ln);
+begin
+  for c: Cl do
+    if cl[c][l].st != I then cl[c][l].val := older(cl[c][l].val); endif;
+    if to_cl_net[c][l].kind = TcCompData then
+      to_cl_net[c][l].val := older(to_cl_net[c][l].val);
+    endif;
+    if snp_rsp_net[c][l].kind = SrRespData | snp_rsp_net[c][l].kind = SrDataFwded then
+      snp_rsp_net[c][l].val := older(snp_rsp_net[c][l].val);
+    endif;
+    if cb_net[c][l].valid & cb_net[c][l].st != I then
+      cb_net[c][l].val := older(cb_net[c][l].val);
+    endif;
+  end;
+  if slc[l].valid then slc[l].val := older(slc[l].val); endif;
+  mem[l] := older(mem[l]);
+  if queue_len[l] > 0 & trk[l].passed then
+    if !isundefined(trk[l].data_val) then trk[l].data_val := older(trk[l].data_val); endif;
   endif;
 end;
 
@@ -431,6 +472,40 @@ begin
   endswitch;
 end;
 
+-- the tracker retires as soon as nothing is outstanding
+procedure retire_if_done(l: Ln);
+begin
+  if queue_len[l] > 0 & trk[l].passed & !snoops_pending(l) & !trk[l].ack_wait & !trk[l].data_wait
+     & (!queue[l][0].io | trk[l].io_step = IoDone) then
+    for i: Slot do
+      if i + 1 < queue_len[l] then
+        queue[l][i] := queue[l][i + 1];
+      endif;
+    end;
+    queue_len[l] := queue_len[l] - 1;
+    undefine queue[l][queue_len[l]];
+    undefine trk[l];
+    trk[l].passed := false;
+  endif;
+end;
+
+procedure comp_ack(c: Cl; l: Ln);
+begin
+  assert queue_len[l] > 0 & trk[l].passed & trk[l].ack_wait & trk[l].ack_from = c "unexpected CompAck";
+  trk[l].ack_wait := false;
+  retire_if_done(l);
+end;
+
+procedure send_ack(c: Cl; l: Ln);
+begin
+  if ACK_IN_FLIGHT then
+    assert !ack_net[c][l] "CompAck slot busy";
+    ack_net[c][l] := true;
+  else
+    comp_ack(c, l);
+  endif;
+end;
+
 -- does the head pass need an SF way for its line
 function needs_way(l: Ln): boolean;
 var e: Entry;
@@ -466,7 +541,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "read clean"
-    cl_idle(c) & cl[c][l].st = I
+    READ_CLEAN_EN & cl_idle(c) & cl[c][l].st = I
   ==>
   begin
     cl[c][l].busy := true;
@@ -506,7 +581,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "evict"
-    cl_idle(c) & (cl[c][l].st = SC | cl[c][l].st = UC)
+    EVICT_EN & cl_idle(c) & (cl[c][l].st = SC | cl[c][l].st = UC)
   ==>
   begin
     cl[c][l].busy := true;
@@ -528,7 +603,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "write evict full"
-    cl_idle(c) & cl[c][l].st = UC
+    WRITE_EVICT_EN & cl_idle(c) & cl[c][l].st = UC
   ==>
   begin
     cl[c][l].busy := true;
@@ -541,9 +616,9 @@ ruleset c: Cl; l: Ln do
     !cl[c][l].busy & cl[c][l].st = UC
   ==>
   begin
-    last[l] := next_val(last[l]);
+    new_write(l);
     cl[c][l].st := UD;
-    cl[c][l].val := last[l];
+    cl[c][l].val := 0;
   end;
 
   rule "silent drop"
@@ -675,11 +750,10 @@ ruleset c: Cl; l: Ln do
         undefine cl[c][l].pend;
         cl[c][l].excl := false;
       endif;
-      assert m.val = last[l] "read returned stale data";
+      assert m.val = 0 "read returned stale data";
       cl[c][l].st := m.st;
       cl[c][l].val := m.val;
-      assert !ack_net[c][l] "CompAck slot busy";
-      ack_net[c][l] := true;
+      send_ack(c, l);
 
     case TcComp:
       assert cl[c][l].busy & (cl[c][l].pend = ClnUnique | cl[c][l].pend = Evict) "unexpected Comp";
@@ -691,8 +765,7 @@ ruleset c: Cl; l: Ln do
         elsif m.st = SC then
           assert cl[c][l].st = SC "CleanUnique kept SC for a cluster without the line";
         endif;
-        assert !ack_net[c][l] "CompAck slot busy";
-        ack_net[c][l] := true;
+        send_ack(c, l);
       endif;
       cl[c][l].busy := false;
       undefine cl[c][l].pend;
@@ -743,12 +816,19 @@ ruleset c: Cl; l: Ln do
         trk[l].ack_wait := true;
         trk[l].ack_from := c;
       else
-        -- declined: the node keeps the data dirty
+        -- declined: the node keeps the data dirty, and the completing pass
+        -- drops the target's presence so a later CleanUnique cannot trust it
         slc_fill(l, true, trk[l].data_val);
+        if STASH_FIX & present(l, c) then
+          sf_pres[c] := false;
+          sf_unique := false;
+          sf_tidy();
+        endif;
       endif;
       trk[l].io_step := IoDone;
       assert io_rsp_net = IrNone "I/O response slot busy";
       io_rsp_net := IrComp;
+      retire_if_done(l);
       return;
     endif;
 
@@ -777,6 +857,7 @@ ruleset c: Cl; l: Ln do
     endif;
 
     if !snoops_pending(l) then snoops_done(l); endif;
+    retire_if_done(l);
   end;
 
   rule "CompAck arrives"
@@ -784,8 +865,7 @@ ruleset c: Cl; l: Ln do
   ==>
   begin
     ack_net[c][l] := false;
-    assert queue_len[l] > 0 & trk[l].passed & trk[l].ack_wait & trk[l].ack_from = c "unexpected CompAck";
-    trk[l].ack_wait := false;
+    comp_ack(c, l);
   end;
 
   rule "copy-back data arrives"
@@ -808,6 +888,7 @@ ruleset c: Cl; l: Ln do
         sf_tidy();
       endif;
     endif;
+    retire_if_done(l);
   end;
 
 end;
@@ -839,6 +920,7 @@ ruleset l: Ln do
       for c: Cl do sf_pres[c] := false; end;
     endif;
     pass(l);
+    retire_if_done(l);
   end;
 
   rule "stash write committed"
@@ -846,39 +928,24 @@ ruleset l: Ln do
     & !trk[l].data_wait & !snoops_pending(l)
   ==>
   begin
-    last[l] := next_val(last[l]);
-    trk[l].data_val := last[l];
+    new_write(l);
+    trk[l].data_val := 0;
     slc_drop(l);
     if STASH_EN then
       send_snoop(l, io_target, SnpStash);
       trk[l].snp_wait[io_target] := false;
       trk[l].io_step := IoOffer;
     else
-      slc_fill(l, true, last[l]);
+      slc_fill(l, true, 0);
       trk[l].io_step := IoDone;
       assert io_rsp_net = IrNone "I/O response slot busy";
       io_rsp_net := IrComp;
     endif;
+    retire_if_done(l);
   end;
 
-  rule "retire"
-    queue_len[l] > 0 & trk[l].passed & !snoops_pending(l) & !trk[l].ack_wait & !trk[l].data_wait
-    & (!queue[l][0].io | trk[l].io_step = IoDone)
-  ==>
-  begin
-    for i: Slot do
-      if i + 1 < queue_len[l] then
-        queue[l][i] := queue[l][i + 1];
-      endif;
-    end;
-    queue_len[l] := queue_len[l] - 1;
-    undefine queue[l][queue_len[l]];
-    undefine trk[l];
-    trk[l].passed := false;
-  end;
-
-  rule "SLC evicts an idle line"
-    slc[l].valid & queue_len[l] = 0
+  rule "SLC evicts an idle dirty line"
+    SLC_EVICT_EN & slc[l].valid & slc[l].dirty & queue_len[l] = 0
   ==>
   begin
     slc_drop(l);
@@ -888,7 +955,7 @@ ruleset l: Ln do
 
   ruleset t: Cl do
     rule "write unique full stash"
-      !io_busy
+      IO_EN & !io_busy & outstanding() < MAX_OUTSTANDING
     ==>
     begin
       io_busy := true;
@@ -931,6 +998,7 @@ begin
   io_data_net := false;
   assert queue_len[io_line] > 0 & queue[io_line][0].io & trk[io_line].data_wait "unexpected I/O data";
   trk[io_line].data_wait := false;
+  retire_if_done(io_line);
 end;
 
 startstate
@@ -971,7 +1039,6 @@ begin
     slc[l].valid := false;
     slc[l].dirty := false;
     mem[l] := 0;
-    last[l] := 0;
   end;
   sf_valid := false;
   undefine sf_line;
@@ -987,7 +1054,7 @@ invariant "single writer or many readers"
 
 invariant "every copy holds the last write"
   forall l: Ln do forall c: Cl do
-    cl[c][l].st != I -> cl[c][l].val = last[l]
+    cl[c][l].st != I -> cl[c][l].val = 0
   end end;
 
 invariant "SF inclusion"

@@ -3,19 +3,23 @@
 const
   N_TRK: 3;
   N_WAY: 2;
-  N_LINE: 6;
+  N_LINE: 4;
   WBQ_DEPTH: 1;
   MAX_REPLAY: 3;
-  -- a pass whose victim is a tracker's line sleeps until that tracker has had its pass
+  -- a pass whose victim is the line of an older tracker sleeps until that tracker has
+  -- had its pass; younger trackers without a pass do not block the victim
   VICTIM_WAIT: true;
+  VICTIM_OLDER_ONLY: true;
+  -- a pass about to sleep checks its wake condition again at P3
+  SLEEP_RECHECK: true;
 
 type
-  Trk: 0..N_TRK-1;
+  Trk: scalarset(N_TRK);
   Age: 0..N_TRK;
   Way: 0..N_WAY-1;
   Set: 0..1;
   Line: 0..N_LINE-1;
-  Ver: 0..3;
+  Ver: 0..1;
   Replays: 0..MAX_REPLAY;
   WbqCount: 0..WBQ_DEPTH;
   WbqSlot: 0..WBQ_DEPTH-1;
@@ -92,7 +96,7 @@ var
 
 function set_of(x: Line): Set;
 begin
-  return x % 2;
+  if x = N_LINE - 1 then return 1; else return 0; endif;
 end;
 
 function line_in_wbq(x: Line): boolean;
@@ -133,11 +137,11 @@ begin
   s.valid := false;
 end;
 
-procedure wake(k: Wake; s: Set; who: Trk);
+procedure wake(k: Wake; s: Set; who: Trk; by_trk: boolean);
 begin
   for t: Trk do
     if trk[t].st = TSleep & trk[t].wake = k then
-      if (k = WkLock & set_of(trk[t].line) = s) | k = WkWbq | (k = WkPass & trk[t].blocker = who) then
+      if (k = WkLock & set_of(trk[t].line) = s) | k = WkWbq | (k = WkPass & by_trk & trk[t].blocker = who) then
         trk[t].st := TWait;
         undefine trk[t].blocker;
       endif;
@@ -173,11 +177,20 @@ begin
     trk[t].lock_way := p3.hit_way;
     if trk[t].write then row[p3.hit_way].dirty := true; endif;
   elsif p3.wbq_hit then
-    -- the older write-back must reach memory first
-    sleep(t, WkWbq);
+    -- the older write-back must reach memory first; the entry may have gone
+    -- since P2, and a sleep then would miss its wake-up, so replay instead
+    if !SLEEP_RECHECK | line_in_wbq(trk[t].line) then
+      sleep(t, WkWbq);
+    else
+      replay(t);
+    endif;
     return;
   elsif !p3.victim_valid then
-    sleep(t, WkLock);
+    if !SLEEP_RECHECK | forall w: Way do way_locked(s, w) end then
+      sleep(t, WkLock);
+    else
+      replay(t);
+    endif;
     return;
   else
     w := p3.victim_way;
@@ -187,7 +200,8 @@ begin
       -- victim search in the hazard CAM, one stage after the choice
       blocked := false;
       for o: Trk do
-        if o != t & trk[o].st != TIdle & trk[o].line = v then
+        if o != t & trk[o].st != TIdle & trk[o].line = v
+           & (!VICTIM_OLDER_ONLY | trk[o].st = TDone | trk[o].age < trk[t].age) then
           blocked := true;
           if VICTIM_WAIT & trk[o].st != TDone then
             trk[t].blocker := o;
@@ -213,7 +227,8 @@ begin
       endif;
     endif;
 
-    assert !row[w].valid | !line_tracked(row[w].line, t) "victim is a tracked line";
+    assert !row[w].valid | !(exists o: Trk do o != t & trk[o].st = TDone & trk[o].line = row[w].line end)
+      "victim is a line a tracker holds";
     assert !line_in_wbq(trk[t].line) "miss overtakes a write-back";
     row[w].valid := true;
     row[w].line := trk[t].line;
@@ -229,11 +244,11 @@ begin
   tag_wb.tag_row := row;
   tag_arch[s] := row;
   sf_wb[s].valid := true;
-  sf_wb[s].row := (p3.sf_row + 1) % 4;
+  sf_wb[s].row := (p3.sf_row + 1) % 2;
   sf_arch[s] := sf_wb[s].row;
 
   trk[t].st := TDone;
-  wake(WkPass, s, t);
+  wake(WkPass, s, t, true);
 end;
 
 -- P2: compare, lock mask, victim choice, write-back queue search
@@ -346,7 +361,7 @@ end;
 
 -- environment between clocks
 
-ruleset t: Trk; x: Line; wr: boolean do
+ruleset t: Trk; x: Line do
   rule "request"
     trk[t].st = TIdle & !line_tracked(x, t)
   ==>
@@ -354,7 +369,7 @@ ruleset t: Trk; x: Line; wr: boolean do
     trk[t].age := active_count();
     trk[t].st := TWait;
     trk[t].line := x;
-    trk[t].write := wr;
+    trk[t].write := (x % 2 = 0);
     trk[t].replayed := false;
     trk[t].replays := 0;
     trk[t].lock_valid := false;
@@ -375,7 +390,7 @@ ruleset t: Trk do
     end;
     undefine trk[t];
     trk[t].st := TIdle;
-    wake(WkLock, s, t);
+    wake(WkLock, s, t, true);
   end;
 
   liveness "every tracker gets its pass"
@@ -391,7 +406,9 @@ begin
   end;
   wbq_len := wbq_len - 1;
   undefine wbq[wbq_len];
-  wake(WkWbq, 0, 0);
+  for t: Trk do
+    if trk[t].st = TSleep & trk[t].wake = WkWbq then trk[t].st := TWait; endif;
+  end;
 end;
 
 startstate

@@ -1,0 +1,318 @@
+Protocol models
+===============
+
+We check the coherence protocol and the SLC tag pipeline with two Murphi
+models before their RTL is written. Both live in ``dv/murphi`` and are checked
+with rumur, whose generated C is compiled with ``-O2 -mcx16``. ``make model``
+builds and runs every configuration below and fails on any error, deadlock,
+liveness failure or a run past five minutes. It is not part of CI.
+
+Message model
+-------------
+
+``shn_messages.m`` models three clusters, one I/O requester and two lines at
+the home node. A cluster holds each line in I, SC, UC or UD and has at most one
+request outstanding. The home keeps one snoop filter entry, shared by both
+lines so that they contend for it, with a presence bit per cluster and the
+unique flag. It also keeps an SLC line (valid, dirty, data) and a memory copy
+per line, one exclusive monitor per cluster, and one hazard chain per line.
+The chain holds the requests for its line in arrival order, and only its head
+acts. The head takes one deciding pass that writes the final SF state and sends
+its snoops, responses and data, then retires once every snoop response, write
+data and CompAck it waits for has arrived.
+
+The four channels are credited and independent, and nothing in the protocol
+may depend on the order of two flits, not even two flits between the same pair
+of nodes on the same channel. We therefore give every message its own slot,
+indexed by node, line and kind, and let any filled slot be delivered next.
+The protocol never has two messages of one kind in flight for one node and
+line, and the model asserts this whenever it fills a slot. Credits are not
+modelled, because the receive buffers of RSP and DAT always accept and the
+model has no REQ retry.
+
+The requests are ReadShared, ReadClean, ReadUnique, CleanUnique, Evict,
+WriteBackFull, WriteEvictFull, the exclusive ReadShared and CleanUnique, and
+WriteUniqueFullStash from the I/O requester. A cluster may also drop a clean
+line silently and store to a line it holds UC. Snoops may find a cluster that
+has lost the line, or one whose own request for the line is still in flight,
+which is how a copy-back ends up with its data marked invalid and how a
+back-invalidation races a request from the same cluster. A pass that needs the
+SF way for its line while the other line holds it back-invalidates that entry,
+but only when no tracker at all waits on the victim line.
+
+Data is kept as its age: 0 is the last write and 1 is any older value. A
+store or an I/O write makes every other copy in the caches, the SLC, memory and
+the messages in flight old. This is as strong as a version counter for the
+check that every read returns the last write, and it keeps the state small.
+
+Every state and message combination the protocol does not define is an
+assertion failure. The invariants are:
+
+* single writer or many readers for each line;
+* every cluster copy, and the data of every completed read, is the last write;
+* SF inclusion: every cluster copy is present in the SF entry or has an
+  invalidating snoop on its way;
+* a UC or UD copy is the unique SF holder, or has a snoop on its way;
+* while a cluster holds a line UC or UD the SLC holds no copy of it;
+* no deadlock (rumur's stuttering check).
+
+Three configurations run, because all requests together run past the time
+limit on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - DCT
+     - requests left out
+   * - ``messages_dct``
+     - on
+     - exclusive variants, I/O stash write
+   * - ``messages_stash``
+     - on
+     - exclusive variants, ReadClean
+   * - ``messages_excl``
+     - off
+     - I/O stash write, WriteEvictFull
+
+Tag pipeline model
+------------------
+
+``shn_tag_pipe.m`` fires one rule per clock for the pipeline and lets the
+environment act between clocks: a free tracker takes a request for a line that
+no other tracker holds, a tracker that has had its pass retires, and the oldest
+write-back queue entry completes. It has two sets of two ways, three trackers,
+four lines (three in set 0, one in set 1) and a write-back queue of one entry.
+Lines 0 and 2 are written (their fill is dirty), the others are read.
+
+Passes run through four stages. P0 arbitrates and reads the tag bank and the
+SF bank, P1 carries the read data, P2 compares, builds the locked-way mask from
+the lock table, picks the victim and searches the write-back queue, and P3
+searches the hazard CAM for the victim, decides, records the lock and writes
+both rows. Both sets share one single-port tag bank, and each set has its own
+SF bank, as the SF has twice the banks of the tags. Every bank has a one-row
+write buffer that drains in a cycle in which the bank is not read and that
+feeds a read of its set. P0 holds a pass whose set is in P1, P2 or P3 and picks
+the next one instead. Replays go first, oldest first, then first passes,
+oldest first. Victims are the lowest-numbered unlocked way, invalid ways
+first. A pass whose line is in the write-back queue, or that finds every way
+locked, sleeps until the entry completes or a lock in its set is released. The
+SF row is reduced to a version number that each writing pass increments.
+
+The properties are:
+
+* no victim is a line that a tracker holds (has had its pass for);
+* a locked way holds its tracker's line;
+* no miss goes ahead while its line is in the write-back queue;
+* a pass never reads a stale tag or SF row, checked at P2 against the rows
+  left by the last completed pass;
+* the tag write buffer never overflows;
+* every tracker can always still get its pass (a rumur liveness property), and
+  no tracker replays more than three times.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - rules fired
+     - time
+   * - ``messages_dct``
+     - RESULT
+     - RESULT
+     - RESULT
+   * - ``messages_stash``
+     - RESULT
+     - RESULT
+     - RESULT
+   * - ``messages_excl``
+     - RESULT
+     - RESULT
+     - RESULT
+   * - ``tag_pipe``
+     - RESULT
+     - RESULT
+     - RESULT
+
+Times are wall-clock for the checker alone, with eight threads, on a shared
+machine under heavy load. They vary from run to run.
+
+What the models leave out
+-------------------------
+
+* At most two requests are in flight at once (cluster and I/O requests
+  together), and a cluster has one. Races among three requests, such as two
+  requests and a back-invalidation on both lines at once, are not explored.
+* REQ retry, credits, QoS, tracker and line buffer limits.
+* ReadOnce, ReadNoSnp, MakeUnique, WriteBackPtl, WriteCleanFull, the plain and
+  partial WriteUnique and WriteNoSnp, cache maintenance, atomics, SnpStash of a
+  partial write, and poison and errors.
+* The SLC in the message model has room for both lines, so it never evicts
+  one for the other. An idle dirty SLC line may be written back at any time.
+  Back-invalidation data always goes to memory.
+* The write-back queue in the message model is instantaneous: a dirty victim
+  reaches memory in the pass that evicts it. The pipeline model checks the
+  ordering against the queue.
+* The pipeline model has no RRIP, no partitions or way groups, no completing
+  passes, no back-invalidation or flush passes, and no scrubber. Its trackers
+  never share a line, since same-line chains are the message model's job.
+* Neither model covers more than three clusters, two lines or three trackers.
+
+Decisions and findings
+----------------------
+
+The table lists what we had to decide where the architecture and the
+protocol decisions left it open, and what the checker found. Every finding has
+a directed case in ``dv/tests/cases`` (files ``murphi_*.yaml``), and the fix is
+in the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 10 60 26
+
+   * - #
+     - kind
+     - rule
+     - case
+   * - 1
+     - decision
+     - Channels are unordered, even between one pair of nodes. The protocol
+       relies only on the hazard chain and on CompAck.
+     -
+   * - 2
+     - decision
+     - Every CompData and every Comp to a CleanUnique expects CompAck, and the
+       tracker retires only after it, so a later snoop cannot overtake the
+       grant. Evict and copy-backs take no CompAck.
+     -
+   * - 3
+     - decision
+     - CleanUnique from a cluster that is not present in the SF gets Comp with
+       resp I, with no snoop and no SF change. The cluster stays I and must
+       send ReadUnique to write.
+     -
+   * - 4
+     - decision
+     - An exclusive CleanUnique whose monitor no longer holds the line gets
+       Comp with resp SC and resp_err OK and changes nothing. A passing one
+       gets Comp UC with EXOK, and its monitor is cleared.
+     -
+   * - 5
+     - decision
+     - CleanUnique finding the SLC line dirty writes it to memory through the
+       write-back queue and drops it, and grants UC. Dirtiness is not passed on
+       a dataless grant.
+     -
+   * - 6
+     - decision
+     - Exclusive reads are never forwarded. Forwarded CompData cannot carry
+       EXOK, so an exclusive read with a unique holder sends SnpShared and the
+       node sends CompData with EXOK.
+     -
+   * - 7
+     - decision
+     - When a forwarding snoop comes back without forwarding, ReadShared and
+       ReadClean are granted SC from the SLC or memory, matching the SF state
+       already written. ReadUnique is granted UD if the SLC line was dirty,
+       else UC, and the SLC line is dropped.
+     -
+   * - 8
+     - decision
+     - A copy-back whose data carries resp SC or UC (the line was shared by a
+       snoop while the request waited) is a clean eviction. It fills the SLC
+       clean unless the SLC already holds the line dirty, and clears the
+       requester's presence bit. Data marked I changes nothing.
+     -
+   * - 9
+     - decision
+     - A UC holder answers SnpUnique and SnpCleanInvalid without data. Only a
+       UD holder returns data.
+     -
+   * - 10
+     - decision
+     - An SF entry whose presence vector becomes empty is invalidated by the
+       same pass, so it never needs a back-invalidation.
+     -
+   * - 11
+     - decision
+     - WriteUniqueFullStash sends DBIDResp and SnpMakeInvalid to every present
+       cluster from its first pass and writes the SF entry as the target alone,
+       unique. Once the data and every snoop response are in, the write is
+       ordered and SnpStash goes to the target. An accepting target gets
+       CompData UD from the node and returns CompAck. A target that is not in I
+       or has a request pending on the line declines.
+     -
+   * - 12
+     - finding
+     - A declined stash left the target's presence bit set. A CleanUnique
+       from that target, which had lost the line to the stash's
+       SnpMakeInvalid, then passed the holder test and was granted UC without
+       data. Fix: the completing pass of a declined stash fills the SLC dirty
+       and clears the target's presence bit.
+     - ``murphi_stash_decline_clean_unique``
+   * - 13
+     - decision
+     - An SF allocation whose victim line has any tracker in the hazard chain
+       replays. Back-invalidation data goes to memory.
+     -
+   * - 14
+     - decision
+     - The tag bank write buffer holds one row. It drains in any cycle in which
+       the bank is not read, and P0 reads past a full buffer only when P1 to
+       P3 are empty, so a P3 write never finds it full with another set.
+     -
+   * - 15
+     - decision
+     - The same-set interlock compares the P0 candidate with P1, P2 and P3,
+       because the P3 write lands at the end of its cycle and has no bypass to
+       a read in that cycle. A held candidate lets the next one in arbitration
+       order go.
+     -
+   * - 16
+     - decision
+     - A pass that finds its line in the write-back queue, or every candidate
+       way locked, sleeps until an entry completes or a lock in its set is
+       released, rather than replaying every few cycles. A full write-back
+       queue still replays.
+     -
+   * - 17
+     - finding
+     - Lost wake-up. A pass saw its line in the write-back queue at P2, the
+       entry completed before P3, and the pass then went to sleep waiting for
+       a completion that had already happened. The same holds for a lock
+       released between P2 and P3. Fix: P3 checks the condition again and
+       replays if it has cleared.
+     - ``murphi_pipe_wbq_lost_wakeup``
+   * - 18
+     - finding
+     - Starvation of a miss by younger requests to its victim. With every other
+       way locked, each new tracker for the victim line arrived between P2 and
+       P3 of the older miss, matched the victim search, passed with a hit and
+       retired, and the miss replayed again. Replaying oldest first does not
+       help, because the younger tracker needs its first pass. Fix: the victim
+       search matches only trackers older than the pass or that have had their
+       pass. A younger tracker's first pass reads the set after the eviction
+       (interlock) and misses.
+     - ``murphi_pipe_victim_younger_stream``
+   * - 19
+     - decision
+     - A pass whose victim matches an older tracker that has not had its pass
+       sleeps until that tracker's pass, instead of replaying. For the SF this
+       means a back-invalidation may also take a victim whose line has only
+       younger waiting trackers, and those must then wait behind the
+       back-invalidation in the hazard chain. The message model does not cover
+       this case (it replays while any tracker waits on the victim line).
+     -
+   * - 20
+     - finding
+     - Review finding 1 comes back as a livelock. With the victim search
+       matching every tracker and a match replaying, a miss whose victim is the
+       line of a younger tracker that has not had its pass replays at once,
+       because replays win arbitration over first passes, and the interlock
+       then holds the younger first pass behind it, every time. Fix: as in row
+       18, since the younger tracker no longer blocks the victim.
+     - ``murphi_pipe_victim_replay_livelock``
+

@@ -1,0 +1,54 @@
+# Protocol models, checked with rumur outside CI
+
+MODEL_DIR ?= dv/murphi
+MODEL_BUILD ?= build/model
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16
+MODEL_TIMEOUT ?= 300
+
+# Each run is a model file plus the constants it overrides
+MODEL_RUNS := messages_dct messages_stash messages_excl tag_pipe
+
+messages_dct_src := shn_messages.m
+messages_dct_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false WRITE_EVICT_EN=false
+
+messages_stash_src := shn_messages.m
+messages_stash_set := EXCL_EN=false READ_CLEAN_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+
+messages_excl_src := shn_messages.m
+messages_excl_set := DCT_EN=false IO_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+
+tag_pipe_src := shn_tag_pipe.m
+tag_pipe_set :=
+
+model_sed = $(foreach s,$(1),-e 's/^  $(word 1,$(subst =, ,$(s))): .*;/  $(word 1,$(subst =, ,$(s))): $(word 2,$(subst =, ,$(s)));/')
+
+.PHONY: model
+model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .ok,$(MODEL_RUNS)))
+	@echo "model: all runs passed"
+
+# A run passes only on a clean exit that reports no error; a time-out fails it
+$(MODEL_BUILD)/%.ok: $(MODEL_BUILD)/%.bin
+	@echo "model: checking $*"
+	@rm -f $@
+	@timeout $(MODEL_TIMEOUT) $< > $(MODEL_BUILD)/$*.log 2>&1; status=$$?; \
+	  if [ $$status -eq 124 ]; then echo "model: $* ran past $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then grep -v 'states explored' $(MODEL_BUILD)/$*.log | tail -40; echo "model: $* failed"; exit 1; fi
+	@grep -q 'No error found' $(MODEL_BUILD)/$*.log || { echo "model: $* gave no verdict"; exit 1; }
+	@grep -Eq '^[[:space:]]*[1-9][0-9]* states' $(MODEL_BUILD)/$*.log || { echo "model: $* explored no states"; exit 1; }
+	@grep -A2 'State Space Explored' $(MODEL_BUILD)/$*.log | tail -1
+	@touch $@
+
+$(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
+
+$(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m
+	$(RUMUR) --quiet --output $@ $<
+
+.SECONDEXPANSION:
+$(MODEL_BUILD)/%.m: $(MODEL_DIR)/$$($$*_src) $(MODEL_DIR)/model.mk
+	@mkdir -p $(MODEL_BUILD)
+	sed -e '' $(call model_sed,$($*_set)) $< > $@
+
+.PRECIOUS: $(MODEL_BUILD)/%.m $(MODEL_BUILD)/%.c $(MODEL_BUILD)/%.bin
