@@ -795,3 +795,59 @@ async def maintenance_minimum_rate(dut):
     await ClockCycles(dut.clk_i, 5)
     assert len(waits) >= 10, f"scrub granted {len(waits)} times"
     assert max(waits) <= rate + 3, f"scrub waited {max(waits)} cycles"
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """A reset during a burst empties both arrays; no pass is taken until they are initialized."""
+    random.seed(21)
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    lines = [GEO.slc_line(40 + i, 7) for i in range(12)]
+    for trk, line in enumerate(lines):
+        bench.busy[trk] = line
+    bench.drive_env()
+    for trk, line in enumerate(lines[:6]):
+        await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+
+    # Reset while passes stream in
+    stream = [Bench.make_pass(6 + i, line, 2, instr=1) for i, line in enumerate(lines[6:])]
+    for p in stream[:3]:
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 1
+        dut.pass_i.value = PASS.pack(p)
+    dut.rst_ni.value = 0
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+    # From the first cycle after reset, a waiting pass is refused until initialization is done
+    dut.pass_valid_i.value = 1
+    dut.pass_i.value = PASS.pack(stream[3])
+    refused = 0
+    while True:
+        await ReadOnly()
+        if int(dut.pass_ready_o.value):
+            break
+        assert not int(dut.init_done_o.value)
+        refused += 1
+        await FallingEdge(dut.clk_i)
+    assert refused >= P["SF_SETS"] // P["SF_BANKS"]
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 4)
+
+    # Every earlier line is gone: the model starts empty again
+    bench.model = M.PipeModel(GEO, 1, 1, 1)
+    for trk in range(N_TRK):
+        bench.retire(trk)
+    for trk, line in enumerate(lines):
+        if line == stream[3]["line"]:
+            continue
+        bench.busy[trk] = line
+        out = await bench.run_pass(Bench.make_pass(trk, line, 3))
+        assert out.res["slc_hit"] == 0 and out.res["snp_valid"] == 0
+        bench.retire(trk)
