@@ -1,6 +1,7 @@
 """Transaction-level reference model of the home node."""
 
 import collections
+import copy
 import random
 
 from hnf_arrays import Geometry, Slc, SnoopFilter, lock_subsets
@@ -192,6 +193,19 @@ class HomeModel:
         self.occupancy = collections.Counter()
         self.fill_seq = collections.Counter()
         self._undo_memory = None
+
+    def snapshot(self):
+        """A copy of the whole state, for trying one order of passes against another."""
+        hook = self.on_mem_write
+        self.on_mem_write = None
+        state = copy.deepcopy({k: v for k, v in self.__dict__.items() if k not in ("cfg", "geo")})
+        self.on_mem_write = hook
+        return state
+
+    def restore(self, state):
+        hook = self.on_mem_write
+        self.__dict__.update(copy.deepcopy(state))
+        self.on_mem_write = hook
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""

@@ -67,7 +67,31 @@ def read_rows(env, kind, sets):
 
 
 def compare_arrays(env):
-    """Every set the model touched, and a few it did not, against the RAM models."""
+    """Every set the model touched, and a few it did not, against the RAM models.
+
+    Completing passes still pending are applied first; where the RAMs show that such a pass found
+    its ways locked (which timing allows), that outcome is taken instead."""
+    scoreboard = env.scoreboard
+    if any(scoreboard.pending.values()):
+        before = env.model.snapshot()
+        log_length = len(scoreboard.write_log)
+        saved = {index: list(queue) for index, queue in scoreboard.pending.items()}
+        scoreboard.apply_pending()
+        mismatches = _compare(env)
+        if not mismatches:
+            return []
+        env.model.restore(before)
+        del scoreboard.write_log[log_length:]
+        scoreboard.pending.update({index: list(queue) for index, queue in saved.items()})
+        scoreboard.apply_pending(all_locked=True)
+        if not _compare(env):
+            scoreboard.notes.append("pending passes found their ways locked")
+            return []
+        return mismatches
+    return _compare(env)
+
+
+def _compare(env):
     mismatches = []
     model = env.model
     for kind, sets, model_row in (("slc", model.slc.sets, model.slc_row), ("sf", model.sf.sets, model.sf_row)):
@@ -98,8 +122,8 @@ async def start(dut, watchdog=200_000, **config):
 
 async def finish(env, limit=40_000):
     await env.drain(limit)
-    env.scoreboard.final_check()
     arrays_status(env)
+    env.scoreboard.final_check()
     env.log.info(f"{env.scoreboard.checked_responses} responses checked in {env.cycle} cycles")
 
 

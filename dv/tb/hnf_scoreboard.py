@@ -43,6 +43,8 @@ class Scoreboard:
         self.retry_entries = {}
         self.presumed = []
         self.writes_in_memory = collections.Counter()
+        self.pending = collections.defaultdict(list)
+        self.memory_writes_seen = 0
         self.model.on_mem_write = self._model_wrote
 
     def _model_wrote(self, line, data, poison):
@@ -154,7 +156,72 @@ class Scoreboard:
             return txn
         return None
 
-    def plan_for(self, txn):
+    # Completing passes: their time is not seen at the ports, so they stay pending until an
+    # observation orders them against other passes of their SLC set
+    def defer(self, plan, action):
+        """action(extra_locks) runs the completing pass with some more ways locked by other trackers."""
+        slc_set = self.model.geo.slc_set(plan.request.line)
+        _, possible = self.slc_locks(slc_set, plan.txn)
+        self.pending[slc_set].append((plan, action, (possible, self.order)))
+
+    def apply_pending(self, slc_set=None, upto=None, all_locked=False):
+        """Apply pending passes of one set (or all), oldest first, up to and including plan upto."""
+        sets = [slc_set] if slc_set is not None else list(self.pending)
+        for index in sets:
+            queue = self.pending.get(index, [])
+            while queue:
+                plan, action, (possible, since) = queue.pop(0)
+                if all_locked:
+                    # Trackers decided after the pass was due may also have held their ways during it
+                    for other in self.plans.values():
+                        if other is not plan and other.slc_set == index and other.decided_seq >= since:
+                            if other.slc_hit and other.slc_way is not None:
+                                possible |= 1 << other.slc_way
+                action(possible if all_locked else 0)
+                if plan is upto:
+                    return
+
+    def _decide(self, txn, request, locked, evidence):
+        slc_set = self.model.geo.slc_set(txn.line)
+        waiting = self.pending.get(slc_set)
+        same_line = [entry[0] for entry in waiting or [] if entry[0].request.line == txn.line]
+        if same_line:
+            self.apply_pending(slc_set, upto=same_line[-1])
+            waiting = self.pending.get(slc_set)
+        if not waiting:
+            return self.model.decide(request, sf_locked=locked)
+        if evidence is None:
+            self.apply_pending(slc_set)
+            return self.model.decide(request, sf_locked=locked)
+        before = self.model.snapshot()
+        log_length = len(self.write_log)
+        saved = list(waiting)
+        self.apply_pending(slc_set)
+        plan = self.model.decide(request, sf_locked=locked)
+        if evidence(plan):
+            return plan
+        self.model.restore(before)
+        del self.write_log[log_length:]
+        self.pending[slc_set] = saved
+        plan = self.model.decide(request, sf_locked=locked)
+        if evidence(plan):
+            self.notes.append(f"{txn} decided before {len(saved)} pending pass(es) of its set")
+            return plan
+        self.model.restore(before)
+        del self.write_log[log_length:]
+        self.pending[slc_set] = list(saved)
+        self.apply_pending(slc_set, all_locked=True)
+        plan = self.model.decide(request, sf_locked=locked)
+        if evidence(plan):
+            self.notes.append(f"{txn} decided after {len(saved)} pending pass(es) that found their ways locked")
+            return plan
+        self.model.restore(before)
+        del self.write_log[log_length:]
+        self.pending[slc_set] = saved
+        self.apply_pending(slc_set)
+        return self.model.decide(request, sf_locked=locked)
+
+    def plan_for(self, txn, evidence=None):
         plan = self.plans.get(txn)
         if plan is None:
             if getattr(txn, "presumed_retry", False):
@@ -166,7 +233,7 @@ class Scoreboard:
             locked = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
             request.stash_valid = 1 if txn.stash_nid is not None else 0
             request.stash_nid = txn.stash_nid or 0
-            plan = self.model.decide(request, sf_locked=locked)
+            plan = self._decide(txn, request, locked, evidence)
             plan.txn = txn
             plan.trk = None
             plan.snooped = set()
@@ -293,7 +360,7 @@ class Scoreboard:
             back_inv.snooped.add(target)
             return
         txn = owner
-        plan = self.plan_for(txn)
+        plan = self.plan_for(txn, lambda plan: target in plan.snoop_targets)
         self._bind_tracker(plan, flit["txn_id"], f"snoop {flit}")
         if target not in plan.snoop_targets:
             self.fail(f"{txn}: snoop to cluster {target}; expected targets {plan.snoop_targets}")
@@ -351,7 +418,7 @@ class Scoreboard:
             self.model.snoop_response(plan, outcome)
             if pass_dirty and data is not None:
                 sure, _ = self.slc_locks(self.model.geo.slc_set(plan.request.line), plan.txn)
-                self.model.complete(plan, base_locked=sure)
+                self.defer(plan, lambda extra: self.model.complete(plan, base_locked=sure | extra))
         self._maybe_retire(plan)
 
     # Memory port
@@ -374,6 +441,7 @@ class Scoreboard:
             if name not in ("WriteNoSnpFull", "WriteNoSnpPtl") or not 0x40 <= flit["txn_id"] <= 0x4F:
                 self.fail(f"memory write {flit}: opcode or write-back queue txn_id out of range")
             self.writes_in_memory[line] += 1
+            self.memory_writes_seen += 1
             return
         if self.writes_in_memory[line]:
             self.fail(f"memory read {flit} of a line whose write-back memory has not completed")
@@ -382,7 +450,7 @@ class Scoreboard:
         owner = self._owner_of(line, cycle, f"memory read {flit}")
         if hasattr(owner, "presence"):
             self.fail(f"memory read {flit} for a line under back-invalidation")
-        plan = self.plan_for(owner)
+        plan = self.plan_for(owner, lambda plan: plan.expected_data_source() in ("dmt", "mem_node", None))
         self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
         source = plan.expected_data_source()
         if source not in ("dmt", "mem_node"):
@@ -418,6 +486,11 @@ class Scoreboard:
         expected_node = self.model.cfg.mem_node(flit["addr"])
         if node.number != expected_node:
             self.fail(f"memory write of {line:#x} went to node {node.number}, the map says {expected_node}")
+        if not any(entry[0] == line for entry in self.write_log):
+            self.apply_pending(self.model.geo.slc_set(line))
+            for slc_set in list(self.pending):
+                if not any(entry[0] == line for entry in self.write_log):
+                    self.apply_pending(slc_set)
         for attempt in range(2):
             for index, (want_line, want_data, want_poison) in enumerate(self.write_log):
                 if want_line == line:
@@ -496,7 +569,13 @@ class Scoreboard:
                 head = self.head(txn.line, cycle)
             if head is not txn:
                 self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
-            plan = self.plan_for(txn)
+            origin = txn.data_origin
+
+            def evidence(plan):
+                source = plan.expected_data_source()
+                return source is None or (origin == "node") == (source not in ("dmt", "owner"))
+
+            plan = self.plan_for(txn, evidence)
         if plan.comp_data_seen:
             self.fail(f"{txn}: second CompData")
         plan.comp_data_seen = True
@@ -553,7 +632,7 @@ class Scoreboard:
             if origin != "cluster" and flit["poison"] != want_poison:
                 self.fail(f"{txn}: beat {beat} poison {flit['poison']:#x}, expected {want_poison:#x}")
         if plan.fill_clean and source == "mem_node":
-            self.model.complete(plan)
+            self.defer(plan, lambda extra: self.model.complete(plan, base_locked=extra))
         if txn.first_beat_cycle is not None and txn.sent_cycle is not None:
             self.latencies.append((txn, plan.source, txn.first_beat_cycle - txn.sent_cycle))
         self.checked_responses += 1
@@ -652,7 +731,8 @@ class Scoreboard:
                 plan.placed = True
                 state = txn.sent_state
                 sure, _ = self.slc_locks(self.model.geo.slc_set(txn.line), txn)
-                self.model.copy_back_data(plan, txn.write_data or 0, (1 << 64) - 1, state, 0, base_locked=sure)
+                self.defer(plan, lambda extra: self.model.copy_back_data(
+                    plan, txn.write_data or 0, (1 << 64) - 1, state, 0, base_locked=sure | extra))
                 plan.acked = True
         elif op in ("CleanUnique", "MakeUnique"):
             if answered and not getattr(plan, "placed", False):
@@ -669,6 +749,7 @@ class Scoreboard:
 
     # End of test
     def final_check(self):
+        self.apply_pending()
         self.retire_back_invs()
         problems = []
         for txn, plan in self.plans.items():

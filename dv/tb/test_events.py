@@ -24,6 +24,7 @@ async def counters_follow_the_model(dut):
     await read(env, 31, "ReadShared", lines[10])
     await read(env, 29, "ReadShared", lines[10])
     await env.drain()
+    env.scoreboard.apply_pending()
 
     for counter, name in enumerate(COUNTED):
         value = await env.apb.read(regs.SHN_EVT_CNT(counter))
