@@ -74,10 +74,12 @@ module shn_wbq
   logic [N_WBQ-1:0] retiring;
   logic [WBQ_W-1:0] release_idx;
 
+  // An allocation in this cycle already counts, so a pass one cycle behind its
+  // allocating pass still sees the line
   always_comb begin
     alloc_idx_o  = '0;
     release_idx  = '0;
-    search_hit_o = 1'b0;
+    search_hit_o = alloc_valid_i && (alloc_i.line == search_line_i);
     for (int e = N_WBQ - 1; e >= 0; e--) begin
       free[e] = (state_q[e] == WB_FREE);
       retiring[e] = (state_q[e] == WB_RELEASE);

@@ -379,6 +379,8 @@ class Bench:
             # Search mostly for lines in the queue, whatever state their entries are in
             if self.search_queue:
                 search = self.search_queue.pop(0)
+            elif alloc is not None and random.random() < 0.3:
+                search = alloc[0]
             elif self.entries and random.random() < 0.6:
                 search = random.choice(list(self.entries.values())).line
             else:
@@ -412,6 +414,7 @@ class Bench:
 
             await ReadOnly()
             model_hit = any(e.line == search for e in self.entries.values())
+            model_hit = model_hit or (alloc is not None and alloc[0] == search)
             if int(dut.wbq_search_hit_o.value) != int(model_hit):
                 self.error(f"search of {search:#x}: hit {int(dut.wbq_search_hit_o.value)}, expected {int(model_hit)}")
             self.search_results.append(model_hit)
