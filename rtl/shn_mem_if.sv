@@ -97,6 +97,7 @@ module shn_mem_if
     logic [QOS_W-1:0]  qos;
     logic [PART_W-1:0] part_id;
     logic              excl;
+    shn_state_e        grant;
   } rd_slot_t;
 
   rd_state_e     [N_TRK-1:0]      rd_state_q;
@@ -306,6 +307,12 @@ module shn_mem_if
       req_flit_o.part_id = rd_pick.part_id;
       req_flit_o.excl = rd_pick.excl;
       if (rd_pick.kind == MEM_READ_DMT) begin
+        // The memory node grants the state its opcode names
+        unique case (rd_pick.grant)
+          ST_SC: req_flit_o.opcode = REQ_READ_CLEAN;
+          ST_UC, ST_UD: req_flit_o.opcode = REQ_READ_UNIQUE;
+          default: req_flit_o.opcode = REQ_READ_NO_SNP;
+        endcase
         req_flit_o.return_nid = rd_pick.return_nid;
         req_flit_o.return_txn_id = rd_pick.return_txn_id;
       end else begin
@@ -573,6 +580,7 @@ module shn_mem_if
       rd_slot_q[cmd_i.trk].qos <= cmd_i.qos;
       rd_slot_q[cmd_i.trk].part_id <= cmd_i.part_id;
       rd_slot_q[cmd_i.trk].excl <= cmd_i.exclusive_ok;
+      rd_slot_q[cmd_i.trk].grant <= cmd_i.grant.state;
     end
   end
 

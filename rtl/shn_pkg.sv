@@ -15,9 +15,16 @@ package shn_pkg;
   localparam int unsigned N_MEM = 8;
   localparam int unsigned MEM_W = 3;
 
+  // Proofs run with SHN_FORMAL_SMALL, which shrinks the tracker pool only
+`ifdef SHN_FORMAL_SMALL
+  localparam int unsigned N_TRK = 4;
+  localparam int unsigned TRK_W = 2;
+  localparam int unsigned N_RSV_TRK = 1;
+`else
   localparam int unsigned N_TRK = 64;
   localparam int unsigned TRK_W = 6;
   localparam int unsigned N_RSV_TRK = 4;
+`endif
   localparam int unsigned N_LB = 32;
   localparam int unsigned LB_W = 5;
   localparam int unsigned N_WBQ = 16;
@@ -412,6 +419,7 @@ package shn_pkg;
     logic [QOS_W-1:0]  qos;
     logic [PART_W-1:0] part_id;
     logic              exclusive_ok;
+    shn_resp_t         grant;
   } shn_mem_cmd_t;
 
   typedef struct packed {

@@ -497,6 +497,7 @@ module shn_trk_entry
     mem_cmd_o.qos = q.info.req.qos;
     mem_cmd_o.part_id = q.info.req.part_id;
     mem_cmd_o.exclusive_ok = q.resp_err == ERR_EXOK;
+    mem_cmd_o.grant = q.grant;
 
     da_cmd_o = '0;
     da_cmd_o.trk = TRK_W'(IDX);
