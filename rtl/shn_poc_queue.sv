@@ -104,7 +104,7 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             exp_wdata;
   logic          [N_TRK-1:0]             exp_rsp;
 
-  // Allocation. A request the decoder could not classify gets no tracker.
+  // Allocation. A request that ingress drops comes marked illegal and gets no tracker.
   assign alloc_illegal = alloc_valid_i && alloc_i.kind == TRK_REQ && alloc_i.cls == CLS_ILLEGAL;
   assign alloc_take = alloc_valid_i && !alloc_illegal;
   assign alloc_onehot = alloc_take ? (N_TRK'(1) << alloc_trk_i) : '0;
@@ -386,7 +386,7 @@ module shn_poc_queue
   `SHN_ASSERT_HANDSHAKE(a_poc_mem_hold, mem_cmd_valid_o, mem_cmd_ready_i, mem_cmd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_da_hold, da_cmd_valid_o, da_cmd_ready_i, da_cmd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_rsp_hold, rsp_cmd_valid_o, rsp_cmd_ready_i, rsp_cmd_o, clk_i, rst_ni)
-  `SHN_ASSERT(a_poc_alloc_free, alloc_valid_i |-> trk_free_o[alloc_trk_i], clk_i, rst_ni)
+  `SHN_ASSERT(a_poc_alloc_free, alloc_take |-> trk_free_o[alloc_trk_i], clk_i, rst_ni)
   `SHN_ASSERT(a_poc_lb_gnt_asked, lb_alloc_gnt_i |-> lb_alloc_req_o, clk_i, rst_ni)
 
   // A command that moves data through a line buffer only goes out once it has one

@@ -130,14 +130,26 @@ module shn_req_ingress
     end
   end
 
+  // Illegal opcodes, and requests that only a cluster may send when they come from an I/O
+  // requester, are dropped without an answer. They still go to the POC queue, without a
+  // tracker, so that it records the protocol error.
+  logic req_drop_case;
+  logic req_drop;
+
+  assign req_drop_case = req_cls == CLS_ILLEGAL || (req_flit_i.src_id >= NID_W'(N_CLUSTER)
+      && req_cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK});
+
   // A request without retry and without a held credit of its type is out of protocol;
   // it waits at the head of the buffer for a free tracker rather than being dropped.
   always_comb begin
     req_alloc = 1'b0;
     req_retry = 1'b0;
+    req_drop  = 1'b0;
     req_pick  = '0;
     if (req_valid_i && !bi_fire) begin
-      if (!req_flit_i.allow_retry) begin
+      if (req_drop_case) begin
+        req_drop = 1'b1;
+      end else if (!req_flit_i.allow_retry) begin
         if (held_pick != '0) begin
           req_alloc = 1'b1;
           req_pick  = held_pick;
@@ -154,7 +166,7 @@ module shn_req_ingress
     end
   end
 
-  assign req_ready_o = req_alloc || req_retry;
+  assign req_ready_o = req_alloc || req_retry || req_drop;
 
   shn_retry_table u_retry (
       .clk_i          (clk_i),
@@ -177,12 +189,12 @@ module shn_req_ingress
 
   // Tracker allocation
   always_comb begin
-    alloc_valid_o = bi_fire || req_alloc;
+    alloc_valid_o = bi_fire || req_alloc || req_drop;
     alloc_trk_o   = index_of(bi_fire ? bi_pick : req_pick);
     alloc_o       = bi_req_i;
     if (!bi_fire) begin
       alloc_o.kind        = TRK_REQ;
-      alloc_o.cls         = req_cls;
+      alloc_o.cls         = req_drop ? CLS_ILLEGAL : req_cls;
       alloc_o.req         = req_flit_i;
       alloc_o.bi_presence = '0;
       alloc_o.bi_unique   = 1'b0;
@@ -257,7 +269,7 @@ module shn_req_ingress
 
   assign evt_retry_o = req_retry;
   assign evt_pcrd_o = gnt_fire;
-  assign evt_alloc_o = alloc_valid_o;
+  assign evt_alloc_o = bi_fire || req_alloc;
   assign busy_o = rsp_valid_q || rt_waiting || (held_q != '0) || bi_wait_q;
 
   logic unused_cfg;
@@ -268,11 +280,11 @@ module shn_req_ingress
   // Checks
   `SHN_ASSERT_HANDSHAKE(a_ing_rsp_hold, rsp_valid_o, rsp_ready_i, rsp_flit_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_ing_req_hold, req_valid_i, req_ready_o, req_flit_i, clk_i, rst_ni)
-  `SHN_ASSERT(a_ing_alloc_free, alloc_valid_o |-> trk_free_i[alloc_trk_o], clk_i, rst_ni)
-  `SHN_ASSERT(
-      a_ing_alloc_not_held,
-      alloc_valid_o && !(req_alloc && held_pick != '0 && !req_flit_i.allow_retry) |-> !held_q[alloc_trk_o],
-      clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_alloc_free, alloc_valid_o && !req_drop |-> trk_free_i[alloc_trk_o], clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_ing_alloc_not_held,
+              bi_fire || (req_alloc && req_pick != held_pick) |-> !held_q[alloc_trk_o], clk_i,
+              rst_ni)
   `SHN_ASSERT(a_ing_held_free, (held_q & ~trk_free_i) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_ing_bi_first,
               bi_req_valid_i && bi_avail_o |-> alloc_valid_o && alloc_o.kind == TRK_BACK_INV,

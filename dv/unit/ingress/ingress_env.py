@@ -116,9 +116,12 @@ class IngressEnv:
         if int(dut.alloc_valid_o.value):
             trk = int(dut.alloc_trk_o.value)
             alloc = ALLOC.unpack(dut.alloc_o.value)
-            assert not (self.busy >> trk) & 1, f"cycle {now}: busy tracker {trk} allocated"
-            self.busy |= 1 << trk
             kind = "bi" if alloc["kind"] == P["TRK_BACK_INV"] else "req"
+            if alloc["cls"] == P["CLS_ILLEGAL"]:
+                kind = "drop"
+            else:
+                assert not (self.busy >> trk) & 1, f"cycle {now}: busy tracker {trk} allocated"
+                self.busy |= 1 << trk
             self.allocs.append((now, kind, trk, alloc, head if kind == "req" else None))
             if kind == "bi":
                 self.bi.popleft()
@@ -129,7 +132,7 @@ class IngressEnv:
                 f"cycle {now}: back-invalidation not taken while a tracker was available")
         if accepted:
             self.queue.popleft()
-            took = self.allocs and self.allocs[-1][0] == now and self.allocs[-1][1] == "req"
+            took = self.allocs and self.allocs[-1][0] == now and self.allocs[-1][1] in ("req", "drop")
             if not took:
                 self.retried.append((now, head))
         if int(dut.rsp_valid_o.value) and ready:

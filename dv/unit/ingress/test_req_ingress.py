@@ -156,18 +156,18 @@ async def reserved_only_to_copy_backs(dut):
     await env.run(10)
     assert not env.grants(), "a reserved tracker went to a read"
     assert env.bi_avail_trace[-1] == 1
-    env.send(Req(src=41, txn=2, qos=1, op="REQ_WRITE_BACK_FULL"))
+    env.send(Req(src=21, txn=2, qos=1, op="REQ_WRITE_BACK_FULL"))
     await env.run(10)
     # The copy-back finds the free reserved tracker at once
-    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(41, 62)]
-    env.send(Req(src=42, txn=3, qos=1, op="REQ_EVICT"))
+    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(21, 62)]
+    env.send(Req(src=22, txn=3, qos=1, op="REQ_EVICT"))
     await env.run(6)
     assert [f["pcrd_type"] for _, f in env.retry_acks()] == [P["PCRD_GENERAL"], P["PCRD_COPY_BACK"]]
     env.free_at(env.cycle_no + 1, 61)
     await env.run(10)
     grants = env.grants()
-    assert [(f["tgt_id"], f["pcrd_type"]) for _, f in grants] == [(42, P["PCRD_COPY_BACK"])]
-    assert env.req_allocs()[-1][2] == 61 and env.req_allocs()[-1][4].src == 42
+    assert [(f["tgt_id"], f["pcrd_type"]) for _, f in grants] == [(22, P["PCRD_COPY_BACK"])]
+    assert env.req_allocs()[-1][2] == 61 and env.req_allocs()[-1][4].src == 22
     env.free_at(env.cycle_no + 1, 3)
     await env.run(10)
     assert [(f["tgt_id"], f["pcrd_type"]) for _, f in env.grants()][-1] == (40, P["PCRD_GENERAL"])
@@ -260,3 +260,29 @@ async def response_backpressure(dut):
     await env.run(30)
     assert [f["tgt_id"] for _, f in env.grants()] == [75, 74]
     assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(75, 1), (74, 2)]
+
+
+@cocotb.test()
+async def dropped_requests(dut):
+    """An illegal opcode, and an Evict, CleanUnique or copy-back from an I/O requester, are taken
+    from the buffer without an answer or a tracker, also with every tracker busy; they go to the
+    POC queue marked illegal. The same requests from a cluster are served."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    illegal = Req(src=3, txn=1)
+    illegal.op = "REQ_LCRD_RETURN"
+    for req in (illegal, Req(src=32, txn=2, op="REQ_EVICT"), Req(src=40, txn=3, op="REQ_CLEAN_UNIQUE"),
+                Req(src=63, txn=4, op="REQ_WRITE_BACK_FULL"), Req(src=50, txn=5, op="REQ_MAKE_UNIQUE")):
+        env.send(req)
+    await env.run(10)
+    drops = [a for a in env.allocs if a[1] == "drop"]
+    assert len(drops) == 5 and not env.rsps and not env.queue
+    assert all(a[3]["cls"] == P["CLS_ILLEGAL"] for a in drops)
+    assert int(dut.busy_o.value) == 0
+    env.busy = 0
+    env.send(Req(src=31, txn=6, op="REQ_EVICT"))
+    env.send(Req(src=40, txn=7, op="REQ_READ_SHARED"))
+    await env.run(5)
+    served = env.req_allocs()
+    assert [(a[4].src, a[3]["cls"]) for a in served] == [(31, P["CLS_EVICT"]), (40, P["CLS_READ"])]

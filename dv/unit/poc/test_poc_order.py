@@ -5,7 +5,7 @@ import random
 
 import cocotb
 
-from poc_env import EV, MEM_DONE, P, RES, SNP_DONE, DA_DONE, PocEnv, Request, resp
+from poc_env import ALLOC, DA_DONE, EV, MEM_DONE, P, SNP_DONE, PocEnv, Request, resp
 
 ST_SC, ST_UC = 1, 2
 LINE = 0x3_0000_1000
@@ -340,4 +340,27 @@ async def random_read_mix(dut):
             assert acted >= older.retired_at, (
                 f"line {line:#x}: tracker {younger.trk} acted at {acted} before tracker "
                 f"{older.trk} retired at {older.retired_at}")
+    env.check_clean()
+
+
+@cocotb.test()
+async def dropped_request_is_an_error(dut):
+    """A request that ingress marks illegal takes no tracker and pulses the protocol error once."""
+    env = PocEnv(dut, hit)
+    await env.start()
+    bad = Request(trk=12, line=LINE)
+    fields = ALLOC.unpack(bad.alloc_word())
+    fields["cls"] = P["CLS_ILLEGAL"]
+    bad.alloc_word = lambda: ALLOC.pack(fields)
+    bad.retired_at = 0
+    env.add(bad)
+    good = env.add(Request(trk=13, line=LINE))
+    for _ in range(4):
+        await env.step()
+    assert (int(dut.trk_free_o.value) >> 12) & 1, "the dropped request took a tracker"
+    assert env.proto_errs == 1
+    await env.run_until_idle()
+    assert not env.events_of("pass", 12)
+    assert [how for _, how in good.data_sent] == ["slc"]
+    env.proto_errs = 0
     env.check_clean()

@@ -77,7 +77,7 @@ async def read_shared_miss_dmt(dut):
     assert cmd["kind"] == P["MEM_READ_DMT"]
     assert cmd["line"] == LINE + 1
     assert (cmd["return_nid"], cmd["return_txn_id"], cmd["qos"], cmd["part_id"]) == (17, 0x80, 2, 5)
-    assert cmd["exclusive_ok"] == 0
+    assert cmd["exclusive_ok"] == 0 and cmd["grant"] == resp(ST_UC)
     assert not env.events_of("da") and not env.events_of("rsp") and not env.events_of("lb_alloc")
     lock = env.locks_seen[0]
     assert lock["slc_valid"] == 0 and (lock["sf_set"], lock["sf_way"]) == (0x101, 9)
