@@ -22,6 +22,7 @@ LB_WR = PKG.structs["shn_lb_wr_t"]
 LB_RD = PKG.structs["shn_lb_rd_t"]
 LB_DATA = PKG.structs["shn_lb_data_t"]
 ERR_REC = PKG.structs["shn_err_rec_t"]
+RESP = PKG.structs["shn_resp_t"]
 
 NODE_ID = 0x2C
 N_TRK = P["N_TRK"]
@@ -92,8 +93,9 @@ def random_line(regions, unmapped_prob=0.0):
 
 class Read:
     def __init__(self, trk, kind, line, lb=0, return_nid=0, return_txn_id=0, qos=0, part=0, excl=0,
-                 data_err=ERR_OK):
+                 data_err=ERR_OK, grant=0):
         self.trk = trk
+        self.grant = grant
         self.kind = kind
         self.line = line
         self.lb = lb
@@ -113,7 +115,7 @@ class Read:
     def word(self):
         return CMD.pack(trk=self.trk, kind=self.kind, line=self.line, lb=self.lb, wbq_idx=self.wbq_idx,
                         return_nid=self.return_nid, return_txn_id=self.return_txn_id, qos=self.qos,
-                        part_id=self.part, exclusive_ok=self.excl)
+                        part_id=self.part, exclusive_ok=self.excl, grant=RESP.pack(state=self.grant))
 
 
 class Entry:
@@ -228,7 +230,9 @@ class Bench:
             return
         read.sent_cycle = self.cycle
         dmt = read.kind == READ_DMT
-        expect = dict(common, opcode=P["REQ_READ_NO_SNP"], addr=read.line << 6,
+        # A DMT read asks memory for the granted state; a read to the node is always ReadNoSnp
+        dmt_opcode = {0: P["REQ_READ_NO_SNP"], 1: P["REQ_READ_CLEAN"], 2: P["REQ_READ_UNIQUE"]}[read.grant]
+        expect = dict(common, opcode=dmt_opcode if dmt else P["REQ_READ_NO_SNP"], addr=read.line << 6,
                       tgt_id=memory_node(self.regions, read.line), txn_id=read.trk,
                       return_nid=read.return_nid if dmt else NODE_ID,
                       return_txn_id=read.return_txn_id if dmt else read.trk,
@@ -511,7 +515,8 @@ async def map_and_reads(dut):
         line = random_line(bench.regions, unmapped_prob=0.1)
         bench.cmd_queue.append(Read(trk, kind, line, lb=trk % 32, return_nid=random.randrange(64),
                                     return_txn_id=random.randrange(256), qos=random.randrange(16),
-                                    part=random.randrange(64), excl=random.randrange(2)))
+                                    part=random.randrange(64), excl=random.randrange(2),
+                                    grant=random.randrange(3)))
     await bench.drain()
     bench.finish()
     unmapped = [c for c in bench.done if c[1]["err"] == ERR_NDERR]
