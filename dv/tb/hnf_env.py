@@ -97,7 +97,7 @@ class HnfEnv:
         """One clock edge: take what the node sent, act on it, and drive the next cycle's inputs."""
         self.cycle += 1
         if self.cycle > self.watchdog:
-            raise WatchdogError(f"watchdog: {self.watchdog} cycles passed")
+            raise WatchdogError(f"watchdog: {self.watchdog} cycles passed; {self.outstanding_summary()}")
         if self.in_reset:
             return
         for link in self.outbound:
@@ -243,6 +243,20 @@ class HnfEnv:
                             dbid=snoop["txn_id"], data_id=beat, be=(1 << 32) - 1, data=beat_data(data, beat))
             self.route_direct(word, f"cluster {owner.nid}", cycle + beat)
 
+    def outstanding_summary(self, count=6):
+        """The oldest open requests and what the node has shown of each, for hang reports."""
+        open_txns = sorted((t for a in self.requesters.values() for t in a.outstanding.values()),
+                           key=lambda t: t.issue_cycle or 0)
+        if not open_txns:
+            return "no request is open"
+        parts = []
+        for txn in open_txns[:count]:
+            plan = self.scoreboard.plans.get(txn)
+            seen = "nothing seen" if plan is None else (
+                f"snooped {sorted(plan.snooped)} answered {sorted(plan.outcomes)} data {len(txn.beats)} beats")
+            parts.append(f"{txn} sent at {txn.sent_cycle} retries {txn.retries}: {seen}")
+        return f"{len(open_txns)} requests open, oldest: " + "; ".join(parts)
+
     # Traffic control
     def set_backpressure(self, withhold=0.0, gap=0.0):
         for link in self.outbound:
@@ -272,6 +286,7 @@ class HnfEnv:
                     or any(node.writes for node in self.memory))
             quiet = 0 if busy else quiet + 1
             if self.cycle - start > limit:
-                raise WatchdogError(f"traffic not drained {limit} cycles after the wait began")
+                raise WatchdogError(f"traffic not drained {limit} cycles after the wait began; "
+                                    f"{self.outstanding_summary()}")
             await RisingEdge(self.clock)
         self.scoreboard.retire_back_invs()

@@ -22,10 +22,14 @@ async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4
     # Outstanding reads stay below the general trackers, so no read is retried; the retry tests cover
     # that, on lines that never meet
     cap = 48
+    last_progress = env.cycle
     while issued < requests:
         if sum(len(a.outstanding) for a in env.requesters.values()) >= cap:
             await env.wait_cycles(1)
+            if env.cycle - last_progress > 20_000:
+                raise AssertionError(f"no request finished for 20,000 cycles; {env.outstanding_summary()}")
             continue
+        last_progress = env.cycle
         agent = env.requesters[rng.randrange(32)]
         addr = rng.choice(pool)
         line = addr >> 6
