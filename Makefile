@@ -119,7 +119,7 @@ formal:
 	@mkdir -p $(formal_dir)
 	@failed=0; for job in $(formal_jobs); do \
 	  name=$$(basename $$job .sby); \
-	  if (cd $$(dirname $$job) && sby -f -d $(formal_dir)/$$name $$name.sby) > $(formal_dir)/$$name.log 2>&1; \
+	  if (cd $$(dirname $$job) && sby -f --prefix $(formal_dir)/$$name $$name.sby) > $(formal_dir)/$$name.log 2>&1; \
 	  then echo "PASS   $$name"; else echo "FAIL   $$name (log: $(formal_dir)/$$name.log)"; failed=1; fi; \
 	done; exit $$failed
 
