@@ -80,33 +80,6 @@ module shn_req_ingress
   assign bi_pick = ((avail & GEN_MASK) != '0) ? first_set(avail & GEN_MASK) : first_set(avail);
   assign avail_after_bi = bi_fire ? (avail & ~bi_pick) : avail;
 
-  // Credit grant
-  logic                  rt_gnt_valid;
-  logic      [NID_W-1:0] rt_gnt_src;
-  logic      [QOS_W-1:0] rt_gnt_qos;
-  shn_pcrd_e             rt_gnt_type;
-  logic                  rt_waiting;
-  logic                  rt_ins_ready;
-  logic                  gnt_fire;
-  logic      [N_TRK-1:0] gnt_pick;
-  logic                  gen_avail;
-  logic                  cb_avail;
-
-  // A back-invalidation that found no tracker stops grants until it gets one
-  assign gen_avail = !bi_wait_q && ((avail_after_bi & GEN_MASK) != '0);
-  assign cb_avail  = !bi_wait_q && (avail_after_bi != '0);
-  assign gnt_fire  = rt_gnt_valid && rsp_free;
-
-  always_comb begin
-    if (rt_gnt_type == PCRD_COPY_BACK) begin
-      gnt_pick = pick_copy_back(avail_after_bi);
-    end else begin
-      gnt_pick = first_set(avail_after_bi & GEN_MASK);
-    end
-  end
-
-  assign avail_after_gnt = gnt_fire ? (avail_after_bi & ~gnt_pick) : avail_after_bi;
-
   // Request decode
   shn_req_cls_e             req_cls;
   logic                     req_cb;
@@ -122,14 +95,6 @@ module shn_req_ingress
   assign req_type = req_cb ? PCRD_COPY_BACK : PCRD_GENERAL;
   assign held_pick = first_set(held_q & (req_cb ? held_cb_q : ~held_cb_q));
 
-  always_comb begin
-    if (req_cb) begin
-      free_pick = pick_copy_back(avail_after_gnt);
-    end else begin
-      free_pick = first_set(avail_after_gnt & GEN_MASK);
-    end
-  end
-
   // Illegal opcodes, and requests that only a cluster may send when they come from an I/O
   // requester, are dropped without an answer. They still go to the POC queue, without a
   // tracker, so that it records the protocol error.
@@ -138,6 +103,49 @@ module shn_req_ingress
 
   assign req_drop_case = req_cls == CLS_ILLEGAL || (req_flit_i.src_id >= NID_W'(N_CLUSTER)
       && req_cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK});
+
+  // A request at the head that can neither take a tracker nor be counted as a waiter stops
+  // the grants, so that the next freed tracker goes to it. Grants would otherwise hold every
+  // freed tracker for resent requests that wait behind it in the buffer.
+  logic head_stuck;
+  logic rt_ins_ready;
+
+  assign head_stuck = req_valid_i && !req_drop_case && (req_flit_i.allow_retry ? !rt_ins_ready
+                                                                                : held_pick == '0);
+
+  // Credit grant
+  logic                  rt_gnt_valid;
+  logic      [NID_W-1:0] rt_gnt_src;
+  logic      [QOS_W-1:0] rt_gnt_qos;
+  shn_pcrd_e             rt_gnt_type;
+  logic                  rt_waiting;
+  logic                  gnt_fire;
+  logic      [N_TRK-1:0] gnt_pick;
+  logic                  gen_avail;
+  logic                  cb_avail;
+
+  // A back-invalidation that found no tracker stops grants until it gets one
+  assign gen_avail = !bi_wait_q && !head_stuck && ((avail_after_bi & GEN_MASK) != '0);
+  assign cb_avail  = !bi_wait_q && !head_stuck && (avail_after_bi != '0);
+  assign gnt_fire  = rt_gnt_valid && rsp_free;
+
+  always_comb begin
+    if (rt_gnt_type == PCRD_COPY_BACK) begin
+      gnt_pick = pick_copy_back(avail_after_bi);
+    end else begin
+      gnt_pick = first_set(avail_after_bi & GEN_MASK);
+    end
+  end
+
+  assign avail_after_gnt = gnt_fire ? (avail_after_bi & ~gnt_pick) : avail_after_bi;
+
+  always_comb begin
+    if (req_cb) begin
+      free_pick = pick_copy_back(avail_after_gnt);
+    end else begin
+      free_pick = first_set(avail_after_gnt & GEN_MASK);
+    end
+  end
 
   // A request without retry and without a held credit of its type is out of protocol;
   // it waits at the head of the buffer for a free tracker rather than being dropped.

@@ -225,7 +225,9 @@ async def no_credit_request_waits(dut):
 
 @cocotb.test()
 async def retry_table_full(dut):
-    """With every retry-table entry in use, a request of a new requester waits until one drains."""
+    """With every retry-table entry in use, a request of a new requester is neither retried nor
+    allowed to lose the next freed tracker to a grant: it takes that tracker itself. Grants would
+    otherwise hold trackers for resends that queue behind it."""
     env = IngressEnv(dut)
     await env.start()
     env.occupy(range(N_TRK))
@@ -240,9 +242,34 @@ async def retry_table_full(dut):
     assert len(env.retry_acks()) == 32 and env.req_ready_trace[-1] == 0
     env.free_at(env.cycle_no + 1, 0)
     await env.run(10)
-    # The grant went to the highest class; its entry drained, so the new requester is counted
+    assert not env.grants()
+    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(100, 0)]
+    # The next request matches a counted entry, so it is retried as usual
+    assert [f["tgt_id"] for _, f in env.retry_acks()][32:] == [0]
+    env.free_at(env.cycle_no + 1, 1)
+    await env.run(6)
     assert [f["qos"] for _, f in env.grants()] == [15]
-    assert [f["tgt_id"] for _, f in env.retry_acks()][32:] == [100, 0]
+
+
+@cocotb.test()
+async def no_credit_request_before_grants(dut):
+    """A request without retry and without a held credit takes the next freed tracker ahead of a
+    waiter's grant; the following freed tracker is granted."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    env.send(Req(src=5, txn=1, qos=15))
+    await env.run(4)
+    env.send(Req(src=6, txn=1, allow_retry=0, pcrd=P["PCRD_GENERAL"]))
+    await env.run(4)
+    env.free_at(env.cycle_no + 1, 3)
+    await env.run(6)
+    assert not env.grants()
+    assert [(a[4].src, a[2]) for a in env.req_allocs()] == [(6, 3)]
+    env.free_at(env.cycle_no + 1, 4)
+    await env.run(6)
+    assert [f["tgt_id"] for _, f in env.grants()] == [5]
 
 
 @cocotb.test()
