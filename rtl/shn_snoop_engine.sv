@@ -177,23 +177,23 @@ module shn_snoop_engine
   assign dat_src = dat_flit_i.src_id[CL_W-1:0];
 
   // A target still queued or in the output register has not been snooped yet
-  function automatic logic expecting(input logic [TRK_W-1:0] trk, input logic [CL_W-1:0] src);
-    return active_q[trk] && waiting_q[trk][src] && !unsent_q[trk][src]
-           && !(out_valid_q && (out_trk_q == trk) && (out_tgt_q == src));
-  endfunction
+  logic rsp_expected;
+  logic dat_expected;
+
+  assign rsp_expected = active_q[rsp_trk] && waiting_q[rsp_trk][rsp_src] && !unsent_q[rsp_trk][rsp_src]
+                      && !(out_valid_q && (out_trk_q == rsp_trk) && (out_tgt_q == rsp_src));
+  assign dat_expected = active_q[dat_trk] && waiting_q[dat_trk][dat_src] && !unsent_q[dat_trk][dat_src]
+                      && !(out_valid_q && (out_trk_q == dat_trk) && (out_tgt_q == dat_src));
 
   assign rsp_known = (rsp_flit_i.txn_id < TXN_W'(N_TRK)) && (rsp_flit_i.src_id < NID_W'(N_CLUSTER))
                    && (rsp_flit_i.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED});
-  assign rsp_ok = rsp_valid_i && rsp_known && expecting(
-      rsp_trk, rsp_src
-  ) && !half_q[rsp_trk][rsp_src];
+  assign rsp_ok = rsp_valid_i && rsp_known && rsp_expected && !half_q[rsp_trk][rsp_src];
 
   // A data beat from the target that answered on RSP in this same cycle is a duplicate
   assign dat_known = (dat_flit_i.txn_id < TXN_W'(N_TRK)) && (dat_flit_i.src_id < NID_W'(N_CLUSTER))
                    && (dat_flit_i.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED});
-  assign dat_ok = dat_valid_i && dat_known && expecting(
-      dat_trk, dat_src
-  ) && !(rsp_ok && (rsp_trk == dat_trk) && (rsp_src == dat_src));
+  assign dat_ok = dat_valid_i && dat_known && dat_expected
+                && !(rsp_ok && (rsp_trk == dat_trk) && (rsp_src == dat_src));
   assign dat_last = half_q[dat_trk][dat_src];
 
   assign proto_err_o = (rsp_valid_i && !rsp_ok) || (dat_valid_i && !dat_ok);
