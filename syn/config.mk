@@ -15,6 +15,7 @@ export VERILOG_DEFINES = -DSHN_ASAP7_CELLS $(if $(filter small,$(SHN_SIZE)),-DSH
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_HIERARCHICAL = 1
 export SDC_FILE = $(SHN_ROOT)/syn/shn_hnf.sdc
+export PRE_CTS_TCL = $(SHN_ROOT)/syn/time_resets.tcl
 
 # Corners
 export CORNER = WC

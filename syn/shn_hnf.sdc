@@ -20,3 +20,7 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # The reset port only clears the reset synchronizer, whose release is synchronous,
 # so the path from the port is asynchronous
 set_false_path -from [get_ports rst_ni]
+
+# The internal reset net is not buffered until placement, so only data pins are timed
+# before it. The layout times the reset pins again before the clock tree (time_resets.tcl).
+set_false_path -to [all_registers -async_pins]
