@@ -16,8 +16,6 @@ set +u
 source "$(find "$out/objects" -name vars.sh)"
 set -u
 
-# Before placement only data pins are timed, because the reset net is not yet buffered
-export SDC_FILE="$root/syn/shn_hnf_synth.sdc"
 export SYNTH_GATESYN_TCL="$root/tools/synth.tcl"
 export NUM_CORES=$(nproc)
 mkdir -p "$RESULTS_DIR" "$REPORTS_DIR" "$LOG_DIR"
