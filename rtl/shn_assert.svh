@@ -2,7 +2,12 @@
 `ifndef SHN_ASSERT_SVH
 `define SHN_ASSERT_SVH
 
-`ifndef SYNTHESIS
+// Synthesis and the proofs (which carry their own immediate assertions) build none of these
+`ifdef SYNTHESIS
+`define SHN_NO_SVA
+`endif
+
+`ifndef SHN_NO_SVA
 `define SHN_ASSERT(name, prop, clk, rst_n) \
   name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
     else $error("assertion %s failed", `"name`");

@@ -2,7 +2,11 @@
 package shn_pkg;
 
   // Sizes
+`ifdef SHN_FORMAL_SMALL
+  localparam int unsigned PA_W = 9;
+`else
   localparam int unsigned PA_W = 48;
+`endif
   localparam int unsigned LINE_OFS_W = 6;
   localparam int unsigned LINE_W = PA_W - LINE_OFS_W;
   localparam int unsigned NID_W = 7;
@@ -15,7 +19,7 @@ package shn_pkg;
   localparam int unsigned N_MEM = 8;
   localparam int unsigned MEM_W = 3;
 
-  // Proofs run with SHN_FORMAL_SMALL, which shrinks the tracker pool only
+  // Proofs run with SHN_FORMAL_SMALL, which shrinks addresses, sets and the tracker pool
 `ifdef SHN_FORMAL_SMALL
   localparam int unsigned N_TRK = 4;
   localparam int unsigned TRK_W = 2;
@@ -32,7 +36,10 @@ package shn_pkg;
 
   // The layout run builds with SHN_SMALL_ARRAYS, which keeps every width rule
   // and shrinks only the set counts.
-`ifdef SHN_SMALL_ARRAYS
+`ifdef SHN_FORMAL_SMALL
+  localparam int unsigned SLC_SETS = 2;
+  localparam int unsigned SF_SETS = 2;
+`elsif SHN_SMALL_ARRAYS
   localparam int unsigned SLC_SETS = 64;
   localparam int unsigned SF_SETS = 128;
 `else

@@ -9,7 +9,7 @@ prove: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . shn_pkg.sv shn_fifo.sv shn_link_tx.sv shn_link_rx.sv shn_credit_fv.sv --top shn_credit_fv
+read_slang -D FORMAL -D SHN_NO_SVA -I . shn_pkg.sv shn_fifo.sv shn_link_tx.sv shn_link_rx.sv shn_credit_fv.sv --top shn_credit_fv
 prep -top shn_credit_fv
 async2sync
 

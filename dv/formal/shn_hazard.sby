@@ -1,0 +1,24 @@
+[tasks]
+prove
+wait
+
+[options]
+prove: mode prove
+wait: mode bmc
+wait: depth 24
+
+[engines]
+prove: abc pdr
+wait: smtbmc bitwuzla
+
+[script]
+prove: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I . shn_pkg.sv shn_hazard_cam.sv shn_hazard_fv.sv --top shn_hazard_fv
+wait: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -D SHN_FV_WAIT -I . shn_pkg.sv shn_hazard_cam.sv shn_hazard_fv.sv --top shn_hazard_fv
+prep -top shn_hazard_fv
+async2sync
+
+[files]
+../../rtl/shn_pkg.sv
+../../rtl/shn_assert.svh
+../../rtl/shn_hazard_cam.sv
+./shn_hazard_fv.sv
