@@ -82,7 +82,7 @@ def test_env(config: dict, suite: Path, module: str, results: Path) -> dict:
     return env
 
 
-def verilator_runner(config: dict, build: Path):
+def verilator_runner(config: dict):
     from cocotb_tools.runner import get_runner
 
     runner = get_runner("verilator")
@@ -103,7 +103,7 @@ def build(suite: Path, out: Path) -> None:
     if os.environ.get("SIM_COMMAND"):
         # The simulator compiles at each run, so only the config is checked here
         return
-    runner, args = verilator_runner(config, out)
+    runner, args = verilator_runner(config)
     runner.build(
         hdl_toplevel=config["toplevel"],
         build_args=args,
@@ -132,14 +132,13 @@ def test(test_file: Path, out: Path) -> int:
             words[0] = str(ROOT / words[0])
         return subprocess.run(words, cwd=out, env=env).returncode
 
-    runner, _ = verilator_runner(config, out)
+    runner, _ = verilator_runner(config)
     seed = env["COCOTB_RANDOM_SEED"]
     plusargs = [f"+verilator+seed+{seed}"]
     if "random_init" in config:
         plusargs.append("+verilator+rand+reset+2")
     # The runner hands its own module path to the simulator's Python
     sys.path[:0] = env["PYTHONPATH"].split(os.pathsep)
-    extra = {"COCOTB_RANDOM_SEED": seed}
     runner.test(
         test_module=module,
         hdl_toplevel=config["toplevel"],
@@ -149,7 +148,6 @@ def test(test_file: Path, out: Path) -> int:
         results_xml=str(results),
         seed=seed,
         plusargs=plusargs,
-        extra_env=extra,
     )
     return 0
 
