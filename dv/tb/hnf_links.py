@@ -38,6 +38,7 @@ class Inbound:
         self.valid_q = 0
         self.gap = 0.0
         self.hold = False
+        self.blocked = False
         self.trace = None
         self.first_credit_cycle = None
         self.sent = 0
@@ -80,7 +81,7 @@ class Inbound:
         """Choose the next cycle's flit; the flit-pending input has been high for a cycle before it."""
         valid = 0
         pending = 1 if (self.queue or self.hold) else 0
-        if (self.queue and self.pend_q and self.up and self.credits > 0
+        if (self.queue and self.pend_q and self.up and self.credits > 0 and not self.blocked
                 and not (self.gap and self.rng.random() < self.gap)):
             word, callback = self.queue.popleft()
             self.credits -= 1
