@@ -70,6 +70,10 @@ module shn_pipe_decide
   assign shared_other = (others != '0) && !unique_other;
   assign r_present    = sf_hit_i && ((sf_entry_i.presence & req_bit) != '0);
 
+  // Exactly one other holder
+  logic one_other;
+  assign one_other = (others != '0) && ((others & (others - 1'b1)) == '0);
+
   // Row of the decision table: class, SF state and SLC state as the requester sees them
   typedef enum logic [1:0] {
     SFS_NONE   = 2'd0,
@@ -209,7 +213,7 @@ module shn_pipe_decide
               // Forwarded data cannot carry EXOK, so an exclusive read takes the plain snoop
               plan.snp_valid     = 1'b1;
               plan.snp_targets   = others;
-              plan.snp_fwd       = dct_en_i && !pass_i.excl && $onehot(others);
+              plan.snp_fwd       = dct_en_i && !pass_i.excl && one_other;
               plan.snp_op        = plan.snp_fwd ? SNP_SHARED_FWD : SNP_SHARED;
               plan.dsrc          = DSRC_SNOOP;
               plan.dsrc_fallback = home_src;
@@ -339,7 +343,7 @@ module shn_pipe_decide
               // The grant is the one for home data; snoop data brings its own state
               plan.snp_valid     = 1'b1;
               plan.snp_targets   = others;
-              plan.snp_fwd       = dct_en_i && (sf_state == SFS_UNIQUE) && $onehot(others);
+              plan.snp_fwd       = dct_en_i && (sf_state == SFS_UNIQUE) && one_other;
               plan.snp_op        = plan.snp_fwd ? SNP_UNIQUE_FWD : SNP_UNIQUE;
               plan.dsrc          = DSRC_SNOOP;
               plan.dsrc_fallback = home_src;
