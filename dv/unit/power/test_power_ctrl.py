@@ -535,3 +535,57 @@ async def reset_in_flush(dut):
     state = await bench.sample()
     assert state["qacceptn"] == 1 and not bench.flush_log
     bench.finish()
+
+
+@cocotb.test()
+async def way_group_abort_while_waiting(dut):
+    """Taking the request back while the group waits for locks, for the walker, or for the drain reopens it."""
+    random.seed(28)
+    bench = Bench(dut)
+    await bench.reset()
+
+    # Waiting for a tracker's lock in group 0
+    bench.locks = {9: 1}
+    bench.trk_free = ALL_TRK & ~(1 << 9)
+    bench.waygrp_off_req = 0b0001
+    await bench.cycles(20)
+    state = await bench.sample()
+    assert state["closed"] == 0b0001 and state["status"] == 0b0001 and not bench.flush_log
+    await bench.cycles(1)
+    bench.waygrp_off_req = 0
+    await bench.cycles(3)
+    state = await bench.sample()
+    assert state["closed"] == 0 and state["status"] == 0 and not bench.flush_log
+    await bench.cycles(1)
+    bench.locks = {}
+    bench.trk_free = ALL_TRK
+
+    # Group 3 waits for the walker, busy with group 1, and is taken back; group 1 still goes OFF
+    bench.waygrp_off_req = 0b1010
+    await bench.cycles(50)
+    state = await bench.sample()
+    assert state["flush_active"] and state["closed"] == 0b1010
+    await bench.cycles(1)
+    bench.waygrp_off_req = 0b0010
+    await bench.cycles(3)
+    state = await bench.sample()
+    assert state["closed"] == 0b0010, f"group 3 still closed: {state['closed']:#x}"
+    bench.wbq_grp_pending = 0b0010
+    for _ in range(4 * SLC_SETS):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if not state["flush_active"]:
+            break
+    assert {g for _, g, _, _ in bench.flush_log} == {1}
+
+    # Group 1 is drained by the write-back queue when the request goes away
+    await bench.cycles(10)
+    state = await bench.sample()
+    assert state["off"] == 0 and state["closed"] == 0b0010
+    await bench.cycles(1)
+    bench.waygrp_off_req = 0
+    await bench.cycles(3)
+    state = await bench.sample()
+    assert state["closed"] == 0 and state["off"] == 0 and state["status"] == 0
+    assert state["ram"][:N_WAYGRP] == [PWR_ON] * N_WAYGRP
+    bench.finish()
