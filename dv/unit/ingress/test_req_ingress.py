@@ -1,6 +1,8 @@
 """Request ingress: allocation, RetryAck, QoS-ordered PCrdGrants, starvation, reserved trackers
 and back-invalidation priority."""
 
+import random
+
 import cocotb
 
 from ingress_env import N_GEN, N_TRK, NODE_ID, P, IngressEnv, Req
@@ -313,3 +315,44 @@ async def dropped_requests(dut):
     await env.run(5)
     served = env.req_allocs()
     assert [(a[4].src, a[3]["cls"]) for a in served] == [(31, P["CLS_EVICT"]), (40, P["CLS_READ"])]
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random reads and copy-backs against trackers that stay busy for random times, with
+    back-invalidations. Every request is served in the end, each grant answers a retried request,
+    and a general grant never passes over an older waiter of a higher class."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 7)
+    env = IngressEnv(dut)
+    await env.start()
+    ops = ["REQ_READ_SHARED"] * 6 + ["REQ_READ_CLEAN", "REQ_WRITE_BACK_FULL", "REQ_EVICT"]
+    sent = 0
+    allocated = set()
+    for cycle in range(20000):
+        if sent < 600 and len(env.queue) < 3 and rng.random() < 0.8:
+            env.send(Req(src=rng.randrange(32), txn=sent & 0xFF, qos=rng.randrange(16),
+                         op=rng.choice(ops)))
+            sent += 1
+        if rng.random() < 0.01:
+            env.back_invalidate(env.cycle_no, presence=rng.getrandbits(32) | 1)
+        waiting_before = [(c, r) for c, r in env.retried if c < env.cycle_no - 1]
+        grants_before = len(env.grants())
+        allocs_before = len(env.allocs)
+        await env.step()
+        for _, _, trk, _, _ in env.allocs[allocs_before:]:
+            allocated.add(trk)
+            env.free_at(env.cycle_no + rng.randrange(40, 400), trk)
+        for _, flit in env.grants()[grants_before:]:
+            if flit["pcrd_type"] == P["PCRD_GENERAL"]:
+                higher = [r for c, r in waiting_before if r.qos > flit["qos"]]
+                assert not higher, (f"cycle {env.cycle_no}: general grant to class {flit['qos']} "
+                                    f"while class {higher[0].qos} waited")
+        if sent == 600 and not env.queue and not env.retried and not env.bi:
+            break
+    assert sent == 600 and not env.queue and not env.retried, (
+        f"{len(env.queue)} queued, {len(env.retried)} still waiting for a grant")
+    reads = [a for a in env.req_allocs() if not a[4].copy_back]
+    assert all(a[2] in GENERAL for a in reads)
+    assert len(env.req_allocs()) == 600
+    assert len(env.retry_acks()) == len(env.grants())
+    assert len(env.retry_acks()) > 50, "too few retries to exercise the grants"
