@@ -315,7 +315,8 @@ module shn_power_ctrl
 
   always_comb begin
     for (int unsigned g = 0; g < N_WAYGRP; g++) begin
-      grp_closed_o[g] = (grp_state_q[g] != G_ON);
+      // A request closes the group in its own cycle, before the sequence starts
+      grp_closed_o[g] = (grp_state_q[g] != G_ON) || cfg_i.waygrp_off_req[g];
       grp_off_o[g] = (grp_state_q[g] inside {G_OFF, G_WAKE});
       grp_moving[g] = !(grp_state_q[g] inside {G_ON, G_OFF});
       // A waking group is powered while it stays closed for the delay
@@ -332,14 +333,17 @@ module shn_power_ctrl
     ram_pwr_o[RG_LB]  = stopped ? PWR_RETAIN : PWR_ON;
   end
 
-  // Bit g: way group g is on its way down or up
-  assign status_o = grp_moving;
+  // Bit g: way group g is on its way down or up, from the cycle of the request
+  logic [N_WAYGRP-1:0] grp_busy;
+
+  assign grp_busy = grp_moving | (grp_closed_o & ~grp_off_o);
+  assign status_o = grp_busy;
 
   // Q-channel: a request is accepted only when nothing in the node is moving
   logic quiet;
 
   assign quiet = (trk_free_i == '1) && (rx_empty_i == '1) && (tx_idle_i == '1) && wbq_empty_i
-               && init_done_i && !walk_q && !scrub_active_i && (grp_moving == '0)
+               && init_done_i && !walk_q && !scrub_active_i && (grp_busy == '0)
                && (unit_busy_i == '0) && (unit_wake_i == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

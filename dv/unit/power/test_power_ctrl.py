@@ -380,7 +380,10 @@ async def way_group_down_and_up(dut):
     bench.trk_free = ALL_TRK & ~((1 << 5) | (1 << 6))
     bench.blocked = {17: 1, 600: 2, 1999: 1}
     bench.waygrp_off_req = 1 << group
-    await bench.cycles(40)
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["closed"] == 1 << group and state["status"] == 1 << group, "group not closed at once"
+    await bench.cycles(39)
     state = await bench.sample()
     assert state["closed"] >> group & 1, "group not closed to allocation"
     assert not bench.flush_log, "flush started while a tracker held a way of the group"
