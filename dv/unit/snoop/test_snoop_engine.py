@@ -322,11 +322,16 @@ async def forwarding(dut):
                       fwd_nid=33, fwd_txn_id=0xFE))
     # The owner had dropped the line: no forwarding
     bench.issue(Snoop(23, P["SNP_SHARED_FWD"], {8: Reply(state=ST_I)}, fwd_nid=5, fwd_txn_id=0x42))
+    # A stash offer accepted (UD) and one declined (I); neither is a forwarding snoop
+    bench.issue(Snoop(24, P["SNP_STASH"], {14: Reply(state=ST_UD)}))
+    bench.issue(Snoop(25, P["SNP_STASH"], {15: Reply(state=ST_I)}))
     await bench.drain()
     bench.finish()
     assert bench.evt_dct == 4, f"evt_dct_o pulsed {bench.evt_dct} times, expected 4"
     fwded = {d["trk"]: d["fwded"] for _, d in bench.done}
-    assert fwded == {20: 1, 21: 1, 22: 1, 23: 0}
+    assert fwded == {20: 1, 21: 1, 22: 1, 23: 0, 24: 0, 25: 0}
+    holding = {d["trk"]: d["still_holding"] for _, d in bench.done}
+    assert holding[24] == 1 << 14 and holding[25] == 0
 
 
 @cocotb.test()
