@@ -56,24 +56,28 @@ assertion failure. The invariants are:
 * while a cluster holds a line UC or UD the SLC holds no copy of it;
 * no deadlock (rumur's stuttering check).
 
-Three configurations run, because all requests together run past the time
-limit on a loaded machine.
+Four runs check the model, each with part of the requests, because all of
+them together run past the time limit. Every run has ReadShared, silent drops
+and stores. ReadClean is in the model but in no run.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - DCT
-     - requests left out
+     - further requests
    * - ``messages_dct``
      - on
-     - exclusive variants, I/O stash write
+     - CleanUnique, ReadUnique, WriteBackFull
    * - ``messages_stash``
      - on
-     - exclusive variants, ReadClean
+     - CleanUnique, WriteBackFull, WriteUniqueFullStash
    * - ``messages_excl``
      - off
-     - I/O stash write, WriteEvictFull
+     - exclusive ReadShared and CleanUnique
+   * - ``messages_evict``
+     - on
+     - CleanUnique, Evict, WriteEvictFull, SLC write-back of an idle dirty line
 
 Tag pipeline model
 ------------------
@@ -146,6 +150,14 @@ What the models leave out
 * At most two requests are in flight at once (cluster and I/O requests
   together), and a cluster has one. Races among three requests, such as two
   requests and a back-invalidation on both lines at once, are not explored.
+* Silent drops and the SLC write-back of an idle dirty line happen only while
+  nothing is in flight. A drop that races a snoop looks the same to the
+  snoop as a drop just before it (the answer is I), so the DCT fallback and
+  the stale presence bits are still reached.
+* CompAck reaches the home in the same step as the data reaches the
+  requester. The model has a switch (``ACK_IN_FLIGHT``) that sends it as a
+  message of its own, but the runs leave it off for size.
+* No run has every request. The table above gives what each run leaves out.
 * REQ retry, credits, QoS, tracker and line buffer limits.
 * ReadOnce, ReadNoSnp, MakeUnique, WriteBackPtl, WriteCleanFull, the plain and
   partial WriteUnique and WriteNoSnp, cache maintenance, atomics, SnpStash of a

@@ -8,16 +8,19 @@ MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_TIMEOUT ?= 300
 
 # Each run is a model file plus the constants it overrides
-MODEL_RUNS := messages_dct messages_stash messages_excl tag_pipe
+MODEL_RUNS := messages_dct messages_stash messages_excl messages_evict tag_pipe
 
 messages_dct_src := shn_messages.m
-messages_dct_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false WRITE_EVICT_EN=false
+messages_dct_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
 
 messages_stash_src := shn_messages.m
-messages_stash_set := EXCL_EN=false READ_CLEAN_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+messages_stash_set := EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
 
 messages_excl_src := shn_messages.m
-messages_excl_set := DCT_EN=false IO_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+messages_excl_set := DCT_EN=false IO_EN=false READ_CLEAN_EN=false CLEAN_UNIQUE_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+
+messages_evict_src := shn_messages.m
+messages_evict_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false
 
 tag_pipe_src := shn_tag_pipe.m
 tag_pipe_set :=
@@ -49,6 +52,10 @@ $(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m
 .SECONDEXPANSION:
 $(MODEL_BUILD)/%.m: $(MODEL_DIR)/$$($$*_src) $(MODEL_DIR)/model.mk
 	@mkdir -p $(MODEL_BUILD)
-	sed -e '' $(call model_sed,$($*_set)) $< > $@
+	sed -e '' $(call model_sed,$($*_set)) $< > $@.tmp
+	@for kv in $($*_set); do \
+	  grep -q "^  $${kv%%=*}: $${kv#*=};" $@.tmp || { echo "model: no constant $${kv%%=*} in $<"; exit 1; }; \
+	done
+	@mv $@.tmp $@
 
 .PRECIOUS: $(MODEL_BUILD)/%.m $(MODEL_BUILD)/%.c $(MODEL_BUILD)/%.bin

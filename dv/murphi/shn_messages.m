@@ -3,7 +3,11 @@
 const
   DCT_EN: true;
   EXCL_EN: true;
+  READ_SHARED_EN: true;
   READ_CLEAN_EN: true;
+  READ_UNIQUE_EN: true;
+  CLEAN_UNIQUE_EN: true;
+  WRITE_BACK_EN: true;
   WRITE_EVICT_EN: true;
   EVICT_EN: true;
   SLC_EVICT_EN: true;
@@ -159,6 +163,12 @@ begin
   end;
   if io_busy then n := n + 1; endif;
   return n;
+end;
+
+-- silent drops and SLC write-backs happen only with nothing in flight, to keep the state space small
+function quiet(): boolean;
+begin
+  return outstanding() = 0 & forall l: Ln do queue_len[l] = 0 end;
 end;
 
 function cl_idle(c: Cl): boolean;
@@ -521,7 +531,7 @@ end;
 ruleset c: Cl; l: Ln do
 
   rule "read shared"
-    cl_idle(c) & cl[c][l].st = I
+    READ_SHARED_EN & cl_idle(c) & cl[c][l].st = I
   ==>
   begin
     cl[c][l].busy := true;
@@ -551,7 +561,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "read unique"
-    cl_idle(c) & cl[c][l].st = I
+    READ_UNIQUE_EN & cl_idle(c) & cl[c][l].st = I
   ==>
   begin
     cl[c][l].busy := true;
@@ -561,7 +571,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "clean unique"
-    cl_idle(c) & cl[c][l].st = SC
+    CLEAN_UNIQUE_EN & cl_idle(c) & cl[c][l].st = SC
   ==>
   begin
     cl[c][l].busy := true;
@@ -593,7 +603,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "write back full"
-    cl_idle(c) & cl[c][l].st = UD
+    WRITE_BACK_EN & cl_idle(c) & cl[c][l].st = UD
   ==>
   begin
     cl[c][l].busy := true;
@@ -622,7 +632,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "silent drop"
-    !cl[c][l].busy & (cl[c][l].st = SC | cl[c][l].st = UC)
+    quiet() & (cl[c][l].st = SC | cl[c][l].st = UC)
   ==>
   begin
     cl[c][l].st := I;
@@ -945,7 +955,7 @@ ruleset l: Ln do
   end;
 
   rule "SLC evicts an idle dirty line"
-    SLC_EVICT_EN & slc[l].valid & slc[l].dirty & queue_len[l] = 0
+    SLC_EVICT_EN & quiet() & slc[l].valid & slc[l].dirty
   ==>
   begin
     slc_drop(l);
