@@ -253,7 +253,14 @@ class Scoreboard:
         return plan
 
     def _sf_locks(self, sf_set, txn, recent=False):
+        """SF ways of other live trackers, and of lines that a live request waits for (never victims)."""
         locked = 0
+        row = self.model.sf.row(sf_set)
+        waiting = {other.line for queue in self.queues.values() for other in queue
+                   if other is not txn and other.accepted is not False}
+        for way, entry in enumerate(row):
+            if entry.valid and self.model.geo.sf_line(sf_set, entry.tag) in waiting:
+                locked |= 1 << way
         for other, plan in self.plans.items():
             if other is txn or plan.sf_set != sf_set or plan.sf_way is None:
                 continue
@@ -281,10 +288,10 @@ class Scoreboard:
         elif current != trk:
             self.fail(f"{what} names tracker {trk}, but the transaction uses tracker {current}")
 
-    def _owner_of(self, line, cycle, what, back_inv_snoop=False):
+    def _owner_of(self, line, cycle, what, back_inv_snoop=False, may_be_back_inv=True):
         """The request or back-invalidation that a flit for this line belongs to."""
         for back_inv in self.back_invs.get(line, []):
-            if not back_inv.retired:
+            if not back_inv.retired and may_be_back_inv:
                 return back_inv
         if back_inv_snoop:
             repaired = self._repair_victim(line)
@@ -336,6 +343,11 @@ class Scoreboard:
     def snoop_sent(self, flit, cycle):
         line = flit["addr"]
         back_inv_snoop = flit.opname() == "SnpCleanInvalid" and flit["qos"] == 15
+        for back_inv in self.back_invs.get(line, []):
+            if not back_inv.retired and not back_inv_snoop:
+                self.fail(f"snoop {flit} for line {line:#x} while its back-invalidation is open (targets "
+                          f"{back_inv.targets()}, snooped {sorted(back_inv.snooped)}, answered "
+                          f"{sorted(back_inv.outcomes)})")
         owner = self._owner_of(line, cycle, f"snoop {flit}", back_inv_snoop)
         target = flit["tgt_id"]
         name = flit.opname()
