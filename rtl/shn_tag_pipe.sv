@@ -161,7 +161,8 @@ module shn_tag_pipe
     end
   end
 
-  // The tag read and the SF lookup are accepted together
+  // The tag read and the SF lookup are accepted together. Were one array to take reads that the
+  // other refused, their write-buffer reservations could alternate and no pass would ever go.
   logic tag_rd_valid;
 
   assign tag_rd_valid = p0_valid && !p0_interlock && ((p0_client != CLIENT_POC) || sf_lk_ready_i);

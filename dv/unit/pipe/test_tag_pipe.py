@@ -213,11 +213,13 @@ class Bench:
         await FallingEdge(dut.clk_i)
         dut.pass_valid_i.value = 1
         dut.pass_i.value = PASS.pack(p)
-        while True:
+        for _ in range(INIT_CYCLES):
             await ReadOnly()
             if int(dut.pass_ready_o.value):
                 break
             await FallingEdge(dut.clk_i)
+        else:
+            raise AssertionError(f"pass {p} was never taken")
         accepted = self.cycle
         out = self.model.decide(p, env)
         await FallingEdge(dut.clk_i)
@@ -451,7 +453,10 @@ async def back_to_back_and_interlock(dut):
     accepted = []
     stalls = 0
     queue = list(order)
+    waited = 0
     while queue:
+        waited += 1
+        assert waited < 40 * len(order), "the pipeline stopped taking passes"
         await FallingEdge(dut.clk_i)
         dut.pass_valid_i.value = 1
         dut.pass_i.value = PASS.pack(queue[0])
@@ -711,7 +716,10 @@ async def pipelined_bursts_against_model(dut):
         accepted = []
         queue = list(burst_passes)
         results.clear()
+        waited = 0
         while queue:
+            waited += 1
+            assert waited < 40 * len(burst_passes), "the pipeline stopped taking passes"
             await FallingEdge(dut.clk_i)
             dut.pass_valid_i.value = 1
             dut.pass_i.value = PASS.pack(queue[0])
