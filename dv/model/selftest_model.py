@@ -239,5 +239,21 @@ def test_victim_repairs():
     check(m.redo_fill(plan, lines[9], 0b0011) is None, "way 9 is not explained by those locks")
 
 
+def test_atomic_on_a_line_owned_elsewhere():
+    m = protocol_model()
+    line = 0xB000
+    m.decide(Request(3, 0, "ReadShared", line << 6))
+    plan = m.decide(Request(40, 0, "AtomicLoad", (line << 6) | 8, size=3, atomic_op=0))
+    check(plan.response == "DBIDResp" and plan.snoop_op == "SnpUnique" and plan.snoop_targets == [3],
+          "the owner is invalidated")
+    check(m.sf.entry(line) is None, "the SF entry is invalidated")
+    plan.outcomes[3] = SnoopOutcome(3, ST_I, 1, 5 << 64, 0)
+    old = m.atomic_data(plan, 7 << 64)
+    check(old == 5 << 64 and plan.response_final == "CompData", "the old line is returned")
+    slc_set, way = m.slc.lookup(line)
+    check(way is not None and m.slc.data[(slc_set, way)] == 12 << 64 and m.slc.row(slc_set)[way].dirty,
+          "the sum is kept dirty in the SLC")
+
+
 if __name__ == "__main__":
     sys.exit(main())

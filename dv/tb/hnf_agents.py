@@ -62,13 +62,6 @@ def beat_data_join(beats):
     return data
 
 
-def beat_poison_join(beats):
-    poison = 0
-    for beat, flit in beats.items():
-        poison |= flit["poison"] << (beat * P["WORDS_PER_BEAT"])
-    return poison
-
-
 class Requester:
     """A cluster (with a cache) or an I/O requester (without one) on the mesh."""
 

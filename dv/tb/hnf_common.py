@@ -147,10 +147,5 @@ def sf_set_lines(env, sf_set, count, tag_base=0x2000):
     return [geo.sf_line(sf_set, tag_base + index) << 6 for index in range(count)]
 
 
-def slc_set_lines(env, slc_set, count, tag_base=0x3000):
-    geo = env.model.geo
-    return [geo.slc_line(slc_set, tag_base + index) << 6 for index in range(count)]
-
-
 __all__ = ["ST_I", "ST_SC", "ST_UC", "ST_UD", "start", "finish", "read", "expect", "sf_set_lines",
-           "slc_set_lines", "arrays_status"]
+           "arrays_status"]

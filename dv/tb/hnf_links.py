@@ -6,10 +6,6 @@ import random
 from hnf_flits import unpack
 
 
-class LinkError(AssertionError):
-    pass
-
-
 def value_of(signal):
     value = signal.value
     if not value.is_resolvable:

@@ -1,0 +1,147 @@
+"""Measurement probes and extra stimulus for the acceptance, power, link and corner-case tests."""
+
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from hnf_common import expect
+from hnf_flits import BE_ALL, DAT, DAT_OP, P, REQ, REQ_OP, RSP, RSP_OP, beat_data, unpack
+
+N_UNIT = P["N_UNIT"]
+UNIT_NAMES = ["ingress", "poc", "pipe", "sf", "data", "snoop", "mem", "dbuf", "atom", "part", "cfg"]
+
+
+def made_by(test):
+    return f"measured by make test, dv/tb/{test}"
+
+
+# Clock enables
+def clock_enables(dut):
+    """The enable pin of every unit clock gate, read at the gate cell's port."""
+    enables = []
+    for unit in range(N_UNIT):
+        value = dut.u_dut.g_cg[unit].u_cg.en_i.value
+        enables.append(int(value) if value.is_resolvable else None)
+    return enables
+
+
+async def cycles_until_enables_low(env, limit):
+    """Cycles from now until every unit enable has been sampled low, or None after limit cycles."""
+    for cycle in range(limit + 1):
+        await ReadOnly()
+        enables = clock_enables(env.dut)
+        if all(enable == 0 for enable in enables):
+            return cycle, enables
+        await RisingEdge(env.clock)
+    return None, clock_enables(env.dut)
+
+
+# Channel activity
+class FlitLog:
+    """Cycles at which an outbound channel delivered a flit to the testbench."""
+
+    def __init__(self, link):
+        self.cycles = []
+        handler = link.handler
+
+        def logged(flit, cycle):
+            self.cycles.append(cycle)
+            handler(flit, cycle)
+
+        link.handler = logged
+
+    def busy_fraction(self, first, last):
+        beats = sum(1 for cycle in self.cycles if first <= cycle <= last)
+        return beats, beats / (last - first + 1)
+
+
+class RequestLog:
+    """Cycles at which REQ flits entered the node, and which of them were retried."""
+
+    def __init__(self, env):
+        self.sent = []
+        self.retried = 0
+        scoreboard = env.scoreboard
+        request_sent = scoreboard.request_sent
+        retry = scoreboard.retry
+
+        def on_sent(txn, cycle):
+            self.sent.append(cycle)
+            request_sent(txn, cycle)
+
+        def on_retry(txn, flit, cycle):
+            self.retried += 1
+            retry(txn, flit, cycle)
+
+        scoreboard.request_sent = on_sent
+        scoreboard.retry = on_retry
+
+
+# Register access
+async def waygroup_status(env):
+    regs = env.regs
+    value = await env.apb.read(regs.SHN_WAYGRP_STATUS)
+    off = value & regs.SHN_WAYGRP_STATUS_OFF_MASK
+    busy = (value & regs.SHN_WAYGRP_STATUS_BUSY_MASK) >> regs.SHN_WAYGRP_STATUS_BUSY_SHIFT
+    return off, busy
+
+
+def ram_states(dut):
+    value = int(dut.sram_pwr_o.value)
+    return [(value >> (2 * group)) & 3 for group in range(P["N_RAM_GRP"])]
+
+
+# Raw requests outside the agents
+class RawPort:
+    """A requester whose answers the test reads itself, for requests the agents do not drive.
+
+    The agent's own handlers are set aside for this node ID, so its messages are not checked
+    against the model and the test must check them."""
+
+    def __init__(self, env, nid):
+        self.env = env
+        self.nid = nid
+        self.flits = []
+        agent = env.requesters[nid]
+        agent.on_rsp = self._take
+        agent.on_dat = lambda flit, cycle, origin="node": self._take(flit, cycle, origin)
+
+    def _take(self, flit, cycle, origin="node"):
+        self.flits.append((cycle, origin, flit))
+
+    def send_request(self, opcode, addr, txn_id, size=6, atomic_op=0, exp_comp_ack=0, qos=0):
+        word = REQ.pack(qos=qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=txn_id, opcode=REQ_OP[opcode],
+                        size=size, addr=addr, allow_retry=1, pcrd_type=0, atomic_op=atomic_op,
+                        exp_comp_ack=exp_comp_ack)
+        self.env.req_link.send(word)
+
+    def send_data(self, dbid, data, be, qos=0):
+        for beat in range(2):
+            word = DAT.pack(qos=qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=dbid,
+                            opcode=DAT_OP["NonCopyBackWrData"], resp=0, data_id=beat,
+                            be=(be >> (32 * beat)) & BE_ALL, data=beat_data(data, beat))
+            self.env.dat_link.send(word)
+
+    def send_ack(self, dbid, qos=0):
+        word = RSP.pack(qos=qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=dbid, opcode=RSP_OP["CompAck"])
+        self.env.rsp_link.send(word)
+
+    async def wait_for(self, name, txn_id=None, count=1, limit=5_000):
+        start = self.env.cycle
+        while True:
+            found = [entry for entry in self.flits
+                     if entry[2].opname() == name and (txn_id is None or entry[2]["txn_id"] == txn_id)]
+            if len(found) >= count:
+                return found
+            expect(self.env.cycle - start < limit, f"node {self.nid}: no {name} within {limit} cycles; "
+                   f"got {[e[2] for e in self.flits]}")
+            await RisingEdge(self.env.clock)
+
+
+def line_from_beats(flits):
+    data = 0
+    for _, _, flit in flits:
+        data |= flit["data"] << (flit["data_id"] * P["DATA_W"])
+    return data
+
+
+__all__ = ["clock_enables", "cycles_until_enables_low", "FlitLog", "RequestLog", "waygroup_status",
+           "ram_states", "RawPort", "line_from_beats", "made_by", "unpack", "UNIT_NAMES"]
