@@ -17,7 +17,7 @@ messages_stash_src := shn_messages.m
 messages_stash_set := EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
 
 messages_excl_src := shn_messages.m
-messages_excl_set := DCT_EN=false IO_EN=false READ_CLEAN_EN=false CLEAN_UNIQUE_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+messages_excl_set := DCT_EN=false IO_EN=false READ_SHARED_EN=false READ_CLEAN_EN=false CLEAN_UNIQUE_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
 
 messages_evict_src := shn_messages.m
 messages_evict_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false
