@@ -96,6 +96,11 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
      - Dir
      - Width
      - Description
+   * - ``<ch>_txact_o``
+     - out
+     - 1
+     - Sender active. Low while the node is in reset, high from the first cycle after it. The
+       receiver keeps its link-up low while this is low.
    * - ``<ch>_lnkup_i``
      - in
      - 1
@@ -210,8 +215,11 @@ set of credits, one per cycle, and from then on returns one credit per freed buf
 node's inbound channels each issue 8 credits (``REQ_RX_DEPTH``, ``RSP_RX_DEPTH``,
 ``DAT_RX_DEPTH``, ``MEM_RSP_RX_DEPTH``, ``MEM_DAT_RX_DEPTH``). A receiver of one of the node's
 outbound channels must issue exactly 8 credits after its link-up rises, and on ``mem_req`` exactly
-8 credits per memory node. Because each end clears its count when link-up is low, a reset of
-either end in mid-traffic cannot leave the two ends with different counts. Flits that were in
+8 credits per memory node. The node's sender-active output ``<ch>_txact_o`` falls with the node's
+reset, and the receiver then drops its link-up and forgets its credits. It raises link-up again
+only after ``<ch>_txact_o`` is high, so the full set of credits always reaches a node that is out
+of reset. Because each end clears its count when link-up is low, a reset of either end in
+mid-traffic cannot leave the two ends with different counts. Flits that were in
 flight when link-up fell are lost, and the sender must not count on them.
 
 A flit that arrives on an inbound channel while the node's link-up is low, or without a credit, is
@@ -1552,8 +1560,9 @@ Each of the 64 partitions has a way mask (16 bits), a capacity limit in lines, a
 limit and an occupancy count. The occupancy counts the valid SLC lines that carry the partition's
 ID. It rises by one for each allocation and falls by one for each eviction or invalidation of
 such a line. The bandwidth limit is the number of memory requests the partition may send in each
-window of ``BW_WINDOW`` cycles. A partition over its limit yields to the others at the memory
-request arbiter, which changes only timing. A limit of 0 means no limit. After reset every entry
+window of ``BW_WINDOW`` cycles. The window counts the partition unit's clock cycles, so it pauses
+while that clock is gated and a stopped node does not close it. A partition over its limit yields
+to the others at the memory request arbiter, which changes only timing. A limit of 0 means no limit. After reset every entry
 has way mask 0xFFFF, capacity limit equal to the number of SLC lines (32,768, or 1,024 at the
 reduced size), bandwidth limit 0 and occupancy 0.
 

@@ -18,6 +18,7 @@ module shn_link_tx #(
     output logic in_ready_o,
     output logic idle_o,
     // Link side
+    output logic txact_o,
     input  logic lnkup_i,
     input  logic lcrdv_i,
     output logic flitpend_o,
@@ -31,6 +32,16 @@ module shn_link_tx #(
   logic             send;
 
   // A channel without credits is always accepted by its receiver while the link is up
+  // Sender active: drops with the node's reset, so the receiver drops its link-up and issues a
+  // full set of credits again once the node is back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txact_o <= 1'b0;
+    end else begin
+      txact_o <= 1'b1;
+    end
+  end
+
   assign in_ready_o = lnkup_i && (!USE_CREDITS || (crd_q != '0));
   assign send = in_valid_i && in_ready_o;
 

@@ -13,6 +13,7 @@ module shn_mem_req_tx
     output logic                 in_ready_o,
     output logic [    N_MEM-1:0] crd_avail_o,
     output logic                 idle_o,
+    output logic                 txact_o,
     input  logic                 lnkup_i,
     input  logic [    N_MEM-1:0] lcrdv_i,
     output logic                 flitpend_o,
@@ -25,6 +26,14 @@ module shn_mem_req_tx
   logic [N_MEM-1:0][CRD_W-1:0] crd_q;
   logic [MEM_W-1:0]            node;
   logic                        send;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txact_o <= 1'b0;
+    end else begin
+      txact_o <= 1'b1;
+    end
+  end
 
   assign node = in_flit_i.tgt_id[MEM_W-1:0];
   assign in_ready_o = lnkup_i && (crd_q[node] != '0);

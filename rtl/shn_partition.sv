@@ -132,8 +132,9 @@ module shn_partition
     end
   end
 
-  // Counts left in a window keep the clock until the window closes
-  assign busy_o = (bw_count_q != '0);
+  // Windows are counted in the unit's clock cycles, so an idle node pauses the window with its
+  // counts instead of keeping the clock on until it closes
+  assign busy_o = 1'b0;
 
   `SHN_ASSERT(
       a_occupancy_no_wrap,

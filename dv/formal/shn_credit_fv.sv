@@ -15,6 +15,7 @@ module shn_credit_fv
 
   logic       in_ready;
   logic       idle;
+  logic       txact;
   logic       lnkup;
   logic       flitpend;
   logic       flitv;
@@ -37,6 +38,7 @@ module shn_credit_fv
       .in_flit_i (in_data_i),
       .in_ready_o(in_ready),
       .idle_o    (idle),
+      .txact_o   (txact),
       .lnkup_i   (lnkup),
       .lcrdv_i   (lcrdv),
       .flitpend_o(flitpend),
