@@ -310,7 +310,7 @@ module shn_slc_data
     out_buf_in.flit.txn_id    = c2_ctx_q[P_OUT].txn_id;
     out_buf_in.flit.home_nid  = node_id_i;
     out_buf_in.flit.opcode    = DAT_COMP_DATA;
-    out_buf_in.flit.resp_err  = (|c2_poison[P_OUT]) ? ERR_DERR : c2_ctx_q[P_OUT].resp_err;
+    out_buf_in.flit.resp_err  = (|c2_ue[P_OUT]) ? ERR_DERR : c2_ctx_q[P_OUT].resp_err;
     out_buf_in.flit.resp      = c2_ctx_q[P_OUT].resp;
     out_buf_in.flit.fwd_state = '0;
     out_buf_in.flit.dbid      = TXN_W'(c2_ctx_q[P_OUT].trk);

@@ -217,7 +217,7 @@ class Bench:
                 return
         raise AssertionError("unit still busy")
 
-    def check_flits(self, fields, flits, line_data):
+    def check_flits(self, fields, flits, line_data, new_ue=(0, 0)):
         assert len(flits) == 2, flits
         for beat, flit in enumerate(flits):
             data, poison = line_data[beat]
@@ -228,7 +228,9 @@ class Bench:
             assert flit["src_id"] == NODE_ID and flit["home_nid"] == NODE_ID
             assert flit["dbid"] == fields["trk"] and flit["be"] == (1 << 32) - 1
             assert flit["poison"] == poison, (beat, flit["poison"], poison)
-            assert flit["resp_err"] == (ERR_DERR if poison else fields["resp_err"])
+            # DERR marks only a beat whose double-bit error is found by this read; a word that was
+            # already poisoned carries its poison bit with the command's resp_err
+            assert flit["resp_err"] == (ERR_DERR if new_ue[beat] else fields["resp_err"])
             for w in range(WORDS):
                 if not (poison >> w) & 1:
                     got = (flit["data"] >> (64 * w)) & MASK64
@@ -414,7 +416,7 @@ async def test_ecc_double_bit(dut):
     fields, done = await bench.run_one(trk=4, op=READ_OUT, set_idx=set_idx, way=way)
     expect = [list(b) for b in bench.model[(set_idx, way)]]
     expect[beat][1] |= 1 << word
-    bench.check_flits(fields, bench.flits[start:], expect)
+    bench.check_flits(fields, bench.flits[start:], expect, new_ue=tuple(int(b == beat) for b in range(2)))
     assert done["poison"] == 1
     await bench.idle()
     assert len(bench.ue) == 1 and not bench.ce
