@@ -356,3 +356,24 @@ async def random_traffic(dut):
     assert len(env.req_allocs()) == 600
     assert len(env.retry_acks()) == len(env.grants())
     assert len(env.retry_acks()) > 50, "too few retries to exercise the grants"
+
+
+@cocotb.test()
+async def back_invalidation_wait_expires(dut):
+    """A turned-away back-invalidation that is not presented again stops holding up grants after
+    16 cycles."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    env.send(Req(src=7, txn=1, qos=3))
+    await env.run(4)
+    env.back_invalidate(env.cycle_no, presence=0x1)
+    await env.step()
+    assert env.bi_avail_trace[-1] == 0
+    env.bi.clear()
+    env.free_at(env.cycle_no + 1, 12)
+    await env.run(10)
+    assert not env.grants(), "a grant took the tracker while the back-invalidation could return"
+    await env.run(12)
+    assert [f["tgt_id"] for _, f in env.grants()] == [7]

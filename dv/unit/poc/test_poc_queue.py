@@ -428,3 +428,47 @@ async def copy_back_flows(dut):
     for request in (dirty, lost, evict):
         assert request.retired_at is not None
     env.check_clean()
+
+
+@cocotb.test()
+async def completing_pass_asked_by_the_pipeline(dut):
+    """With complete_pass set, the tracker asks for a completing pass after its snoops, also when
+    the owner sent no data (then with data_in_lb clear) and after a forwarded clean answer."""
+
+    def plan(request, word):
+        if word["kind"] == P["PASS_COMPLETE"]:
+            return dict()
+        fwd = request.trk == 21
+        return dict(snp_valid=1, snp_op=P["SNP_SHARED_FWD" if fwd else "SNP_SHARED"],
+                    snp_targets=1 << 6, snp_fwd=int(fwd), dsrc=P["DSRC_SNOOP"],
+                    dsrc_fallback=P["DSRC_MEM_DMT"], grant=resp(ST_SC), complete_pass=1)
+
+    def reply(request, cmd):
+        return dict(fwded=1) if request.trk == 21 else dict()
+
+    env = PocEnv(dut, plan, snoop_reply=reply)
+    await env.start()
+    none = env.add(Request(trk=20, line=LINE))
+    fwd = env.add(Request(trk=21, line=LINE + 1))
+    await env.run_until_idle()
+    for request, source in ((none, "dmt"), (fwd, "dct")):
+        passes = env.events_of("pass", request.trk)
+        assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+        assert passes[1][1]["word"]["data_in_lb"] == 0 and passes[1][1]["word"]["data_dirty"] == 0
+        check_read_done(env, request, source)
+    assert len(env.events_of("lb_free")) == 2
+    env.check_clean()
+
+
+@cocotb.test()
+async def error_data_source(dut):
+    """DSRC_ERROR: two beats of error data with NDERR straight from the tracker, then CompAck."""
+    env = PocEnv(dut, lambda r, w: dict(dsrc=P["DSRC_ERROR"], grant=resp(ST_SC)))
+    await env.start()
+    request = env.add(Request(trk=22, line=LINE))
+    await env.run_until_idle()
+    _, info = only(env.events_of("rsp", 22), "response command")
+    assert info["cmd"]["kind"] == P["RC_COMP_DATA_ERR"] and info["cmd"]["resp_err"] == P["ERR_NDERR"]
+    assert not env.events_of("mem") and not env.events_of("lb_alloc")
+    check_read_done(env, request, "err")
+    env.check_clean()
