@@ -305,7 +305,6 @@ module shn_mem_if
       req_flit_o.opcode = REQ_READ_NO_SNP;
       req_flit_o.addr = {rd_pick.line, LINE_OFS_W'(0)};
       req_flit_o.part_id = rd_pick.part_id;
-      req_flit_o.excl = rd_pick.excl;
       if (rd_pick.kind == MEM_READ_DMT) begin
         // The memory node grants the state its opcode names
         unique case (rd_pick.grant)
@@ -313,6 +312,7 @@ module shn_mem_if
           ST_UC, ST_UD: req_flit_o.opcode = REQ_READ_UNIQUE;
           default: req_flit_o.opcode = REQ_READ_NO_SNP;
         endcase
+        req_flit_o.excl = rd_pick.excl;
         req_flit_o.return_nid = rd_pick.return_nid;
         req_flit_o.return_txn_id = rd_pick.return_txn_id;
       end else begin

@@ -236,7 +236,7 @@ class Bench:
                       tgt_id=memory_node(self.regions, read.line), txn_id=read.trk,
                       return_nid=read.return_nid if dmt else NODE_ID,
                       return_txn_id=read.return_txn_id if dmt else read.trk,
-                      qos=read.qos, part_id=read.part, excl=read.excl)
+                      qos=read.qos, part_id=read.part, excl=read.excl if dmt else 0)
         self.check_fields(f"read request of tracker {read.trk}", flit, expect)
         self.sent.append((self.cycle, "read", read.trk))
         if random.random() < 0.3:
