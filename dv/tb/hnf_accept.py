@@ -145,3 +145,61 @@ def line_from_beats(flits):
 
 __all__ = ["clock_enables", "cycles_until_enables_low", "FlitLog", "RequestLog", "waygroup_status",
            "ram_states", "RawPort", "line_from_beats", "made_by", "unpack", "UNIT_NAMES"]
+
+
+# Way-group flush in the model
+def model_flush_group(env, group):
+    """Apply a way group's flush walk to the model: the group's dirty lines are written to memory,
+    its ways become invalid and leave their partition's occupancy, and it takes no more fills.
+
+    The model has no flush of its own, so this follows the specification's Way-group power-down
+    steps. Returns the lines the walk must write back."""
+    model = env.model
+    slc = model.slc
+    written = []
+    model.cfg.group_on &= ~(1 << group)
+    for set_index, row in list(slc.sets.items()):
+        for way in range(4 * group, 4 * group + 4):
+            entry = row[way]
+            if not entry.valid:
+                continue
+            line = slc.line_of(set_index, way)
+            if entry.dirty:
+                data = slc.data[(set_index, way)]
+                model.mem_write(line, data, model.slc_poison.get((set_index, way), 0))
+                written.append(line)
+            model.occupancy[entry.part_id] -= 1
+            slc.invalidate(set_index, way)
+            model.slc_poison.pop((set_index, way), None)
+    return written
+
+
+def model_power_up_group(env, group):
+    env.model.cfg.group_on |= 1 << group
+
+
+def lines_in_group(env, group):
+    """(line, dirty) of every valid model SLC way in the group."""
+    slc = env.model.slc
+    found = []
+    for set_index, row in slc.sets.items():
+        for way in range(4 * group, 4 * group + 4):
+            if row[way].valid:
+                found.append((slc.line_of(set_index, way), row[way].dirty))
+    return found
+
+
+async def wait_group_state(env, group, off, limit=200_000, poll=16):
+    """Poll WAYGRP_STATUS until group's OFF bit is off and BUSY is clear; returns the cycles taken."""
+    start = env.cycle
+    while True:
+        status_off, busy = await waygroup_status(env)
+        if ((status_off >> group) & 1) == off and not (busy >> group) & 1:
+            return env.cycle - start
+        expect(env.cycle - start < limit, f"way group {group} not {'OFF' if off else 'on'} after {limit} "
+               f"cycles (OFF {status_off:#x}, BUSY {busy:#x})")
+        await env.wait_cycles(poll)
+
+
+async def set_off_req(env, mask):
+    await env.apb.write(env.regs.SHN_WAYGRP_CTRL, mask)

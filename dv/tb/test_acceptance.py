@@ -1,0 +1,303 @@
+"""Acceptance figures of the requirements: streaming hit bandwidth, clock enables and random throughput."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from hnf_accept import FlitLog, RequestLog, UNIT_NAMES, clock_enables, cycles_until_enables_low, made_by
+from hnf_common import ST_I, ST_SC, ST_UC, ST_UD, expect, finish, start
+
+DAT_OUT_BUSY_TARGET = 0.85
+ENABLE_LOW_TARGET = 32
+RATE_TARGET = 0.9
+HIT_TARGET = 0.8
+
+# The throughput mix of the plan's budgets, in percent
+BUDGET_MIX = {"ReadShared": 30, "ReadUnique": 10, "ReadClean": 5, "ReadOnce": 5, "WriteBackFull": 15,
+              "WriteEvictFull": 10, "Evict": 5, "CleanUnique": 5, "MakeUnique": 5, "WriteUniqueFull": 5,
+              "WriteUniquePtl": 5}
+READ_MIX = {"ReadShared": 30, "ReadUnique": 10, "ReadClean": 5, "ReadOnce": 5}
+READS = ("ReadShared", "ReadUnique", "ReadClean", "ReadOnce")
+IO_REQUESTERS = range(32, 36)
+
+
+async def fill_slc(env, lines, batch=32):
+    """Put every line in the SLC, clean and held by no cluster: a read from memory, then WriteEvictFull."""
+    for first in range(0, len(lines), batch):
+        group = lines[first:first + batch]
+        reads = [env.requesters[index].read("ReadShared", addr) for index, addr in enumerate(group)]
+        await env.wait_done(reads, limit=20_000)
+        evicts = []
+        for index, addr in enumerate(group):
+            agent = env.requesters[index]
+            state = agent.state(addr >> 6)
+            expect(state == ST_UC, f"first reader of {addr:#x} holds state {state}, not UC")
+            evicts.append(agent.request("WriteEvictFull", addr))
+        await env.wait_done(evicts, limit=20_000)
+    await env.drain()
+
+
+def spread_lines(env, count, salt):
+    rng = env.rng
+    lines = set()
+    while len(lines) < count:
+        lines.add((rng.getrandbits(36) | salt << 36) << 6)
+    return sorted(lines)
+
+
+def open_on_line(agent, line):
+    return any(txn.line == line for txn in agent.outstanding.values())
+
+
+@cocotb.test()
+async def streaming_hit_reads(dut):
+    env = await start(dut, watchdog=400_000)
+    lines = spread_lines(env, 512, 1)
+    await fill_slc(env, lines)
+
+    log = FlitLog(env.dat_out)
+    hits_before = env.model.events["SLC_READ_HIT"]
+    reads = []
+    issued = 0
+    total = 4000
+    cap = 48
+    cluster = 0
+    line_index = 0
+    last_issue = None
+    while issued < total:
+        outstanding = sum(len(agent.outstanding) for agent in env.requesters.values())
+        while outstanding < cap and issued < total and len(env.req_link.queue) < 4:
+            agent = env.requesters[cluster]
+            addr = lines[line_index]
+            cluster = (cluster + 1) % 32
+            line_index = (line_index + 1) % len(lines)
+            if open_on_line(agent, addr >> 6):
+                continue
+            agent.drop_clean(addr >> 6)
+            reads.append(agent.read("ReadShared", addr))
+            issued += 1
+            outstanding += 1
+            last_issue = env.cycle
+        await RisingEdge(dut.clk_i)
+    await env.wait_done(reads, limit=40_000)
+
+    served = [txn for txn in reads if txn.data_origin == "node"]
+    expect(len(served) == len(reads), f"{len(reads) - len(served)} of {len(reads)} streaming reads were not "
+           f"served from the SLC")
+    first = min(txn.first_beat_cycle for txn in reads)
+    beats, busy = log.busy_fraction(first, last_issue)
+    env.log.info(f"streaming hit reads: DAT-out busy {busy:.3f} of cycles ({beats} beats in "
+                 f"{last_issue - first + 1} cycles, {len(reads)} reads from 32 clusters on {len(lines)} lines, "
+                 f"{env.model.events['SLC_READ_HIT'] - hits_before} SLC read hits), target "
+                 f"{DAT_OUT_BUSY_TARGET}; {made_by('test_acceptance.py::streaming_hit_reads')}")
+    expect(busy >= DAT_OUT_BUSY_TARGET, f"DAT-out busy {busy:.3f} of cycles, target {DAT_OUT_BUSY_TARGET}")
+    await finish(env)
+
+
+async def enables_after(env, name, traffic, seen_high):
+    """Run traffic, find the cycle of the last flit into the node, and count cycles to all enables low."""
+    await traffic()
+    while (env.timers or any(not link.idle() for link in env.inbound)
+           or any(agent.outstanding for agent in env.requesters.values()) or any(n.writes for n in env.memory)):
+        enables = clock_enables(env.dut)
+        for unit, enable in enumerate(enables):
+            if enable:
+                seen_high.add(unit)
+        await RisingEdge(env.clock)
+        expect(env.cycle < env.watchdog - 100, f"{name}: traffic never stopped")
+    last_in = max(link.last_sent for link in env.inbound if link.last_sent is not None)
+    waited, enables = await cycles_until_enables_low(env, 200)
+    expect(waited is not None, f"{name}: enables still high 200 cycles after traffic stopped: "
+           f"{dict(zip(UNIT_NAMES, enables))}")
+    idle = env.cycle - last_in
+    env.log.info(f"{name}: every unit clock enable low {idle} cycles after the last flit into the node "
+                 f"(target {ENABLE_LOW_TARGET}); {made_by('test_acceptance.py::clock_enables_low_when_idle')}")
+    return idle
+
+
+def track_last_sent(env):
+    for link in env.inbound:
+        link.last_sent = None
+        drive = link.drive
+
+        def tracked(cycle, link=link, drive=drive):
+            before = link.sent
+            drive(cycle)
+            if link.sent != before:
+                link.last_sent = cycle + 1
+
+        link.drive = tracked
+
+
+@cocotb.test()
+async def clock_enables_low_when_idle(dut):
+    env = await start(dut)
+    track_last_sent(env)
+    seen_high = set()
+    rng = env.rng
+    results = {}
+
+    async def reads():
+        for index in range(64):
+            env.requesters[index % 32].read("ReadShared", (0x7_0000 + index) << 6)
+            await env.wait_cycles(rng.randrange(3))
+
+    async def copy_backs():
+        for index in range(32):
+            agent = env.requesters[index]
+            line = 0x7_0000 + index
+            if agent.store(line, rng.getrandbits(512)):
+                agent.request("WriteBackFull", line << 6)
+        await env.wait_cycles(1)
+
+    async def hits():
+        for index in range(32):
+            agent = env.requesters[(index + 7) % 32]
+            agent.drop_clean(0x7_0000 + index)
+            agent.read("ReadClean", (0x7_0000 + index) << 6)
+
+    async def writes():
+        for index in range(16):
+            env.requesters[32 + index % 4].request("WriteUniquePtl", (0x7_0000 + index) << 6,
+                                                   data=rng.getrandbits(512), be=0xFFFF_0000_FFFF_0000)
+
+    for name, traffic in (("reads from memory", reads), ("dirty copy-backs", copy_backs), ("SLC hits", hits),
+                          ("partial I/O writes", writes)):
+        results[name] = await enables_after(env, name, traffic, seen_high)
+    expect({2, 0, 4, 6}.issubset(seen_high), f"units {sorted(seen_high)} seen enabled during traffic; the "
+           f"ingress, pipeline, data and memory enables never rose, so the measurement is not valid")
+    worst = max(results.values())
+    env.log.info(f"clock enables: worst {worst} cycles over {results}, target {ENABLE_LOW_TARGET}; "
+                 f"{made_by('test_acceptance.py::clock_enables_low_when_idle')}")
+    expect(worst <= ENABLE_LOW_TARGET, f"clock enables low only {worst} cycles after traffic stopped, "
+           f"target {ENABLE_LOW_TARGET}")
+    await finish(env)
+
+
+class MixSource:
+    """Requests of a chosen mix on legal cache states, reads hitting hot SLC lines at the hit target."""
+
+    def __init__(self, env, mix, hot):
+        self.env = env
+        self.rng = env.rng
+        self.names = list(mix)
+        self.weights = [mix[name] for name in self.names]
+        self.hot = hot
+        self.counts = {name: 0 for name in BUDGET_MIX}
+        self.fallbacks = 0
+
+    def read_line(self):
+        if self.rng.random() < HIT_TARGET:
+            return self.rng.choice(self.hot)
+        return self.rng.getrandbits(36) << 6 | 1 << 44
+
+    def held(self, agent, states):
+        lines = [line for line, (state, _) in agent.lines.items()
+                 if state in states and not open_on_line(agent, line)]
+        return self.rng.choice(lines) << 6 if lines else None
+
+    def issue(self):
+        rng = self.rng
+        name = rng.choices(self.names, self.weights)[0]
+        agent = self.env.requesters[rng.randrange(32)]
+        txn = self._issue(name, agent)
+        if txn is None:
+            self.fallbacks += 1
+            name = "ReadShared"
+            txn = self._issue(name, agent)
+        if txn is not None:
+            self.counts[txn.opcode] += 1
+        return txn
+
+    def _issue(self, name, agent):
+        rng = self.rng
+        if name in READS:
+            if name == "ReadOnce":
+                agent = self.env.requesters[rng.choice(IO_REQUESTERS)]
+            for _ in range(4):
+                addr = self.read_line()
+                if agent.state(addr >> 6) == ST_I and not open_on_line(agent, addr >> 6):
+                    return agent.read(name, addr)
+            return None
+        if name == "WriteBackFull":
+            addr = self.held(agent, (ST_UC, ST_UD))
+            if addr is None:
+                return None
+            agent.store(addr >> 6, rng.getrandbits(512))
+            return agent.request(name, addr)
+        if name == "WriteEvictFull":
+            addr = self.held(agent, (ST_UC,))
+            return None if addr is None else agent.request(name, addr)
+        if name == "Evict":
+            addr = self.held(agent, (ST_SC, ST_UC))
+            return None if addr is None else agent.request(name, addr)
+        if name == "CleanUnique":
+            addr = self.held(agent, (ST_SC,))
+            return None if addr is None else agent.request(name, addr)
+        if name == "MakeUnique":
+            for _ in range(4):
+                addr = rng.choice(self.hot)
+                if agent.state(addr >> 6) in (ST_I, ST_SC) and not open_on_line(agent, addr >> 6):
+                    return agent.request(name, addr, data=rng.getrandbits(512))
+            return None
+        io = self.env.requesters[rng.choice(IO_REQUESTERS)]
+        addr = rng.choice(self.hot)
+        if open_on_line(io, addr >> 6):
+            return None
+        be = (1 << 64) - 1 if name == "WriteUniqueFull" else rng.getrandbits(64) | 1
+        return io.request(name, addr, data=rng.getrandbits(512), be=be)
+
+    def described(self):
+        total = sum(self.counts.values())
+        parts = ", ".join(f"{name} {100 * count / total:.1f}%" for name, count in self.counts.items() if count)
+        return f"{total} requests: {parts} ({self.fallbacks} turned into ReadShared for want of a held line)"
+
+
+async def random_rate(env, mix, requests, label):
+    for node in env.memory:
+        node.latency = (100, 100)
+    hot = spread_lines(env, 1024, 2)
+    await fill_slc(env, hot)
+    source = MixSource(env, mix, hot)
+    log = RequestLog(env)
+    events = dict(env.model.events)
+    cap = 56
+    issued = 0
+    stalled = 0
+    while issued < requests:
+        outstanding = sum(len(agent.outstanding) for agent in env.requesters.values())
+        while outstanding < cap and issued < requests and len(env.req_link.queue) < 6:
+            if source.issue() is not None:
+                issued += 1
+                outstanding += 1
+        stalled = stalled + 1 if len(env.req_link.queue) == 0 else stalled
+        await RisingEdge(env.clock)
+    await finish(env, limit=200_000)
+
+    first, last = log.sent[0], log.sent[-1]
+    accepted = len(log.sent) - log.retried
+    rate = accepted / (last - first + 1)
+    hits = env.model.events["SLC_READ_HIT"] - events.get("SLC_READ_HIT", 0)
+    misses = env.model.events["SLC_READ_MISS"] - events.get("SLC_READ_MISS", 0)
+    hit_ratio = hits / max(1, hits + misses)
+    env.log.info(f"{label}: mix run {source.described()}")
+    env.log.info(f"{label}: {accepted} requests accepted in {last - first + 1} cycles = {rate:.3f} a cycle "
+                 f"({log.retried} retries, REQ queue empty in {stalled} cycles), SLC read hit ratio "
+                 f"{hit_ratio:.3f}, target {RATE_TARGET} a cycle; "
+                 f"{made_by('test_acceptance.py::' + label)}")
+    expect(0.75 <= hit_ratio <= 0.85, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
+           f"figure is not at the requirement's conditions")
+    expect(rate >= RATE_TARGET, f"{rate:.3f} requests accepted a cycle, target {RATE_TARGET}")
+
+
+@cocotb.test()
+async def random_mix_rate(dut):
+    """The budgets' mix of reads, copy-backs, upgrades and I/O writes."""
+    env = await start(dut, watchdog=2_000_000)
+    await random_rate(env, BUDGET_MIX, 20_000, "random_mix_rate")
+
+
+@cocotb.test()
+async def random_read_rate(dut):
+    """The budgets' reads alone, in the same proportions among themselves."""
+    env = await start(dut, watchdog=2_000_000)
+    await random_rate(env, READ_MIX, 20_000, "random_read_rate")
