@@ -377,3 +377,38 @@ async def back_invalidation_wait_expires(dut):
     assert not env.grants(), "a grant took the tracker while the back-invalidation could return"
     await env.run(12)
     assert [f["tgt_id"] for _, f in env.grants()] == [7]
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """A reset with waiters, held trackers and a response in flight clears them all; a request in
+    the first cycle after the reset is allocated."""
+    from cocotb.triggers import FallingEdge, ReadOnly
+
+    env = IngressEnv(dut, rsp_ready=lambda cycle: int(cycle < 8))
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    for i in range(4):
+        env.send(Req(src=i, txn=i, qos=i))
+    await env.run(8)
+    env.free_at(env.cycle_no + 1, 5)
+    await env.run(6)
+    assert int(dut.busy_o.value) == 1 and int(dut.rsp_valid_o.value) == 1
+
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    dut.req_valid_i.value = 0
+    dut.trk_free_i.value = (1 << N_TRK) - 1
+    await ReadOnly()
+    for name in ("busy_o", "rsp_valid_o", "alloc_valid_o", "req_ready_o"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+    fresh = IngressEnv(dut)
+    fresh.send(Req(src=9, txn=9))
+    await fresh.step()
+    assert [(a[0], a[4].src) for a in fresh.req_allocs()] == [(0, 9)]
+    await fresh.run(20)
+    assert not fresh.rsps, "a grant or RetryAck from before the reset came out"

@@ -364,3 +364,45 @@ async def dropped_request_is_an_error(dut):
     assert [how for _, how in good.data_sent] == ["slc"]
     env.proto_errs = 0
     env.check_clean()
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """A reset with trackers in every phase leaves every tracker free and every request low, and a
+    request allocated in the first cycle after the reset is served."""
+    from cocotb.triggers import FallingEdge, ReadOnly
+
+    env = PocEnv(dut, random_plan(random.Random(3)), snoop_reply=random_reply)
+    await env.start()
+    for index, flow in enumerate(FLOWS):
+        request = Request(trk=index * 5, line=LINE + 64 * index, txn_id=index)
+        request.flow = flow
+        request.replays = index % 2
+        request.kind = P["TRK_BACK_INV"] if flow == "back_inv" else P["TRK_REQ"]
+        request.presence = 0x3
+        env.add(request)
+    for _ in range(14):
+        await env.step()
+    assert int(dut.trk_free_o.value) != (1 << 64) - 1, "no tracker was busy at the reset"
+
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    for name in ("alloc_valid_i", "res_valid_i", "snp_done_valid_i", "mem_done_valid_i",
+                 "da_done_valid_i", "ev_valid_i", "lb_alloc_gnt_i", "wbq_release_i"):
+        getattr(dut, name).value = 0
+    await ReadOnly()
+    for name in ("pass_valid_o", "snp_cmd_valid_o", "mem_cmd_valid_o", "da_cmd_valid_o",
+                 "rsp_cmd_valid_o", "lb_alloc_req_o", "lb_free_valid_o", "busy_o", "occupancy_o"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    assert int(dut.trk_free_o.value) == (1 << 64) - 1
+    assert int(dut.trk_lock_o.value) == 0
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+    fresh = PocEnv(dut, hit)
+    request = fresh.add(Request(trk=0, line=LINE))
+    await fresh.step()
+    assert fresh.events_of("alloc", 0)[0][0] == 0
+    await fresh.run_until_idle()
+    assert [how for _, how in request.data_sent] == ["slc"]
+    fresh.check_clean()
