@@ -390,5 +390,4 @@ class PocEnv:
     def check_clean(self):
         assert not self.errors, "\n".join(self.errors)
         assert self.proto_errs == 0, f"{self.proto_errs} protocol error pulses"
-        assert sorted(self.lb_pool) == list(range(N_LB)), (
-            f"line buffers not returned: {sorted(set(range(N_LB)) - set(self.lb_pool))}")
+        assert not self.lb_owner, f"line buffers not returned: {sorted(self.lb_owner)}"

@@ -239,7 +239,7 @@ async def unexpected_completions(dut):
 
 
 FLOWS = ("hit", "dmt", "node", "unmapped", "dct_clean", "dct_dirty", "dct_gone", "snoop_data",
-         "snoop_dirty", "snoop_none", "instr_fill", "back_inv")
+         "snoop_dirty", "snoop_none", "instr_fill", "back_inv", "copy_back")
 
 
 def random_plan(rng):
@@ -258,6 +258,8 @@ def random_plan(rng):
                         mem_write=int(choice == 3), wbq_idx=rng.randrange(16))
         if flow == "hit":
             return dict(base, dsrc=P["DSRC_SLC"])
+        if flow == "copy_back":
+            return dict(base, grant=0)
         if flow in ("dmt", "unmapped"):
             return dict(base, dsrc=P["DSRC_MEM_DMT"])
         if flow == "node":
@@ -285,19 +287,33 @@ def random_reply(request, cmd):
 
 @cocotb.test()
 async def random_read_mix(dut):
-    """Every read flow, back-invalidations and replays on a few lines, under backpressure: each read
-    gets exactly one CompData, each line is served in arrival order, and every buffer comes back."""
-    rng = random.Random(int(cocotb.RANDOM_SEED))
+    """Every read flow, copy-backs, back-invalidations and replays on a few lines, under
+    backpressure: each read gets exactly one CompData, each line is served in arrival order, and
+    every buffer comes back."""
+    await random_mix(dut, int(cocotb.RANDOM_SEED), line_buffers=32)
+
+
+@cocotb.test()
+async def random_mix_few_line_buffers(dut):
+    """The same mix with three line buffers, so trackers wait for buffers."""
+    await random_mix(dut, int(cocotb.RANDOM_SEED) + 1, line_buffers=3)
+
+
+async def random_mix(dut, seed, line_buffers):
+    rng = random.Random(seed)
     env = PocEnv(dut, random_plan(rng), snoop_reply=random_reply,
                  mem_err=lambda r, c: P["ERR_NDERR"] if r.flow == "unmapped" else P["ERR_OK"],
                  ready=0.6, seed=rng.randrange(1 << 30))
+    env.lb_pool = list(range(line_buffers))
     await env.start()
     hot = [LINE + 64 * i for i in range(4)]
     cold = [LINE + 0x10000 + 64 * i for i in range(40)]
     for index in range(400):
         flow = rng.choice(FLOWS)
-        request = Request(trk=None, line=rng.choice(hot if rng.random() < 0.5 else cold), txn_id=index & 0xFF, qos=rng.randrange(16),
+        line = rng.choice(hot if rng.random() < 0.5 else cold)
+        request = Request(trk=None, line=line, txn_id=index & 0xFF, qos=rng.randrange(16),
                           src_id=rng.randrange(64),
+                          opcode=P["REQ_WRITE_BACK_FULL"] if flow == "copy_back" else None,
                           kind=P["TRK_BACK_INV"] if flow == "back_inv" else P["TRK_REQ"],
                           presence=rng.getrandbits(32) | 1)
         request.flow = flow
@@ -321,7 +337,7 @@ async def random_read_mix(dut):
     assert len(env.all_requests) == 400
     for request in env.all_requests:
         sent = [how for _, how in request.data_sent]
-        if request.flow == "back_inv":
+        if request.flow in ("back_inv", "copy_back"):
             assert sent == [], (request.trk, sent)
         else:
             assert len(sent) == 1, (request.trk, request.flow, sent)
