@@ -113,6 +113,8 @@ class PocEnv:
         # Per port: a function of the cycle that may force ready low
         self.gate = {}
         self.vcam = (0, 0, 0)
+        # Chance that a request with no tracker named is allocated in a cycle with one free
+        self.alloc_rate = 0.7
         self.vcam_hits = []
 
     async def start(self):
@@ -166,7 +168,7 @@ class PocEnv:
                 head = None
             elif head.trk is None:
                 choices = [t for t in range(N_TRK) if (free >> t) & 1]
-                if choices and self.rng.random() < 0.7:
+                if choices and self.rng.random() < self.alloc_rate:
                     head.trk = self.rng.choice(choices)
             if head is not None and head.trk is not None and (free >> head.trk) & 1:
                 alloc = self.alloc_queue.popleft()

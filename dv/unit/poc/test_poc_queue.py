@@ -472,3 +472,26 @@ async def error_data_source(dut):
     assert not env.events_of("mem") and not env.events_of("lb_alloc")
     check_read_done(env, request, "err")
     env.check_clean()
+
+
+@cocotb.test()
+async def hit_stream_throughput(dut):
+    """A request a cycle, all SLC hits on distinct lines: passes and data-array commands keep up
+    with the allocations, one a cycle."""
+    env = PocEnv(dut, hit_plan)
+    env.alloc_rate = 1.0
+    await env.start()
+    count = 600
+    for index in range(count):
+        env.add(Request(trk=None, line=LINE + 64 * index, txn_id=index & 0xFF))
+    await env.run_until_idle(limit=3000)
+    allocs = [c for c, _ in env.events_of("alloc")]
+    passes = [c for c, _ in env.events_of("pass")]
+    reads = [c for c, _ in env.events_of("da")]
+    span = allocs[-1] - allocs[0] + 1
+    assert len(allocs) == count and span <= count * 1.05, f"{count} allocations took {span} cycles"
+    assert len(passes) == count and passes[-1] - passes[0] + 1 <= count * 1.05
+    assert len(reads) == count and reads[-1] - reads[0] + 1 <= count * 1.05
+    cocotb.log.info(f"{count} hits: allocations over {span} cycles, passes over "
+                    f"{passes[-1] - passes[0] + 1}, data-array reads over {reads[-1] - reads[0] + 1}")
+    env.check_clean()
