@@ -101,7 +101,7 @@ async def completing_pass_before_replay_before_first(dut):
 
     def plan(request, word):
         if request.trk == 41 and env.cycle_no < 44:
-            return replay("RPL_VICTIM_BUSY")
+            return replay("RPL_WAYS_LOCKED")
         if request.trk == 40 and word["kind"] == P["PASS_COMPLETE"]:
             return dict(mem_write=1, wbq_idx=1)
         if request.trk in (40, 43):
