@@ -74,6 +74,7 @@ module shn_poc_queue
 
   // Requests and grants
   logic          [N_TRK-1:0]             pass_req;
+  logic          [N_TRK-1:0]             pass_low;
   logic          [N_TRK-1:0]             lb_req;
   logic          [N_TRK-1:0]             lb_free_req;
   logic          [N_TRK-1:0]             snp_req;
@@ -171,6 +172,7 @@ module shn_poc_queue
         .lb_valid_o      (lb_valid[t]),
         .lb_o            (trk_lb_o[t]),
         .pass_req_o      (pass_req[t]),
+        .pass_low_o      (pass_low[t]),
         .pass_o          (pass_all[t]),
         .lb_req_o        (lb_req[t]),
         .lb_free_req_o   (lb_free_req[t]),
@@ -211,21 +213,27 @@ module shn_poc_queue
       .vcam_hit_o   (vcam_hit_o)
   );
 
-  // Pipeline passes: completing passes, then replays, then first passes, oldest first
+  // Pipeline passes: completing passes, then replays, then first passes, oldest first. A pass
+  // that replayed because its victim's line belongs to another tracker goes last: that tracker
+  // may not have had its own pass yet, and only that pass locks the way and frees the choice.
   logic [N_TRK-1:0] pass_complete;
   logic [N_TRK-1:0] pass_replay;
+  logic [N_TRK-1:0] pass_normal;
   logic [N_TRK-1:0] pass_class;
   logic [N_TRK-1:0] pass_oldest;
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
       pass_complete[t] = pass_req[t] && pass_all[t].kind == PASS_COMPLETE;
-      pass_replay[t]   = pass_req[t] && pass_all[t].kind == PASS_REPLAY;
+      pass_replay[t]   = pass_req[t] && !pass_low[t] && pass_all[t].kind == PASS_REPLAY;
+      pass_normal[t]   = pass_req[t] && !pass_low[t];
     end
     if (pass_complete != '0) begin
       pass_class = pass_complete;
     end else if (pass_replay != '0) begin
       pass_class = pass_replay;
+    end else if (pass_normal != '0) begin
+      pass_class = pass_normal;
     end else begin
       pass_class = pass_req;
     end

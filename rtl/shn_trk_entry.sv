@@ -45,6 +45,7 @@ module shn_trk_entry
     output logic           [  LB_W-1:0] lb_o,
     // Requests
     output logic                        pass_req_o,
+    output logic                        pass_low_o,
     output shn_pass_req_t               pass_o,
     output logic                        lb_req_o,
     output logic                        lb_free_req_o,
@@ -78,6 +79,7 @@ module shn_trk_entry
     logic                 pass_fly;
     logic                 release_seen;
     logic                 wbq_wait;
+    logic                 victim_busy;
     // Plan from the deciding pass
     shn_dsrc_e            fallback;
     shn_resp_t            grant;
@@ -153,6 +155,7 @@ module shn_trk_entry
       d.pass_want = 1'b0;
       d.pass_fly = 1'b1;
       d.release_seen = 1'b0;
+      d.victim_busy = 1'b0;
     end
     if (wbq_release_i && q.pass_fly) begin
       d.release_seen = 1'b1;
@@ -196,6 +199,7 @@ module shn_trk_entry
         if (q.pass_kind != PASS_COMPLETE) begin
           d.pass_kind = PASS_REPLAY;
         end
+        d.victim_busy = (res_i.replay == RPL_VICTIM_BUSY);
         // A release seen while the pass was in flight may be the one it waited for
         if (res_i.replay == RPL_WBQ_HIT && !q.release_seen && !wbq_release_i) begin
           d.wbq_wait = 1'b1;
@@ -443,6 +447,7 @@ module shn_trk_entry
   assign lb_o = q.lb;
 
   assign pass_req_o = q.busy && head_i && q.pass_want;
+  assign pass_low_o = q.victim_busy;
   assign lb_req_o = q.busy && head_i && q.lb_need && !q.lb_valid;
   assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
