@@ -203,3 +203,52 @@ async def wait_group_state(env, group, off, limit=200_000, poll=16):
 
 async def set_off_req(env, mask):
     await env.apb.write(env.regs.SHN_WAYGRP_CTRL, mask)
+
+
+def slc_set_lines(env, slc_set, count, tag_base=0x3000):
+    """Byte addresses of count lines that share one SLC set."""
+    geo = env.model.geo
+    return [geo.slc_line(slc_set, tag_base + index) << 6 for index in range(count)]
+
+
+
+async def reset_node(env, cycles=6):
+    """The environment's reset steps, but rst_ni rises between clock edges, so that the first cycle
+    after it is a whole cycle."""
+    from cocotb.triggers import FallingEdge
+    from hnf_model import reset_regions
+    dut = env.dut
+    env.in_reset = True
+    dut.rst_ni.value = 0
+    for link in env.inbound:
+        link.reset()
+        link.flitv.value = 0
+        link.flitpend.value = 0
+        link.valid_q = 0
+        link.pend_q = 0
+    for link in env.outbound:
+        link.set_up(False)
+        link.lnkup.value = 0
+        link.up_q = False
+        if link.lcrdv is not None:
+            link.lcrdv.value = 0
+            link.lcrdv_q = 0
+    env.timers.clear()
+    for agent in env.requesters.values():
+        agent.reset()
+    for node in env.memory:
+        node.reset()
+    env.scoreboard.reset()
+    env.model.reset_arrays()
+    env.config.dmt_en = True
+    env.config.dct_en = True
+    env.config.instr_alloc_en = False
+    env.config.regions = reset_regions()
+    for _ in range(cycles):
+        await RisingEdge(env.clock)
+    await FallingEdge(env.clock)
+    dut.rst_ni.value = 1
+    await RisingEdge(env.clock)
+    env.in_reset = False
+    for link in env.outbound:
+        link.set_up(True)

@@ -1,0 +1,161 @@
+"""Link-up across a reset of the node alone in mid-traffic: drop, flits refused, full credits, recount."""
+
+import cocotb
+from cocotb.triggers import Edge, FallingEdge, ReadOnly, RisingEdge
+
+from hnf_accept import reset_node
+from hnf_common import expect, finish, start
+from hnf_flits import REQ, REQ_OP, RSP, RSP_OP
+
+INBOUND = ("req", "rsp_in", "dat_in", "mem_rsp_in", "mem_dat_in")
+OUTBOUND = ("rsp_out", "snp_out", "dat_out", "mem_req", "mem_dat_out")
+
+
+async def mid_traffic(env, cycles=150):
+    env.set_backpressure(withhold=0.3, gap=0.1)
+    rng = env.rng
+    for node in env.memory:
+        node.latency = (10, 60)
+    for index in range(cycles):
+        agent = env.requesters[rng.randrange(32)]
+        if len(agent.outstanding) < 4:
+            if index % 5 == 4 and agent.lines:
+                line = rng.choice(list(agent.lines))
+                if agent.store(line, rng.getrandbits(512)):
+                    agent.request("WriteBackFull", line << 6)
+                    await env.wait_cycles(1)
+                    continue
+            agent.read("ReadShared", rng.getrandbits(30) << 6)
+        await env.wait_cycles(1)
+
+
+async def apb_first_cycle(env, seen):
+    """An APB read whose setup cycle is the first cycle after rst_ni rises."""
+    dut = env.dut
+    while True:
+        await Edge(dut.rst_ni)
+        if int(dut.rst_ni.value) == 1:
+            break
+    # The first whole cycle after the release starts at the next rising edge
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 0
+    dut.paddr_i.value = env.regs.SHN_ID
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    seen["ready"] = dut.pready_o.value
+    seen["data"] = dut.prdata_o.value
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+
+
+async def refused_flits(env, sent):
+    """A request and a CompAck driven while link-up is still low after the reset."""
+    dut = env.dut
+    while True:
+        await Edge(dut.rst_ni)
+        if int(dut.rst_ni.value) == 1:
+            break
+    await FallingEdge(dut.clk_i)
+    expect(int(dut.req_lnkup_o.value) == 0 and int(dut.rsp_in_lnkup_o.value) == 0,
+           "link-up already high in the first cycle after reset")
+    low = [name for name in OUTBOUND if getattr(dut.u_dut, f"{name}_txact_o").value != 1]
+    sent["txact_low"] = low
+    request = REQ.pack(tgt_id=env.node_id, src_id=5, txn_id=9, opcode=REQ_OP["ReadShared"], size=6,
+                       addr=0x77_0000 << 6, allow_retry=1, exp_comp_ack=1)
+    ack = RSP.pack(tgt_id=env.node_id, src_id=5, txn_id=3, opcode=RSP_OP["CompAck"])
+    for name, word in (("req", request), ("rsp_in", ack)):
+        getattr(dut, f"{name}_flitpend_i").value = 1
+        getattr(dut, f"{name}_flitv_i").value = 1
+        getattr(dut, f"{name}_flit_i").value = word
+    await FallingEdge(dut.clk_i)
+    for name in ("req", "rsp_in"):
+        getattr(dut, f"{name}_flitpend_i").value = 0
+        getattr(dut, f"{name}_flitv_i").value = 0
+    sent["cycle"] = env.cycle
+    for late in range(1, 40):
+        if all(getattr(dut.u_dut, f"{name}_txact_o").value == 1 for name in OUTBOUND):
+            break
+        await RisingEdge(dut.clk_i)
+    sent["txact_late"] = late
+
+
+@cocotb.test()
+async def reset_alone_in_mid_traffic(dut):
+    env = await start(dut)
+    await mid_traffic(env)
+    expect(any(agent.outstanding for agent in env.requesters.values()), "no request in flight at the reset")
+
+    # Link-up falls with rst_ni, before any clock edge
+    dut.rst_ni.value = 0
+    await ReadOnly()
+    for name in INBOUND:
+        value = getattr(dut, f"{name}_lnkup_o").value
+        expect(value.is_resolvable and int(value) == 0, f"{name}_lnkup_o not low as reset is asserted")
+    for name in OUTBOUND:
+        value = getattr(dut, f"{name}_flitv_o").value
+        expect(value.is_resolvable and int(value) == 0, f"{name}_flitv_o high during reset")
+        value = getattr(dut.u_dut, f"{name}_txact_o").value
+        expect(value.is_resolvable and int(value) == 0, f"{name}_txact_o not low as reset is asserted")
+    await RisingEdge(dut.clk_i)
+
+    seen = {}
+    sent = {}
+    apb = cocotb.start_soon(apb_first_cycle(env, seen))
+    refuse = cocotb.start_soon(refused_flits(env, sent))
+    await reset_node(env, cycles=6)
+    await apb
+    await refuse
+    ready, data = seen["ready"], seen["data"]
+    expect(ready.is_resolvable and int(ready) == 1, "no pready in the access cycle of the first APB transfer")
+    expect(data.is_resolvable and int(data) == env.regs.SHN_ID_VALUE, f"ID read {data} after reset")
+
+    cycles = await env.wait_link_up()
+    env.log.info(f"inbound links up {cycles} cycles after reset; flits driven while down at cycle {sent['cycle']}")
+    await env.wait_cycles(24)
+    for link in env.inbound:
+        expect(link.credits == link.depth, f"{link.name}: {link.credits} credits after link-up, expected "
+               f"{link.depth}")
+    for link in env.outbound:
+        if link.has_credits:
+            expect(all(count == link.depth for count in link.outstanding),
+                   f"{link.name}: testbench issued {link.outstanding} credits, the node should hold {link.depth}")
+
+    # The refused request got no answer and left a protocol-error record with code 5
+    regs = env.regs
+    status = await env.apb.read(regs.SHN_ERR_STATUS(regs.SHN_ERR_PROTOCOL))
+    info = await env.apb.read(regs.SHN_ERR_INFO(regs.SHN_ERR_PROTOCOL))
+    expect(status & regs.SHN_ERR_STATUS_VALID, "no protocol-error record for flits sent while link-up was low")
+    expect(info & 0xF == regs.SHN_PERR_LINK_OVERFLOW, f"protocol-error code {info & 0xF}, expected 5")
+
+    await env.configure()
+    env.store.lines.clear()
+    env.model.memory.clear()
+
+    # Traffic again, then every credit in use under backpressure
+    first = env.requesters[2].read("ReadShared", 0x78_0000 << 6)
+    await env.wait_done([first])
+    env.set_backpressure(withhold=0.6)
+    burst = [env.requesters[index].read("ReadShared", (0x79_0000 + index) << 6) for index in range(32)]
+    await env.wait_done(burst, limit=20_000)
+    env.set_backpressure()
+    await finish(env)
+    expect(not sent["txact_low"], f"{sent['txact_low']} sender-active low in the first cycle after reset; "
+           f"all high {sent['txact_late']} cycles later")
+
+
+@cocotb.test()
+async def request_at_first_credit_after_mid_traffic_reset(dut):
+    env = await start(dut)
+    await mid_traffic(env, cycles=80)
+    await reset_node(env, cycles=3)
+    txn = env.requesters[6].read("ReadShared", 0x7A_0000 << 6)
+    while txn.sent_cycle is None:
+        await RisingEdge(dut.clk_i)
+        expect(env.cycle < 50_000, "the request never went out")
+    credit = env.req_link.first_credit_cycle
+    expect(txn.sent_cycle == credit + 1, f"request taken at edge {txn.sent_cycle}, first credit at {credit}")
+    await env.wait_done([txn])
+    await finish(env)
