@@ -24,11 +24,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros behind the wrappers
-SHN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 \
-  fakeram7_128x64 fakeram7_256x32 fakeram7_64x21 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SHN_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(SHN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# The snoop engine keeps 4,160 bits of per-tracker snoop state in flops, just over the flow's
+# limit for arrays. Arrays behind the RAM wrappers are macros from 4,097 bits, so the limit is
+# raised for flops alone.
+export SYNTH_MEMORY_MAX_BITS = 8192
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
