@@ -26,11 +26,11 @@ include tools/tools.mk
 # Each shipped build: full size, and the reduced arrays of the layout run
 BUILDS := full small
 
-.PHONY: help lint test coverage elab model formal mutants synth pnr clean check-filelist FORCE
+.PHONY: help lint test coverage elab model formal mutants synth pnr eq clean check-filelist FORCE
 
 help:
 	@echo "CI:      make lint test elab"
-	@echo "Others:  make coverage model formal mutants synth pnr"
+	@echo "Others:  make coverage model formal mutants synth pnr eq"
 	@echo "Tools and which one runs each step: tools/README.rst"
 
 check-filelist:
@@ -111,7 +111,8 @@ model:
 	@echo "error: $(MODEL_FRAGMENT) does not exist, so no model was checked"; exit 1
 endif
 
-# Proofs; sby runs in the job's folder, which its file paths count from
+# Proofs; sby runs in the job's folder, which its file paths count from. Each proof's properties
+# also run as concurrent assertions in the simulator, from dv/formal/<job>_sim.f and <job>_tb.
 formal_jobs := $(wildcard dv/formal/*.sby)
 formal_dir := $(abspath $(BUILD_DIR)/formal)
 formal:
@@ -120,7 +121,12 @@ formal:
 	@failed=0; for job in $(formal_jobs); do \
 	  name=$$(basename $$job .sby); \
 	  if (cd $$(dirname $$job) && sby -f --prefix $(formal_dir)/$$name $$name.sby) > $(formal_dir)/$$name.log 2>&1; \
-	  then echo "PASS   $$name"; else echo "FAIL   $$name (log: $(formal_dir)/$$name.log)"; failed=1; fi; \
+	  then echo "PASS   $$name proof"; else echo "FAIL   $$name proof (log: $(formal_dir)/$$name.log)"; failed=1; fi; \
+	  list=dv/formal/$${name}_sim.f; \
+	  if [[ ! -f $$list ]]; then echo "FAIL   $$name assertions: $$list is missing"; failed=1; continue; fi; \
+	  if (cd $(formal_dir) && $(call sv_sim_run,$(CURDIR)/$$list,$${name}_tb)) > $(formal_dir)/$$name.sim.log 2>&1; \
+	  then echo "PASS   $$name assertions in simulation"; \
+	  else echo "FAIL   $$name assertions in simulation (log: $(formal_dir)/$$name.sim.log)"; failed=1; fi; \
 	done; exit $$failed
 
 # Planted faults, applied to copies of the design; MUTANTS may name some ids (m01,m07)
@@ -135,6 +141,10 @@ synth: check-filelist
 pnr: check-filelist
 	$(call pnr_run,$(BUILD_DIR)/pnr)
 
+# Equivalence of the synthesized netlist, and of the routed one where the layout was run, to the RTL
+eq:
+	$(call eq_run,$(BUILD_DIR)/eq,$(BUILD_DIR)/synth,$(BUILD_DIR)/pnr)
+
 clean:
 	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/elab $(BUILD_DIR)/formal \
-	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth $(BUILD_DIR)/pnr
+	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth $(BUILD_DIR)/pnr $(BUILD_DIR)/eq
