@@ -301,18 +301,37 @@ class Scoreboard:
         if txn is None:
             # A back-invalidation of a request not yet seen: decide the waiting requests of this SF set
             sf_set = self.model.geo.sf_set(line)
-            for queue in list(self.queues.values()):
-                for other in list(queue):
-                    if other.accepted is not False and other not in self.plans and \
-                            self.model.geo.sf_set(other.line) == sf_set and self.head(other.line, cycle) is other:
-                        self.plan_for(other)
-                        for back_inv in self.back_invs.get(line, []):
-                            if not back_inv.retired:
-                                return back_inv
+            waiting = sorted((other for queue in self.queues.values() for other in queue
+                              if other.accepted is not False and other not in self.plans
+                              and self.model.geo.sf_set(other.line) == sf_set), key=lambda t: t.order)
+            for other in waiting:
+                if self.head(other.line, cycle) is not other:
+                    continue
+                self.plan_for(other)
+                for back_inv in self.back_invs.get(line, []):
+                    if not back_inv.retired:
+                        return back_inv
+                repaired = self._repair_victim(line)
+                if repaired is not None:
+                    return repaired
             repaired = self._repair_victim(line)
             if repaired is not None:
                 return repaired
-            self.fail(f"{what} for line {line:#x}, which no request or back-invalidation holds")
+            sf_set = self.model.geo.sf_set(line)
+            row = [(hex(self.model.geo.sf_line(sf_set, e.tag)), hex(e.presence), e.unique, e.nru) if e.valid else "-"
+                   for e in self.model.sf.row(sf_set)]
+            ram = ""
+            try:
+                import hnf_common
+                if hnf_common.ARRAY_PATHS is not None:
+                    rows = hnf_common.read_rows(self.env, "sf", [sf_set])[sf_set]
+                    ram = "; the RAM row is " + str([
+                        (hex(self.model.geo.sf_line(sf_set, e[1])), hex(e[2]), e[3], e[4]) if e[0] else "-"
+                        for e in rows])
+            except (AttributeError, KeyError, IndexError, TypeError):
+                ram = "; the RAM row could not be read"
+            self.fail(f"{what} for line {line:#x}, which no request or back-invalidation holds; the model's "
+                      f"SF set {sf_set:#x} is {row}{ram}")
         return txn
 
     def _repair_victim(self, line):
