@@ -2,10 +2,11 @@
 
 import cocotb
 
+import hnf_common
 from hnf_common import finish, start
 
 
-async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4, lines_per_set=20):
+async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4, lines_per_set=20, check_every=0):
     env = await start(dut, dmt=dmt, dct=dct)
     env.rng.seed(seed)
     env.set_backpressure(withhold=withhold, gap=gap)
@@ -44,6 +45,12 @@ async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4
                        qos=rng.randrange(16),
                        excl=1 if rng.random() < 0.1 else 0)
             issued += 1
+            if check_every and issued % check_every == 0 and hnf_common.ARRAY_PATHS is not None:
+                # Bursts: drain, then compare every set the model holds with the RAMs
+                await env.drain()
+                mismatches = hnf_common.compare_arrays(env)
+                if mismatches:
+                    raise AssertionError(f"after {issued} requests: " + "; ".join(mismatches[:3]))
         await env.wait_cycles(rng.randrange(0, 3))
     await finish(env, limit=100_000)
     env.log.info(f"seed {seed}: {issued} requests, {env.scoreboard.retries} retries, "
@@ -54,6 +61,12 @@ async def random_traffic(dut, seed, requests, dmt, dct, withhold, gap, sf_sets=4
 async def seed_5_spread_lines_backpressure(dut):
     """Lines spread over the whole snoop filter, so no set fills up."""
     await random_traffic(dut, 5, 1500, dmt=True, dct=True, withhold=0.3, gap=0.2, sf_sets=0)
+
+
+@cocotb.test()
+async def seed_6_bursts_checked(dut):
+    """Traffic in bursts of 20 requests, with the SLC and SF compared after each burst."""
+    await random_traffic(dut, 3, 600, dmt=False, dct=False, withhold=0.2, gap=0.1, sf_sets=2, check_every=20)
 
 
 @cocotb.test()
