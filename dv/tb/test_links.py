@@ -108,9 +108,16 @@ async def reset_alone_in_mid_traffic(dut):
     await reset_node(env, cycles=6)
     await apb
     await refuse
+    # Problems of the first cycles are collected, so that the link checks after them still run
+    problems = []
     ready, data = seen["ready"], seen["data"]
-    expect(ready.is_resolvable and int(ready) == 1, "no pready in the access cycle of the first APB transfer")
-    expect(data.is_resolvable and int(data) == env.regs.SHN_ID_VALUE, f"ID read {data} after reset")
+    if not (ready.is_resolvable and int(ready) == 1):
+        problems.append("no pready in the access cycle of the first APB transfer after reset")
+    elif not (data.is_resolvable and int(data) == env.regs.SHN_ID_VALUE):
+        problems.append(f"ID read {data} in the first APB transfer after reset")
+    if sent["txact_low"]:
+        problems.append(f"{sent['txact_low']} sender-active low in the first cycle after reset, all high "
+                        f"{sent['txact_late']} cycles later")
 
     cycles = await env.wait_link_up()
     env.log.info(f"inbound links up {cycles} cycles after reset; flits driven while down at cycle {sent['cycle']}")
@@ -127,8 +134,10 @@ async def reset_alone_in_mid_traffic(dut):
     regs = env.regs
     status = await env.apb.read(regs.SHN_ERR_STATUS(regs.SHN_ERR_PROTOCOL))
     info = await env.apb.read(regs.SHN_ERR_INFO(regs.SHN_ERR_PROTOCOL))
-    expect(status & regs.SHN_ERR_STATUS_VALID, "no protocol-error record for flits sent while link-up was low")
-    expect(info & 0xF == regs.SHN_PERR_LINK_OVERFLOW, f"protocol-error code {info & 0xF}, expected 5")
+    if not status & regs.SHN_ERR_STATUS_VALID:
+        problems.append("no protocol-error record for the flits sent while link-up was low")
+    elif info & 0xF != regs.SHN_PERR_LINK_OVERFLOW:
+        problems.append(f"protocol-error code {info & 0xF} for the flits sent while link-up was low, expected 5")
 
     await env.configure()
     env.store.lines.clear()
@@ -142,8 +151,7 @@ async def reset_alone_in_mid_traffic(dut):
     await env.wait_done(burst, limit=20_000)
     env.set_backpressure()
     await finish(env)
-    expect(not sent["txact_low"], f"{sent['txact_low']} sender-active low in the first cycle after reset; "
-           f"all high {sent['txact_late']} cycles later")
+    expect(not problems, "; ".join(problems))
 
 
 @cocotb.test()

@@ -5,7 +5,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from hnf_accept import (clock_enables, lines_in_group, model_flush_group, model_power_up_group, ram_states,
                         set_off_req, slc_set_lines, wait_group_state, waygroup_status)
-from hnf_common import ST_UC, expect, finish, read, start
+from hnf_common import ST_UC, expect, finish, read, read_rows, start
 from hnf_flits import P
 
 ON = P["PWR_ON"]
@@ -182,7 +182,6 @@ async def power_down(env, group, mask=None):
 
 
 def expect_group_invalid_in_rams(env, group, sets):
-    from hnf_common import read_rows
     rows = read_rows(env, "slc", sets)
     for set_index, row in rows.items():
         expect(row is not None, f"SLC set {set_index:#x} unreadable")
@@ -304,4 +303,38 @@ async def power_down_while_line_buffers_busy(dut):
     cycles = await wait_group_state(env, 2, off=1, limit=50_000)
     env.log.info(f"group 2 OFF {cycles} cycles after the acknowledgements were released")
     expect_group_invalid_in_rams(env, 2, sets)
+    await finish(env)
+
+
+@cocotb.test()
+async def empty_way_group_down_and_up(dut):
+    """Group 3 holds no line: it goes OFF after the walk, takes no fill while OFF, and after power-up
+    opens with every way invalid and takes fills again."""
+    env = await start(dut)
+    slc_set = 0x4D2
+    await power_down(env, 3)
+    cycles = await wait_group_state(env, 3, off=1, limit=50_000)
+    env.log.info(f"empty group 3 OFF {cycles} cycles after OFF_REQ")
+    expect(ram_states(dut)[3] == OFF, f"sram_pwr_o group 3 is {ram_states(dut)[3]} with OFF[3] set")
+    lines = await place_lines(env, slc_set, 14, dirty=False)
+    env.scoreboard.apply_pending()
+    expect_group_invalid_in_rams(env, 3, [slc_set])
+
+    await set_off_req(env, 0)
+    await env.wait_cycles(2)
+    expect(ram_states(dut)[3] == ON, f"sram_pwr_o group 3 is {ram_states(dut)[3]} after OFF_REQ cleared")
+    cycles = await wait_group_state(env, 3, off=0, limit=50_000)
+    model_power_up_group(env, 3)
+    env.log.info(f"group 3 open {cycles} cycles after OFF_REQ cleared (PWR_UP_DELAY 64)")
+    expect(cycles >= 0x40 - 8, f"group 3 opened after {cycles} cycles, before PWR_UP_DELAY (64)")
+    extra = slc_set_lines(env, slc_set, 2, tag_base=0x6100)
+    for index, addr in enumerate(extra):
+        agent = env.requesters[20 + index]
+        await read(env, agent.nid, "ReadShared", addr)
+        await env.wait_done([agent.request("WriteEvictFull", addr)], limit=3_000)
+    await env.drain()
+    env.scoreboard.apply_pending()
+    rows = read_rows(env, "slc", [slc_set])
+    expect(sum(1 for way in range(12, 16) if rows[slc_set][way][0]) >= 2,
+           f"no fill landed in group 3 after power-up: {rows[slc_set]} ({len(lines)} lines placed before)")
     await finish(env)
