@@ -239,6 +239,11 @@ async def reset_node(env, cycles=6):
     for node in env.memory:
         node.reset()
     env.scoreboard.reset()
+    # The scoreboard's reset keeps completing passes and expected memory writes from before the
+    # reset, which would land in the fresh model afterwards, so they are dropped here as well.
+    env.scoreboard.pending.clear()
+    env.scoreboard.write_log.clear()
+    env.scoreboard.writes_in_memory.clear()
     env.model.reset_arrays()
     env.config.dmt_en = True
     env.config.dct_en = True
