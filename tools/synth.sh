@@ -17,9 +17,13 @@ source "$(find "$out/objects" -name vars.sh)"
 set -u
 
 export SYNTH_GATESYN_TCL="$root/tools/synth.tcl"
+export SYNTH_GATESYN_STAGES="$out/stages"
 export NUM_CORES=$(nproc)
 mkdir -p "$RESULTS_DIR" "$REPORTS_DIR" "$LOG_DIR"
 
 gatesyn --run-record "$REPORTS_DIR/synth.run.json" --orfs -o "$out/netlist.v" 2>&1 |
   tee "$LOG_DIR/synth.log"
-echo "netlist: $out/netlist.v, reports: $REPORTS_DIR"
+
+# Reference of the same sources and settings, for the equivalence check
+gatesyn --orfs -ref "$out/ref.v" > "$LOG_DIR/ref.log" 2>&1 || { cat "$LOG_DIR/ref.log"; exit 1; }
+echo "netlist: $out/netlist.v, reference: $out/ref.v, reports: $REPORTS_DIR"

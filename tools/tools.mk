@@ -20,3 +20,10 @@ ELAB_WAIVED := SV-258
 
 synth_run = tools/synth.sh $(1) full $(FILELIST)
 pnr_run = tools/pnr.sh $(1) $(FILELIST)
+
+# Equivalence with eqcheck: the synthesized netlist against its reference, then the routed
+# netlist of the layout against the reference of the reduced build, where the layout has run
+routed_netlist = $(1)/flow/results/asap7/shn_hnf/base/6_final.v
+eq_run = tools/eq.sh $(1)/synth $(2) && \
+  if [[ -f $(call routed_netlist,$(3)) ]]; then tools/eq.sh $(1)/routed $(3)/synth $(call routed_netlist,$(3)); \
+  else echo "routed netlist: not checked, $(call routed_netlist,$(3)) does not exist (make pnr)"; fi
