@@ -197,7 +197,8 @@ async def wait_group_state(env, group, off, limit=200_000, poll=16):
         if ((status_off >> group) & 1) == off and not (busy >> group) & 1:
             return env.cycle - start
         expect(env.cycle - start < limit, f"way group {group} not {'OFF' if off else 'on'} after {limit} "
-               f"cycles (OFF {status_off:#x}, BUSY {busy:#x})")
+               f"cycles (OFF {status_off:#x}, BUSY {busy:#x}); {env.scoreboard.memory_writes_seen} memory "
+               f"writes so far, {len(env.scoreboard.write_log)} expected writes not seen")
         await env.wait_cycles(poll)
 
 
