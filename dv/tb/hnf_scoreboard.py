@@ -63,6 +63,10 @@ class Scoreboard:
         self.retry_entries = {}
         self.starve_thresh = STARVE_THRESH_RESET
         self.presumed = []
+        # A node reset loses every pass still due and every write-back not yet sent
+        self.pending.clear()
+        self.write_log.clear()
+        self.writes_in_memory.clear()
 
     # Arrival order
     def request_sent(self, txn, cycle):
