@@ -1,7 +1,7 @@
 """Link-up across a reset of the node alone in mid-traffic: drop, flits refused, full credits, recount."""
 
 import cocotb
-from cocotb.triggers import Edge, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from hnf_accept import reset_node
 from hnf_common import expect, finish, start
@@ -33,7 +33,7 @@ async def apb_first_cycle(env, seen):
     """An APB read whose setup cycle is the first cycle after rst_ni rises."""
     dut = env.dut
     while True:
-        await Edge(dut.rst_ni)
+        await dut.rst_ni.value_change
         if int(dut.rst_ni.value) == 1:
             break
     # The first whole cycle after the release starts at the next rising edge
@@ -55,7 +55,7 @@ async def refused_flits(env, sent):
     """A request and a CompAck driven while link-up is still low after the reset."""
     dut = env.dut
     while True:
-        await Edge(dut.rst_ni)
+        await dut.rst_ni.value_change
         if int(dut.rst_ni.value) == 1:
             break
     await FallingEdge(dut.clk_i)
