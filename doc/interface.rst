@@ -1774,11 +1774,14 @@ and every inbound link-up rise, and each inbound channel returns its 8 credits, 
 The first request can therefore arrive a few cycles after link-up rises. Data-array and
 line-buffer contents are not initialized and are never read before they are written.
 
-The APB port works from the first cycle after reset: a transfer whose setup cycle is the first
-cycle after ``rst_ni`` rises completes in its access cycle without wait states, with the
-register's reset value for a read. An inbound flit sent in the first cycle after reset is dropped,
-because link-up is still low (code 5). On an outbound channel the node sends nothing until the
-receiver's link-up is high and it has credits.
+Inside the node ``rst_ni`` passes through a two-stage synchronizer, so reset ends at the second
+rising edge of ``clk_i`` after ``rst_ni`` rises, and the first cycle after reset is the cycle that
+starts at that edge. The APB port works from that cycle: a transfer whose setup cycle is the first
+cycle after reset completes in its access cycle without wait states, with the register's reset
+value for a read. An inbound flit sent in the first cycle after reset is dropped, because link-up
+is still low, and recorded (code 5). Every ``<ch>_txact_o`` rises at the edge that ends the first
+cycle after reset. On an outbound channel the node sends nothing until the receiver's link-up is
+high and it has credits.
 
 A reset in mid-traffic loses every transaction, the SLC contents (dirty lines included), the SF,
 the monitors and the records. The link partners see link-up fall, forget their credits and

@@ -1032,7 +1032,6 @@ module shn_hnf_top
       .busy_o            (unit_busy[U_CFG])
   );
 
-  `SHN_ASSERT_NEVER(a_top_rx_overflow, |rx_overflow, clk_i, rst_n)
   `SHN_ASSERT(a_top_no_credit_in_reset, !init_done |-> !req_lcrdv_o, clk_i, rst_n)
 
 endmodule

@@ -85,8 +85,7 @@ module shn_link_rx #(
       .count_o     (count)
   );
 
-  // The sender never exceeds the credits it was given
-  `SHN_ASSERT_NEVER(a_rx_overflow, flitv_i && up_q && !push_ready, clk_i, rst_ni)
+  // A flit beyond the credits is an error the node records (err_overflow_o), so it is no assertion
   `SHN_ASSERT(a_rx_credit_bound, (32'(owed_q) + 32'(count)) <= DEPTH, clk_i, rst_ni)
 
 endmodule

@@ -126,6 +126,7 @@ class HnfEnv:
             link.valid_q = 0
             link.pend_q = 0
         for link in self.outbound:
+            link.enabled = False
             link.set_up(False)
             link.lnkup.value = 0
             link.up_q = False
@@ -148,7 +149,7 @@ class HnfEnv:
         self.dut.rst_ni.value = 1
         self.in_reset = False
         for link in self.outbound:
-            link.set_up(True)
+            link.enabled = True
 
     async def wait_link_up(self, limit=20_000):
         start = self.cycle

@@ -113,6 +113,8 @@ class Outbound:
         self.pools = pools
         self.has_credits = has_credits
         self.lnkup = getattr(dut, f"{prefix}_lnkup_i")
+        self.txact = getattr(dut, f"{prefix}_txact_o")
+        self.enabled = False
         self.lcrdv = getattr(dut, f"{prefix}_lcrdv_i") if has_credits else None
         self.flitpend = getattr(dut, f"{prefix}_flitpend_o")
         self.flitv = getattr(dut, f"{prefix}_flitv_o")
@@ -146,6 +148,13 @@ class Outbound:
             self.initial = [self.depth] * self.pools
 
     def sample(self, cycle):
+        # The receiver follows the node's sender-active: link-up drops with it, and rises again
+        # with a full set of credits only once the node is out of reset
+        active = value_of(self.txact) == 1
+        if self.up and not active:
+            self.set_up(False)
+        elif not self.up and active and self.enabled:
+            self.set_up(True)
         valid = value_of(self.flitv)
         pending = value_of(self.flitpend)
         if valid is None:

@@ -30,13 +30,14 @@ async def mid_traffic(env, cycles=150):
 
 
 async def apb_first_cycle(env, seen):
-    """An APB read whose setup cycle is the first cycle after rst_ni rises."""
+    """An APB read whose setup cycle is the first cycle after reset."""
     dut = env.dut
     while True:
         await dut.rst_ni.value_change
         if int(dut.rst_ni.value) == 1:
             break
-    # The first whole cycle after the release starts at the next rising edge
+    # Reset ends at the second rising edge after rst_ni rises (Reset)
+    await RisingEdge(dut.clk_i)
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 1
     dut.penable_i.value = 0
@@ -58,11 +59,12 @@ async def refused_flits(env, sent):
         await dut.rst_ni.value_change
         if int(dut.rst_ni.value) == 1:
             break
+    # The first cycle after reset starts at the second rising edge after rst_ni rises (Reset)
+    await RisingEdge(dut.clk_i)
+    await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
     expect(int(dut.req_lnkup_o.value) == 0 and int(dut.rsp_in_lnkup_o.value) == 0,
            "link-up already high in the first cycle after reset")
-    low = [name for name in OUTBOUND if getattr(dut.u_dut, f"{name}_txact_o").value != 1]
-    sent["txact_low"] = low
     request = REQ.pack(tgt_id=env.node_id, src_id=5, txn_id=9, opcode=REQ_OP["ReadShared"], size=6,
                        addr=0x77_0000 << 6, allow_retry=1, exp_comp_ack=1)
     ack = RSP.pack(tgt_id=env.node_id, src_id=5, txn_id=3, opcode=RSP_OP["CompAck"])
@@ -75,6 +77,11 @@ async def refused_flits(env, sent):
         getattr(dut, f"{name}_flitpend_i").value = 0
         getattr(dut, f"{name}_flitv_i").value = 0
     sent["cycle"] = env.cycle
+    # Sender-active rises at the edge that ends the first cycle after reset
+    await ReadOnly()
+    low = [name for name in OUTBOUND if getattr(dut.u_dut, f"{name}_txact_o").value != 1]
+    sent["txact_low"] = low
+    await RisingEdge(dut.clk_i)
     for late in range(1, 40):
         if all(getattr(dut.u_dut, f"{name}_txact_o").value == 1 for name in OUTBOUND):
             break
@@ -116,7 +123,7 @@ async def reset_alone_in_mid_traffic(dut):
     elif not (data.is_resolvable and int(data) == env.regs.SHN_ID_VALUE):
         problems.append(f"ID read {data} in the first APB transfer after reset")
     if sent["txact_low"]:
-        problems.append(f"{sent['txact_low']} sender-active low in the first cycle after reset, all high "
+        problems.append(f"{sent['txact_low']} sender-active low after the first cycle after reset, all high "
                         f"{sent['txact_late']} cycles later")
 
     cycles = await env.wait_link_up()

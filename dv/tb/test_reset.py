@@ -44,9 +44,11 @@ async def apb_in_first_cycle_after_reset(dut):
     dut.rst_ni.value = 0
     env.in_reset = True
     await env.wait_cycles(4)
-    # Release between edges; the setup cycle is the first whole cycle after it
+    # Release between edges; reset ends at the second rising edge after it (Reset), and the
+    # setup cycle is the cycle that starts there
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 1
     dut.penable_i.value = 0
