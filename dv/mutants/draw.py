@@ -98,8 +98,9 @@ def swap_mux_arms(line: str) -> str | None:
 
 def stuck_at(line: str) -> str | None:
     match = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]:]+\s*(?:<=|=)\s*)([^;]+);", line)
-    # An enum constant has no '0, so such a line would not build
-    if not match or match.group(2).strip() == "'0" or re.fullmatch(r"[A-Z][A-Z0-9_]*", match.group(2).strip()):
+    # An enum constant has no '0, so such a line would not build; a zero already there is no fault
+    zero = re.fullmatch(r"(\d+'[bdh]0+|'0|0)", match.group(2).strip()) if match else None
+    if not match or zero or re.fullmatch(r"[A-Z][A-Z0-9_]*", match.group(2).strip()):
         return None
     return f"{match.group(1)}'0;{line[match.end():]}"
 

@@ -15,7 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 from draw import COLUMNS, read_table  # noqa: E402
 
-COPIED = ["Makefile", "rtl", "dv", "tools"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "include"]
 TIMEOUT_CODES = (124, 137)
 HAND_STATUSES = ("waived", "equivalent")
 MAX_WAIVED = 2
@@ -146,7 +146,8 @@ def main() -> int:
         hand = row["status"].startswith(HAND_STATUSES)
         waived += row["status"].startswith("waived")
         counts[outcome] = counts.get(outcome, 0) + 1
-        if outcome == "survived" and not hand or outcome.startswith(("baseline", "no-test")):
+        # A time-out or a build failure is no kill
+        if outcome in ("survived", "timeout", "no-build") and not hand or outcome.startswith(("baseline", "no-test")):
             failed = True
         print(f"{row['id']:5} {outcome:18} {row['file']}:{row['line']}  {row['test']}")
         lines.append("\t".join([row["id"], outcome, row["status"], row["test"]]))

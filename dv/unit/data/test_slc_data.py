@@ -308,7 +308,10 @@ async def test_random_mix(dut):
     seen_dones = len(bench.dones)
     issued = 0
     total = 300
+    # Cycle watchdog: the mix finishes in a few thousand cycles
+    deadline = bench.cycle + 50_000
     while issued < total or inflight:
+        assert bench.cycle < deadline, f"watchdog: {len(inflight)} commands open at cycle {bench.cycle}"
         while len(bench.dones) > seen_dones:
             done = bench.dones[seen_dones]
             seen_dones += 1

@@ -405,7 +405,12 @@ async def test_inbound(dut):
                      dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=14, data_id=1, be=ALL_BE,
                           data=random.getrandbits(256), poison=0b0010, resp=1),
                      dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=15, data_id=0, be=ALL_BE,
-                          data=random.getrandbits(256), poison=0)]
+                          data=random.getrandbits(256), poison=0),
+                     # Write data for a transaction ID that names no tracker is dropped whole
+                     dict(opcode=P["DAT_COPY_BACK_WR"], txn_id=N_TRK + 12, data_id=0, be=ALL_BE,
+                          data=random.getrandbits(256), poison=0, resp=3),
+                     dict(opcode=P["DAT_COPY_BACK_WR"], txn_id=N_TRK + 12, data_id=1, be=ALL_BE,
+                          data=random.getrandbits(256), poison=0, resp=3)]
     await bench.drain()
     ev0 = [e for _, e in bench.events[0]]
     assert [(e["trk"], e["ev"]) for e in ev0] == [(5, P["EV_COMP_ACK"])], ev0
@@ -414,7 +419,7 @@ async def test_inbound(dut):
     assert ev1[0]["resp"] == 3 and ev1[0]["poison"] == 1
     assert [f["txn_id"] for f in bench.snp_rsp] == [9, 10]
     assert [(f["txn_id"], f["data_id"]) for f in bench.snp_dat] == [(14, 0), (14, 1)]
-    assert bench.proto_err == 3, bench.proto_err
+    assert bench.proto_err == 5, bench.proto_err
     for trk, beat in ((12, 0), (12, 1), (14, 0), (14, 1)):
         bench.rd_q[0].append(dict(lb=bench.trk_lb[trk], beat=beat))
     await bench.drain()
