@@ -1,0 +1,74 @@
+"""Inbound link buffer: link-up, the full set of credits, and flits beyond the credits."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+DEPTH = 8
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    dut.rst_ni.value = 0
+    dut.enable_i.value = 0
+    dut.flitpend_i.value = 0
+    dut.flitv_i.value = 0
+    dut.flit_i.value = 0
+    dut.out_ready_i.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+
+
+async def collect_credits(dut, limit=40):
+    """Cycles of link-up and the credits returned in them."""
+    credits = 0
+    for _ in range(limit):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        credits += int(dut.lcrdv_o.value)
+    return credits
+
+
+@cocotb.test()
+async def full_credits_after_link_up(dut):
+    await start(dut)
+    await FallingEdge(dut.clk_i)
+    assert int(dut.lnkup_o.value) == 0, "link-up high before enable"
+    assert await collect_credits(dut, 10) == 0, "credit returned before link-up"
+    await FallingEdge(dut.clk_i)
+    dut.enable_i.value = 1
+    credits = await collect_credits(dut)
+    assert credits == DEPTH, f"{credits} credits after link-up, expected {DEPTH}"
+    assert int(dut.lnkup_o.value) == 1
+
+
+@cocotb.test()
+async def flit_beyond_credits_is_dropped_and_flagged(dut):
+    """Eight flits fill the buffer; a ninth, sent without a credit, is flagged and not kept."""
+    await start(dut)
+    await FallingEdge(dut.clk_i)
+    dut.enable_i.value = 1
+    assert await collect_credits(dut) == DEPTH
+    errors = 0
+    for index in range(DEPTH + 1):
+        await FallingEdge(dut.clk_i)
+        dut.flitpend_i.value = 1
+        dut.flitv_i.value = 1
+        dut.flit_i.value = index & 1
+        await ReadOnly()
+        errors += int(dut.err_overflow_o.value)
+        if index < DEPTH:
+            assert int(dut.err_overflow_o.value) == 0, f"flit {index} within the credits flagged"
+    assert errors == 1, f"{errors} overflow flags for one flit beyond the credits"
+    await FallingEdge(dut.clk_i)
+    dut.flitv_i.value = 0
+    dut.flitpend_i.value = 0
+    dut.out_ready_i.value = 1
+    delivered = 0
+    for _ in range(20):
+        await ReadOnly()
+        delivered += int(dut.out_valid_o.value)
+        await RisingEdge(dut.clk_i)
+    assert delivered == DEPTH, f"{delivered} flits delivered, expected the {DEPTH} sent with credits"
