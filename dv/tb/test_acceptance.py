@@ -174,7 +174,7 @@ async def clock_enables_low_when_idle(dut):
 
 
 class MixSource:
-    """Requests of a chosen mix on legal cache states, reads hitting hot SLC lines at the hit target."""
+    """Requests of a chosen mix on legal cache states, with reads hitting lines kept in the SLC."""
 
     def __init__(self, env, mix, hot):
         self.env = env
@@ -185,9 +185,7 @@ class MixSource:
         self.counts = {name: 0 for name in BUDGET_MIX}
         self.fallbacks = 0
 
-    def read_line(self):
-        if self.rng.random() < HIT_TARGET:
-            return self.rng.choice(self.hot)
+    def cold_line(self):
         return self.rng.getrandbits(36) << 6 | 1 << 44
 
     def held(self, agent, states):
@@ -211,11 +209,19 @@ class MixSource:
     def _issue(self, name, agent):
         rng = self.rng
         if name in READS:
+            # ReadUnique, a fifth of the reads, goes to new lines and misses, because an SLC hit would
+            # take the line out of the SLC. The other reads go to lines kept in the SLC and hit, which
+            # gives the 80% hit ratio. A cluster first drops its clean copy, as clusters may.
+            if name == "ReadUnique":
+                return agent.read(name, self.cold_line())
             if name == "ReadOnce":
                 agent = self.env.requesters[rng.choice(IO_REQUESTERS)]
             for _ in range(4):
-                addr = self.read_line()
-                if agent.state(addr >> 6) == ST_I and not open_on_line(agent, addr >> 6):
+                addr = rng.choice(self.hot)
+                if open_on_line(agent, addr >> 6):
+                    continue
+                agent.drop_clean(addr >> 6)
+                if agent.state(addr >> 6) == ST_I:
                     return agent.read(name, addr)
             return None
         if name == "WriteBackFull":
@@ -234,11 +240,7 @@ class MixSource:
             addr = self.held(agent, (ST_SC,))
             return None if addr is None else agent.request(name, addr)
         if name == "MakeUnique":
-            for _ in range(4):
-                addr = rng.choice(self.hot)
-                if agent.state(addr >> 6) in (ST_I, ST_SC) and not open_on_line(agent, addr >> 6):
-                    return agent.request(name, addr, data=rng.getrandbits(512))
-            return None
+            return agent.request(name, self.cold_line(), data=rng.getrandbits(512))
         io = self.env.requesters[rng.choice(IO_REQUESTERS)]
         addr = rng.choice(self.hot)
         if open_on_line(io, addr >> 6):
@@ -271,8 +273,6 @@ async def random_rate(env, mix, requests, label):
                 outstanding += 1
         stalled = stalled + 1 if len(env.req_link.queue) == 0 else stalled
         await RisingEdge(env.clock)
-    await finish(env, limit=200_000)
-
     first, last = log.sent[0], log.sent[-1]
     accepted = len(log.sent) - log.retried
     rate = accepted / (last - first + 1)
@@ -284,8 +284,9 @@ async def random_rate(env, mix, requests, label):
                  f"({log.retried} retries, REQ queue empty in {stalled} cycles), SLC read hit ratio "
                  f"{hit_ratio:.3f}, target {RATE_TARGET} a cycle; "
                  f"{made_by('test_acceptance.py::' + label)}")
-    expect(0.75 <= hit_ratio <= 0.85, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
+    expect(abs(hit_ratio - HIT_TARGET) <= 0.05, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
            f"figure is not at the requirement's conditions")
+    await finish(env, limit=200_000)
     expect(rate >= RATE_TARGET, f"{rate:.3f} requests accepted a cycle, target {RATE_TARGET}")
 
 
