@@ -286,8 +286,14 @@ async def random_rate(env, mix, requests, label):
                  f"{made_by('test_acceptance.py::' + label)}")
     expect(abs(hit_ratio - HIT_TARGET) <= 0.05, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
            f"figure is not at the requirement's conditions")
-    await finish(env, limit=200_000)
-    expect(rate >= RATE_TARGET, f"{rate:.3f} requests accepted a cycle, target {RATE_TARGET}")
+    problems = []
+    if rate < RATE_TARGET:
+        problems.append(f"{rate:.3f} requests accepted a cycle, target {RATE_TARGET}")
+    try:
+        await finish(env, limit=200_000)
+    except AssertionError as error:
+        problems.append(f"end-of-test check: {error}")
+    expect(not problems, "; ".join(problems))
 
 
 @cocotb.test()
