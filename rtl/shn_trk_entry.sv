@@ -236,7 +236,9 @@ module shn_trk_entry
             d.mem_pend = 1'b1;
             d.mem_kind = MEM_WRITE;
           end else begin
-            d.lb_free = q.lb_valid;
+            // A fallback read to the node or a response from the buffer may still need it
+            d.lb_free = q.lb_valid && !((q.mem_pend || q.mem_wait) && q.mem_kind == MEM_READ_NODE)
+                      && !(q.rsp_pend || q.rsp_wait);
           end
         end else begin
           d.fallback = res_i.dsrc_fallback;
@@ -405,7 +407,8 @@ module shn_trk_entry
           d.rsp_err  = d.resp_err;
         end
       endcase
-      if (dispatch_src inside {DSRC_LB, DSRC_SNOOP}) begin
+      // A fallback read to the node reuses the snoop's buffer, so it must not be freed
+      if (dispatch_src inside {DSRC_LB, DSRC_SNOOP, DSRC_MEM_NODE}) begin
         d.lb_free = 1'b0;
       end
     end
