@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 requirements and the plan. They worked concrete cases through it and recomputed its budgets, and
 every finding below comes with the case that fails. Rows 1 to 12 are from the first review of the
 plan, rows 13 to 16 from a second review of the plan as fixed. No requirement was eased by any
-fix. Where the covering test is marked "not written yet" the name is the one it will have.
+fix. A row that names no passing test says so.
 
 .. list-table::
    :header-rows: 1
@@ -24,14 +24,18 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
        and the pass replays on a match. Replays go oldest first.
      - ``dv/unit/pipe/test_tag_pipe.py::set_lock_livelock``,
        ``dv/tb/test_back_invalidation.py::two_misses_in_one_full_set`` (SF),
-       ``dv/tb/test_review.py::test_slc_set_livelock`` (SLC, not written yet)
+       ``dv/tb/test_murphi_cases.py::murphi_pipe_victim_replay_livelock``, ``make model``. The
+       livelock came back at the top level under random traffic (two passes replaying on each
+       other's victim); passes that replay on a busy victim now go after first passes, and
+       ``dv/tb/test_random_reads.py`` covers it.
    * - 2
      - A way-group flush meets a hit that holds a dirty way of the closing group (DAT-out credits
        at zero), skips it, and the group goes OFF with a valid dirty tag.
      - data corruption
      - A flush pass that finds a locked way of its group replays the set. OFF only after every
        set was flushed whole.
-     - ``dv/tb/test_power.py::test_flush_meets_locked_dirty_way`` (not written yet)
+     - ``dv/unit/power/test_power_ctrl.py`` (re-walks until every set is flushed whole). A
+       top-level test with a locked dirty way is not written yet.
    * - 3
      - WriteBackFull X evicts dirty SLC line V. Before V's data reaches the write-back queue, a
        ReadShared V misses SLC and SF and reads stale memory by DMT. A WriteUniqueFull V could
@@ -39,7 +43,9 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
      - data corruption
      - The write-back queue entry is allocated at the deciding pass. Every pass searches the queue
        and a matching request waits.
-     - ``dv/tb/test_review.py::test_read_behind_write_back`` (not written yet)
+     - ``dv/unit/pipe/test_tag_pipe.py`` and ``dv/unit/poc/test_poc_order.py::replay_waits_for_write_back_release``
+       (a pass that finds its line in the queue waits), ``dv/unit/mem/test_mem_if.py::write_back_queue``.
+       A top-level test is not written yet, because copy-backs that evict are not complete.
    * - 4
      - The node accepts the Q-channel request while the mesh holds link credits or a requester
        holds a PCrdGrant. A flit then lands in a gated buffer and is lost.
@@ -47,7 +53,9 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
      - Held trackers count as busy. Receive buffers and credit logic are outside the unit clock
        gates, so a flit that arrives is kept and raises active. The sender holds its flits and
        raises flit-pending while the node is stopped.
-     - ``dv/tb/test_power.py::test_qchannel_deny_and_wake`` (not written yet)
+     - ``dv/tb/test_qchannel.py::accept_when_idle_and_wake_by_flit_pending``,
+       ``dv/tb/test_power.py::qchannel_deny_while_tracker_busy``,
+       ``dv/tb/test_power.py::qactive_follows_flit_pending``
    * - 5
      - A freed reserved tracker is granted by QoS to a retried read. Four reads fill the reserved
        pool, each needs a back-invalidation that only the reserved pool could serve, and
@@ -65,8 +73,9 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
      - stale data
      - The deciding pass writes the final SF state with the unique flag exactly as granted.
        Inclusion is stated as SF plus outstanding snoop targets.
-     - ``dv/tb/test_review.py::test_clean_unique_among_sharers`` (not written yet), Murphi
-       messages model
+     - ``make formal`` (``dv/formal/shn_inclusion.sby``: every decision keeps other holders
+       unless it invalidates them), ``make model`` (messages model). A top-level CleanUnique test
+       is not written yet, because the tracker has no CleanUnique flow yet.
    * - 7
      - ReadUnique from B with A and C sharing under DCT. A forwards UC data to B, B writes, while
        C's invalidating snoop is still queued and C reads the old value. A forwarding snoop to
@@ -74,8 +83,8 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
      - coherence violation
      - DCT only when the SF shows a single unique holder, which is then the only target.
        Otherwise invalidate first and take the data from the SLC or memory.
-     - ``dv/tb/test_review.py::test_read_unique_among_sharers_with_dct`` (not written yet),
-       Murphi messages model
+     - ``dv/tb/test_more_reads.py::read_unique_from_sharers_and_owner``, ``make model``
+       (messages model with DCT)
    * - 8
      - Tag and SF arrays as 1R1W need 720 small macros with wide muxes, and one single-port RAM
        cannot take a read and a write for 0.95 passes a cycle.
@@ -97,21 +106,23 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
        (0.87 requests a cycle at half of them finding a holder).
      - target missed
      - As 6: the final SF state is written at the deciding pass, so no narrowing pass exists.
-     - ``dv/tb/test_throughput.py::test_random_mix_rate`` (not written yet)
+     - ``dv/tb/test_acceptance.py::random_mix_rate``, which fails today (see the known issues
+       in the README)
    * - 11
      - One 1R1W line-buffer RAM needs about 0.9 writes and 0.8 reads a cycle before snoop and
        memory data are counted.
      - target at risk
      - Two 1R1W banks, one per beat, for two reads and two writes a cycle.
      - ``dv/unit/dbuf/test_data_buf.py::test_concurrent_traffic``,
-       ``dv/tb/test_throughput.py::test_streaming_hits`` (not written yet)
+       ``dv/tb/test_acceptance.py::streaming_hit_reads``
    * - 12
      - A patrol scrub step keeps the pipeline and data array enabled past 32 idle cycles, and a
        Q-channel that denies while scrubbing is enabled never accepts.
      - target missed
      - Scrub timer in the always-on part, paused while stopped. A scrub step counts as activity.
        The Q-channel denies only while a step is in flight.
-     - ``dv/tb/test_power.py::test_clock_enables_with_scrub`` (not written yet)
+     - Not covered. The scrub timer still runs on the data array's gated clock, so an idle node
+       does no patrol scrubbing (a known issue in the README). No test is written yet.
    * - 13
      - Write-back queue entries and line buffers wait on each other forever: every queue entry
        waits for a line buffer to move its data, and every line buffer belongs to a pass waiting
@@ -119,21 +130,26 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
      - deadlock
      - A pass, a flush pass included, takes a write-back queue entry only when a line buffer for
        that data is already allocated.
-     - ``dv/tb/test_review.py::test_write_back_queue_and_buffers_full`` (not written yet)
+     - ``dv/tb/test_corner_cases.py::write_back_queue_and_line_buffers_full``, which fails today
+       on SLC contents (see the known issues), ``dv/unit/pipe/test_tag_pipe.py`` (no queue entry
+       without a line buffer)
    * - 14
      - Quiescence is accepted while outbound credits are still due, so a credit returns to a
        stopped node and the counts of the two link ends no longer agree.
      - lost message
      - Also deny until the write-back queue is empty and every outbound credit counter is back at
        its full value.
-     - ``dv/tb/test_power.py::test_qchannel_waits_for_credits`` (not written yet)
+     - ``dv/tb/test_power.py::qchannel_deny_while_credit_owed``,
+       ``dv/tb/test_power.py::qchannel_deny_while_write_back_queued``
    * - 15
      - A way group is switched OFF before its flushed dirty data has left the RAM, so the
        write-back reads a powered-down way.
      - data corruption
      - OFF only when, in addition, no write-back queue entry still has its data in the group and
        no data-array operation on the group is pending.
-     - ``dv/tb/test_power.py::test_power_down_during_miss_fill`` (not written yet)
+     - ``dv/tb/test_power.py::power_down_during_miss_fill`` and
+       ``power_down_while_line_buffers_busy``, which fail today because a flush cannot write back
+       a dirty line yet (see the known issues)
    * - 16
      - A reset of the node in mid-traffic leaves the two ends of a link with different credit
        counts.
@@ -141,5 +157,6 @@ fix. Where the covering test is marked "not written yet" the name is the one it 
      - A link-up signal per channel that drops asynchronously with reset. While it is low the
        sender sends nothing and both ends discard their credits. The receiver issues a full set
        after it rises.
-     - ``dv/formal/shn_credit.sby`` (credit conservation across resets of both ends),
-       ``dv/tb/test_reset.py::reset_in_mid_traffic``
+     - ``make formal`` (``dv/formal/shn_credit.sby``: credit conservation across resets),
+       ``dv/tb/test_links.py::reset_alone_in_mid_traffic``,
+       ``dv/tb/test_reset.py::reset_in_mid_traffic``, ``dv/unit/links/test_link_rx.py``
