@@ -85,10 +85,11 @@ def apply(row: dict, tree: Path) -> bool:
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if not (index < len(lines) and lines[index].strip() == row["old"]):
+        # The line moved: take the copy of its text nearest to where it was drawn
         found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
+        if not found:
             return False
-        index = found[0]
+        index = min(found, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
