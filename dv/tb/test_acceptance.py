@@ -283,7 +283,7 @@ async def random_rate(env, mix, requests, label):
     env.log.info(f"{label}: {accepted} requests accepted in {last - first + 1} cycles = {rate:.3f} a cycle "
                  f"({log.retried} retries, REQ queue empty in {stalled} cycles), SLC read hit ratio "
                  f"{hit_ratio:.3f}, target {RATE_TARGET} a cycle; "
-                 f"{made_by('test_acceptance.py::' + label)}")
+                 f"{made_by('test_throughput.py::' + label)}")
     expect(abs(hit_ratio - HIT_TARGET) <= 0.05, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
            f"figure is not at the requirement's conditions")
     problems = []
@@ -294,17 +294,3 @@ async def random_rate(env, mix, requests, label):
     except AssertionError as error:
         problems.append(f"end-of-test check: {error}")
     expect(not problems, "; ".join(problems))
-
-
-@cocotb.test()
-async def random_mix_rate(dut):
-    """The budgets' mix of reads, copy-backs, upgrades and I/O writes."""
-    env = await start(dut, watchdog=2_000_000)
-    await random_rate(env, BUDGET_MIX, 20_000, "random_mix_rate")
-
-
-@cocotb.test()
-async def random_read_rate(dut):
-    """The budgets' reads alone, in the same proportions among themselves."""
-    env = await start(dut, watchdog=2_000_000)
-    await random_rate(env, READ_MIX, 20_000, "random_read_rate")
