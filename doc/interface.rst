@@ -1398,8 +1398,11 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    CompAck. The SLC does not keep the line. Decline: the node keeps the new line (keep dirty).
 6. The node sends Comp to R after T's answer.
 
-The SF entry stays T alone and unique after a decline, which the superset rule allows. A declined
-stash never loses data.
+After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
+it empty. Keeping T as the unique holder would be allowed by the superset rule alone, but the
+message model found that it lets a CleanUnique from T, queued behind the stash, be granted UC
+without data for a line T no longer holds (``dv/tests/cases/murphi_stash_decline_clean_unique.yaml``).
+A declined stash never loses data.
 
 Cache maintenance
 -----------------
