@@ -10,105 +10,105 @@ module shn_hnf_top
     parameter int unsigned DAT_OUT_CRD = 8,
     parameter int unsigned MEM_REQ_CRD = 8
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      test_en_i,
-    input  logic          [NID_W-1:0] node_id_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          test_en_i,
+    input  logic          [    NID_W-1:0] node_id_i,
     // Mesh REQ in
-    output logic                      req_lnkup_o,
-    input  logic                      req_flitpend_i,
-    input  logic                      req_flitv_i,
-    input  shn_req_flit_t             req_flit_i,
-    output logic                      req_lcrdv_o,
+    output logic                          req_lnkup_o,
+    input  logic                          req_flitpend_i,
+    input  logic                          req_flitv_i,
+    input  shn_req_flit_t                 req_flit_i,
+    output logic                          req_lcrdv_o,
     // Mesh RSP in
-    output logic                      rsp_in_lnkup_o,
-    input  logic                      rsp_in_flitpend_i,
-    input  logic                      rsp_in_flitv_i,
-    input  shn_rsp_flit_t             rsp_in_flit_i,
-    output logic                      rsp_in_lcrdv_o,
+    output logic                          rsp_in_lnkup_o,
+    input  logic                          rsp_in_flitpend_i,
+    input  logic                          rsp_in_flitv_i,
+    input  shn_rsp_flit_t                 rsp_in_flit_i,
+    output logic                          rsp_in_lcrdv_o,
     // Mesh DAT in
-    output logic                      dat_in_lnkup_o,
-    input  logic                      dat_in_flitpend_i,
-    input  logic                      dat_in_flitv_i,
-    input  shn_dat_flit_t             dat_in_flit_i,
-    output logic                      dat_in_lcrdv_o,
+    output logic                          dat_in_lnkup_o,
+    input  logic                          dat_in_flitpend_i,
+    input  logic                          dat_in_flitv_i,
+    input  shn_dat_flit_t                 dat_in_flit_i,
+    output logic                          dat_in_lcrdv_o,
     // Mesh RSP out
-    output logic                      rsp_out_txact_o,
-    input  logic                      rsp_out_lnkup_i,
-    input  logic                      rsp_out_lcrdv_i,
-    output logic                      rsp_out_flitpend_o,
-    output logic                      rsp_out_flitv_o,
-    output shn_rsp_flit_t             rsp_out_flit_o,
+    output logic                          rsp_out_txact_o,
+    input  logic                          rsp_out_lnkup_i,
+    input  logic                          rsp_out_lcrdv_i,
+    output logic                          rsp_out_flitpend_o,
+    output logic                          rsp_out_flitv_o,
+    output shn_rsp_flit_t                 rsp_out_flit_o,
     // Mesh SNP out
-    output logic                      snp_out_txact_o,
-    input  logic                      snp_out_lnkup_i,
-    input  logic                      snp_out_lcrdv_i,
-    output logic                      snp_out_flitpend_o,
-    output logic                      snp_out_flitv_o,
-    output shn_snp_flit_t             snp_out_flit_o,
+    output logic                          snp_out_txact_o,
+    input  logic                          snp_out_lnkup_i,
+    input  logic                          snp_out_lcrdv_i,
+    output logic                          snp_out_flitpend_o,
+    output logic                          snp_out_flitv_o,
+    output shn_snp_flit_t                 snp_out_flit_o,
     // Mesh DAT out
-    output logic                      dat_out_txact_o,
-    input  logic                      dat_out_lnkup_i,
-    input  logic                      dat_out_lcrdv_i,
-    output logic                      dat_out_flitpend_o,
-    output logic                      dat_out_flitv_o,
-    output shn_dat_flit_t             dat_out_flit_o,
+    output logic                          dat_out_txact_o,
+    input  logic                          dat_out_lnkup_i,
+    input  logic                          dat_out_lcrdv_i,
+    output logic                          dat_out_flitpend_o,
+    output logic                          dat_out_flitv_o,
+    output shn_dat_flit_t                 dat_out_flit_o,
     // Memory REQ out, one credit counter per memory node
-    output logic                      mem_req_txact_o,
-    input  logic                      mem_req_lnkup_i,
-    input  logic          [N_MEM-1:0] mem_req_lcrdv_i,
-    output logic                      mem_req_flitpend_o,
-    output logic                      mem_req_flitv_o,
-    output shn_req_flit_t             mem_req_flit_o,
+    output logic                          mem_req_txact_o,
+    input  logic                          mem_req_lnkup_i,
+    input  logic          [    N_MEM-1:0] mem_req_lcrdv_i,
+    output logic                          mem_req_flitpend_o,
+    output logic                          mem_req_flitv_o,
+    output shn_req_flit_t                 mem_req_flit_o,
     // Memory DAT out, covered by the write's REQ credit
-    output logic                      mem_dat_out_txact_o,
-    input  logic                      mem_dat_out_lnkup_i,
-    output logic                      mem_dat_out_flitpend_o,
-    output logic                      mem_dat_out_flitv_o,
-    output shn_dat_flit_t             mem_dat_out_flit_o,
+    output logic                          mem_dat_out_txact_o,
+    input  logic                          mem_dat_out_lnkup_i,
+    output logic                          mem_dat_out_flitpend_o,
+    output logic                          mem_dat_out_flitv_o,
+    output shn_dat_flit_t                 mem_dat_out_flit_o,
     // Memory RSP in
-    output logic                      mem_rsp_in_lnkup_o,
-    input  logic                      mem_rsp_in_flitpend_i,
-    input  logic                      mem_rsp_in_flitv_i,
-    input  shn_rsp_flit_t             mem_rsp_in_flit_i,
-    output logic                      mem_rsp_in_lcrdv_o,
+    output logic                          mem_rsp_in_lnkup_o,
+    input  logic                          mem_rsp_in_flitpend_i,
+    input  logic                          mem_rsp_in_flitv_i,
+    input  shn_rsp_flit_t                 mem_rsp_in_flit_i,
+    output logic                          mem_rsp_in_lcrdv_o,
     // Memory DAT in
-    output logic                      mem_dat_in_lnkup_o,
-    input  logic                      mem_dat_in_flitpend_i,
-    input  logic                      mem_dat_in_flitv_i,
-    input  shn_dat_flit_t             mem_dat_in_flit_i,
-    output logic                      mem_dat_in_lcrdv_o,
+    output logic                          mem_dat_in_lnkup_o,
+    input  logic                          mem_dat_in_flitpend_i,
+    input  logic                          mem_dat_in_flitv_i,
+    input  shn_dat_flit_t                 mem_dat_in_flit_i,
+    output logic                          mem_dat_in_lcrdv_o,
     // APB4 configuration port
-    input  logic                      psel_i,
-    input  logic                      penable_i,
-    input  logic                      pwrite_i,
-    input  logic          [     15:0] paddr_i,
-    input  logic          [     31:0] pwdata_i,
-    input  logic          [      3:0] pstrb_i,
-    input  logic          [      2:0] pprot_i,
-    output logic                      pready_o,
-    output logic          [     31:0] prdata_o,
-    output logic                      pslverr_o,
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic                          pwrite_i,
+    input  logic          [         15:0] paddr_i,
+    input  logic          [         31:0] pwdata_i,
+    input  logic          [          3:0] pstrb_i,
+    input  logic          [          2:0] pprot_i,
+    output logic                          pready_o,
+    output logic          [         31:0] prdata_o,
+    output logic                          pslverr_o,
     // Q-channel
-    input  logic                      qreqn_i,
-    output logic                      qacceptn_o,
-    output logic                      qdeny_o,
-    output logic                      qactive_o,
+    input  logic                          qreqn_i,
+    output logic                          qacceptn_o,
+    output logic                          qdeny_o,
+    output logic                          qactive_o,
     // Interrupts
-    output logic                      irq_err_o,
-    output logic                      irq_evt_o,
+    output logic                          irq_err_o,
+    output logic                          irq_evt_o,
     // SRAM power states to the macro models
-    output shn_pwr_e [N_RAM_GRP-1:0]  sram_pwr_o
+    output shn_pwr_e      [N_RAM_GRP-1:0] sram_pwr_o
 );
 
   `include "shn_assert.svh"
 
   // Reset and clocks
-  logic                rst_n;
-  logic [N_UNIT-1:0]   unit_clk;
-  logic [N_UNIT-1:0]   cg_en;
-  logic [N_UNIT-1:0]   unit_busy;
-  logic [N_UNIT-1:0]   unit_wake;
+  logic              rst_n;
+  logic [N_UNIT-1:0] unit_clk;
+  logic [N_UNIT-1:0] cg_en;
+  logic [N_UNIT-1:0] unit_busy;
+  logic [N_UNIT-1:0] unit_wake;
 
   shn_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -126,47 +126,47 @@ module shn_hnf_top
   end
 
   // Configuration and status
-  shn_cfg_t              cfg;
-  logic                  init_done;
-  shn_pwr_e [N_RAM_GRP-1:0] ram_pwr;
-  logic [N_WAYGRP-1:0]   grp_closed;
-  logic [N_WAYGRP-1:0]   grp_off;
-  logic [N_EVT-1:0]      evt;
-  logic [N_ERR_KIND-1:0] err_valid;
+  shn_cfg_t                      cfg;
+  logic                          init_done;
+  shn_pwr_e     [ N_RAM_GRP-1:0] ram_pwr;
+  logic         [  N_WAYGRP-1:0] grp_closed;
+  logic         [  N_WAYGRP-1:0] grp_off;
+  logic         [     N_EVT-1:0] evt;
+  logic         [N_ERR_KIND-1:0] err_valid;
   shn_err_rec_t [N_ERR_KIND-1:0] err_rec;
-  shn_part_wr_t          part_wr;
-  logic                  part_wr_valid;
-  logic [PART_W-1:0]     part_rd_idx;
-  logic [31:0]           part_rd_occupancy;
-  logic [SLC_WAYS-1:0]   part_rd_way_mask;
-  logic [31:0]           part_rd_limit;
-  logic [31:0]           part_rd_bw_limit;
+  shn_part_wr_t                  part_wr;
+  logic                          part_wr_valid;
+  logic         [    PART_W-1:0] part_rd_idx;
+  logic         [          31:0] part_rd_occupancy;
+  logic         [  SLC_WAYS-1:0] part_rd_way_mask;
+  logic         [          31:0] part_rd_limit;
+  logic         [          31:0] part_rd_bw_limit;
 
   assign sram_pwr_o = ram_pwr;
 
   // Inbound link buffers
-  logic          req_valid;
-  shn_req_flit_t req_flit;
-  logic          req_ready;
-  logic          req_empty;
-  logic          rsp_in_valid;
-  shn_rsp_flit_t rsp_in_flit;
-  logic          rsp_in_ready;
-  logic          rsp_in_empty;
-  logic          dat_in_valid;
-  shn_dat_flit_t dat_in_flit;
-  logic          dat_in_ready;
-  logic          dat_in_empty;
-  logic          mem_rsp_valid;
-  shn_rsp_flit_t mem_rsp_flit;
-  logic          mem_rsp_ready;
-  logic          mem_rsp_empty;
-  logic          mem_dat_valid;
-  shn_dat_flit_t mem_dat_flit;
-  logic          mem_dat_ready;
-  logic          mem_dat_empty;
-  logic [4:0]    rx_pending;
-  logic [4:0]    rx_overflow;
+  logic                req_valid;
+  shn_req_flit_t       req_flit;
+  logic                req_ready;
+  logic                req_empty;
+  logic                rsp_in_valid;
+  shn_rsp_flit_t       rsp_in_flit;
+  logic                rsp_in_ready;
+  logic                rsp_in_empty;
+  logic                dat_in_valid;
+  shn_dat_flit_t       dat_in_flit;
+  logic                dat_in_ready;
+  logic                dat_in_empty;
+  logic                mem_rsp_valid;
+  shn_rsp_flit_t       mem_rsp_flit;
+  logic                mem_rsp_ready;
+  logic                mem_rsp_empty;
+  logic                mem_dat_valid;
+  shn_dat_flit_t       mem_dat_flit;
+  logic                mem_dat_ready;
+  logic                mem_dat_empty;
+  logic          [4:0] rx_pending;
+  logic          [4:0] rx_overflow;
 
   shn_link_rx #(
       .T    (shn_req_flit_t),
@@ -269,26 +269,26 @@ module shn_hnf_top
   );
 
   // Outbound credit counters
-  logic          rsp_out_valid;
-  shn_rsp_flit_t rsp_out_flit;
-  logic          rsp_out_ready;
-  logic          snp_out_valid;
-  shn_snp_flit_t snp_out_flit;
-  logic          snp_out_ready;
-  logic          dat_out_valid;
-  shn_dat_flit_t dat_out_flit;
-  logic          dat_out_ready;
-  logic          mem_req_valid;
-  shn_req_flit_t mem_req_flit;
-  logic          mem_req_ready;
-  logic [N_MEM-1:0] mem_crd_avail;
-  logic          mem_wdat_valid;
-  shn_dat_flit_t mem_wdat_flit;
-  logic          mem_wdat_ready;
-  logic [4:0]    tx_idle;
+  logic                      rsp_out_valid;
+  shn_rsp_flit_t             rsp_out_flit;
+  logic                      rsp_out_ready;
+  logic                      snp_out_valid;
+  shn_snp_flit_t             snp_out_flit;
+  logic                      snp_out_ready;
+  logic                      dat_out_valid;
+  shn_dat_flit_t             dat_out_flit;
+  logic                      dat_out_ready;
+  logic                      mem_req_valid;
+  shn_req_flit_t             mem_req_flit;
+  logic                      mem_req_ready;
+  logic          [N_MEM-1:0] mem_crd_avail;
+  logic                      mem_wdat_valid;
+  shn_dat_flit_t             mem_wdat_flit;
+  logic                      mem_wdat_ready;
+  logic          [      4:0] tx_idle;
 
   shn_link_tx #(
-      .T      (shn_rsp_flit_t),
+      .T       (shn_rsp_flit_t),
       .CRD_MAX (LCRD_MAX),
       .CRD_FULL(RSP_OUT_CRD)
   ) u_rsp_tx (
@@ -307,7 +307,7 @@ module shn_hnf_top
   );
 
   shn_link_tx #(
-      .T      (shn_snp_flit_t),
+      .T       (shn_snp_flit_t),
       .CRD_MAX (LCRD_MAX),
       .CRD_FULL(SNP_OUT_CRD)
   ) u_snp_tx (
@@ -326,7 +326,7 @@ module shn_hnf_top
   );
 
   shn_link_tx #(
-      .T      (shn_dat_flit_t),
+      .T       (shn_dat_flit_t),
       .CRD_MAX (LCRD_MAX),
       .CRD_FULL(DAT_OUT_CRD)
   ) u_dat_tx (
@@ -383,390 +383,390 @@ module shn_hnf_top
   );
 
   // Ingress to the POC queue
-  logic                 alloc_valid;
-  logic [TRK_W-1:0]     alloc_trk;
-  shn_trk_alloc_t       alloc;
-  logic [N_TRK-1:0]     trk_free;
-  logic                 bi_req_valid;
-  shn_trk_alloc_t       bi_req;
-  logic                 bi_avail;
-  logic                 ing_rsp_valid;
-  shn_rsp_flit_t        ing_rsp_flit;
-  logic                 ing_rsp_ready;
+  logic                                       alloc_valid;
+  logic           [    TRK_W-1:0]             alloc_trk;
+  shn_trk_alloc_t                             alloc;
+  logic           [    N_TRK-1:0]             trk_free;
+  logic                                       bi_req_valid;
+  shn_trk_alloc_t                             bi_req;
+  logic                                       bi_avail;
+  logic                                       ing_rsp_valid;
+  shn_rsp_flit_t                              ing_rsp_flit;
+  logic                                       ing_rsp_ready;
 
   // POC queue and pipeline
-  logic                 pass_valid;
-  shn_pass_req_t        pass_req;
-  logic                 pass_ready;
-  logic                 res_valid;
-  shn_pass_res_t        pass_res;
-  shn_trk_lock_t [N_TRK-1:0] trk_lock;
-  logic [1:0]           vcam_valid;
-  logic [1:0][LINE_W-1:0] vcam_line;
-  logic [1:0]           vcam_hit;
-  logic [N_TRK-1:0][LB_W-1:0] trk_lb;
+  logic                                       pass_valid;
+  shn_pass_req_t                              pass_req;
+  logic                                       pass_ready;
+  logic                                       res_valid;
+  shn_pass_res_t                              pass_res;
+  shn_trk_lock_t  [    N_TRK-1:0]             trk_lock;
+  logic           [          1:0]             vcam_valid;
+  logic           [          1:0][LINE_W-1:0] vcam_line;
+  logic           [          1:0]             vcam_hit;
+  logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
 
   // POC queue commands and completions
-  logic                 snp_cmd_valid;
-  shn_snp_cmd_t         snp_cmd;
-  logic                 snp_cmd_ready;
-  logic                 snp_done_valid;
-  shn_snp_done_t        snp_done;
-  logic                 mem_cmd_valid;
-  shn_mem_cmd_t         mem_cmd;
-  logic                 mem_cmd_ready;
-  logic                 mem_done_valid;
-  shn_mem_done_t        mem_done;
-  logic                 da_cmd_valid;
-  shn_da_cmd_t          da_cmd;
-  logic                 da_cmd_ready;
-  logic                 da_done_valid;
-  shn_da_done_t         da_done;
-  logic                 rsp_cmd_valid;
-  shn_rsp_cmd_t         rsp_cmd;
-  logic                 rsp_cmd_ready;
-  logic [2:0]           trk_ev_valid;
-  shn_trk_ev_t [2:0]    trk_ev;
-  logic                 atom_cmd_valid;
-  shn_atom_cmd_t        atom_cmd;
-  logic                 atom_cmd_ready;
-  logic                 atom_done_valid;
-  logic [TRK_W-1:0]     atom_done_trk;
-  logic                 lb_alloc_req;
-  logic                 lb_alloc_gnt;
-  logic [LB_W-1:0]      lb_alloc_idx;
-  logic [1:0]           lb_free_valid;
-  logic [1:0][LB_W-1:0] lb_free_idx;
-  logic                 wbq_release;
-  logic                 poc_proto_err;
-  logic                 snoop_proto_err;
-  logic                 dbuf_proto_err;
-  logic [3:0]           proto_code;
-  logic [TRK_W:0]       trk_occupancy;
+  logic                                       snp_cmd_valid;
+  shn_snp_cmd_t                               snp_cmd;
+  logic                                       snp_cmd_ready;
+  logic                                       snp_done_valid;
+  shn_snp_done_t                              snp_done;
+  logic                                       mem_cmd_valid;
+  shn_mem_cmd_t                               mem_cmd;
+  logic                                       mem_cmd_ready;
+  logic                                       mem_done_valid;
+  shn_mem_done_t                              mem_done;
+  logic                                       da_cmd_valid;
+  shn_da_cmd_t                                da_cmd;
+  logic                                       da_cmd_ready;
+  logic                                       da_done_valid;
+  shn_da_done_t                               da_done;
+  logic                                       rsp_cmd_valid;
+  shn_rsp_cmd_t                               rsp_cmd;
+  logic                                       rsp_cmd_ready;
+  logic           [          2:0]             trk_ev_valid;
+  shn_trk_ev_t    [          2:0]             trk_ev;
+  logic                                       atom_cmd_valid;
+  shn_atom_cmd_t                              atom_cmd;
+  logic                                       atom_cmd_ready;
+  logic                                       atom_done_valid;
+  logic           [    TRK_W-1:0]             atom_done_trk;
+  logic                                       lb_alloc_req;
+  logic                                       lb_alloc_gnt;
+  logic           [     LB_W-1:0]             lb_alloc_idx;
+  logic           [          1:0]             lb_free_valid;
+  logic           [          1:0][  LB_W-1:0] lb_free_idx;
+  logic                                       wbq_release;
+  logic                                       poc_proto_err;
+  logic                                       snoop_proto_err;
+  logic                                       dbuf_proto_err;
+  logic           [          3:0]             proto_code;
+  logic           [      TRK_W:0]             trk_occupancy;
 
   // Snoop filter port of the pipeline
-  logic                 sf_lk_valid;
-  logic                 sf_lk_ready;
-  logic [LINE_W-1:0]    sf_lk_line;
-  logic [SF_WAYS-1:0]   sf_lock_mask;
-  logic                 sf_lk_hit;
-  logic [WAY_W-1:0]     sf_lk_way;
-  shn_sf_entry_t        sf_lk_entry;
-  logic                 sf_vic_valid;
-  logic                 sf_vic_none;
-  logic [WAY_W-1:0]     sf_vic_way;
-  shn_sf_entry_t        sf_vic_entry;
-  logic [LINE_W-1:0]    sf_vic_line;
-  logic                 sf_upd_valid;
-  logic [LINE_W-1:0]    sf_upd_line;
-  logic [WAY_W-1:0]     sf_upd_way;
-  shn_sf_entry_t        sf_upd_entry;
-  logic                 sf_init_done;
+  logic                                       sf_lk_valid;
+  logic                                       sf_lk_ready;
+  logic           [   LINE_W-1:0]             sf_lk_line;
+  logic           [  SF_WAYS-1:0]             sf_lock_mask;
+  logic                                       sf_lk_hit;
+  logic           [    WAY_W-1:0]             sf_lk_way;
+  shn_sf_entry_t                              sf_lk_entry;
+  logic                                       sf_vic_valid;
+  logic                                       sf_vic_none;
+  logic           [    WAY_W-1:0]             sf_vic_way;
+  shn_sf_entry_t                              sf_vic_entry;
+  logic           [   LINE_W-1:0]             sf_vic_line;
+  logic                                       sf_upd_valid;
+  logic           [   LINE_W-1:0]             sf_upd_line;
+  logic           [    WAY_W-1:0]             sf_upd_way;
+  shn_sf_entry_t                              sf_upd_entry;
+  logic                                       sf_init_done;
 
   // Pipeline side ports
-  logic [PART_W-1:0]    part_lk_id;
-  shn_part_info_t       part_lk_info;
-  logic                 part_inc_valid;
-  logic [PART_W-1:0]    part_inc_id;
-  logic                 part_dec_valid;
-  logic [PART_W-1:0]    part_dec_id;
-  logic [LINE_W-1:0]    wbq_search_line;
-  logic                 wbq_search_hit;
-  logic                 wbq_alloc_valid;
-  shn_wbq_alloc_t       wbq_alloc;
-  logic [WBQ_W-1:0]     wbq_alloc_idx;
-  logic                 wbq_full;
-  logic                 excl_valid;
-  shn_excl_op_e         excl_op;
-  logic [CL_W-1:0]      excl_cluster;
-  logic [LINE_W-1:0]    excl_line;
-  logic                 excl_pass;
-  logic                 flush_valid;
-  logic [SLC_SET_W-1:0] flush_set;
-  logic [1:0]           flush_grp;
-  logic                 flush_ready;
-  logic                 flush_done_valid;
-  logic                 flush_done_whole;
-  logic                 scrub_valid;
-  logic [SLC_SET_W-1:0] scrub_set;
-  logic                 scrub_ready;
-  logic                 scrub_res_valid;
-  logic [SLC_WAYS-1:0]  scrub_res_ways;
+  logic           [   PART_W-1:0]             part_lk_id;
+  shn_part_info_t                             part_lk_info;
+  logic                                       part_inc_valid;
+  logic           [   PART_W-1:0]             part_inc_id;
+  logic                                       part_dec_valid;
+  logic           [   PART_W-1:0]             part_dec_id;
+  logic           [   LINE_W-1:0]             wbq_search_line;
+  logic                                       wbq_search_hit;
+  logic                                       wbq_alloc_valid;
+  shn_wbq_alloc_t                             wbq_alloc;
+  logic           [    WBQ_W-1:0]             wbq_alloc_idx;
+  logic                                       wbq_full;
+  logic                                       excl_valid;
+  shn_excl_op_e                               excl_op;
+  logic           [     CL_W-1:0]             excl_cluster;
+  logic           [   LINE_W-1:0]             excl_line;
+  logic                                       excl_pass;
+  logic                                       flush_valid;
+  logic           [SLC_SET_W-1:0]             flush_set;
+  logic           [          1:0]             flush_grp;
+  logic                                       flush_ready;
+  logic                                       flush_done_valid;
+  logic                                       flush_done_whole;
+  logic                                       scrub_valid;
+  logic           [SLC_SET_W-1:0]             scrub_set;
+  logic                                       scrub_ready;
+  logic                                       scrub_res_valid;
+  logic           [ SLC_WAYS-1:0]             scrub_res_ways;
 
   // Line buffer ports: 0 data array, 1 memory interface, 2 atomics
-  logic [2:0]           lb_wr_valid;
-  shn_lb_wr_t [2:0]     lb_wr;
-  logic [2:0]           lb_wr_ready;
-  logic [2:0]           lb_rd_valid;
-  shn_lb_rd_t [2:0]     lb_rd;
-  logic [2:0]           lb_rd_ready;
-  shn_lb_data_t [2:0]   lb_rd_data;
+  logic           [          2:0]             lb_wr_valid;
+  shn_lb_wr_t     [          2:0]             lb_wr;
+  logic           [          2:0]             lb_wr_ready;
+  logic           [          2:0]             lb_rd_valid;
+  shn_lb_rd_t     [          2:0]             lb_rd;
+  logic           [          2:0]             lb_rd_ready;
+  shn_lb_data_t   [          2:0]             lb_rd_data;
 
   // Data paths into the response unit and snoop engine
-  logic                 da_dat_valid;
-  shn_dat_flit_t        da_dat_flit;
-  logic                 da_dat_ready;
-  logic                 snp_rsp_valid;
-  shn_rsp_flit_t        snp_rsp_flit;
-  logic                 snp_dat_valid;
-  shn_dat_flit_t        snp_dat_flit;
+  logic                                       da_dat_valid;
+  shn_dat_flit_t                              da_dat_flit;
+  logic                                       da_dat_ready;
+  logic                                       snp_rsp_valid;
+  shn_rsp_flit_t                              snp_rsp_flit;
+  logic                                       snp_dat_valid;
+  shn_dat_flit_t                              snp_dat_flit;
 
   // Power
-  logic                 wbq_empty;
-  logic                 scrub_active;
-  logic                 flush_active;
-  logic [1:0]           bw_evt_valid;
-  logic [1:0][PART_W-1:0] bw_evt_part;
-  logic [N_PART-1:0]    bw_over;
-  logic [N_WAYGRP-1:0]  wbq_grp_pending;
-  logic [N_WAYGRP-1:0]  da_grp_pending;
-  logic [3:0]           pwr_status;
+  logic                                       wbq_empty;
+  logic                                       scrub_active;
+  logic                                       flush_active;
+  logic           [          1:0]             bw_evt_valid;
+  logic           [          1:0][PART_W-1:0] bw_evt_part;
+  logic           [   N_PART-1:0]             bw_over;
+  logic           [ N_WAYGRP-1:0]             wbq_grp_pending;
+  logic           [ N_WAYGRP-1:0]             da_grp_pending;
+  logic           [          3:0]             pwr_status;
 
   // Request ingress
   shn_req_ingress u_ingress (
-      .clk_i        (unit_clk[U_INGRESS]),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .node_id_i    (node_id_i),
-      .req_valid_i  (req_valid),
-      .req_flit_i   (req_flit),
-      .req_ready_o  (req_ready),
-      .trk_free_i   (trk_free),
-      .alloc_valid_o(alloc_valid),
-      .alloc_trk_o  (alloc_trk),
-      .alloc_o      (alloc),
+      .clk_i         (unit_clk[U_INGRESS]),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .node_id_i     (node_id_i),
+      .req_valid_i   (req_valid),
+      .req_flit_i    (req_flit),
+      .req_ready_o   (req_ready),
+      .trk_free_i    (trk_free),
+      .alloc_valid_o (alloc_valid),
+      .alloc_trk_o   (alloc_trk),
+      .alloc_o       (alloc),
       .bi_req_valid_i(bi_req_valid),
-      .bi_req_i     (bi_req),
-      .bi_avail_o   (bi_avail),
-      .rsp_valid_o  (ing_rsp_valid),
-      .rsp_flit_o   (ing_rsp_flit),
-      .rsp_ready_i  (ing_rsp_ready),
-      .evt_retry_o  (evt[EVT_RETRY]),
-      .evt_pcrd_o   (evt[EVT_PCRD_GRANT]),
-      .evt_alloc_o  (evt[EVT_TRK_ALLOC]),
-      .busy_o       (unit_busy[U_INGRESS])
+      .bi_req_i      (bi_req),
+      .bi_avail_o    (bi_avail),
+      .rsp_valid_o   (ing_rsp_valid),
+      .rsp_flit_o    (ing_rsp_flit),
+      .rsp_ready_i   (ing_rsp_ready),
+      .evt_retry_o   (evt[EVT_RETRY]),
+      .evt_pcrd_o    (evt[EVT_PCRD_GRANT]),
+      .evt_alloc_o   (evt[EVT_TRK_ALLOC]),
+      .busy_o        (unit_busy[U_INGRESS])
   );
 
   // Point-of-coherence queue
   shn_poc_queue u_poc (
-      .clk_i           (unit_clk[U_POC]),
-      .rst_ni          (rst_n),
-      .cfg_i           (cfg),
-      .node_id_i       (node_id_i),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_trk_i     (alloc_trk),
-      .alloc_i         (alloc),
-      .trk_free_o      (trk_free),
-      .pass_valid_o    (pass_valid),
-      .pass_o          (pass_req),
-      .pass_ready_i    (pass_ready),
-      .res_valid_i     (res_valid),
-      .res_i           (pass_res),
-      .trk_lock_o      (trk_lock),
-      .vcam_valid_i    (vcam_valid),
-      .vcam_line_i     (vcam_line),
-      .vcam_hit_o      (vcam_hit),
-      .trk_lb_o        (trk_lb),
-      .snp_cmd_valid_o (snp_cmd_valid),
-      .snp_cmd_o       (snp_cmd),
-      .snp_cmd_ready_i (snp_cmd_ready),
-      .snp_done_valid_i(snp_done_valid),
-      .snp_done_i      (snp_done),
-      .mem_cmd_valid_o (mem_cmd_valid),
-      .mem_cmd_o       (mem_cmd),
-      .mem_cmd_ready_i (mem_cmd_ready),
-      .mem_done_valid_i(mem_done_valid),
-      .mem_done_i      (mem_done),
-      .da_cmd_valid_o  (da_cmd_valid),
-      .da_cmd_o        (da_cmd),
-      .da_cmd_ready_i  (da_cmd_ready),
-      .da_done_valid_i (da_done_valid),
-      .da_done_i       (da_done),
-      .rsp_cmd_valid_o (rsp_cmd_valid),
-      .rsp_cmd_o       (rsp_cmd),
-      .rsp_cmd_ready_i (rsp_cmd_ready),
-      .ev_valid_i      (trk_ev_valid),
-      .ev_i            (trk_ev),
-      .atom_cmd_valid_o(atom_cmd_valid),
-      .atom_cmd_o      (atom_cmd),
-      .atom_cmd_ready_i(atom_cmd_ready),
+      .clk_i            (unit_clk[U_POC]),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .node_id_i        (node_id_i),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_trk_i      (alloc_trk),
+      .alloc_i          (alloc),
+      .trk_free_o       (trk_free),
+      .pass_valid_o     (pass_valid),
+      .pass_o           (pass_req),
+      .pass_ready_i     (pass_ready),
+      .res_valid_i      (res_valid),
+      .res_i            (pass_res),
+      .trk_lock_o       (trk_lock),
+      .vcam_valid_i     (vcam_valid),
+      .vcam_line_i      (vcam_line),
+      .vcam_hit_o       (vcam_hit),
+      .trk_lb_o         (trk_lb),
+      .snp_cmd_valid_o  (snp_cmd_valid),
+      .snp_cmd_o        (snp_cmd),
+      .snp_cmd_ready_i  (snp_cmd_ready),
+      .snp_done_valid_i (snp_done_valid),
+      .snp_done_i       (snp_done),
+      .mem_cmd_valid_o  (mem_cmd_valid),
+      .mem_cmd_o        (mem_cmd),
+      .mem_cmd_ready_i  (mem_cmd_ready),
+      .mem_done_valid_i (mem_done_valid),
+      .mem_done_i       (mem_done),
+      .da_cmd_valid_o   (da_cmd_valid),
+      .da_cmd_o         (da_cmd),
+      .da_cmd_ready_i   (da_cmd_ready),
+      .da_done_valid_i  (da_done_valid),
+      .da_done_i        (da_done),
+      .rsp_cmd_valid_o  (rsp_cmd_valid),
+      .rsp_cmd_o        (rsp_cmd),
+      .rsp_cmd_ready_i  (rsp_cmd_ready),
+      .ev_valid_i       (trk_ev_valid),
+      .ev_i             (trk_ev),
+      .atom_cmd_valid_o (atom_cmd_valid),
+      .atom_cmd_o       (atom_cmd),
+      .atom_cmd_ready_i (atom_cmd_ready),
       .atom_done_valid_i(atom_done_valid),
-      .atom_done_trk_i (atom_done_trk),
-      .lb_alloc_req_o  (lb_alloc_req),
-      .lb_alloc_gnt_i  (lb_alloc_gnt),
-      .lb_alloc_idx_i  (lb_alloc_idx),
-      .lb_free_valid_o (lb_free_valid[0]),
-      .lb_free_idx_o   (lb_free_idx[0]),
-      .wbq_release_i   (wbq_release),
-      .occupancy_o     (trk_occupancy),
-      .proto_err_o     (poc_proto_err),
-      .busy_o          (unit_busy[U_POC])
+      .atom_done_trk_i  (atom_done_trk),
+      .lb_alloc_req_o   (lb_alloc_req),
+      .lb_alloc_gnt_i   (lb_alloc_gnt),
+      .lb_alloc_idx_i   (lb_alloc_idx),
+      .lb_free_valid_o  (lb_free_valid[0]),
+      .lb_free_idx_o    (lb_free_idx[0]),
+      .wbq_release_i    (wbq_release),
+      .occupancy_o      (trk_occupancy),
+      .proto_err_o      (poc_proto_err),
+      .busy_o           (unit_busy[U_POC])
   );
 
   // SLC tag pipeline
   shn_tag_pipe u_pipe (
-      .clk_i            (unit_clk[U_PIPE]),
-      .rst_ni           (rst_n),
-      .cfg_i            (cfg),
-      .tag_pwr_i        (ram_pwr[RG_TAG]),
-      .init_done_o      (init_done),
-      .pass_valid_i     (pass_valid),
-      .pass_i           (pass_req),
-      .pass_ready_o     (pass_ready),
-      .res_valid_o      (res_valid),
-      .res_o            (pass_res),
-      .trk_lock_i       (trk_lock),
-      .vcam_valid_o     (vcam_valid),
-      .vcam_line_o      (vcam_line),
-      .vcam_hit_i       (vcam_hit),
-      .sf_lk_valid_o    (sf_lk_valid),
-      .sf_lk_ready_i    (sf_lk_ready),
-      .sf_lk_line_o     (sf_lk_line),
-      .sf_lock_mask_o   (sf_lock_mask),
-      .sf_lk_hit_i      (sf_lk_hit),
-      .sf_lk_way_i      (sf_lk_way),
-      .sf_lk_entry_i    (sf_lk_entry),
-      .sf_vic_valid_i   (sf_vic_valid),
-      .sf_vic_none_i    (sf_vic_none),
-      .sf_vic_way_i     (sf_vic_way),
-      .sf_vic_entry_i   (sf_vic_entry),
-      .sf_vic_line_i    (sf_vic_line),
-      .sf_upd_valid_o   (sf_upd_valid),
-      .sf_upd_line_o    (sf_upd_line),
-      .sf_upd_way_o     (sf_upd_way),
-      .sf_upd_entry_o   (sf_upd_entry),
-      .sf_init_done_i   (sf_init_done),
-      .part_lk_id_o     (part_lk_id),
-      .part_lk_info_i   (part_lk_info),
-      .part_inc_valid_o (part_inc_valid),
-      .part_inc_id_o    (part_inc_id),
-      .part_dec_valid_o (part_dec_valid),
-      .part_dec_id_o    (part_dec_id),
-      .wbq_search_line_o(wbq_search_line),
-      .wbq_search_hit_i (wbq_search_hit),
-      .wbq_alloc_valid_o(wbq_alloc_valid),
-      .wbq_alloc_o      (wbq_alloc),
-      .wbq_alloc_idx_i  (wbq_alloc_idx),
-      .wbq_full_i       (wbq_full),
-      .bi_req_valid_o   (bi_req_valid),
-      .bi_req_o         (bi_req),
-      .bi_avail_i       (bi_avail),
-      .excl_valid_o     (excl_valid),
-      .excl_op_o        (excl_op),
-      .excl_cluster_o   (excl_cluster),
-      .excl_line_o      (excl_line),
-      .excl_pass_i      (excl_pass),
-      .grp_closed_i     (grp_closed),
-      .grp_off_i        (grp_off),
-      .flush_valid_i    (flush_valid),
-      .flush_set_i      (flush_set),
-      .flush_grp_i      (flush_grp),
-      .flush_ready_o    (flush_ready),
+      .clk_i             (unit_clk[U_PIPE]),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .tag_pwr_i         (ram_pwr[RG_TAG]),
+      .init_done_o       (init_done),
+      .pass_valid_i      (pass_valid),
+      .pass_i            (pass_req),
+      .pass_ready_o      (pass_ready),
+      .res_valid_o       (res_valid),
+      .res_o             (pass_res),
+      .trk_lock_i        (trk_lock),
+      .vcam_valid_o      (vcam_valid),
+      .vcam_line_o       (vcam_line),
+      .vcam_hit_i        (vcam_hit),
+      .sf_lk_valid_o     (sf_lk_valid),
+      .sf_lk_ready_i     (sf_lk_ready),
+      .sf_lk_line_o      (sf_lk_line),
+      .sf_lock_mask_o    (sf_lock_mask),
+      .sf_lk_hit_i       (sf_lk_hit),
+      .sf_lk_way_i       (sf_lk_way),
+      .sf_lk_entry_i     (sf_lk_entry),
+      .sf_vic_valid_i    (sf_vic_valid),
+      .sf_vic_none_i     (sf_vic_none),
+      .sf_vic_way_i      (sf_vic_way),
+      .sf_vic_entry_i    (sf_vic_entry),
+      .sf_vic_line_i     (sf_vic_line),
+      .sf_upd_valid_o    (sf_upd_valid),
+      .sf_upd_line_o     (sf_upd_line),
+      .sf_upd_way_o      (sf_upd_way),
+      .sf_upd_entry_o    (sf_upd_entry),
+      .sf_init_done_i    (sf_init_done),
+      .part_lk_id_o      (part_lk_id),
+      .part_lk_info_i    (part_lk_info),
+      .part_inc_valid_o  (part_inc_valid),
+      .part_inc_id_o     (part_inc_id),
+      .part_dec_valid_o  (part_dec_valid),
+      .part_dec_id_o     (part_dec_id),
+      .wbq_search_line_o (wbq_search_line),
+      .wbq_search_hit_i  (wbq_search_hit),
+      .wbq_alloc_valid_o (wbq_alloc_valid),
+      .wbq_alloc_o       (wbq_alloc),
+      .wbq_alloc_idx_i   (wbq_alloc_idx),
+      .wbq_full_i        (wbq_full),
+      .bi_req_valid_o    (bi_req_valid),
+      .bi_req_o          (bi_req),
+      .bi_avail_i        (bi_avail),
+      .excl_valid_o      (excl_valid),
+      .excl_op_o         (excl_op),
+      .excl_cluster_o    (excl_cluster),
+      .excl_line_o       (excl_line),
+      .excl_pass_i       (excl_pass),
+      .grp_closed_i      (grp_closed),
+      .grp_off_i         (grp_off),
+      .flush_valid_i     (flush_valid),
+      .flush_set_i       (flush_set),
+      .flush_grp_i       (flush_grp),
+      .flush_ready_o     (flush_ready),
       .flush_done_valid_o(flush_done_valid),
       .flush_done_whole_o(flush_done_whole),
-      .scrub_valid_i    (scrub_valid),
-      .scrub_set_i      (scrub_set),
-      .scrub_ready_o    (scrub_ready),
-      .scrub_res_valid_o(scrub_res_valid),
-      .scrub_res_ways_o (scrub_res_ways),
-      .evt_hit_o        (evt[EVT_SLC_HIT]),
-      .evt_miss_o       (evt[EVT_SLC_MISS]),
-      .evt_read_hit_o   (evt[EVT_SLC_READ_HIT]),
-      .evt_read_miss_o  (evt[EVT_SLC_READ_MISS]),
-      .evt_fill_o       (evt[EVT_SLC_FILL]),
-      .evt_evict_o      (evt[EVT_SLC_EVICT]),
-      .evt_sf_alloc_o   (evt[EVT_SF_ALLOC]),
-      .evt_sf_bi_o      (evt[EVT_SF_BACK_INV]),
-      .evt_pass_o       (evt[EVT_PIPE_PASS]),
-      .evt_replay_o     (evt[EVT_PIPE_REPLAY]),
-      .evt_set_stall_o  (evt[EVT_SET_STALL]),
-      .busy_o           (unit_busy[U_PIPE])
+      .scrub_valid_i     (scrub_valid),
+      .scrub_set_i       (scrub_set),
+      .scrub_ready_o     (scrub_ready),
+      .scrub_res_valid_o (scrub_res_valid),
+      .scrub_res_ways_o  (scrub_res_ways),
+      .evt_hit_o         (evt[EVT_SLC_HIT]),
+      .evt_miss_o        (evt[EVT_SLC_MISS]),
+      .evt_read_hit_o    (evt[EVT_SLC_READ_HIT]),
+      .evt_read_miss_o   (evt[EVT_SLC_READ_MISS]),
+      .evt_fill_o        (evt[EVT_SLC_FILL]),
+      .evt_evict_o       (evt[EVT_SLC_EVICT]),
+      .evt_sf_alloc_o    (evt[EVT_SF_ALLOC]),
+      .evt_sf_bi_o       (evt[EVT_SF_BACK_INV]),
+      .evt_pass_o        (evt[EVT_PIPE_PASS]),
+      .evt_replay_o      (evt[EVT_PIPE_REPLAY]),
+      .evt_set_stall_o   (evt[EVT_SET_STALL]),
+      .busy_o            (unit_busy[U_PIPE])
   );
 
   // Snoop filter array
   shn_snoop_filter u_sf (
-      .clk_i        (unit_clk[U_SF]),
-      .rst_ni       (rst_n),
-      .sf_pwr_i     (ram_pwr[RG_SF]),
-      .lk_valid_i   (sf_lk_valid),
-      .lk_ready_o   (sf_lk_ready),
-      .lk_line_i    (sf_lk_line),
-      .lock_mask_i  (sf_lock_mask),
-      .lk_hit_o     (sf_lk_hit),
-      .lk_way_o     (sf_lk_way),
-      .lk_entry_o   (sf_lk_entry),
-      .vic_valid_o  (sf_vic_valid),
-      .vic_none_o   (sf_vic_none),
-      .vic_way_o    (sf_vic_way),
-      .vic_entry_o  (sf_vic_entry),
-      .vic_line_o   (sf_vic_line),
-      .upd_valid_i  (sf_upd_valid),
-      .upd_line_i   (sf_upd_line),
-      .upd_way_i    (sf_upd_way),
-      .upd_entry_i  (sf_upd_entry),
-      .init_done_o  (sf_init_done),
-      .busy_o       (unit_busy[U_SF])
+      .clk_i      (unit_clk[U_SF]),
+      .rst_ni     (rst_n),
+      .sf_pwr_i   (ram_pwr[RG_SF]),
+      .lk_valid_i (sf_lk_valid),
+      .lk_ready_o (sf_lk_ready),
+      .lk_line_i  (sf_lk_line),
+      .lock_mask_i(sf_lock_mask),
+      .lk_hit_o   (sf_lk_hit),
+      .lk_way_o   (sf_lk_way),
+      .lk_entry_o (sf_lk_entry),
+      .vic_valid_o(sf_vic_valid),
+      .vic_none_o (sf_vic_none),
+      .vic_way_o  (sf_vic_way),
+      .vic_entry_o(sf_vic_entry),
+      .vic_line_o (sf_vic_line),
+      .upd_valid_i(sf_upd_valid),
+      .upd_line_i (sf_upd_line),
+      .upd_way_i  (sf_upd_way),
+      .upd_entry_i(sf_upd_entry),
+      .init_done_o(sf_init_done),
+      .busy_o     (unit_busy[U_SF])
   );
 
   // SLC data array
   shn_slc_data u_data (
-      .clk_i           (unit_clk[U_DATA]),
-      .rst_ni          (rst_n),
-      .cfg_i           (cfg),
-      .node_id_i       (node_id_i),
-      .grp_pwr_i       (ram_pwr[RG_DATA0+:N_WAYGRP]),
-      .cmd_valid_i     (da_cmd_valid),
-      .cmd_i           (da_cmd),
-      .cmd_ready_o     (da_cmd_ready),
-      .done_valid_o    (da_done_valid),
-      .done_o          (da_done),
-      .dat_valid_o     (da_dat_valid),
-      .dat_flit_o      (da_dat_flit),
-      .dat_ready_i     (da_dat_ready),
-      .lb_wr_valid_o   (lb_wr_valid[0]),
-      .lb_wr_o         (lb_wr[0]),
-      .lb_wr_ready_i   (lb_wr_ready[0]),
-      .lb_rd_valid_o   (lb_rd_valid[0]),
-      .lb_rd_o         (lb_rd[0]),
-      .lb_rd_ready_i   (lb_rd_ready[0]),
-      .lb_rd_data_i    (lb_rd_data[0]),
-      .scrub_valid_o   (scrub_valid),
-      .scrub_set_o     (scrub_set),
-      .scrub_ready_i   (scrub_ready),
+      .clk_i            (unit_clk[U_DATA]),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .node_id_i        (node_id_i),
+      .grp_pwr_i        (ram_pwr[RG_DATA0+:N_WAYGRP]),
+      .cmd_valid_i      (da_cmd_valid),
+      .cmd_i            (da_cmd),
+      .cmd_ready_o      (da_cmd_ready),
+      .done_valid_o     (da_done_valid),
+      .done_o           (da_done),
+      .dat_valid_o      (da_dat_valid),
+      .dat_flit_o       (da_dat_flit),
+      .dat_ready_i      (da_dat_ready),
+      .lb_wr_valid_o    (lb_wr_valid[0]),
+      .lb_wr_o          (lb_wr[0]),
+      .lb_wr_ready_i    (lb_wr_ready[0]),
+      .lb_rd_valid_o    (lb_rd_valid[0]),
+      .lb_rd_o          (lb_rd[0]),
+      .lb_rd_ready_i    (lb_rd_ready[0]),
+      .lb_rd_data_i     (lb_rd_data[0]),
+      .scrub_valid_o    (scrub_valid),
+      .scrub_set_o      (scrub_set),
+      .scrub_ready_i    (scrub_ready),
       .scrub_res_valid_i(scrub_res_valid),
-      .scrub_res_ways_i(scrub_res_ways),
-      .scrub_active_o  (scrub_active),
-      .grp_pending_o   (da_grp_pending),
-      .ce_valid_o      (err_valid[ERRK_ECC_CE]),
-      .ce_rec_o        (err_rec[ERRK_ECC_CE]),
-      .ue_valid_o      (err_valid[ERRK_ECC_UE]),
-      .ue_rec_o        (err_rec[ERRK_ECC_UE]),
-      .evt_ce_o        (evt[EVT_ECC_CE]),
-      .evt_ue_o        (evt[EVT_ECC_UE]),
-      .busy_o          (unit_busy[U_DATA])
+      .scrub_res_ways_i (scrub_res_ways),
+      .scrub_active_o   (scrub_active),
+      .grp_pending_o    (da_grp_pending),
+      .ce_valid_o       (err_valid[ERRK_ECC_CE]),
+      .ce_rec_o         (err_rec[ERRK_ECC_CE]),
+      .ue_valid_o       (err_valid[ERRK_ECC_UE]),
+      .ue_rec_o         (err_rec[ERRK_ECC_UE]),
+      .evt_ce_o         (evt[EVT_ECC_CE]),
+      .evt_ue_o         (evt[EVT_ECC_UE]),
+      .busy_o           (unit_busy[U_DATA])
   );
 
   // Snoop engine
   shn_snoop_engine u_snoop (
-      .clk_i        (unit_clk[U_SNOOP]),
-      .rst_ni       (rst_n),
-      .node_id_i    (node_id_i),
-      .cmd_valid_i  (snp_cmd_valid),
-      .cmd_i        (snp_cmd),
-      .cmd_ready_o  (snp_cmd_ready),
-      .done_valid_o (snp_done_valid),
-      .done_o       (snp_done),
-      .snp_valid_o  (snp_out_valid),
-      .snp_flit_o   (snp_out_flit),
-      .snp_ready_i  (snp_out_ready),
-      .rsp_valid_i  (snp_rsp_valid),
-      .rsp_flit_i   (snp_rsp_flit),
-      .dat_valid_i  (snp_dat_valid),
-      .dat_flit_i   (snp_dat_flit),
-      .evt_snp_o    (evt[EVT_SNP_SENT]),
-      .evt_dct_o    (evt[EVT_DCT]),
-      .proto_err_o  (snoop_proto_err),
-      .busy_o       (unit_busy[U_SNOOP])
+      .clk_i       (unit_clk[U_SNOOP]),
+      .rst_ni      (rst_n),
+      .node_id_i   (node_id_i),
+      .cmd_valid_i (snp_cmd_valid),
+      .cmd_i       (snp_cmd),
+      .cmd_ready_o (snp_cmd_ready),
+      .done_valid_o(snp_done_valid),
+      .done_o      (snp_done),
+      .snp_valid_o (snp_out_valid),
+      .snp_flit_o  (snp_out_flit),
+      .snp_ready_i (snp_out_ready),
+      .rsp_valid_i (snp_rsp_valid),
+      .rsp_flit_i  (snp_rsp_flit),
+      .dat_valid_i (snp_dat_valid),
+      .dat_flit_i  (snp_dat_flit),
+      .evt_snp_o   (evt[EVT_SNP_SENT]),
+      .evt_dct_o   (evt[EVT_DCT]),
+      .proto_err_o (snoop_proto_err),
+      .busy_o      (unit_busy[U_SNOOP])
   );
 
   // Memory interface
@@ -825,7 +825,7 @@ module shn_hnf_top
   );
 
   assign bw_evt_valid[1] = 1'b0;
-  assign bw_evt_part[1] = '0;
+  assign bw_evt_part[1]  = '0;
 
   // Line buffers and responses
   shn_data_buf u_dbuf (
@@ -903,26 +903,26 @@ module shn_hnf_top
 
   // Partition table
   shn_partition u_part (
-      .clk_i          (unit_clk[U_PART]),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .wr_valid_i     (part_wr_valid),
-      .wr_i           (part_wr),
-      .rd_idx_i       (part_rd_idx),
-      .rd_way_mask_o  (part_rd_way_mask),
-      .rd_limit_o     (part_rd_limit),
-      .rd_bw_limit_o  (part_rd_bw_limit),
-      .rd_occupancy_o (part_rd_occupancy),
-      .lk_id_i        (part_lk_id),
-      .lk_info_o      (part_lk_info),
-      .inc_valid_i    (part_inc_valid),
-      .inc_id_i       (part_inc_id),
-      .dec_valid_i    (part_dec_valid),
-      .dec_id_i       (part_dec_id),
-      .bw_evt_valid_i (bw_evt_valid),
-      .bw_evt_part_i  (bw_evt_part),
-      .bw_over_o      (bw_over),
-      .busy_o         (unit_busy[U_PART])
+      .clk_i         (unit_clk[U_PART]),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .wr_valid_i    (part_wr_valid),
+      .wr_i          (part_wr),
+      .rd_idx_i      (part_rd_idx),
+      .rd_way_mask_o (part_rd_way_mask),
+      .rd_limit_o    (part_rd_limit),
+      .rd_bw_limit_o (part_rd_bw_limit),
+      .rd_occupancy_o(part_rd_occupancy),
+      .lk_id_i       (part_lk_id),
+      .lk_info_o     (part_lk_info),
+      .inc_valid_i   (part_inc_valid),
+      .inc_id_i      (part_inc_id),
+      .dec_valid_i   (part_dec_valid),
+      .dec_id_i      (part_dec_id),
+      .bw_evt_valid_i(bw_evt_valid),
+      .bw_evt_part_i (bw_evt_part),
+      .bw_over_o     (bw_over),
+      .busy_o        (unit_busy[U_PART])
   );
 
   // Unit wake-ups: any valid input opens the unit's clock in the same cycle
@@ -943,37 +943,37 @@ module shn_hnf_top
 
   // Power controller, on the free-running clock
   shn_power_ctrl u_pwr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .cfg_i            (cfg),
-      .unit_busy_i      (unit_busy),
-      .unit_wake_i      (unit_wake),
-      .cg_en_o          (cg_en),
-      .init_done_i      (init_done),
-      .trk_free_i       (trk_free),
-      .trk_lock_i       (trk_lock),
-      .rx_empty_i       ({mem_dat_empty, mem_rsp_empty, dat_in_empty, rsp_in_empty, req_empty}),
-      .rx_pending_i     (rx_pending),
-      .tx_idle_i        (tx_idle),
-      .wbq_empty_i      (wbq_empty),
-      .wbq_grp_pending_i(wbq_grp_pending),
-      .da_grp_pending_i (da_grp_pending),
-      .scrub_active_i   (scrub_active),
-      .qreqn_i          (qreqn_i),
-      .qacceptn_o       (qacceptn_o),
-      .qdeny_o          (qdeny_o),
-      .qactive_o        (qactive_o),
-      .flush_valid_o    (flush_valid),
-      .flush_set_o      (flush_set),
-      .flush_grp_o      (flush_grp),
-      .flush_ready_i    (flush_ready),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .unit_busy_i       (unit_busy),
+      .unit_wake_i       (unit_wake),
+      .cg_en_o           (cg_en),
+      .init_done_i       (init_done),
+      .trk_free_i        (trk_free),
+      .trk_lock_i        (trk_lock),
+      .rx_empty_i        ({mem_dat_empty, mem_rsp_empty, dat_in_empty, rsp_in_empty, req_empty}),
+      .rx_pending_i      (rx_pending),
+      .tx_idle_i         (tx_idle),
+      .wbq_empty_i       (wbq_empty),
+      .wbq_grp_pending_i (wbq_grp_pending),
+      .da_grp_pending_i  (da_grp_pending),
+      .scrub_active_i    (scrub_active),
+      .qreqn_i           (qreqn_i),
+      .qacceptn_o        (qacceptn_o),
+      .qdeny_o           (qdeny_o),
+      .qactive_o         (qactive_o),
+      .flush_valid_o     (flush_valid),
+      .flush_set_o       (flush_set),
+      .flush_grp_o       (flush_grp),
+      .flush_ready_i     (flush_ready),
       .flush_done_valid_i(flush_done_valid),
       .flush_done_whole_i(flush_done_whole),
-      .flush_active_o   (flush_active),
-      .grp_closed_o     (grp_closed),
-      .grp_off_o        (grp_off),
-      .ram_pwr_o        (ram_pwr),
-      .status_o         (pwr_status)
+      .flush_active_o    (flush_active),
+      .grp_closed_o      (grp_closed),
+      .grp_off_o         (grp_off),
+      .ram_pwr_o         (ram_pwr),
+      .status_o          (pwr_status)
   );
 
   // Configuration, error records, events and interrupts
@@ -1000,36 +1000,36 @@ module shn_hnf_top
   assign err_rec[ERRK_PROTOCOL] = '{addr: '0, info: {4'd0, proto_code}};
 
   shn_cfg_regs u_cfg (
-      .clk_i             (unit_clk[U_CFG]),
-      .rst_ni            (rst_n),
-      .node_id_i         (node_id_i),
-      .psel_i            (psel_i),
-      .penable_i         (penable_i),
-      .pwrite_i          (pwrite_i),
-      .paddr_i           (paddr_i),
-      .pwdata_i          (pwdata_i),
-      .pstrb_i           (pstrb_i),
-      .pprot_i           (pprot_i),
-      .pready_o          (pready_o),
-      .prdata_o          (prdata_o),
-      .pslverr_o         (pslverr_o),
-      .cfg_o             (cfg),
-      .part_wr_valid_o   (part_wr_valid),
-      .part_wr_o         (part_wr),
-      .part_rd_idx_o     (part_rd_idx),
-      .part_rd_way_mask_i(part_rd_way_mask),
-      .part_rd_limit_i   (part_rd_limit),
-      .part_rd_bw_limit_i(part_rd_bw_limit),
+      .clk_i              (unit_clk[U_CFG]),
+      .rst_ni             (rst_n),
+      .node_id_i          (node_id_i),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .pready_o           (pready_o),
+      .prdata_o           (prdata_o),
+      .pslverr_o          (pslverr_o),
+      .cfg_o              (cfg),
+      .part_wr_valid_o    (part_wr_valid),
+      .part_wr_o          (part_wr),
+      .part_rd_idx_o      (part_rd_idx),
+      .part_rd_way_mask_i (part_rd_way_mask),
+      .part_rd_limit_i    (part_rd_limit),
+      .part_rd_bw_limit_i (part_rd_bw_limit),
       .part_rd_occupancy_i(part_rd_occupancy),
-      .pwr_status_i      (pwr_status),
-      .grp_off_i         (grp_off),
-      .init_done_i       (init_done),
-      .err_valid_i       (err_valid),
-      .err_rec_i         (err_rec),
-      .evt_i             (evt),
-      .irq_err_o         (irq_err_o),
-      .irq_evt_o         (irq_evt_o),
-      .busy_o            (unit_busy[U_CFG])
+      .pwr_status_i       (pwr_status),
+      .grp_off_i          (grp_off),
+      .init_done_i        (init_done),
+      .err_valid_i        (err_valid),
+      .err_rec_i          (err_rec),
+      .evt_i              (evt),
+      .irq_err_o          (irq_err_o),
+      .irq_evt_o          (irq_evt_o),
+      .busy_o             (unit_busy[U_CFG])
   );
 
   `SHN_ASSERT(a_top_no_credit_in_reset, !init_done |-> !req_lcrdv_o, clk_i, rst_n)

@@ -36,7 +36,7 @@ module shn_link_rx #(
   logic             pop;
   logic             give;
 
-  assign pop = out_valid_o && out_ready_i;
+  assign pop  = out_valid_o && out_ready_i;
 
   // Credits owed to the sender: the full depth after link-up, then one per freed entry
   assign give = up_q && (owed_q != '0);

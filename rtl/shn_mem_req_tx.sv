@@ -6,19 +6,19 @@ module shn_mem_req_tx
     parameter int unsigned CRD_FULL = 8,
     localparam int unsigned CRD_W = $clog2(CRD_MAX + 1)
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 in_valid_i,
-    input  shn_req_flit_t        in_flit_i,
-    output logic                 in_ready_o,
-    output logic [    N_MEM-1:0] crd_avail_o,
-    output logic                 idle_o,
-    output logic                 txact_o,
-    input  logic                 lnkup_i,
-    input  logic [    N_MEM-1:0] lcrdv_i,
-    output logic                 flitpend_o,
-    output logic                 flitv_o,
-    output shn_req_flit_t        flit_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      in_valid_i,
+    input  shn_req_flit_t             in_flit_i,
+    output logic                      in_ready_o,
+    output logic          [N_MEM-1:0] crd_avail_o,
+    output logic                      idle_o,
+    output logic                      txact_o,
+    input  logic                      lnkup_i,
+    input  logic          [N_MEM-1:0] lcrdv_i,
+    output logic                      flitpend_o,
+    output logic                      flitv_o,
+    output shn_req_flit_t             flit_o
 );
 
   `include "shn_assert.svh"
@@ -76,6 +76,7 @@ module shn_mem_req_tx
 
   assign flitpend_o = in_valid_i || flitv_o;
 
-  `SHN_ASSERT_NEVER(a_mem_tgt_range, in_valid_i && (in_flit_i.tgt_id >= NID_W'(N_MEM)), clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_mem_tgt_range, in_valid_i && (in_flit_i.tgt_id >= NID_W'(N_MEM)), clk_i,
+                    rst_ni)
 
 endmodule

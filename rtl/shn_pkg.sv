@@ -97,72 +97,72 @@ package shn_pkg;
 
   // Request opcodes
   typedef enum logic [5:0] {
-    REQ_LCRD_RETURN       = 6'h00,
-    REQ_READ_SHARED       = 6'h01,
-    REQ_READ_CLEAN        = 6'h02,
-    REQ_READ_ONCE         = 6'h03,
-    REQ_READ_NO_SNP       = 6'h04,
-    REQ_READ_UNIQUE       = 6'h05,
-    REQ_CLEAN_SHARED      = 6'h06,
-    REQ_CLEAN_INVALID     = 6'h07,
-    REQ_MAKE_INVALID      = 6'h08,
-    REQ_CLEAN_UNIQUE      = 6'h09,
-    REQ_MAKE_UNIQUE       = 6'h0A,
-    REQ_EVICT             = 6'h0B,
-    REQ_WRITE_EVICT_FULL  = 6'h0C,
-    REQ_WRITE_CLEAN_FULL  = 6'h0D,
-    REQ_WRITE_BACK_FULL   = 6'h0E,
-    REQ_WRITE_BACK_PTL    = 6'h0F,
-    REQ_WRITE_UNIQUE_FULL = 6'h10,
-    REQ_WRITE_UNIQUE_PTL  = 6'h11,
+    REQ_LCRD_RETURN             = 6'h00,
+    REQ_READ_SHARED             = 6'h01,
+    REQ_READ_CLEAN              = 6'h02,
+    REQ_READ_ONCE               = 6'h03,
+    REQ_READ_NO_SNP             = 6'h04,
+    REQ_READ_UNIQUE             = 6'h05,
+    REQ_CLEAN_SHARED            = 6'h06,
+    REQ_CLEAN_INVALID           = 6'h07,
+    REQ_MAKE_INVALID            = 6'h08,
+    REQ_CLEAN_UNIQUE            = 6'h09,
+    REQ_MAKE_UNIQUE             = 6'h0A,
+    REQ_EVICT                   = 6'h0B,
+    REQ_WRITE_EVICT_FULL        = 6'h0C,
+    REQ_WRITE_CLEAN_FULL        = 6'h0D,
+    REQ_WRITE_BACK_FULL         = 6'h0E,
+    REQ_WRITE_BACK_PTL          = 6'h0F,
+    REQ_WRITE_UNIQUE_FULL       = 6'h10,
+    REQ_WRITE_UNIQUE_PTL        = 6'h11,
     REQ_WRITE_UNIQUE_FULL_STASH = 6'h12,
     REQ_WRITE_UNIQUE_PTL_STASH  = 6'h13,
-    REQ_WRITE_NO_SNP_FULL = 6'h14,
-    REQ_WRITE_NO_SNP_PTL  = 6'h15,
-    REQ_ATOMIC_STORE      = 6'h18,
-    REQ_ATOMIC_LOAD       = 6'h19,
-    REQ_ATOMIC_SWAP       = 6'h1A,
-    REQ_ATOMIC_COMPARE    = 6'h1B
+    REQ_WRITE_NO_SNP_FULL       = 6'h14,
+    REQ_WRITE_NO_SNP_PTL        = 6'h15,
+    REQ_ATOMIC_STORE            = 6'h18,
+    REQ_ATOMIC_LOAD             = 6'h19,
+    REQ_ATOMIC_SWAP             = 6'h1A,
+    REQ_ATOMIC_COMPARE          = 6'h1B
   } shn_req_op_e;
 
   // Response opcodes
   typedef enum logic [3:0] {
-    RSP_LCRD_RETURN  = 4'h0,
-    RSP_SNP_RESP     = 4'h1,
-    RSP_COMP_ACK     = 4'h2,
-    RSP_RETRY_ACK    = 4'h3,
-    RSP_COMP         = 4'h4,
-    RSP_COMP_DBID    = 4'h5,
-    RSP_DBID         = 4'h6,
-    RSP_PCRD_GRANT   = 4'h7,
-    RSP_READ_RECEIPT = 4'h8,
+    RSP_LCRD_RETURN    = 4'h0,
+    RSP_SNP_RESP       = 4'h1,
+    RSP_COMP_ACK       = 4'h2,
+    RSP_RETRY_ACK      = 4'h3,
+    RSP_COMP           = 4'h4,
+    RSP_COMP_DBID      = 4'h5,
+    RSP_DBID           = 4'h6,
+    RSP_PCRD_GRANT     = 4'h7,
+    RSP_READ_RECEIPT   = 4'h8,
     RSP_SNP_RESP_FWDED = 4'h9
   } shn_rsp_op_e;
 
   // Snoop opcodes
   typedef enum logic [3:0] {
-    SNP_LCRD_RETURN    = 4'h0,
-    SNP_SHARED         = 4'h1,
-    SNP_CLEAN          = 4'h2,
-    SNP_ONCE           = 4'h3,
-    SNP_UNIQUE         = 4'h4,
-    SNP_CLEAN_SHARED   = 4'h5,
-    SNP_CLEAN_INVALID  = 4'h6,
-    SNP_MAKE_INVALID   = 4'h7,
-    SNP_SHARED_FWD     = 4'h8,
-    SNP_UNIQUE_FWD     = 4'h9,
-    SNP_STASH          = 4'hA
+    SNP_LCRD_RETURN   = 4'h0,
+    SNP_SHARED        = 4'h1,
+    SNP_CLEAN         = 4'h2,
+    SNP_ONCE          = 4'h3,
+    SNP_UNIQUE        = 4'h4,
+    SNP_CLEAN_SHARED  = 4'h5,
+    SNP_CLEAN_INVALID = 4'h6,
+    SNP_MAKE_INVALID  = 4'h7,
+    SNP_SHARED_FWD    = 4'h8,
+    SNP_UNIQUE_FWD    = 4'h9,
+    SNP_STASH         = 4'hA
   } shn_snp_op_e;
 
   // Data opcodes
   typedef enum logic [2:0] {
-    DAT_LCRD_RETURN     = 3'h0,
-    DAT_COMP_DATA       = 3'h1,
-    DAT_COPY_BACK_WR    = 3'h2,
-    DAT_NON_COPY_BACK_WR = 3'h3,
-    DAT_SNP_RESP_DATA   = 3'h4,
+    DAT_LCRD_RETURN         = 3'h0,
+    DAT_COMP_DATA           = 3'h1,
+    DAT_COPY_BACK_WR        = 3'h2,
+    DAT_NON_COPY_BACK_WR    = 3'h3,
+    DAT_SNP_RESP_DATA       = 3'h4,
     DAT_SNP_RESP_DATA_FWDED = 3'h5,
-    DAT_WRITE_DATA_CANCEL = 3'h6
+    DAT_WRITE_DATA_CANCEL   = 3'h6
   } shn_dat_op_e;
 
   // Cache states as seen in the resp field: {passed dirty, state}
@@ -267,33 +267,33 @@ package shn_pkg;
 
   // Request classes used by decode and the pipeline
   typedef enum logic [3:0] {
-    CLS_READ      = 4'd0,
-    CLS_READ_ONCE = 4'd1,
-    CLS_READ_NOSNP = 4'd2,
-    CLS_READ_UNIQUE = 4'd3,
-    CLS_DATALESS  = 4'd4,
-    CLS_EVICT     = 4'd5,
-    CLS_COPY_BACK = 4'd6,
+    CLS_READ         = 4'd0,
+    CLS_READ_ONCE    = 4'd1,
+    CLS_READ_NOSNP   = 4'd2,
+    CLS_READ_UNIQUE  = 4'd3,
+    CLS_DATALESS     = 4'd4,
+    CLS_EVICT        = 4'd5,
+    CLS_COPY_BACK    = 4'd6,
     CLS_WRITE_UNIQUE = 4'd7,
-    CLS_WRITE_NOSNP = 4'd8,
-    CLS_CMO       = 4'd9,
-    CLS_ATOMIC    = 4'd10,
-    CLS_BACK_INV  = 4'd11,
-    CLS_ILLEGAL   = 4'd15
+    CLS_WRITE_NOSNP  = 4'd8,
+    CLS_CMO          = 4'd9,
+    CLS_ATOMIC       = 4'd10,
+    CLS_BACK_INV     = 4'd11,
+    CLS_ILLEGAL      = 4'd15
   } shn_req_cls_e;
 
   // Tracker allocation from ingress
   typedef enum logic [1:0] {
-    TRK_REQ     = 2'd0,
+    TRK_REQ      = 2'd0,
     TRK_BACK_INV = 2'd1
   } shn_trk_kind_e;
 
   typedef struct packed {
-    shn_trk_kind_e          kind;
-    shn_req_cls_e           cls;
-    shn_req_flit_t          req;
-    logic [N_CLUSTER-1:0]   bi_presence;
-    logic                   bi_unique;
+    shn_trk_kind_e        kind;
+    shn_req_cls_e         cls;
+    shn_req_flit_t        req;
+    logic [N_CLUSTER-1:0] bi_presence;
+    logic                 bi_unique;
   } shn_trk_alloc_t;
 
   // Pipeline pass request from the POC queue
@@ -333,47 +333,47 @@ package shn_pkg;
   } shn_dsrc_e;
 
   typedef enum logic [2:0] {
-    RPL_NONE      = 3'd0,
+    RPL_NONE        = 3'd0,
     RPL_WAYS_LOCKED = 3'd1,
     RPL_VICTIM_BUSY = 3'd2,
-    RPL_WBQ_HIT   = 3'd3,
-    RPL_WBQ_FULL  = 3'd4,
-    RPL_NO_BI_TRK = 3'd5,
-    RPL_NO_LB     = 3'd6
+    RPL_WBQ_HIT     = 3'd3,
+    RPL_WBQ_FULL    = 3'd4,
+    RPL_NO_BI_TRK   = 3'd5,
+    RPL_NO_LB       = 3'd6
   } shn_replay_e;
 
   // Pass result: the whole plan of a tracker, written by the deciding pass
   typedef struct packed {
-    logic [TRK_W-1:0]      trk;
-    shn_pass_kind_e        kind;
-    shn_replay_e           replay;
+    logic [TRK_W-1:0]     trk;
+    shn_pass_kind_e       kind;
+    shn_replay_e          replay;
     // Ways used or allocated by the pass, recorded as the tracker's locks
-    logic [SLC_SET_W-1:0]  slc_set;
-    logic [SF_SET_W-1:0]   sf_set;
-    logic                  slc_lock;
-    logic [WAY_W-1:0]      slc_way;
-    logic                  sf_lock;
-    logic [WAY_W-1:0]      sf_way;
-    logic                  slc_hit;
-    logic                  slc_dirty;
+    logic [SLC_SET_W-1:0] slc_set;
+    logic [SF_SET_W-1:0]  sf_set;
+    logic                 slc_lock;
+    logic [WAY_W-1:0]     slc_way;
+    logic                 sf_lock;
+    logic [WAY_W-1:0]     sf_way;
+    logic                 slc_hit;
+    logic                 slc_dirty;
     // Snoops
-    logic                  snp_valid;
-    shn_snp_op_e           snp_op;
-    logic [N_CLUSTER-1:0]  snp_targets;
-    logic                  snp_fwd;
+    logic                 snp_valid;
+    shn_snp_op_e          snp_op;
+    logic [N_CLUSTER-1:0] snp_targets;
+    logic                 snp_fwd;
     // Data for the requester, and its source if a snoop returns none
-    shn_dsrc_e             dsrc;
-    shn_dsrc_e             dsrc_fallback;
-    shn_resp_t             grant;
-    shn_resp_err_e         resp_err;
+    shn_dsrc_e            dsrc;
+    shn_dsrc_e            dsrc_fallback;
+    shn_resp_t            grant;
+    shn_resp_err_e        resp_err;
     // SLC fill from the tracker's line buffer, and the victim it displaces
-    logic                  fill;
-    logic                  evict_dirty;
-    logic [WBQ_W-1:0]      wbq_idx;
-    logic                  mem_write;
+    logic                 fill;
+    logic                 evict_dirty;
+    logic [WBQ_W-1:0]     wbq_idx;
+    logic                 mem_write;
     // Another pass is needed once snoops or write data are in
-    logic                  complete_pass;
-    logic                  bi_issued;
+    logic                 complete_pass;
+    logic                 bi_issued;
   } shn_pass_res_t;
 
   // Locks held by a tracker, compared by every pass
@@ -451,18 +451,18 @@ package shn_pkg;
   } shn_da_op_e;
 
   typedef struct packed {
-    logic [TRK_W-1:0]  trk;
-    shn_da_op_e        op;
+    logic [TRK_W-1:0]     trk;
+    shn_da_op_e           op;
     logic [SLC_SET_W-1:0] set;
-    logic [WAY_W-1:0]  way;
-    logic [LB_W-1:0]   lb;
-    logic [LINE_W-1:0] line;
+    logic [WAY_W-1:0]     way;
+    logic [LB_W-1:0]      lb;
+    logic [LINE_W-1:0]    line;
     // CompData header for DA_READ_OUT
-    logic [NID_W-1:0]  tgt_id;
-    logic [TXN_W-1:0]  txn_id;
-    logic [QOS_W-1:0]  qos;
-    shn_resp_t         resp;
-    shn_resp_err_e     resp_err;
+    logic [NID_W-1:0]     tgt_id;
+    logic [TXN_W-1:0]     txn_id;
+    logic [QOS_W-1:0]     qos;
+    shn_resp_t            resp;
+    shn_resp_err_e        resp_err;
   } shn_da_cmd_t;
 
   typedef struct packed {
@@ -514,9 +514,9 @@ package shn_pkg;
 
   // Inbound events routed to the POC queue
   typedef enum logic [1:0] {
-    EV_COMP_ACK  = 2'd0,
-    EV_WDATA     = 2'd1,
-    EV_RSP_SENT  = 2'd2,
+    EV_COMP_ACK     = 2'd0,
+    EV_WDATA        = 2'd1,
+    EV_RSP_SENT     = 2'd2,
     EV_WDATA_CANCEL = 2'd3
   } shn_trk_ev_e;
 
@@ -580,45 +580,45 @@ package shn_pkg;
 
   // Memory map region
   typedef struct packed {
-    logic              valid;
-    logic [PA_W-1:12]  base;
-    logic [PA_W-1:12]  limit;
-    logic [MEM_W-1:0]  first_node;
-    logic [1:0]        node_cnt_log2;
-    logic [2:0]        granule_log2;
+    logic             valid;
+    logic [PA_W-1:12] base;
+    logic [PA_W-1:12] limit;
+    logic [MEM_W-1:0] first_node;
+    logic [1:0]       node_cnt_log2;
+    logic [2:0]       granule_log2;
   } shn_mem_region_t;
   localparam int unsigned N_MEM_REGION = 8;
 
   // Configuration seen by the units
   typedef struct packed {
-    logic                          dmt_en;
-    logic                          dct_en;
-    logic                          instr_alloc_en;
-    logic                          scrub_en;
-    logic [15:0]                   scrub_interval;
-    logic [3:0]                    cg_hold;
-    logic [15:0]                   starve_thresh;
-    logic [7:0]                    flush_min_rate;
-    logic [15:0]                   bw_window;
-    logic [N_WAYGRP-1:0]           waygrp_off_req;
-    logic [15:0]                   pwr_up_delay;
+    logic                               dmt_en;
+    logic                               dct_en;
+    logic                               instr_alloc_en;
+    logic                               scrub_en;
+    logic [15:0]                        scrub_interval;
+    logic [3:0]                         cg_hold;
+    logic [15:0]                        starve_thresh;
+    logic [7:0]                         flush_min_rate;
+    logic [15:0]                        bw_window;
+    logic [N_WAYGRP-1:0]                waygrp_off_req;
+    logic [15:0]                        pwr_up_delay;
     shn_mem_region_t [N_MEM_REGION-1:0] mem_map;
   } shn_cfg_t;
 
   // Partition table write from the configuration port
   typedef struct packed {
-    logic [PART_W-1:0]   idx;
-    logic [1:0]          field;
-    logic [31:0]         data;
+    logic [PART_W-1:0] idx;
+    logic [1:0]        field;
+    logic [31:0]       data;
   } shn_part_wr_t;
 
   // Error reports
   typedef enum logic [2:0] {
-    ERRK_ECC_CE    = 3'd0,
-    ERRK_ECC_UE    = 3'd1,
-    ERRK_PROTOCOL  = 3'd2,
-    ERRK_UNMAPPED  = 3'd3,
-    ERRK_MEM_ERR   = 3'd4
+    ERRK_ECC_CE   = 3'd0,
+    ERRK_ECC_UE   = 3'd1,
+    ERRK_PROTOCOL = 3'd2,
+    ERRK_UNMAPPED = 3'd3,
+    ERRK_MEM_ERR  = 3'd4
   } shn_err_kind_e;
   localparam int unsigned N_ERR_KIND = 5;
 
@@ -692,16 +692,16 @@ package shn_pkg;
     logic [LINE_W-1:0] line;
     logic [SLC_SET_W-1:0] low;
     line = {tag, {SLC_SET_W{1'b0}}};
-    low = set ^ shn_slc_set(line);
+    low  = set ^ shn_slc_set(line);
     return {tag, low};
   endfunction
 
   function automatic logic [LINE_W-1:0] shn_sf_line(input logic [SF_SET_W-1:0] set,
                                                     input logic [SF_TAG_W-1:0] tag);
-    logic [LINE_W-1:0] line;
+    logic [  LINE_W-1:0] line;
     logic [SF_SET_W-1:0] low;
     line = {tag, {SF_SET_W{1'b0}}};
-    low = set ^ shn_sf_set(line);
+    low  = set ^ shn_sf_set(line);
     return {tag, low};
   endfunction
 
@@ -714,9 +714,10 @@ package shn_pkg;
       REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: return CLS_DATALESS;
       REQ_EVICT: return CLS_EVICT;
       REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL:
-        return CLS_COPY_BACK;
+      return CLS_COPY_BACK;
       REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL_STASH,
-      REQ_WRITE_UNIQUE_PTL_STASH: return CLS_WRITE_UNIQUE;
+      REQ_WRITE_UNIQUE_PTL_STASH:
+      return CLS_WRITE_UNIQUE;
       REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: return CLS_WRITE_NOSNP;
       REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: return CLS_CMO;
       REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: return CLS_ATOMIC;
