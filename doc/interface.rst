@@ -2136,3 +2136,6 @@ A select value of 0 or of 24 and above counts nothing. Software may write a coun
    * - 23
      - ``EVT_CYCLES``
      - cycle
+   * - 24
+     - ``EVT_PIPE_COMPLETE``
+     - completing pass of a tracker that has already had its deciding pass, replays excluded

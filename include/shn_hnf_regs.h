@@ -152,5 +152,6 @@
 #define SHN_EVT_DMT               21u
 #define SHN_EVT_DCT               22u
 #define SHN_EVT_CYCLES            23u
+#define SHN_EVT_PIPE_COMPLETE     24u
 
 #endif

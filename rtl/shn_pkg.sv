@@ -279,13 +279,15 @@ package shn_pkg;
     CLS_CMO          = 4'd9,
     CLS_ATOMIC       = 4'd10,
     CLS_BACK_INV     = 4'd11,
+    CLS_FLUSH        = 4'd12,
     CLS_ILLEGAL      = 4'd15
   } shn_req_cls_e;
 
   // Tracker allocation from ingress
   typedef enum logic [1:0] {
     TRK_REQ      = 2'd0,
-    TRK_BACK_INV = 2'd1
+    TRK_BACK_INV = 2'd1,
+    TRK_FLUSH    = 2'd2
   } shn_trk_kind_e;
 
   typedef struct packed {
@@ -412,7 +414,8 @@ package shn_pkg;
   typedef enum logic [1:0] {
     MEM_READ_DMT  = 2'd0,
     MEM_READ_NODE = 2'd1,
-    MEM_WRITE     = 2'd2
+    MEM_WRITE     = 2'd2,
+    MEM_WRITE_PTL = 2'd3
   } shn_mem_kind_e;
 
   typedef struct packed {
@@ -652,7 +655,8 @@ package shn_pkg;
     EVT_SET_STALL     = 6'd20,
     EVT_DMT           = 6'd21,
     EVT_DCT           = 6'd22,
-    EVT_CYCLES        = 6'd23
+    EVT_CYCLES        = 6'd23,
+    EVT_PIPE_COMPLETE = 6'd24
   } shn_evt_e;
   localparam int unsigned N_EVT = 2 ** EVT_SEL_W;
 
