@@ -1307,12 +1307,13 @@ whole line.
 Copy-backs
 ----------
 
-A copy-back gets CompDBIDResp from its deciding pass, which changes nothing else. The data decides
-the outcome. The data is valid when its ``resp`` state is not I, and dirty when the state is UD or
-``pass_dirty`` is set. Data that arrives with state I means that the cluster lost the line to an
-earlier snoop, and then nothing changes: no SF, SLC or memory update.
+A copy-back takes one pipeline pass in the usual case. Its deciding pass sends CompDBIDResp and
+already places the line as if the data will arrive in the state that the request implies: dirty
+for WriteBackFull and WriteCleanFull, clean for WriteEvictFull. When the data arrives in that
+state it is only written where the deciding pass put it. The data is valid when its ``resp``
+state is not I, and dirty when the state is UD or ``pass_dirty`` is set.
 
-.. list-table:: Copy-back data from cluster R
+.. list-table:: Deciding pass of a full copy-back from cluster R
    :header-rows: 1
    :widths: 18 30 26 26
 
@@ -1320,23 +1321,52 @@ earlier snoop, and then nothing changes: no SF, SLC or memory update.
      - SLC
      - Memory
      - SF after
-   * - WriteBackFull, WriteEvictFull
-     - hit: dirty data replaces the line and sets dirty. Clean data leaves a dirty line as it is
-       and replaces a clean one. Miss: allocated with the data's dirtiness.
-     - dirty data with no candidate way is written. Clean data with no way is dropped.
+   * - WriteBackFull
+     - hit: the way is kept for the data and the dirty bit set. Miss: a way is allocated for the
+       line, dirty, RRIP 2 (see Replacement).
+     - with no candidate way the data will be written to memory
      - R removed, unique cleared
-   * - WriteBackPtl
-     - hit: the valid bytes (``be``) are merged into the line, dirty set. Miss: no allocation.
-     - on a miss the data is written with its byte enables
+   * - WriteEvictFull
+     - hit: the way is kept for the data, the line unchanged. Miss: a way is allocated for the
+       line, clean, RRIP 2.
+     - nothing (with no candidate way the clean data will be dropped)
      - R removed, unique cleared
    * - WriteCleanFull
      - as WriteBackFull
      - as WriteBackFull
      - unchanged (R keeps the line in UC)
 
+The victim of an allocation is evicted at the deciding pass (written to memory if dirty), whatever
+the data later brings. When the data arrives:
+
+* valid, with the implied dirtiness: it is written into the kept or allocated way, or to memory
+  when the deciding pass found no way. Clean data for a WriteEvictFull that hit a dirty line is
+  not written, because the SLC line is as new as the data.
+* valid, dirty where clean was implied (WriteEvictFull): the line is placed as for WriteBackFull,
+  so a hit or allocated line becomes dirty, and with no way the data goes to memory.
+* valid, clean where dirty was implied (WriteBackFull, WriteCleanFull): the data is written into
+  the way, and the line's dirty bit takes the value it had before the deciding pass (clear for an
+  allocated way). With no way the data is dropped.
+* state I, which means that the cluster lost the line to an earlier snoop: the data is dropped,
+  an allocated way is invalidated and a hit line's dirty bit takes the value it had before the
+  deciding pass. No memory write is made for it. The SF entry is not restored, because R could
+  only have lost the line to a snoop that already removed it.
+
+The last three cases take a completing pass, which ``EVT_PIPE_COMPLETE`` counts. A WriteBackPtl
+always takes one: its deciding pass sends CompDBIDResp and removes R from the SF entry, and the
+completing pass merges the valid bytes (``be``) into the SLC line on a hit (dirty set, RRIP kept)
+or, on a miss, writes the data to memory with its byte enables and allocates nothing. Data in
+state I changes nothing.
+
 Full copy-backs must carry every byte enable. An update of a line already in the SLC keeps its
 RRIP value. A cluster with a copy-back outstanding answers snoops from its current state and keeps
 its data until CompDBIDResp arrives, then sends the data with the state it has at that moment.
+
+For example, WriteBackFull of line L from cluster 3 misses in a set whose candidates are all valid.
+The deciding pass takes way 6, whose victim V is dirty, writes L's tag there as dirty with RRIP 2,
+removes cluster 3 from L's SF entry and queues V's write-back. The data arrives as UD and is
+written into way 6. Had it arrived in state I, a completing pass would have invalidated way 6, and
+V would still have been written back.
 
 Writes
 ------
@@ -1344,15 +1374,16 @@ Writes
 WriteUnique and WriteNoSnp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The deciding pass sends DBIDResp and the snoops. The completing pass runs once every snoop is
-answered and the data is in, and places the write:
+The deciding pass sends DBIDResp and the snoops, and decides where the write goes: on an SLC hit
+the way is kept for it and the line marked dirty, and on a miss a write to memory is queued. Once
+every snoop is answered and the data is in, the node places the write without another pass:
 
 1. The old line is the dirty snoop data if a snoop returned any, else the SLC line if hit.
 2. The new line is the old line with the written bytes (``be``) replaced.
-3. If the SLC holds the line, the new line is written into it and marked dirty. Otherwise a full
-   line (a full write, or a partial write merged into snoop data) is written to memory, and a
-   partial write with no old line goes to memory with its own byte enables.
-4. Comp is sent to R.
+3. If the SLC holds the line, the new line is written into it. Otherwise a full line (a full
+   write, or a partial write merged into snoop data) is written to memory, and a partial write
+   with no old line goes to memory with its own byte enables, as a partial write.
+4. Comp is sent to R once the line is written into the SLC or the memory write is queued.
 
 .. list-table:: WriteUnique and WriteNoSnp from any requester R
    :header-rows: 1
@@ -1375,8 +1406,10 @@ answered and the data is in, and places the write:
      - unchanged
      - all but R's cleared
 
-A partial write may send WriteDataCancel instead of data. Nothing is then written, dirty snoop
-data that came back is kept (keep dirty), and Comp is sent as usual. A WriteNoSnp to a line that a
+A partial write may send WriteDataCancel instead of data. Nothing of it is then written, and a
+completing pass sets the SLC line's dirty bit back to its value before the deciding pass. Dirty
+snoop data that came back is written into the SLC line on a hit (dirty set) and to memory on a
+miss. Comp is sent as usual. A WriteNoSnp to a line that a
 cluster holds is the requester's choice, as for ReadNoSnp.
 
 Stashing writes
