@@ -108,6 +108,18 @@ at the programmed minimum rate.
 The pass never reads data. A hit sends one read command for the hit way to the data array, and a
 miss sends none, so a hit reads exactly one data way and a miss reads none.
 
+A flush pass works on one way group of one set. It drops one clean, unlocked way of the group in
+place, and it hands the lowest dirty, unlocked way to a flush tracker, which it asks for on the
+same allocation port that back-invalidations use. The flush tracker then takes an ordinary pass
+that moves the line to memory through the write-back queue. Before asking, the pass searches the
+dirty line in the hazard CAM, so a line that already has a tracker (an earlier flush tracker, for
+example) is not asked for twice. A pass that leaves anything of the group valid or locked reports
+the set as not flushed whole, and the walk comes back to it. A set with two clean lines and one
+dirty line in the group therefore takes three passes: the first drops a clean line and asks for
+the flush tracker, the second drops the other clean line, and a later one finds the group empty.
+Only one pass is in P3 at a time, so a back-invalidation and a flush request never meet on the
+port.
+
 Victims and locks
 -----------------
 

@@ -679,6 +679,7 @@ module shn_hnf_top
       .evt_sf_bi_o       (evt[EVT_SF_BACK_INV]),
       .evt_pass_o        (evt[EVT_PIPE_PASS]),
       .evt_replay_o      (evt[EVT_PIPE_REPLAY]),
+      .evt_complete_o    (evt[EVT_PIPE_COMPLETE]),
       .evt_set_stall_o   (evt[EVT_SET_STALL]),
       .busy_o            (unit_busy[U_PIPE])
   );
@@ -939,7 +940,8 @@ module shn_hnf_top
                            | da_dat_valid;
   assign unit_wake[U_ATOM] = atom_cmd_valid | excl_valid;
   assign unit_wake[U_PART] = part_wr_valid | part_inc_valid | part_dec_valid | (|bw_evt_valid);
-  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT]);
+  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT])
+                         | evt[EVT_PIPE_COMPLETE];
 
   // Power controller, on the free-running clock
   shn_power_ctrl u_pwr (
@@ -980,7 +982,7 @@ module shn_hnf_top
   assign evt[EVT_NONE] = 1'b0;
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
   assign evt[EVT_CYCLES] = 1'b1;
-  assign evt[N_EVT-1:EVT_CYCLES+1] = '0;
+  assign evt[N_EVT-1:EVT_PIPE_COMPLETE+1] = '0;
   // Protocol error codes of the specification: 2 unexpected by its tracker, 3 no live tracker,
   // 5 a flit without a credit
   always_comb begin

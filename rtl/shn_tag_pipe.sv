@@ -84,6 +84,7 @@ module shn_tag_pipe
     output logic                                       evt_sf_bi_o,
     output logic                                       evt_pass_o,
     output logic                                       evt_replay_o,
+    output logic                                       evt_complete_o,
     output logic                                       evt_set_stall_o,
     output logic                                       busy_o
 );
@@ -328,6 +329,49 @@ module shn_tag_pipe
       .rrip_o (p2_aged)
   );
 
+  // Flush choice: one clean way to invalidate and the lowest dirty way to hand to a flush tracker.
+  // A locked way of the group, or any way left valid, makes the pass report the set not whole.
+  logic [SLC_WAYS-1:0] p2_flush_ways;
+  logic [SLC_WAYS-1:0] p2_flush_clean;
+  logic [SLC_WAYS-1:0] p2_flush_dirty;
+  logic [SLC_WAYS-1:0] p2_flush_left;
+  logic [   WAY_W-1:0] p2_clean_way;
+  logic [   WAY_W-1:0] p2_dirty_way;
+  logic                p2_clean_any;
+  logic                p2_dirty_any;
+  logic                p2_flush;
+  logic [   WAY_W-1:0] p2_line_way;
+
+  always_comb begin
+    p2_clean_way = '0;
+    p2_dirty_way = '0;
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      p2_flush_ways[w] = (w / WAYS_PER_GRP) == int'(p2_grp_q);
+      p2_flush_clean[w] = p2_flush_ways[w] && p2_row_q[w].valid && !p2_row_q[w].dirty
+                        && !p2_slc_lock_q[w];
+      p2_flush_dirty[w] = p2_flush_ways[w] && p2_row_q[w].valid && p2_row_q[w].dirty
+                        && !p2_slc_lock_q[w];
+    end
+    for (int w = SLC_WAYS - 1; w >= 0; w--) begin
+      if (p2_flush_clean[w]) begin
+        p2_clean_way = WAY_W'(w);
+      end
+      if (p2_flush_dirty[w]) begin
+        p2_dirty_way = WAY_W'(w);
+      end
+    end
+    p2_clean_any = (p2_flush_clean != '0);
+    p2_dirty_any = (p2_flush_dirty != '0);
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      p2_flush_left[w] = p2_flush_ways[w] && (p2_row_q[w].valid || p2_slc_lock_q[w])
+                       && !(p2_clean_any && (WAY_W'(w) == p2_clean_way));
+    end
+  end
+
+  // A flush pass carries its dirty way where a tracker pass carries its victim
+  assign p2_flush    = (stage_q[1].client == CLIENT_FLUSH);
+  assign p2_line_way = p2_flush ? p2_dirty_way : p2_vic_way;
+
   // P3: decision and write-back
 
   typedef struct packed {
@@ -351,6 +395,10 @@ module shn_tag_pipe
     shn_sf_entry_t            sf_vic_entry;
     logic [LINE_W-1:0]        sf_vic_line;
     logic                     wbq_hit;
+    logic [WAY_W-1:0]         clean_way;
+    logic                     clean_any;
+    logic                     dirty_any;
+    logic                     flush_whole;
   } p3_t;
 
   p3_t p3_q;
@@ -365,8 +413,8 @@ module shn_tag_pipe
       p3_q.hit          <= (p2_hit_vec != '0);
       p3_q.hit_way      <= p2_hit_way;
       p3_q.vic_found    <= p2_vic_found;
-      p3_q.vic_way      <= p2_vic_way;
-      p3_q.vic_line     <= shn_slc_line(stage_q[1].slc_set, p2_row_q[p2_vic_way].tag);
+      p3_q.vic_way      <= p2_line_way;
+      p3_q.vic_line     <= shn_slc_line(stage_q[1].slc_set, p2_row_q[p2_line_way].tag);
       p3_q.aged         <= p2_aged;
       p3_q.sf_hit       <= sf_lk_hit_i;
       p3_q.sf_way       <= sf_lk_way_i;
@@ -377,22 +425,29 @@ module shn_tag_pipe
       p3_q.sf_vic_entry <= sf_vic_entry_i;
       p3_q.sf_vic_line  <= sf_vic_line_i;
       p3_q.wbq_hit      <= wbq_search_hit_i;
+      p3_q.clean_way    <= p2_clean_way;
+      p3_q.clean_any    <= p2_clean_any && p2_flush;
+      p3_q.dirty_any    <= p2_dirty_any && p2_flush;
+      p3_q.flush_whole  <= (p2_flush_left == '0);
     end
   end
 
   logic           p3_poc;
+  logic           p3_flush;
   shn_tag_entry_t p3_vic_entry;
   shn_tag_entry_t p3_hit_entry;
 
-  assign p3_poc          = stage_q[2].valid && (stage_q[2].client == CLIENT_POC);
-  assign p3_vic_entry    = p3_q.row[p3_q.vic_way];
-  assign p3_hit_entry    = p3_q.row[p3_q.hit_way];
+  assign p3_poc = stage_q[2].valid && (stage_q[2].client == CLIENT_POC);
+  assign p3_flush = stage_q[2].valid && (stage_q[2].client == CLIENT_FLUSH);
+  assign p3_vic_entry = p3_q.row[p3_q.vic_way];
+  assign p3_hit_entry = p3_q.row[p3_q.hit_way];
 
   // Victim search in the hazard CAM
-  assign vcam_valid_o[0] = p3_poc && !p3_q.hit && p3_q.vic_found && p3_vic_entry.valid;
-  assign vcam_line_o[0]  = p3_q.vic_line;
+  assign vcam_valid_o[0] = (p3_poc && !p3_q.hit && p3_q.vic_found && p3_vic_entry.valid)
+                         || (p3_flush && p3_q.dirty_any);
+  assign vcam_line_o[0] = p3_q.vic_line;
   assign vcam_valid_o[1] = p3_poc && !p3_q.sf_hit && p3_q.sf_vic_valid && !p3_q.sf_vic_none;
-  assign vcam_line_o[1]  = p3_q.sf_vic_line;
+  assign vcam_line_o[1] = p3_q.sf_vic_line;
 
   shn_pass_res_t             dec_res;
   logic                      dec_touch;
@@ -459,42 +514,15 @@ module shn_tag_pipe
       .sf_alloc_o      (dec_sf_alloc)
   );
 
-  // Flush: invalidate one clean unlocked way of the group a pass; the set is whole when nothing else
-  // of the group stays valid
-  logic                p3_flush;
-  logic [SLC_WAYS-1:0] flush_ways;
-  logic [SLC_WAYS-1:0] flush_clean;
-  logic [   WAY_W-1:0] flush_way;
-  logic                flush_any;
+  // Flush: one clean way is invalidated in place, and one dirty way goes to a flush tracker that
+  // writes it back. The dirty line is searched in the hazard CAM first, because a tracker that
+  // already works on it (an earlier flush tracker among them) must finish before we ask again.
+  logic flush_req;
 
-  assign p3_flush = stage_q[2].valid && (stage_q[2].client == CLIENT_FLUSH);
-
-  always_comb begin
-    flush_way = '0;
-    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
-      flush_ways[w] = (w / WAYS_PER_GRP) == int'(p3_q.grp);
-      flush_clean[w] = flush_ways[w] && p3_q.row[w].valid && !p3_q.row[w].dirty
-                     && !p3_q.slc_lock[w];
-    end
-    for (int w = SLC_WAYS - 1; w >= 0; w--) begin
-      if (flush_clean[w]) begin
-        flush_way = WAY_W'(w);
-      end
-    end
-    flush_any = (flush_clean != '0);
-  end
-
-  logic [SLC_WAYS-1:0] flush_left;
-
-  always_comb begin
-    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
-      flush_left[w] = flush_ways[w] && (p3_q.row[w].valid || p3_q.slc_lock[w])
-                    && !(flush_any && (WAY_W'(w) == flush_way));
-    end
-  end
+  assign flush_req = p3_flush && p3_q.dirty_any && !vcam_hit_i[0] && bi_avail_i;
 
   assign flush_done_valid_o = p3_flush;
-  assign flush_done_whole_o = (flush_left == '0);
+  assign flush_done_whole_o = p3_q.flush_whole;
 
   // Scrub: every valid, unlocked way of a powered group
   logic p3_scrub;
@@ -529,8 +557,8 @@ module shn_tag_pipe
           rrip: 2'd2
       };
     end
-    if (p3_flush && flush_any) begin
-      tag_wr_row[flush_way].valid = 1'b0;
+    if (p3_flush && p3_q.clean_any) begin
+      tag_wr_row[p3_q.clean_way].valid = 1'b0;
     end
     if (dec_discard) begin
       tag_wr_row[p3_q.hit_way].valid = 1'b0;
@@ -538,7 +566,7 @@ module shn_tag_pipe
   end
 
   assign tag_wr_valid = (p3_poc && (dec_touch || dec_mark_dirty || dec_fill || dec_discard))
-                      || (p3_flush && flush_any);
+                      || (p3_flush && p3_q.clean_any);
 
   // Results and side requests
   assign res_valid_o = p3_poc;
@@ -549,18 +577,26 @@ module shn_tag_pipe
   assign sf_upd_way_o = dec_sf_way;
   assign sf_upd_entry_o = dec_sf_entry;
 
+  // Back-invalidations come from tracker passes and flush requests from flush passes, and only one
+  // pass is in P3, so the two never meet on the allocation port
   always_comb begin
     bi_req_o                  = '0;
-    bi_req_o.kind             = TRK_BACK_INV;
-    bi_req_o.cls              = CLS_BACK_INV;
-    bi_req_o.req.addr         = {p3_q.sf_vic_line, LINE_OFS_W'(0)};
     bi_req_o.req.qos          = '1;
     bi_req_o.req.exp_comp_ack = 1'b0;
-    bi_req_o.bi_presence      = p3_q.sf_vic_entry.presence;
-    bi_req_o.bi_unique        = p3_q.sf_vic_entry.unique_flag;
+    if (p3_flush) begin
+      bi_req_o.kind     = TRK_FLUSH;
+      bi_req_o.cls      = CLS_FLUSH;
+      bi_req_o.req.addr = {p3_q.vic_line, LINE_OFS_W'(0)};
+    end else begin
+      bi_req_o.kind        = TRK_BACK_INV;
+      bi_req_o.cls         = CLS_BACK_INV;
+      bi_req_o.req.addr    = {p3_q.sf_vic_line, LINE_OFS_W'(0)};
+      bi_req_o.bi_presence = p3_q.sf_vic_entry.presence;
+      bi_req_o.bi_unique   = p3_q.sf_vic_entry.unique_flag;
+    end
   end
 
-  assign bi_req_valid_o    = p3_poc && dec_bi;
+  assign bi_req_valid_o    = (p3_poc && dec_bi) || flush_req;
 
   assign wbq_alloc_valid_o = p3_poc && dec_wbq;
   assign wbq_alloc_o.line  = dec_wbq_victim ? p3_q.vic_line : p3_q.pass.line;
@@ -579,10 +615,10 @@ module shn_tag_pipe
   assign part_inc_id_o    = p3_q.pass.part_id;
   // A pass evicts a victim or discards its own line, never both
   always_comb begin
-    part_dec_valid_o = (p3_poc && (dec_part_dec || dec_discard)) || (p3_flush && flush_any);
+    part_dec_valid_o = (p3_poc && (dec_part_dec || dec_discard)) || (p3_flush && p3_q.clean_any);
     part_dec_id_o    = p3_vic_entry.part_id;
     if (p3_flush) begin
-      part_dec_id_o = p3_q.row[flush_way].part_id;
+      part_dec_id_o = p3_q.row[p3_q.clean_way].part_id;
     end else if (dec_discard) begin
       part_dec_id_o = p3_hit_entry.part_id;
     end
@@ -607,9 +643,11 @@ module shn_tag_pipe
   assign evt_fill_o = p3_poc && dec_res.fill && !dec_discard;
   assign evt_evict_o = p3_poc && dec_evict;
   assign evt_sf_alloc_o = p3_poc && dec_sf_alloc;
-  assign evt_sf_bi_o = bi_req_valid_o;
+  assign evt_sf_bi_o = p3_poc && dec_bi;
   assign evt_pass_o = res_valid_o;
   assign evt_replay_o = res_valid_o && (dec_res.replay != RPL_NONE);
+  assign evt_complete_o = res_valid_o && (dec_res.replay == RPL_NONE)
+                        && (p3_q.pass.kind == PASS_COMPLETE);
   assign evt_set_stall_o = p0_valid && p0_interlock;
 
   assign busy_o = (stage_q[0].valid || stage_q[1].valid || stage_q[2].valid) || tag_busy
@@ -628,6 +666,10 @@ module shn_tag_pipe
   `SHN_ASSERT_HANDSHAKE(a_scrub_hold, scrub_valid_i, scrub_ready_o, scrub_set_i, clk_i, rst_ni)
   `SHN_ASSERT(a_bi_avail, bi_req_valid_o |-> bi_avail_i, clk_i, rst_ni)
   `SHN_ASSERT(a_one_dec, !(dec_discard && dec_part_dec), clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_flush_req_dirty,
+      flush_req |-> p3_vic_entry.valid && p3_vic_entry.dirty && !p3_q.slc_lock[p3_q.vic_way] && (p3_q.vic_way[WAY_W-1-:2] == p3_q.grp),
+      clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_room, wbq_alloc_valid_o |-> !wbq_full_i, clk_i, rst_ni)
   `SHN_ASSERT(a_victim_unlocked, dec_fill |-> !p3_q.slc_lock[p3_q.vic_way] && p3_q.vic_found,
               clk_i, rst_ni)

@@ -53,7 +53,7 @@ module shn_tag_pipe_tb
     output logic           [   LINE_W-1:0]             sf_upd_line_o,
     output logic           [    WAY_W-1:0]             sf_upd_way_o,
     output shn_sf_entry_t                              sf_upd_entry_o,
-    output logic           [         10:0]             evt_o,
+    output logic           [         11:0]             evt_o,
     output logic                                       busy_o
 );
 
@@ -173,6 +173,7 @@ module shn_tag_pipe_tb
       .evt_pass_o        (evt_o[8]),
       .evt_replay_o      (evt_o[9]),
       .evt_set_stall_o   (evt_o[10]),
+      .evt_complete_o    (evt_o[11]),
       .busy_o            (pipe_busy)
   );
 

@@ -232,6 +232,9 @@ class Bench:
         assert self.cycle - accepted == 3, f"result {self.cycle - accepted} cycles after the pass"
         side = self.sample_side()
         self.check(p, out, side)
+        completing = int(out.replay == M.RPL_NONE and p["kind"] == M.PASS_COMPLETE)
+        assert (int(dut.evt_o.value) >> 11) & 1 == completing, \
+            f"pass {p}: completing-pass event {(int(dut.evt_o.value) >> 11) & 1}, expected {completing}"
         if out.replay == M.RPL_NONE and p["kind"] != M.PASS_COMPLETE and \
                 p["cls"] == M.CLS_READ and p["src_id"] < M.N_CLUSTER:
             self.coverage.add((state, slc_hit, p["opcode"]))
@@ -655,6 +658,91 @@ async def scrub_and_flush(dut):
     await FallingEdge(dut.clk_i)
     await maintenance(dut.scrub_valid_i, dut.scrub_set_i, dut.scrub_ready_o, dut.scrub_res_valid_o)
     assert int(dut.scrub_res_ways_o.value) == 0b110000
+
+
+async def flush_pass(bench, set_index, group):
+    """One flush pass; returns what P3 reported: whole, flush request, clean way dropped."""
+    dut = bench.dut
+    await FallingEdge(dut.clk_i)
+    bench.drive_env()
+    dut.flush_valid_i.value = 1
+    dut.flush_set_i.value = set_index
+    dut.flush_grp_i.value = group
+    while True:
+        await ReadOnly()
+        if int(dut.flush_ready_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.flush_valid_i.value = 0
+    while True:
+        await ReadOnly()
+        if int(dut.flush_done_valid_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    request = TALLOC.unpack(dut.bi_req_o.value) if int(dut.bi_req_valid_o.value) else None
+    dropped = int(dut.part_dec_valid_o.value)
+    return int(dut.flush_done_whole_o.value), request, dropped
+
+
+@cocotb.test()
+async def flush_hands_dirty_lines_to_trackers(dut):
+    """A flush pass asks for a flush tracker for one dirty unlocked way of its group, unless the
+    line already has a tracker or no tracker is free; clean ways are dropped in place."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    set_index = 91
+    clean = [GEO.slc_line(set_index, 20 + tag) for tag in range(2)]
+    dirty = GEO.slc_line(set_index, 40)
+    for line in clean:
+        bench.busy[0] = line
+        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        bench.retire(0)
+    bench.busy[0] = dirty
+    await bench.run_pass(Bench.make_pass(0, dirty, 2))
+    bench.retire(0)
+    bench.busy[0] = dirty
+    out = await bench.run_pass(Bench.make_pass(0, dirty, 2, opcode=M.REQ_WRITE_BACK_FULL))
+    assert out.res["complete_pass"]
+    await bench.run_pass(Bench.make_pass(0, dirty, 2, opcode=M.REQ_WRITE_BACK_FULL,
+                                         kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1,
+                                         data_dirty=1))
+    bench.retire(0)
+    row = bench.model.slc.row(set_index)
+    ways = {way: (entry["tag"], entry["dirty"]) for way, entry in enumerate(row) if entry["valid"]}
+    assert ways == {0: (20, 0), 1: (21, 0), 2: (40, 1)}, f"set {set_index}: {ways}"
+
+    whole, request, dropped = await flush_pass(bench, set_index, 0)
+    assert not whole and dropped, "clean way 0 is dropped and the set is not whole"
+    assert request is not None, "no flush tracker asked for the dirty way"
+    assert request["kind"] == 2 and request["cls"] == 12
+    req = REQ.unpack(request["req"])
+    assert req["addr"] == dirty << 6, f"flush of {req['addr']:#x}, dirty line {dirty << 6:#x}"
+    assert request["bi_presence"] == 0 and request["bi_unique"] == 0
+
+    # The tracker is now busy on the line, so the next pass does not ask again
+    bench.busy[62] = dirty
+    whole, request, dropped = await flush_pass(bench, set_index, 0)
+    assert not whole and dropped and request is None
+
+    # No tracker free: nothing is asked and the walk must come back
+    bench.retire(62)
+    bench.bi_avail = 0
+    whole, request, dropped = await flush_pass(bench, set_index, 0)
+    assert not whole and not dropped and request is None
+    bench.bi_avail = 1
+
+    # Its pass locks the way, which a flush pass then leaves alone
+    bench.busy[62] = dirty
+    bench.locks[62] = dict(slc_valid=1, slc_set=set_index, slc_way=2, sf_valid=0, sf_set=0,
+                           sf_way=0)
+    whole, request, dropped = await flush_pass(bench, set_index, 0)
+    assert not whole and not dropped and request is None
+
+    # A group with nothing of its own is whole, whatever the other groups hold
+    whole, request, dropped = await flush_pass(bench, set_index, 1)
+    assert whole and not dropped and request is None
 
 
 @cocotb.test()
