@@ -108,15 +108,34 @@ module shn_partition
     end
   end
 
+  // Memory requests and the window end are registered before they are counted, because the
+  // request valids come late from the memory port. The whole count moves one cycle later, which
+  // changes only when a partition yields.
+  logic [1:0]             bw_evt_valid_q;
+  logic [1:0][PART_W-1:0] bw_evt_part_q;
+  logic                   window_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bw_evt_valid_q <= '0;
+      bw_evt_part_q  <= '0;
+      window_end_q   <= 1'b0;
+    end else begin
+      bw_evt_valid_q <= bw_evt_valid_i;
+      bw_evt_part_q  <= bw_evt_part_i;
+      window_end_q   <= window_end;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bw_count_q <= '0;
     end else begin
       for (int unsigned p = 0; p < N_PART; p++) begin
         logic [1:0] hits;
-        hits = 2'(bw_evt_valid_i[0] && (bw_evt_part_i[0] == PART_W'(p)))
-             + 2'(bw_evt_valid_i[1] && (bw_evt_part_i[1] == PART_W'(p)));
-        if (window_end) begin
+        hits = 2'(bw_evt_valid_q[0] && (bw_evt_part_q[0] == PART_W'(p)))
+             + 2'(bw_evt_valid_q[1] && (bw_evt_part_q[1] == PART_W'(p)));
+        if (window_end_q) begin
           bw_count_q[p] <= BW_CNT_W'(hits);
         end else if (bw_count_q[p] <= BW_CNT_W'((1 << BW_CNT_W) - 3)) begin
           bw_count_q[p] <= bw_count_q[p] + BW_CNT_W'(hits);
@@ -133,8 +152,9 @@ module shn_partition
   end
 
   // Windows are counted in the unit's clock cycles, so an idle node pauses the window with its
-  // counts instead of keeping the clock on until it closes
-  assign busy_o = 1'b0;
+  // counts instead of keeping the clock on until it closes. Only a registered request keeps the
+  // clock for the edge that counts it.
+  assign busy_o = (bw_evt_valid_q != '0);
 
   `SHN_ASSERT(
       a_occupancy_no_wrap,

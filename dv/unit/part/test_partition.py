@@ -29,11 +29,15 @@ class Table:
         self.sent = [0] * N_PART
         self.window = window
         self.age = 0
+        # The node counts requests one cycle late, so its flags compare the counts of a cycle
+        # before with the limits of now
+        self.sent_seen = [0] * N_PART
 
     def over(self, part):
-        return self.bw_limit[part] != 0 and self.sent[part] >= self.bw_limit[part]
+        return int(self.bw_limit[part] != 0 and self.sent_seen[part] >= self.bw_limit[part])
 
     def clock(self, write, inc, dec, events):
+        self.sent_seen = list(self.sent)
         if write is not None:
             idx, field, data = write
             if field == FIELD_WAY_MASK:
@@ -103,8 +107,8 @@ async def step(dut, table, write=None, inc=None, dec=None, events=(), rd=0, lk=0
     assert info["at_limit"] == int(table.occupancy[lk] >= table.cap[lk])
     over = int(dut.bw_over_o.value)
     for part in range(N_PART):
-        assert (over >> part) & 1 == int(table.over(part)), \
-            f"bw_over[{part}] = {(over >> part) & 1}, model sent {table.sent[part]}"
+        assert (over >> part) & 1 == table.over(part), \
+            f"bw_over[{part}] = {(over >> part) & 1}, model sent {table.sent_seen[part]}"
     table.clock(write, inc, dec, events)
 
 
