@@ -1577,10 +1577,11 @@ partition's occupancy falls by one. For example, candidates with RRIP values {1,
 
 **SF replacement.** A request that needs a new entry takes the lowest-numbered invalid way of its
 set. In a full set the victim is the lowest-numbered way that no tracker locks and whose NRU bit
-is clear, or the lowest-numbered unlocked way if every NRU bit is set. A deciding pass that finds
-the line in the SF, or allocates an entry for it, sets the entry's NRU bit unless it invalidates
-the entry. When that leaves every valid entry of the set with the bit set, every other entry's
-bit is cleared. A new entry starts with the bit set, and an invalid entry has it clear.
+is clear, or the lowest-numbered unlocked way if every unlocked way has its NRU bit set. A
+deciding pass that finds the line in the SF, or allocates an entry for it, sets the entry's NRU
+bit unless it invalidates the entry. When that leaves every valid entry of the set with the bit
+set, every other entry's bit is cleared. A new entry starts with the bit set, and an invalid
+entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
 retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is

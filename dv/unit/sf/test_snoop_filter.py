@@ -268,3 +268,71 @@ async def victim_skips_locked_ways(dut):
         for _ in range(3):
             await drv.cycle(None, lock, lambda s, m: None)
     assert drv.none_seen == 1
+
+
+@cocotb.test()
+async def nru_rules_by_hand(dut):
+    """NRU bits and victims in one set, worked out by hand from the SF replacement rules."""
+    await reset(dut)
+    await wait_init(dut)
+    model = SfModel(GEO)
+    drv = Driver(dut, model)
+    set_index = 131
+    lines = [GEO.sf_line(set_index, t) for t in range(1, 19)]
+    plan = {}
+    victims = []
+
+    def apply(stage, lock_mask):
+        if not stage["hit"]:
+            victims.append(int(dut.vic_way_o.value))
+        return plan.pop(stage["line"], None)
+
+    async def step(line, update=None, lock=0):
+        if update is not None:
+            plan[line] = update
+        while not await drv.cycle(line, lock, apply):
+            pass
+        for _ in range(3):
+            await drv.cycle(None, lock, apply)
+
+    def entry(line, valid=1):
+        return dict(valid=valid, tag=GEO.sf_tag(line) if valid else 0, presence=2 if valid else 0,
+                    unique_flag=0, nru=valid)
+
+    async def expect_bits(expected):
+        # Each lookup compares the node's entry, NRU bit included, with the reference rows
+        for line in owner:
+            if line is not None:
+                await step(line)
+        bits = [e["nru"] for e in model.row(set_index)]
+        assert bits == expected, f"NRU bits {bits}, expected {expected}"
+
+    owner = [None] * 16
+
+    # Three new entries: each starts set, and the second finds every valid entry set
+    for way in range(3):
+        await step(lines[way], (way, entry(lines[way])))
+        owner[way] = lines[way]
+    await expect_bits([0, 1, 1] + [0] * 13)
+
+    # Setting way 0 leaves every valid entry set, so ways 1 and 2 are cleared
+    await step(lines[0], (0, entry(lines[0])))
+    await expect_bits([1, 0, 0] + [0] * 13)
+
+    # Invalidating way 1 clears nothing
+    await step(lines[1], (1, entry(lines[1], valid=0)))
+    owner[1] = None
+    await expect_bits([1, 0, 0] + [0] * 13)
+
+    # Fill the set: way 1 again, then ways 3 to 15, all new and set; way 2 stays clear
+    for way in [1] + list(range(3, 16)):
+        line = lines[3] if way == 1 else lines[way + 1]
+        await step(line, (way, entry(line)))
+        owner[way] = line
+    await expect_bits([1, 1, 0] + [1] * 13)
+
+    # A miss in the full set takes way 2, the only clear bit; with way 2 locked, way 0
+    victims.clear()
+    await step(lines[17])
+    await step(lines[17], lock=1 << 2)
+    assert victims == [2, 0], f"victims {victims}, expected [2, 0]"
