@@ -74,6 +74,8 @@ module shn_snoop_filter
   logic                       s3_valid_q;
   logic        [SF_SET_W-1:0] s3_set_q;
   shn_sf_row_t                s3_row_q;
+  logic        [ SF_WAYS-1:0] s3_others_used_q;
+  logic        [ SF_WAYS-1:0] others_used;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,8 +98,9 @@ module shn_snoop_filter
       s2_row_q  <= shn_sf_row_t'(rd_row);
     end
     if (s2_valid_q) begin
-      s3_set_q <= shn_sf_set(s2_line_q);
-      s3_row_q <= s2_row_q;
+      s3_set_q         <= shn_sf_set(s2_line_q);
+      s3_row_q         <= s2_row_q;
+      s3_others_used_q <= others_used;
     end
   end
 
@@ -173,18 +176,24 @@ module shn_snoop_filter
   assign vic_entry_o = s2_row_q[vic_way];
   assign vic_line_o  = shn_sf_line(shn_sf_set(s2_line_q), s2_row_q[vic_way].tag);
 
-  // Update: merge the entry, then clear every other nru bit once all valid entries have it
+  // Update: merge the entry, then clear every other nru bit once all valid entries have it. Whether
+  // every valid entry but one already has its bit is worked out in P2, so that P3 only selects the
+  // way being written.
   always_comb begin
-    logic all_used;
-    upd_row = s3_row_q;
-    upd_row[upd_way_i] = upd_entry_i;
-    all_used = 1'b1;
     for (int unsigned w = 0; w < SF_WAYS; w++) begin
-      if (upd_row[w].valid && !upd_row[w].nru) begin
-        all_used = 1'b0;
+      others_used[w] = 1'b1;
+      for (int unsigned v = 0; v < SF_WAYS; v++) begin
+        if ((v != w) && s2_row_q[v].valid && !s2_row_q[v].nru) begin
+          others_used[w] = 1'b0;
+        end
       end
     end
-    if (upd_entry_i.valid && upd_entry_i.nru && all_used) begin
+  end
+
+  always_comb begin
+    upd_row = s3_row_q;
+    upd_row[upd_way_i] = upd_entry_i;
+    if (upd_entry_i.valid && upd_entry_i.nru && s3_others_used_q[upd_way_i]) begin
       for (int unsigned w = 0; w < SF_WAYS; w++) begin
         if (WAY_W'(w) != upd_way_i) begin
           upd_row[w].nru = 1'b0;
