@@ -96,6 +96,10 @@ Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
 buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
 the victim choice take P2, and the decision is made in P3, after which the rows are written back.
+The result goes to the trackers one cycle later (P4), from a register, because the decision and
+the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
+The lock that a result records is still in place before any younger pass of the same set compares
+locks in P1, because the interlock holds that pass in P0 until the older one has left P3.
 A younger pass to a set that an older pass still in the pipeline will write waits until the write
 is done. This interlock costs well under
 1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
@@ -167,7 +171,7 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 4, data read and ECC 3, DAT out 1: 11 cycles
+     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
@@ -185,7 +189,10 @@ Power
 -----
 
 Every unit runs on its own gated clock. Its enable is its busy signal or any valid input, held for
-``CTRL.CG_HOLD`` idle cycles. The link ends and the power controller stay on the free-running
+``CTRL.CG_HOLD`` idle cycles. The pipeline's side requests (SF and tag writes, write-back queue entries,
+tracker requests, monitor and partition updates) come late in the cycle from the decision, so a
+pass in P3 opens the clocks of the units that take them, from a register, and the pipeline's event
+outputs are registered for the same reason. The link ends and the power controller stay on the free-running
 clock, so credits and flits are never lost and the Q-channel can answer while
 everything else is gated. Way groups are flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.

@@ -405,6 +405,7 @@ module shn_hnf_top
   logic           [          1:0][LINE_W-1:0] vcam_line;
   logic           [          1:0]             vcam_hit;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
+  logic                                       pipe_side_wake;
 
   // POC queue commands and completions
   logic                                       snp_cmd_valid;
@@ -681,6 +682,7 @@ module shn_hnf_top
       .evt_replay_o      (evt[EVT_PIPE_REPLAY]),
       .evt_complete_o    (evt[EVT_PIPE_COMPLETE]),
       .evt_set_stall_o   (evt[EVT_SET_STALL]),
+      .side_wake_o       (pipe_side_wake),
       .busy_o            (unit_busy[U_PIPE])
   );
 
@@ -926,20 +928,22 @@ module shn_hnf_top
       .busy_o        (unit_busy[U_PART])
   );
 
-  // Unit wake-ups: any valid input opens the unit's clock in the same cycle
-  assign unit_wake[U_INGRESS] = req_valid | bi_req_valid;
+  // Unit wake-ups: any valid input opens the unit's clock in the same cycle. The pipeline's side
+  // requests come late in the cycle from its decision, so a pass in P3 opens their units' clocks
+  // instead, from a register.
+  assign unit_wake[U_INGRESS] = req_valid | pipe_side_wake;
   assign unit_wake[U_POC] = alloc_valid | res_valid | snp_done_valid | mem_done_valid
                           | da_done_valid | (|trk_ev_valid) | atom_done_valid | wbq_release;
   assign unit_wake[U_PIPE] = pass_valid | flush_valid | flush_active | scrub_valid | ~init_done;
-  assign unit_wake[U_SF] = sf_lk_valid | sf_upd_valid | ~sf_init_done;
+  assign unit_wake[U_SF] = sf_lk_valid | pipe_side_wake | ~sf_init_done;
   assign unit_wake[U_DATA] = da_cmd_valid | scrub_res_valid;
   assign unit_wake[U_SNOOP] = snp_cmd_valid | snp_rsp_valid | snp_dat_valid;
-  assign unit_wake[U_MEM] = mem_cmd_valid | wbq_alloc_valid | mem_rsp_valid | mem_dat_valid;
+  assign unit_wake[U_MEM] = mem_cmd_valid | pipe_side_wake | mem_rsp_valid | mem_dat_valid;
   assign unit_wake[U_DBUF] = lb_alloc_req | (|lb_free_valid) | (|lb_wr_valid) | (|lb_rd_valid)
                            | rsp_in_valid | dat_in_valid | rsp_cmd_valid | ing_rsp_valid
                            | da_dat_valid;
-  assign unit_wake[U_ATOM] = atom_cmd_valid | excl_valid;
-  assign unit_wake[U_PART] = part_wr_valid | part_inc_valid | part_dec_valid | (|bw_evt_valid);
+  assign unit_wake[U_ATOM] = atom_cmd_valid | pipe_side_wake;
+  assign unit_wake[U_PART] = part_wr_valid | pipe_side_wake | (|bw_evt_valid);
   assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT])
                          | evt[EVT_PIPE_COMPLETE];
 

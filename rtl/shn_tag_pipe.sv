@@ -3,7 +3,7 @@
 // P0 picks a client (tracker pass, flush or scrub), holds it while an older pass in P1..P3 works on
 // the same SLC or SF set, and reads the tag and SF sets. P1 takes the tag row and compares the sets
 // against every tracker's locks. P2 compares tags, chooses the RRIP victim and gets the SF result.
-// P3 decides, writes the tag and SF rows back and returns the result to the tracker.
+// P3 decides and writes the tag and SF rows back, and P4 returns the result to the tracker.
 module shn_tag_pipe
   import shn_pkg::*;
 (
@@ -86,6 +86,7 @@ module shn_tag_pipe
     output logic                                       evt_replay_o,
     output logic                                       evt_complete_o,
     output logic                                       evt_set_stall_o,
+    output logic                                       side_wake_o,
     output logic                                       busy_o
 );
 
@@ -568,9 +569,30 @@ module shn_tag_pipe
   assign tag_wr_valid = (p3_poc && (dec_touch || dec_mark_dirty || dec_fill || dec_discard))
                       || (p3_flush && p3_q.clean_any);
 
-  // Results and side requests
-  assign res_valid_o = p3_poc;
-  assign res_o = dec_res;
+  // P4: the result is registered once more before it fans out to every tracker, which keeps the
+  // decision and the exclusive-monitor check out of the trackers' next state. The lock it records
+  // still lands before a younger pass of the same set compares locks in P1.
+  logic          res_valid_q;
+  shn_pass_res_t res_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+    end else begin
+      res_valid_q <= p3_poc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_poc) begin
+      res_q <= dec_res;
+    end
+  end
+
+  assign res_valid_o = res_valid_q;
+  assign res_o = res_q;
+
+  // Side requests
 
   assign sf_upd_valid_o = p3_poc && dec_sf_upd;
   assign sf_upd_line_o = p3_q.pass.line;
@@ -629,36 +651,79 @@ module shn_tag_pipe
   assign excl_cluster_o = p3_q.pass.src_id[CL_W-1:0];
   assign excl_line_o    = p3_q.pass.line;
 
-  // Events
+  // Events, registered so that the decision does not reach the counters and their clock gate in
+  // the same cycle
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    logic read_hit;
+    logic read_miss;
+    logic fill;
+    logic evict;
+    logic sf_alloc;
+    logic sf_bi;
+    logic pass;
+    logic replay;
+    logic complete;
+    logic set_stall;
+  } evt_t;
+
+  evt_t evt_d;
+  evt_t evt_q;
   logic p3_lookup;
   logic p3_read;
 
   assign p3_read = p3_q.pass.cls inside {CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP, CLS_READ_UNIQUE};
-
   assign p3_lookup = p3_poc && (dec_res.replay == RPL_NONE) && (p3_q.pass.kind != PASS_COMPLETE);
-  assign evt_hit_o = p3_lookup && p3_q.hit;
-  assign evt_miss_o = p3_lookup && !p3_q.hit;
-  assign evt_read_hit_o = evt_hit_o && p3_read;
-  assign evt_read_miss_o = evt_miss_o && p3_read;
-  assign evt_fill_o = p3_poc && dec_res.fill && !dec_discard;
-  assign evt_evict_o = p3_poc && dec_evict;
-  assign evt_sf_alloc_o = p3_poc && dec_sf_alloc;
-  assign evt_sf_bi_o = p3_poc && dec_bi;
-  assign evt_pass_o = res_valid_o;
-  assign evt_replay_o = res_valid_o && (dec_res.replay != RPL_NONE);
-  assign evt_complete_o = res_valid_o && (dec_res.replay == RPL_NONE)
-                        && (p3_q.pass.kind == PASS_COMPLETE);
-  assign evt_set_stall_o = p0_valid && p0_interlock;
 
-  assign busy_o = (stage_q[0].valid || stage_q[1].valid || stage_q[2].valid) || tag_busy
-                || !init_done_o;
+  always_comb begin
+    evt_d.hit       = p3_lookup && p3_q.hit;
+    evt_d.miss      = p3_lookup && !p3_q.hit;
+    evt_d.read_hit  = p3_lookup && p3_q.hit && p3_read;
+    evt_d.read_miss = p3_lookup && !p3_q.hit && p3_read;
+    evt_d.fill      = p3_poc && dec_res.fill && !dec_discard;
+    evt_d.evict     = p3_poc && dec_evict;
+    evt_d.sf_alloc  = p3_poc && dec_sf_alloc;
+    evt_d.sf_bi     = p3_poc && dec_bi;
+    evt_d.pass      = p3_poc;
+    evt_d.replay    = p3_poc && (dec_res.replay != RPL_NONE);
+    evt_d.complete  = p3_poc && (dec_res.replay == RPL_NONE) && (p3_q.pass.kind == PASS_COMPLETE);
+    evt_d.set_stall = p0_valid && p0_interlock;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q <= '0;
+    end else begin
+      evt_q <= evt_d;
+    end
+  end
+
+  assign evt_hit_o = evt_q.hit;
+  assign evt_miss_o = evt_q.miss;
+  assign evt_read_hit_o = evt_q.read_hit;
+  assign evt_read_miss_o = evt_q.read_miss;
+  assign evt_fill_o = evt_q.fill;
+  assign evt_evict_o = evt_q.evict;
+  assign evt_sf_alloc_o = evt_q.sf_alloc;
+  assign evt_sf_bi_o = evt_q.sf_bi;
+  assign evt_pass_o = evt_q.pass;
+  assign evt_replay_o = evt_q.replay;
+  assign evt_complete_o = evt_q.complete;
+  assign evt_set_stall_o = evt_q.set_stall;
+
+  // A pass in P3 may send any side request, so it opens the clocks of the units that take them
+  assign side_wake_o = stage_q[2].valid;
+
+  assign busy_o = (stage_q[0].valid || stage_q[1].valid || stage_q[2].valid) || res_valid_q
+                || (evt_q != '0) || tag_busy || !init_done_o;
 
 
   // Assertions
 
-  `SHN_ASSERT(a_one_result, pass_valid_i && pass_ready_o |-> ##3 res_valid_o && (res_o.trk == $past
-                            (pass_i.trk, 3)), clk_i, rst_ni)
-  `SHN_ASSERT(a_result_has_pass, res_valid_o |-> $past(pass_valid_i && pass_ready_o, 3), clk_i,
+  `SHN_ASSERT(a_one_result, pass_valid_i && pass_ready_o |-> ##4 res_valid_o && (res_o.trk == $past
+                            (pass_i.trk, 4)), clk_i, rst_ni)
+  `SHN_ASSERT(a_result_has_pass, res_valid_o |-> $past(pass_valid_i && pass_ready_o, 4), clk_i,
               rst_ni)
   `SHN_ASSERT(a_one_grant, $onehot0({pass_ready_o, flush_ready_o, scrub_ready_o}), clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_flush_hold, flush_valid_i, flush_ready_o, {flush_set_i, flush_grp_i},
@@ -678,7 +743,7 @@ module shn_tag_pipe
   `SHN_ASSERT(a_sf_pass_pairs, sf_lk_valid_o && sf_lk_ready_i |-> pass_ready_o, clk_i, rst_ni)
   `SHN_ASSERT(
       a_replay_quiet,
-      res_valid_o && (res_o.replay != RPL_NONE) |-> !sf_upd_valid_o && !bi_req_valid_o && !wbq_alloc_valid_o && !tag_wr_valid && !part_inc_valid_o,
+      p3_poc && (dec_res.replay != RPL_NONE) |-> !sf_upd_valid_o && !bi_req_valid_o && !wbq_alloc_valid_o && !tag_wr_valid && !part_inc_valid_o,
       clk_i, rst_ni)
 
   // No two passes in P1..P3 share an SLC set, nor two tracker passes an SF set

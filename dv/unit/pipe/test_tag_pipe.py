@@ -149,8 +149,9 @@ class Bench:
                     data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0)
 
     def sample_side(self):
+        """Side requests of the pass in P3; its result follows a cycle later."""
         dut = self.dut
-        side = dict(res=RES.unpack(dut.res_o.value))
+        side = {}
         side["sf_upd"] = None
         if int(dut.sf_upd_valid_o.value):
             side["sf_upd"] = (int(dut.sf_upd_line_o.value), int(dut.sf_upd_way_o.value),
@@ -224,17 +225,21 @@ class Bench:
         out = self.model.decide(p, env)
         await FallingEdge(dut.clk_i)
         dut.pass_valid_i.value = 0
+        side = None
         while True:
             await ReadOnly()
             if int(dut.res_valid_o.value):
                 break
+            side = self.sample_side()
             await FallingEdge(dut.clk_i)
-        assert self.cycle - accepted == 3, f"result {self.cycle - accepted} cycles after the pass"
-        side = self.sample_side()
+        assert self.cycle - accepted == 4, f"result {self.cycle - accepted} cycles after the pass"
+        side["res"] = RES.unpack(dut.res_o.value)
+        # Events leave the pipeline from a register, together with the result
+        completed = (int(dut.evt_o.value) >> 11) & 1
         self.check(p, out, side)
         completing = int(out.replay == M.RPL_NONE and p["kind"] == M.PASS_COMPLETE)
-        assert (int(dut.evt_o.value) >> 11) & 1 == completing, \
-            f"pass {p}: completing-pass event {(int(dut.evt_o.value) >> 11) & 1}, expected {completing}"
+        assert completed == completing, \
+            f"pass {p}: completing-pass event {completed}, expected {completing}"
         if out.replay == M.RPL_NONE and p["kind"] != M.PASS_COMPLETE and \
                 p["cls"] == M.CLS_READ and p["src_id"] < M.N_CLUSTER:
             self.coverage.add((state, slc_hit, p["opcode"]))
@@ -446,10 +451,12 @@ async def back_to_back_and_interlock(dut):
     results = []
 
     async def monitor():
+        side = None
         while True:
             await ReadOnly()
             if int(dut.res_valid_o.value):
-                results.append((bench.cycle, bench.sample_side()))
+                results.append((bench.cycle, dict(side, res=RES.unpack(dut.res_o.value))))
+            side = bench.sample_side()
             await FallingEdge(dut.clk_i)
 
     watcher = cocotb.start_soon(monitor())
@@ -475,7 +482,7 @@ async def back_to_back_and_interlock(dut):
 
     assert len(results) == len(order)
     for (cycle, p, out), (res_cycle, side) in zip(accepted, results):
-        assert res_cycle - cycle == 3
+        assert res_cycle - cycle == 4
         bench.check(p, out, side)
     stream_cycles = [c for c, _, _ in accepted[:len(stream)]]
     assert stream_cycles == list(range(stream_cycles[0], stream_cycles[0] + len(stream))), \
@@ -745,6 +752,48 @@ async def flush_hands_dirty_lines_to_trackers(dut):
     assert whole and not dropped and request is None
 
 
+async def scrub_pass(bench, set_index, off=0):
+    dut = bench.dut
+    await FallingEdge(dut.clk_i)
+    bench.drive_env()
+    dut.grp_off_i.value = off
+    dut.scrub_valid_i.value = 1
+    dut.scrub_set_i.value = set_index
+    while True:
+        await ReadOnly()
+        if int(dut.scrub_ready_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.scrub_valid_i.value = 0
+    while True:
+        await ReadOnly()
+        if int(dut.scrub_res_valid_o.value):
+            return int(dut.scrub_res_ways_o.value)
+        await FallingEdge(dut.clk_i)
+
+
+@cocotb.test()
+async def scrub_skips_locked_ways_and_groups_off(dut):
+    """A scrub step names every valid way of its set but locked ways and ways of groups that are off."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    set_index = 301
+    for tag in range(8):
+        line = GEO.slc_line(set_index, 60 + tag)
+        bench.busy[0] = line
+        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        bench.retire(0)
+    bench.locks[9] = dict(slc_valid=1, slc_set=set_index, slc_way=5, sf_valid=0, sf_set=0,
+                          sf_way=0)
+    assert await scrub_pass(bench, set_index) == 0b11011111
+    assert await scrub_pass(bench, set_index, off=0b0001) == 0b11010000
+    assert await scrub_pass(bench, set_index, off=0b0010) == 0b00001111
+    bench.retire(9)
+    assert await scrub_pass(bench, set_index) == 0b11111111
+
+
 @cocotb.test()
 async def pipelined_bursts_against_model(dut):
     """Bursts of back-to-back passes on crowded sets: interlock, forwarding and results in order.
@@ -760,10 +809,12 @@ async def pipelined_bursts_against_model(dut):
     results = []
 
     async def monitor():
+        side = None
         while True:
             await ReadOnly()
             if int(dut.res_valid_o.value):
-                results.append((bench.cycle, bench.sample_side()))
+                results.append((bench.cycle, dict(side, res=RES.unpack(dut.res_o.value))))
+            side = bench.sample_side()
             await FallingEdge(dut.clk_i)
 
     watcher = cocotb.start_soon(monitor())
@@ -824,7 +875,7 @@ async def pipelined_bursts_against_model(dut):
 
         assert len(results) == len(accepted)
         for (cycle, p, out), (res_cycle, side) in zip(accepted, results):
-            assert res_cycle - cycle == 3
+            assert res_cycle - cycle == 4
             bench.check(p, out, side)
             passes += 1
             if out.replay != M.RPL_NONE:
