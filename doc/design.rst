@@ -177,3 +177,13 @@ Every unit runs on its own gated clock. Its enable is its busy signal or any val
 clock, so credits and flits are never lost and the Q-channel can answer while
 everything else is gated. Way groups are flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.
+
+The scrub interval timer sits in the power controller, on the free-running clock, and the step
+machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
+raises a due flag, which opens the data array's clock. The scrubber then asks the pipeline for
+its set, gets back the valid ways that are neither locked nor in a group that is OFF or waking,
+and reads and rewrites them in the line-buffer engine as one operation. Between steps the
+scrubber is idle and every unit clock falls as usual, which is why the timer cannot live behind
+a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
+is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in
+the cycle the node accepts. A step in flight makes the node deny.

@@ -1833,10 +1833,13 @@ in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration
 The link buffers, credit counters, power controller and scrub timer run on the free-running
 clock.
 
-**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber takes one step every
-``SCRUB_INTERVAL`` cycles (0 acts as 1), walking the SLC sets in order and wrapping. A step reads
-and rewrites every valid, unlocked way of its set in the powered-up groups, corrects single-bit
-errors and poisons double-bit ones, with records as above. Flush and scrub passes yield to
+**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber starts a step once ``SCRUB_INTERVAL``
+cycles (0 acts as 1) have passed since the previous step ended, counting only cycles in which the
+node is not stopped. The steps walk the SLC sets in order and wrap. A step reads and rewrites every
+valid, unlocked way of its set in the groups that are ON and open or closing (a group that is OFF
+or powering up is skipped), corrects single-bit errors and poisons double-bit ones, with records
+as above. A step counts as activity, so the clock enables fall between steps as after any other
+work. Flush and scrub passes yield to
 tracker passes, except that one that has waited ``FLUSH_RATE`` cycles takes the next slot. A value
 of 0 turns this guarantee off.
 

@@ -514,6 +514,8 @@ module shn_hnf_top
   // Power
   logic                                       wbq_empty;
   logic                                       scrub_active;
+  logic                                       scrub_busy;
+  logic                                       scrub_due;
   logic                                       flush_active;
   logic           [          1:0]             bw_evt_valid;
   logic           [          1:0][PART_W-1:0] bw_evt_part;
@@ -712,7 +714,6 @@ module shn_hnf_top
   shn_slc_data u_data (
       .clk_i            (unit_clk[U_DATA]),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
       .node_id_i        (node_id_i),
       .grp_pwr_i        (ram_pwr[RG_DATA0+:N_WAYGRP]),
       .cmd_valid_i      (da_cmd_valid),
@@ -735,6 +736,8 @@ module shn_hnf_top
       .scrub_ready_i    (scrub_ready),
       .scrub_res_valid_i(scrub_res_valid),
       .scrub_res_ways_i (scrub_res_ways),
+      .scrub_due_i      (scrub_due),
+      .scrub_busy_o     (scrub_busy),
       .scrub_active_o   (scrub_active),
       .grp_pending_o    (da_grp_pending),
       .ce_valid_o       (err_valid[ERRK_ECC_CE]),
@@ -958,7 +961,9 @@ module shn_hnf_top
       .wbq_empty_i       (wbq_empty),
       .wbq_grp_pending_i (wbq_grp_pending),
       .da_grp_pending_i  (da_grp_pending),
+      .scrub_busy_i      (scrub_busy),
       .scrub_active_i    (scrub_active),
+      .scrub_due_o       (scrub_due),
       .qreqn_i           (qreqn_i),
       .qacceptn_o        (qacceptn_o),
       .qdeny_o           (qdeny_o),

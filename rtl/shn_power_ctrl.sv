@@ -25,7 +25,9 @@ module shn_power_ctrl
     input  logic                          wbq_empty_i,
     input  logic          [ N_WAYGRP-1:0] wbq_grp_pending_i,
     input  logic          [ N_WAYGRP-1:0] da_grp_pending_i,
+    input  logic                          scrub_busy_i,
     input  logic                          scrub_active_i,
+    output logic                          scrub_due_o,
     input  logic                          qreqn_i,
     output logic                          qacceptn_o,
     output logic                          qdeny_o,
@@ -66,18 +68,26 @@ module shn_power_ctrl
 
   q_state_e q_state_q;
   logic     stopped;
+  logic     stop_asked;
 
   assign stopped = (q_state_q == Q_STOPPED);
+  assign stop_asked = (q_state_q == Q_RUN) && !qreqn_i;
 
   // Clock enables
   logic [N_UNIT-1:0][3:0] hold_q;
+  logic [N_UNIT-1:0]      unit_active;
+
+  always_comb begin
+    unit_active = unit_busy_i | unit_wake_i;
+    unit_active[U_DATA] = unit_active[U_DATA] | scrub_due_o;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
     end else begin
       for (int unsigned u = 0; u < N_UNIT; u++) begin
-        if (unit_busy_i[u] || unit_wake_i[u]) begin
+        if (unit_active[u]) begin
           hold_q[u] <= cfg_i.cg_hold;
         end else if (hold_q[u] != '0) begin
           hold_q[u] <= hold_q[u] - 1'b1;
@@ -101,8 +111,7 @@ module shn_power_ctrl
   // The configuration port keeps its clock while stopped, so APB works then
   always_comb begin
     for (int unsigned u = 0; u < N_UNIT; u++) begin
-      cg_en_o[u] = reset_q || ((!stopped || (u == U_CFG))
-                 && (unit_busy_i[u] || unit_wake_i[u] || (hold_q[u] != '0)));
+      cg_en_o[u] = reset_q || ((!stopped || (u == U_CFG)) && (unit_active[u] || (hold_q[u] != '0)));
     end
   end
 
@@ -339,6 +348,30 @@ module shn_power_ctrl
   assign grp_busy = grp_moving | (grp_closed_o & ~grp_off_o);
   assign status_o = grp_busy;
 
+  // Scrub interval timer. It counts the idle cycles between steps and stands still while the node
+  // is stopped. The due flag is also held back while a Q-channel request waits, so that no step
+  // can start in the cycle the node accepts.
+  logic [15:0] scrub_timer_q;
+  logic        scrub_due_q;
+  logic [15:0] scrub_last;
+
+  assign scrub_last = (cfg_i.scrub_interval == '0) ? '0 : cfg_i.scrub_interval - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_timer_q <= '0;
+      scrub_due_q   <= 1'b0;
+    end else if (!cfg_i.scrub_en || scrub_busy_i) begin
+      scrub_timer_q <= '0;
+      scrub_due_q   <= 1'b0;
+    end else if (!stopped && !scrub_due_q) begin
+      scrub_timer_q <= scrub_timer_q + 1'b1;
+      scrub_due_q   <= (scrub_timer_q >= scrub_last);
+    end
+  end
+
+  assign scrub_due_o = scrub_due_q && !stop_asked && !stopped;
+
   // Q-channel: a request is accepted only when nothing in the node is moving
   logic quiet;
 
@@ -390,8 +423,7 @@ module shn_power_ctrl
   for (genvar u = 0; u < N_UNIT; u++) begin : g_cg_inv
     `SHN_ASSERT(a_cg_open, !stopped && (unit_busy_i[u] || unit_wake_i[u]) |-> cg_en_o[u], clk_i,
                 rst_ni)
-    `SHN_ASSERT(a_cg_idle_32, (!unit_busy_i[u] && !unit_wake_i[u]) [* 32] |-> !cg_en_o[u], clk_i,
-                rst_ni)
+    `SHN_ASSERT(a_cg_idle_32, !unit_active[u] [* 32] |-> !cg_en_o[u], clk_i, rst_ni)
   end
 
   // Flush client handshake and ordering

@@ -1,16 +1,15 @@
 // Patrol scrubber of the SLC data array
 //
-// An interval timer asks the tag pipeline for one set at a time, walking every set in order. The
-// pipeline answers with the valid ways that no tracker locks, and the data array then reads and
-// writes back those ways as one step. The timer runs on the unit clock, so it only advances
-// while the data array's clock is enabled.
+// Each step asks the tag pipeline for one set, walking every set in order. The pipeline answers
+// with the valid ways that no tracker locks, and the data array then reads and writes back those
+// ways as one step. We start a step when the interval timer in the power controller raises
+// step_due_i, and that timer runs on the free-running clock, so an idle node still scrubs.
 module shn_scrubber
   import shn_pkg::*;
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic                 scrub_en_i,
-    input  logic [         15:0] interval_i,
+    input  logic                 step_due_i,
     input  logic [ N_WAYGRP-1:0] grp_on_i,
     // Pipeline
     output logic                 scrub_valid_o,
@@ -40,8 +39,6 @@ module shn_scrubber
 
   scr_state_e                 state_q;
   scr_state_e                 state_d;
-  logic       [         15:0] timer_q;
-  logic       [         15:0] timer_d;
   logic       [SLC_SET_W-1:0] set_q;
   logic       [SLC_SET_W-1:0] set_d;
   logic       [ SLC_WAYS-1:0] ways_q;
@@ -56,18 +53,12 @@ module shn_scrubber
 
   always_comb begin
     state_d = state_q;
-    timer_d = timer_q;
     set_d   = set_q;
     ways_d  = ways_q;
     unique case (state_q)
       SCR_WAIT: begin
-        if (!scrub_en_i) begin
-          timer_d = '0;
-        end else if (timer_q >= interval_i) begin
-          timer_d = '0;
+        if (step_due_i) begin
           state_d = SCR_ASK;
-        end else begin
-          timer_d = timer_q + 1'b1;
         end
       end
       SCR_ASK: begin
@@ -104,12 +95,10 @@ module shn_scrubber
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SCR_WAIT;
-      timer_q <= '0;
       set_q   <= '0;
       ways_q  <= '0;
     end else begin
       state_q <= state_d;
-      timer_q <= timer_d;
       set_q   <= set_d;
       ways_q  <= ways_d;
     end
@@ -122,7 +111,6 @@ module shn_scrubber
   assign step_ways_o   = ways_q;
   assign active_o      = (state_q inside {SCR_RESULT, SCR_STEP, SCR_RUN});
 
-  // The idle timer alone does not hold the clock open
   assign busy_o        = (state_q != SCR_WAIT);
 
   `SHN_ASSERT_HANDSHAKE(a_scrub_req_stable, scrub_valid_o, scrub_ready_i, scrub_set_o, clk_i,

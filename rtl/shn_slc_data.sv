@@ -12,10 +12,6 @@ module shn_slc_data
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // Only the scrub fields are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  shn_cfg_t                      cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [    NID_W-1:0] node_id_i,
     input  shn_pwr_e      [ N_WAYGRP-1:0] grp_pwr_i,
     input  logic                          cmd_valid_i,
@@ -38,6 +34,8 @@ module shn_slc_data
     input  logic                          scrub_ready_i,
     input  logic                          scrub_res_valid_i,
     input  logic          [ SLC_WAYS-1:0] scrub_res_ways_i,
+    input  logic                          scrub_due_i,
+    output logic                          scrub_busy_o,
     output logic                          scrub_active_o,
     output logic          [ N_WAYGRP-1:0] grp_pending_o,
     output logic                          ce_valid_o,
@@ -782,7 +780,6 @@ module shn_slc_data
   // Way groups with work queued or in flight
   logic [N_WAYGRP-1:0][GRP_CNT_W-1:0] grp_cnt_q;
   logic [   WAY_W-1:0]                emit_way;
-  logic [N_WAYGRP-1:0]                scrub_grps;
 
   always_comb begin
     emit_way = done_out_q.way;
@@ -807,11 +804,9 @@ module shn_slc_data
 
   always_comb begin
     for (int unsigned g = 0; g < N_WAYGRP; g++) begin
-      scrub_grps[g] = (lbe_state_q inside {LBE_SCRUB, LBE_DRAIN})
-                   && (lbe_ways_q[g*WAYS_PER_GRP+:WAYS_PER_GRP] != '0);
-      // A pending fix-up may touch any group until it drains
-      grp_pending_o[g] = (grp_cnt_q[g] != '0) || scrub_grps[g] || (fix_valid != '0)
-                      || (lbe_state_q == LBE_DRAIN) || scr_step_valid;
+      // A pending fix-up may touch any group until it drains. A scrub step holds every group from
+      // its ask on, because the ways it will touch are only known once the pipeline answers.
+      grp_pending_o[g] = (grp_cnt_q[g] != '0) || (fix_valid != '0) || scr_busy;
     end
   end
 
@@ -882,8 +877,7 @@ module shn_slc_data
   shn_scrubber u_scrubber (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .scrub_en_i       (cfg_i.scrub_en),
-      .interval_i       (cfg_i.scrub_interval),
+      .step_due_i       (scrub_due_i),
       .grp_on_i         (grp_on),
       .scrub_valid_o    (scrub_valid_o),
       .scrub_set_o      (scrub_set_o),
@@ -898,6 +892,8 @@ module shn_slc_data
       .active_o         (scrub_active_o),
       .busy_o           (scr_busy)
   );
+
+  assign scrub_busy_o = scr_busy;
 
   assign busy_o = out_q_valid || lb_q_valid || (lbe_state_q != LBE_IDLE) || (pipe_inflight != '0)
                || (c2_valid_q != '0) || (fix_valid != '0) || out_buf_valid || lbw_valid

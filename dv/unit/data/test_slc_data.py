@@ -18,7 +18,6 @@ LB_WR = PKG.structs["shn_lb_wr_t"]
 LB_RD = PKG.structs["shn_lb_rd_t"]
 LB_DATA = PKG.structs["shn_lb_data_t"]
 REC = PKG.structs["shn_err_rec_t"]
-CFG = PKG.structs["shn_cfg_t"]
 
 NODE_ID = 0x33
 SETS = P["SLC_SETS"]
@@ -58,15 +57,18 @@ class Bench:
         self.scrub_ways = {}
         self.scrub_res_due = None
         self.scrub_active_cycles = 0
+        self.scrub_interval = None
+        self.scrub_idle = 0
+        self.scrub_busy = False
         self.cycle = 0
         self.accepted = []
         self.dat_valid_cycles = []
 
-    async def start(self, scrub_en=0, interval=0):
+    async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         dut.rst_ni.value = 0
-        dut.cfg_i.value = CFG.pack(scrub_en=scrub_en, scrub_interval=interval)
+        dut.scrub_due_i.value = 0
         dut.node_id_i.value = NODE_ID
         dut.grp_pwr_i.value = 0
         dut.cmd_valid_i.value = 0
@@ -156,6 +158,13 @@ class Bench:
             dut.scrub_res_ways_i.value = self.scrub_res_due[1] if res_now else 0
             if res_now:
                 self.scrub_res_due = None
+            # The interval timer sits outside this unit: due after the given idle cycles
+            if self.scrub_interval is None or self.scrub_busy:
+                self.scrub_idle = 0
+            else:
+                self.scrub_idle += 1
+            dut.scrub_due_i.value = int(self.scrub_interval is not None
+                                        and self.scrub_idle > self.scrub_interval)
 
             await ReadOnly()
             if self.holding is not None and int(dut.cmd_ready_o.value):
@@ -186,6 +195,9 @@ class Bench:
             self.evt_ce += int(dut.evt_ce_o.value)
             self.evt_ue += int(dut.evt_ue_o.value)
             self.scrub_active_cycles += int(dut.scrub_active_o.value)
+            self.scrub_busy = bool(int(dut.scrub_busy_o.value))
+            if int(dut.scrub_active_o.value):
+                assert self.scrub_busy
             if int(dut.scrub_valid_o.value) and int(dut.scrub_ready_i.value):
                 set_idx = int(dut.scrub_set_o.value)
                 self.scrub_asks.append(set_idx)
@@ -465,7 +477,7 @@ async def test_scrubber(dut):
     for set_idx, ways in fills.items():
         for way in ways:
             await bench.fill(set_idx, way, way)
-    dut.cfg_i.value = CFG.pack(scrub_en=1, scrub_interval=10)
+    bench.scrub_interval = 10
     bench.scrub_ways = {0: (1 << 1) | (1 << 15), 1: 1 << 4}
     # Way 6 of set 0 is left out, as if a tracker held it
     bench.flip(1, 0, 0, 0, [5])
@@ -491,6 +503,25 @@ async def test_scrubber(dut):
     assert bench.ue[0]["addr"] == (((1 << WAY_W) | 4) << 6) | (1 << 5) | (3 << 3)
     assert bench.scrub_active_cycles > 0
     assert not int(dut.scrub_active_o.value)
+
+
+@cocotb.test()
+async def test_scrubber_waits_for_due(dut):
+    """Without a due step from the interval timer the scrubber never asks the pipeline."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.fill(0, 1, 1)
+    bench.scrub_ways = {0: 1 << 1}
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        assert not int(dut.scrub_busy_o.value) and not int(dut.scrub_valid_o.value)
+    bench.scrub_interval = 3
+    for _ in range(50):
+        await FallingEdge(dut.clk_i)
+        if bench.scrub_asks:
+            break
+    assert bench.scrub_asks == [0]
 
 
 @cocotb.test()
@@ -577,7 +608,7 @@ async def test_power_groups(dut):
     for set_idx in range(4):
         await bench.fill(set_idx, 2, set_idx)
     bench.scrub_ways = {s: (1 << 13) | (1 << 2) for s in range(4)}
-    dut.cfg_i.value = CFG.pack(scrub_en=1, scrub_interval=5)
+    bench.scrub_interval = 5
     for _ in range(400):
         await FallingEdge(dut.clk_i)
         if len(bench.scrub_asks) >= 4:

@@ -45,7 +45,14 @@ class Bench:
         self.wbq_grp_pending = 0
         self.da_grp_pending = 0
         self.scrub_active = 0
+        self.scrub_en = 0
+        self.scrub_interval = 0
+        self.scrub_step_len = 0
+        self.scrub_left = 0
+        self.scrub_steps = []
+        self.now_due = 0
         self.qreqn = 1
+        self.qreqn_by_hand = False
         self.flush_ready_prob = 1.0
         self.flush_latency = 3
         self.blocked = {}
@@ -58,7 +65,8 @@ class Bench:
 
     def cfg(self):
         return CFG.pack(cg_hold=self.cg_hold, waygrp_off_req=self.waygrp_off_req,
-                        pwr_up_delay=self.pwr_up_delay)
+                        pwr_up_delay=self.pwr_up_delay, scrub_en=self.scrub_en,
+                        scrub_interval=self.scrub_interval)
 
     def lock_word(self):
         word = 0
@@ -87,6 +95,10 @@ class Bench:
         dut.cfg_i.value = self.cfg()
         busy = self.busy
         wake = self.wake
+        # A scrub step keeps the data array busy, and it is in flight after its first cycle
+        scrubbing = self.scrub_left > 0
+        if scrubbing:
+            busy |= 1 << P["U_DATA"]
         for due, unit, kind in list(self.pulses):
             if due == self.cycle:
                 if kind == "busy":
@@ -106,12 +118,17 @@ class Bench:
         dut.wbq_empty_i.value = self.wbq_empty
         dut.wbq_grp_pending_i.value = self.wbq_grp_pending
         dut.da_grp_pending_i.value = self.da_grp_pending
-        dut.scrub_active_i.value = self.scrub_active
-        dut.qreqn_i.value = self.qreqn
+        dut.scrub_busy_i.value = int(scrubbing)
+        dut.scrub_active_i.value = self.scrub_active | int(scrubbing and self.scrub_left < self.scrub_step_len)
+        if not self.qreqn_by_hand:
+            dut.qreqn_i.value = self.qreqn
+
+    def now_active(self):
+        return self.now_busy | self.now_wake | (self.now_due << P["U_DATA"])
 
     def expected_enable(self, unit):
         """Open in the cycle reset ends, then busy or woken now, or within cg_hold cycles of that."""
-        if self.cycle <= 1 or (self.now_busy | self.now_wake) >> unit & 1:
+        if self.cycle <= 1 or self.now_active() >> unit & 1:
             return 1
         last = self.last_active[unit]
         return int(last is not None and self.cycle - last <= self.cg_hold)
@@ -141,13 +158,20 @@ class Bench:
             await ReadOnly()
             stopped = not int(dut.qacceptn_o.value)
             enables = int(dut.cg_en_o.value)
+            self.now_due = int(dut.scrub_due_o.value)
+            # The scrubber takes a due step at the next edge, on a running data-array clock
+            if self.scrub_left:
+                self.scrub_left -= 1
+            elif self.now_due and enables >> P["U_DATA"] & 1:
+                self.scrub_left = self.scrub_step_len
+                self.scrub_steps.append(self.cycle + 1)
             for unit in range(N_UNIT):
                 # The configuration unit keeps its clock while stopped, for APB
                 expect = 0 if stopped and unit != P["U_CFG"] and self.cycle > 1 else self.expected_enable(unit)
                 if (enables >> unit & 1) != expect:
                     self.errors.append(f"cycle {self.cycle}: cg_en_o[{unit}] = {enables >> unit & 1}, "
                                        f"expected {expect}")
-                if (self.now_busy | self.now_wake) >> unit & 1:
+                if self.now_active() >> unit & 1:
                     self.last_active[unit] = self.cycle
             if int(dut.flush_valid_o.value) and ready:
                 set_index = int(dut.flush_set_o.value)
@@ -173,6 +197,7 @@ class Bench:
             status=int(dut.status_o.value),
             flush_active=int(dut.flush_active_o.value),
             enables=int(dut.cg_en_o.value),
+            due=int(dut.scrub_due_o.value),
         )
 
     async def sample(self):
@@ -263,7 +288,7 @@ async def q_accept(dut):
 
     # A flit arriving while stopped raises active at once, and its wake opens no clock until exit
     bench.qreqn = 0
-    await bench.cycles(3)
+    await bench.cycles(5)
     bench.rx_pending = 0b00100
     bench.wake = 1 << P["U_DBUF"]
     await bench.cycles(1)
@@ -272,7 +297,7 @@ async def q_accept(dut):
     assert state["enables"] == 0
     await bench.cycles(1)
     bench.qreqn = 1
-    await bench.cycles(2)
+    await bench.cycles(4)
     state = await bench.sample()
     assert state["qacceptn"] == 1 and state["enables"] >> P["U_DBUF"] & 1
     bench.rx_pending = 0
@@ -281,7 +306,7 @@ async def q_accept(dut):
 
     # APB while stopped: the configuration clock runs and the node stays stopped and inactive
     bench.qreqn = 0
-    await bench.cycles(3)
+    await bench.cycles(5)
     state = await bench.sample()
     assert state["qacceptn"] == 0
     await bench.cycles(1)
@@ -344,7 +369,7 @@ async def q_deny(dut):
     assert state["qacceptn"] == 0, "no answer once initialization was done"
     bench.rx_pending = 0
     bench.qreqn = 1
-    await bench.cycles(3)
+    await bench.cycles(5)
     state = await bench.sample()
     assert state["qacceptn"] == 1
 
@@ -506,7 +531,7 @@ async def reset_in_flush(dut):
     bench.busy = 1 << P["U_PIPE"]
     await bench.cycles(100)
     bench.qreqn = 0
-    await bench.cycles(2)
+    await bench.cycles(4)
     state = await bench.sample()
     assert state["flush_active"] and state["qdeny"], "no flush walk and denied request when the reset came"
     await RisingEdge(dut.clk_i)
@@ -523,18 +548,21 @@ async def reset_in_flush(dut):
     assert [(int(dut.ram_pwr_o.value) >> (2 * r)) & 3 for r in range(N_RAM_GRP)] == [PWR_ON] * N_RAM_GRP
     await RisingEdge(dut.clk_i)
 
-    # A request in the first cycle after reset is answered at once
+    # A request in the first cycle after reset is answered once the synchronizer passes it on
     bench = Bench(dut)
     bench.qreqn = 0
     await bench.reset(start_clock=False)
     state = await bench.sample()
     assert state["qacceptn"] == 1 and state["qdeny"] == 0
-    await bench.cycles(1)
-    state = await bench.sample()
+    for _ in range(4):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if not state["qacceptn"]:
+            break
     assert state["qacceptn"] == 0, "request of the first cycle after reset not accepted"
     await bench.cycles(2)
     bench.qreqn = 1
-    await bench.cycles(2)
+    await bench.cycles(5)
     state = await bench.sample()
     assert state["qacceptn"] == 1 and not bench.flush_log
     bench.finish()
@@ -592,3 +620,100 @@ async def way_group_abort_while_waiting(dut):
     assert state["closed"] == 0 and state["off"] == 0 and state["status"] == 0
     assert state["ram"][:N_WAYGRP] == [PWR_ON] * N_WAYGRP
     bench.finish()
+
+
+@cocotb.test()
+async def scrub_timer(dut):
+    """Steps come every interval of idle cycles, the timer stands still while stopped, and clocks drop between steps."""
+    random.seed(29)
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.cycles(IDLE_LIMIT)
+    bench.scrub_step_len = 12
+    bench.scrub_interval = 60
+    bench.scrub_en = 1
+    await bench.cycles(400)
+    steps = list(bench.scrub_steps)
+    assert len(steps) >= 4, steps
+    # A step ends scrub_step_len cycles after it starts; the next is due interval idle cycles later
+    gaps = [b - a for a, b in zip(steps, steps[1:])]
+    assert all(gap == bench.scrub_step_len + bench.scrub_interval + 1 for gap in gaps), gaps
+    # Every enable is low for most of each gap
+    data = P["U_DATA"]
+    for first, second in zip(steps, steps[1:]):
+        low = [state for state in bench.log
+               if first + IDLE_LIMIT + bench.scrub_step_len <= state["cycle"] < second - 1]
+        assert low and all(state["enables"] == 0 for state in low), (first, second)
+        assert all(not state["enables"] >> data & 1 for state in low)
+
+    # Interval 0 acts as 1
+    bench.scrub_interval = 0
+    await bench.cycles(100)
+    gaps = [b - a for a, b in zip(bench.scrub_steps[-4:], bench.scrub_steps[-3:])]
+    assert gaps and all(gap == bench.scrub_step_len + 2 for gap in gaps), gaps
+
+    # Between steps a request is accepted; the timer then stands still until the node runs again
+    bench.scrub_interval = 200
+    await bench.cycles(bench.scrub_step_len + 2)
+    count = len(bench.scrub_steps)
+    bench.qreqn = 0
+    for _ in range(10):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if not state["qacceptn"]:
+            break
+    assert not state["qacceptn"], "request between scrub steps not accepted"
+    stopped_at = state["cycle"]
+    await bench.cycles(500)
+    state = await bench.sample()
+    assert len(bench.scrub_steps) == count and not state["due"] and state["enables"] == 0
+    bench.qreqn = 1
+    await bench.cycles(300)
+    assert len(bench.scrub_steps) == count + 1
+    # The idle count before the stop and after it add up to the interval
+    last_end = bench.scrub_steps[count - 1] + bench.scrub_step_len
+    before = stopped_at - last_end
+    after = bench.scrub_steps[count] - (stopped_at + 500)
+    assert bench.scrub_interval - 5 <= before + after <= bench.scrub_interval + 10, (before, after)
+    bench.finish()
+
+
+@cocotb.test()
+async def scrub_and_q_channel(dut):
+    """A step in flight makes the node deny; a due step waits while a request is answered."""
+    random.seed(30)
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.cycles(IDLE_LIMIT)
+    bench.scrub_step_len = 40
+    bench.scrub_interval = 30
+    bench.scrub_en = 1
+    for _ in range(200):
+        await bench.cycles(1)
+        if bench.scrub_left > 2:
+            break
+    answer, _ = await q_handshake(bench)
+    assert answer == "deny", "request during a scrub step was accepted"
+
+    # Hold the timer's step off with the scrubber never taking it, then ask: the due step
+    # must not open the data-array clock, and the node accepts
+    bench.scrub_step_len = 0
+    for _ in range(300):
+        await bench.cycles(1)
+        state = await bench.sample()
+        if state["due"]:
+            break
+    assert state["due"]
+    bench.qreqn = 0
+    await bench.cycles(3)
+    state = await bench.sample()
+    assert not state["due"], "due step offered while a request waits"
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert not state["qacceptn"] and not state["qdeny"]
+    bench.qreqn = 1
+    await bench.cycles(5)
+    state = await bench.sample()
+    assert state["due"] and state["enables"] >> P["U_DATA"] & 1
+    bench.finish()
+
