@@ -187,3 +187,10 @@ scrubber is idle and every unit clock falls as usual, which is why the timer can
 a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
 is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in
 the cycle the node accepts. A step in flight makes the node deny.
+
+The system power controller sits in another clock domain, so ``qreqn_i`` goes through
+``shn_sync`` (two flops) before the Q-channel state machine looks at it. Every decision uses the
+synchronized copy, which adds two cycles to each answer. ``qactive_o`` stays combinational from
+the flit-pending inputs, because it is how a stopped node gets the controller to raise its
+request again, and a flit that comes anyway lands in a receive buffer on the free-running
+clock.

@@ -174,7 +174,7 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``qreqn_i``
      - in
      - 1
-     - Q-channel quiescence request, active low.
+     - Q-channel quiescence request, active low. Asynchronous to ``clk_i``.
    * - ``qacceptn_o``
      - out
      - 1
@@ -1844,7 +1844,10 @@ tracker passes, except that one that has waited ``FLUSH_RATE`` cycles takes the 
 of 0 turns this guarantee off.
 
 **Q-channel.** The node follows the usual four-phase handshake, and it starts in the run state
-with ``qacceptn_o`` high.
+with ``qacceptn_o`` high. ``qreqn_i`` may change at any time, because it passes through a
+two-stage synchronizer. The node sees a change at the second rising edge of ``clk_i`` after it and
+answers at the next edge, so ``qacceptn_o`` or ``qdeny_o`` changes two or three cycles after
+``qreqn_i``. Both come straight from registers.
 
 1. The controller lowers ``qreqn_i``.
 2. The node denies (raises ``qdeny_o``) if any deny condition holds in the cycle it sees the

@@ -35,6 +35,7 @@ rtl/shn_slc_data_err.sv
 rtl/shn_slc_rd_pipe.sv
 rtl/shn_snoop_engine.sv
 rtl/shn_snoop_filter.sv
+rtl/shn_sync.sv
 rtl/shn_tag_pipe.sv
 rtl/shn_trk_entry.sv
 rtl/shn_wbq.sv

@@ -69,9 +69,20 @@ module shn_power_ctrl
   q_state_e q_state_q;
   logic     stopped;
   logic     stop_asked;
+  logic     qreqn;
+
+  // The system power controller runs on its own clock, so its request is synchronized first
+  shn_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_qreqn_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (qreqn_i),
+      .q_o   (qreqn)
+  );
 
   assign stopped = (q_state_q == Q_STOPPED);
-  assign stop_asked = (q_state_q == Q_RUN) && !qreqn_i;
+  assign stop_asked = (q_state_q == Q_RUN) && !qreqn;
 
   // Clock enables
   logic [N_UNIT-1:0][3:0] hold_q;
@@ -386,12 +397,12 @@ module shn_power_ctrl
       unique case (q_state_q)
         // A request seen during initialization is answered once it is done
         Q_RUN: begin
-          if (!qreqn_i && init_done_i) begin
+          if (!qreqn && init_done_i) begin
             q_state_q <= quiet ? Q_STOPPED : Q_DENIED;
           end
         end
         Q_STOPPED, Q_DENIED: begin
-          if (qreqn_i) begin
+          if (qreqn) begin
             q_state_q <= Q_RUN;
           end
         end
@@ -406,10 +417,10 @@ module shn_power_ctrl
 
   // Q-channel protocol, both sides
   `SHN_ASSERT_NEVER(a_q_accept_and_deny, !qacceptn_o && qdeny_o, clk_i, rst_ni)
-  `SHN_ASSERT(a_q_accept_on_req, $fell(qacceptn_o) |-> $past(!qreqn_i && quiet), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_exit_on_req, $rose(qacceptn_o) |-> $past(qreqn_i), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn_i && init_done_i), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn_i), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_accept_on_req, $fell(qacceptn_o) |-> $past(!qreqn && quiet), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_exit_on_req, $rose(qacceptn_o) |-> $past(qreqn), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn && init_done_i), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> $past(qacceptn_o && !qdeny_o), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
 

@@ -717,3 +717,48 @@ async def scrub_and_q_channel(dut):
     assert state["due"] and state["enables"] >> P["U_DATA"] & 1
     bench.finish()
 
+
+@cocotb.test()
+async def q_request_at_any_phase(dut):
+    """A request or release at any point of the clock period is answered two or three edges later."""
+    random.seed(31)
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.cycles(IDLE_LIMIT)
+    bench.qreqn_by_hand = True
+
+    async def change_and_wait(value, offset, done):
+        await RisingEdge(dut.clk_i)
+        await Timer(offset, unit="ps")
+        dut.qreqn_i.value = value
+        edges = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            edges += 1
+            await ReadOnly()
+            if done():
+                return edges
+            assert edges < 8, f"no answer {edges} edges after qreqn_i = {value} at +{offset} ps"
+
+    for offset in (1, 2, 2500, 4999, 5000, 5001, 7500, 9999):
+        stopped = await change_and_wait(0, offset, lambda: not int(dut.qacceptn_o.value))
+        # The request is answered at the edge after the synchronizer shows it
+        assert stopped in (2, 3), (offset, stopped)
+        assert int(dut.cg_en_o.value) == 0
+        await bench.cycles(3)
+        running = await change_and_wait(1, offset, lambda: int(dut.qacceptn_o.value) == 1)
+        assert running in (2, 3), (offset, running)
+        await bench.cycles(3)
+
+    # Denied at any phase too, with a busy unit
+    bench.busy = 1 << P["U_SNOOP"]
+    for offset in (1, 5000, 9999):
+        denied = await change_and_wait(0, offset, lambda: int(dut.qdeny_o.value) == 1)
+        assert denied in (2, 3) and int(dut.qacceptn_o.value) == 1, (offset, denied)
+        released = await change_and_wait(1, offset, lambda: int(dut.qdeny_o.value) == 0)
+        assert released in (2, 3), (offset, released)
+        await bench.cycles(2)
+    bench.busy = 0
+    bench.qreqn_by_hand = False
+    await bench.cycles(IDLE_LIMIT)
+    bench.finish()
