@@ -14,6 +14,17 @@ module shn_rr_arb #(
 
   `include "shn_assert.svh"
 
+  // Bits at or below each position, ORed. The doubling steps keep this log2(N) gates deep,
+  // where the usual x & (~x + 1) becomes an N-bit carry chain at 64 requesters.
+  function automatic logic [N-1:0] prefix_or(logic [N-1:0] bits);
+    logic [N-1:0] result;
+    result = bits;
+    for (int unsigned shift = 1; shift < N; shift *= 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
   logic [N-1:0] mask_q;
   logic [N-1:0] masked_req;
   logic [N-1:0] pick_masked;
@@ -22,17 +33,15 @@ module shn_rr_arb #(
   assign masked_req = req_i & mask_q;
 
   // Lowest set bit, first among requesters at or above the pointer
-  assign pick_masked = masked_req & (~masked_req + 1'b1);
-  assign pick_any = req_i & (~req_i + 1'b1);
+  assign pick_masked = masked_req & ~(prefix_or(masked_req) << 1);
+  assign pick_any = req_i & ~(prefix_or(req_i) << 1);
   assign gnt_o = (masked_req != '0) ? pick_masked : pick_any;
   assign gnt_valid_o = (req_i != '0);
 
   always_comb begin
     gnt_idx_o = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (gnt_o[i]) begin
-        gnt_idx_o = IDX_W'(i);
-      end
+      gnt_idx_o |= gnt_o[i] ? IDX_W'(i) : '0;
     end
   end
 
@@ -41,11 +50,12 @@ module shn_rr_arb #(
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (advance_i && gnt_valid_o) begin
-      mask_q <= ~((gnt_o << 1) - 1'b1);
+      mask_q <= prefix_or(gnt_o) << 1;
     end
   end
 
   `SHN_ASSERT(a_arb_onehot, $onehot0(gnt_o), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_in_req, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_arb_gnt_valid, gnt_valid_o == (gnt_o != '0), clk_i, rst_ni)
 
 endmodule

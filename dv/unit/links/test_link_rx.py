@@ -1,5 +1,7 @@
 """Inbound link buffer: link-up, the full set of credits, and flits beyond the credits."""
 
+import random
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -72,3 +74,35 @@ async def flit_beyond_credits_is_dropped_and_flagged(dut):
         delivered += int(dut.out_valid_o.value)
         await RisingEdge(dut.clk_i)
     assert delivered == DEPTH, f"{delivered} flits delivered, expected the {DEPTH} sent with credits"
+
+
+@cocotb.test()
+async def random_flow_keeps_order(dut):
+    """A sender that keeps to its credits and a reader with random ready: every flit, in order."""
+    random.seed(31)
+    await start(dut)
+    await FallingEdge(dut.clk_i)
+    dut.enable_i.value = 1
+    credits = 0
+    sent = []
+    received = []
+    for cycle in range(3000):
+        await FallingEdge(dut.clk_i)
+        burst = (cycle // 200) % 3
+        send = credits > 0 and random.random() < (0.9, 0.5, 0.2)[burst] and len(sent) < 1500
+        bit = random.getrandbits(1)
+        dut.flitv_i.value = int(send)
+        dut.flitpend_i.value = int(send)
+        dut.flit_i.value = bit
+        dut.out_ready_i.value = int(random.random() < (0.3, 0.6, 0.95)[burst])
+        await ReadOnly()
+        assert int(dut.err_overflow_o.value) == 0, f"cycle {cycle}: flit within its credits flagged"
+        if send:
+            sent.append(bit)
+            credits -= 1
+        credits += int(dut.lcrdv_o.value)
+        if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
+            received.append(int(dut.out_flit_o.value))
+    assert len(sent) > 1000
+    assert received == sent[:len(received)], "flits out of order, lost or repeated"
+    assert len(sent) - len(received) <= DEPTH
