@@ -280,8 +280,9 @@ module shn_hnf_top
   logic                      dat_out_ready;
   logic                      mem_req_valid;
   shn_req_flit_t             mem_req_flit;
-  logic                      mem_req_ready;
+  logic                      mem_req_pend;
   logic          [N_MEM-1:0] mem_crd_avail;
+  logic          [N_MEM-1:0] mem_crd_take;
   logic                      mem_wdat_valid;
   shn_dat_flit_t             mem_wdat_flit;
   logic                      mem_wdat_ready;
@@ -350,9 +351,10 @@ module shn_hnf_top
   ) u_mem_req_tx (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .take_i     (mem_crd_take),
+      .pend_i     (mem_req_pend),
       .in_valid_i (mem_req_valid),
       .in_flit_i  (mem_req_flit),
-      .in_ready_o (mem_req_ready),
       .crd_avail_o(mem_crd_avail),
       .idle_o     (tx_idle[3]),
       .txact_o    (mem_req_txact_o),
@@ -791,8 +793,9 @@ module shn_hnf_top
       .wbq_grp_pending_o(wbq_grp_pending),
       .req_valid_o      (mem_req_valid),
       .req_flit_o       (mem_req_flit),
-      .req_ready_i      (mem_req_ready),
+      .req_pend_o       (mem_req_pend),
       .crd_avail_i      (mem_crd_avail),
+      .crd_take_o       (mem_crd_take),
       .wdat_valid_o     (mem_wdat_valid),
       .wdat_flit_o      (mem_wdat_flit),
       .wdat_ready_i     (mem_wdat_ready),

@@ -1,10 +1,11 @@
 // Memory interface: maps each line to its memory node, sends reads and
 // write-backs on the memory REQ channel, and returns read data to the line
 // buffers. A read waits in its tracker's slot until its node has a credit, so
-// one busy node never holds up the others. A DMT read is done once sent and a
-// read to the node once both beats are in its line buffer. Write-backs leave
-// from the write-back queue, their two beats read from the line buffer right
-// after the request.
+// one busy node never holds up the others. A request is picked from registered
+// slot, credit and bandwidth state and spends its credit at once, and its flit
+// is built and registered in the next cycle, so one request still leaves every
+// cycle. Write-backs leave from the write-back queue, their two beats read from
+// the line buffer after the request.
 module shn_mem_if
   import shn_pkg::*;
 (
@@ -31,8 +32,9 @@ module shn_mem_if
     output logic           [N_WAYGRP-1:0] wbq_grp_pending_o,
     output logic                          req_valid_o,
     output shn_req_flit_t                 req_flit_o,
-    input  logic                          req_ready_i,
+    output logic                          req_pend_o,
     input  logic           [   N_MEM-1:0] crd_avail_i,
+    output logic           [   N_MEM-1:0] crd_take_o,
     output logic                          wdat_valid_o,
     output shn_dat_flit_t                 wdat_flit_o,
     input  logic                          wdat_ready_i,
@@ -79,14 +81,15 @@ module shn_mem_if
   localparam logic [1:0] MERR_UNEXPECTED_RSP = 2'd2;
   localparam logic [1:0] MERR_UNEXPECTED_DAT = 2'd3;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RD_IDLE,
     RD_SEND,
     RD_DATA,
+    RD_WRITE,
     RD_DONE
   } rd_state_e;
 
-  // Per-tracker read slot
+  // Per-tracker slot
   typedef struct packed {
     shn_mem_kind_e     kind;
     logic [LINE_W-1:0] line;
@@ -101,73 +104,88 @@ module shn_mem_if
   } rd_slot_t;
 
   rd_state_e     [N_TRK-1:0]      rd_state_q;
-  rd_slot_t                       rd_slot_q    [N_TRK];
-  shn_resp_err_e                  rd_err_q     [N_TRK];
+  rd_slot_t                       rd_slot_q   [N_TRK];
+  shn_resp_err_e                  rd_err_q    [N_TRK];
   logic          [N_TRK-1:0][1:0] rd_beats_q;
 
-  // Address map for commands and allocations
-  logic                           cmd_mapped;
-  logic          [MEM_W-1:0]      cmd_node;
-  logic                           alloc_mapped;
-  logic          [MEM_W-1:0]      alloc_node;
+  // Commands are always taken and registered before use. A tracker sends its next command only
+  // after the done of its last, and a done leaves from a slot that is already idle.
+  logic                           cmd_valid_q;
+  shn_mem_cmd_t                   cmd_q;
+  logic                           cmd_take;
+  logic                           cmd_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+    end else begin
+      cmd_valid_q <= cmd_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i) begin
+      cmd_q <= cmd_i;
+    end
+  end
+
+  assign cmd_ready_o = 1'b1;
+  assign cmd_take    = cmd_valid_q;
+  assign cmd_write   = (cmd_q.kind == MEM_WRITE) || (cmd_q.kind == MEM_WRITE_PTL);
+
+  // Address map of a read's line, or of a write's line in its queue entry
+  logic [LINE_W-1:0] wbq_write_line;
+  logic              cmd_mapped;
+  logic [ MEM_W-1:0] cmd_node;
 
   shn_mem_map u_cmd_map (
       .map_i   (cfg_i.mem_map),
-      .line_i  (cmd_i.line),
+      .line_i  (cmd_write ? wbq_write_line : cmd_q.line),
       .mapped_o(cmd_mapped),
       .node_o  (cmd_node)
   );
 
-  shn_mem_map u_alloc_map (
-      .map_i   (cfg_i.mem_map),
-      .line_i  (wbq_alloc_i.line),
-      .mapped_o(alloc_mapped),
-      .node_o  (alloc_node)
-  );
-
   // Write-back queue
-  logic                          wbq_write_ok;
-  logic                          wbq_write_mapped;
-  logic [LINE_W-1:0]             wbq_write_line;
-  logic [ N_WBQ-1:0]             wbq_send_req;
-  logic [ N_WBQ-1:0][ MEM_W-1:0] wbq_node;
-  logic [ N_WBQ-1:0][PART_W-1:0] wbq_part;
-  logic [ N_WBQ-1:0][ QOS_W-1:0] wbq_qos;
-  logic [ N_WBQ-1:0][LINE_W-1:0] wbq_line;
-  logic [ N_WBQ-1:0][  LB_W-1:0] wbq_lb;
-  logic [ N_WBQ-1:0]             wbq_held;
-  logic                          wbq_sent;
-  logic [ WBQ_W-1:0]             wbq_sent_idx;
-  logic                          wbq_data_done;
-  logic [ WBQ_W-1:0]             wbq_data_done_idx;
-  logic                          wbq_comp;
-  logic [ WBQ_W-1:0]             wbq_comp_idx;
-  logic                          wbq_comp_ok;
-  logic                          cmd_take;
-  logic                          cmd_write;
-
-  assign cmd_write = (cmd_i.kind == MEM_WRITE);
-  assign cmd_ready_o = (rd_state_q[cmd_i.trk] == RD_IDLE);
-  assign cmd_take = cmd_valid_i && cmd_ready_o;
+  logic                                  wbq_write_ok;
+  logic          [N_WBQ-1:0]             wbq_send_req;
+  logic          [N_WBQ-1:0][ MEM_W-1:0] wbq_node;
+  logic          [N_WBQ-1:0][PART_W-1:0] wbq_part;
+  logic          [N_WBQ-1:0][ QOS_W-1:0] wbq_qos;
+  logic          [N_WBQ-1:0][LINE_W-1:0] wbq_line;
+  logic          [N_WBQ-1:0][  LB_W-1:0] wbq_lb;
+  logic          [N_WBQ-1:0]             wbq_ptl;
+  logic          [N_WBQ-1:0]             wbq_held;
+  logic                                  wbq_sent;
+  logic          [WBQ_W-1:0]             wbq_sent_idx;
+  logic                                  wbq_data_done;
+  logic          [WBQ_W-1:0]             wbq_data_done_idx;
+  logic                                  wbq_comp;
+  logic          [WBQ_W-1:0]             wbq_comp_idx;
+  logic                                  wbq_comp_ok;
+  logic                                  wbq_notify;
+  logic          [TRK_W-1:0]             wbq_notify_trk;
+  shn_resp_err_e                         wbq_notify_err;
 
   shn_wbq u_wbq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_valid_i    (wbq_alloc_valid_i),
       .alloc_i          (wbq_alloc_i),
-      .alloc_mapped_i   (alloc_mapped),
-      .alloc_node_i     (alloc_node),
       .alloc_idx_o      (wbq_alloc_idx_o),
       .full_o           (wbq_full_o),
       .empty_o          (wbq_empty_o),
       .search_line_i    (wbq_search_line_i),
       .search_hit_o     (wbq_search_hit_o),
       .write_valid_i    (cmd_take && cmd_write),
-      .write_idx_i      (cmd_i.wbq_idx),
-      .write_lb_i       (cmd_i.lb),
-      .write_qos_i      (cmd_i.qos),
+      .write_idx_i      (cmd_q.wbq_idx),
+      .write_lb_i       (cmd_q.lb),
+      .write_qos_i      (cmd_q.qos),
+      .write_ptl_i      (cmd_q.kind == MEM_WRITE_PTL),
+      .write_notify_i   (cmd_q.wait_comp),
+      .write_trk_i      (cmd_q.trk),
+      .write_mapped_i   (cmd_mapped),
+      .write_node_i     (cmd_node),
       .write_ok_o       (wbq_write_ok),
-      .write_mapped_o   (wbq_write_mapped),
       .write_line_o     (wbq_write_line),
       .send_req_o       (wbq_send_req),
       .node_o           (wbq_node),
@@ -175,15 +193,20 @@ module shn_mem_if
       .qos_o            (wbq_qos),
       .line_o           (wbq_line),
       .lb_o             (wbq_lb),
+      .ptl_o            (wbq_ptl),
       .sent_valid_i     (wbq_sent),
       .sent_idx_i       (wbq_sent_idx),
       .data_done_valid_i(wbq_data_done),
       .data_done_idx_i  (wbq_data_done_idx),
       .comp_valid_i     (wbq_comp),
       .comp_idx_i       (wbq_comp_idx),
+      .comp_err_i       (rsp_flit_i.resp_err),
       .comp_ok_o        (wbq_comp_ok),
       .release_o        (wbq_release_o),
       .release_lb_o     (lb_free_idx_o),
+      .release_notify_o (wbq_notify),
+      .release_trk_o    (wbq_notify_trk),
+      .release_err_o    (wbq_notify_err),
       .held_o           (wbq_held)
   );
 
@@ -192,7 +215,30 @@ module shn_mem_if
   // The data of a held entry may still sit in any way group of the data array
   assign wbq_grp_pending_o = {N_WAYGRP{wbq_held != '0}};
 
+  // Bandwidth state per slot and entry, a cycle old. A late over-limit flag only changes which
+  // request goes first, and it takes the 64-way partition lookup off the pick.
+  logic [N_TRK-1:0] rd_over_q;
+  logic [N_WBQ-1:0] wr_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_over_q <= '0;
+      wr_over_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < N_TRK; t++) begin
+        rd_over_q[t] <= bw_over_i[rd_slot_q[t].part_id];
+      end
+      if (cmd_take) begin
+        rd_over_q[cmd_q.trk] <= bw_over_i[cmd_q.part_id];
+      end
+      for (int unsigned e = 0; e < N_WBQ; e++) begin
+        wr_over_q[e] <= bw_over_i[wbq_part[e]];
+      end
+    end
+  end
+
   // Request candidates: a credit at the target node, and over-limit partitions last
+  logic [N_TRK-1:0] rd_waiting;
   logic [N_TRK-1:0] rd_under;
   logic [N_TRK-1:0] rd_over;
   logic [N_WBQ-1:0] wr_under;
@@ -200,14 +246,15 @@ module shn_mem_if
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      rd_under[t] = (rd_state_q[t] == RD_SEND) && crd_avail_i[rd_slot_q[t].node];
-      rd_over[t]  = rd_under[t] && bw_over_i[rd_slot_q[t].part_id];
-      rd_under[t] = rd_under[t] && !bw_over_i[rd_slot_q[t].part_id];
+      rd_waiting[t] = (rd_state_q[t] == RD_SEND);
+      rd_under[t] = rd_waiting[t] && crd_avail_i[rd_slot_q[t].node];
+      rd_over[t] = rd_under[t] && rd_over_q[t];
+      rd_under[t] = rd_under[t] && !rd_over_q[t];
     end
     for (int unsigned e = 0; e < N_WBQ; e++) begin
       wr_under[e] = wbq_send_req[e] && crd_avail_i[wbq_node[e]];
-      wr_over[e]  = wr_under[e] && bw_over_i[wbq_part[e]];
-      wr_under[e] = wr_under[e] && !bw_over_i[wbq_part[e]];
+      wr_over[e]  = wr_under[e] && wr_over_q[e];
+      wr_under[e] = wr_under[e] && !wr_over_q[e];
     end
   end
 
@@ -219,6 +266,8 @@ module shn_mem_if
   logic             write_turn_q;
   logic [N_TRK-1:0] rd_req;
   logic [N_WBQ-1:0] wr_req;
+  logic [N_TRK-1:0] rd_gnt;
+  logic [N_WBQ-1:0] wr_gnt;
   logic [TRK_W-1:0] rd_idx;
   logic [WBQ_W-1:0] wr_idx;
   logic             send;
@@ -244,8 +293,8 @@ module shn_mem_if
   end
 
   assign send = rd_any || wr_any;
-  assign send_write = send && pick_write && req_ready_i;
-  assign send_read = send && !pick_write && req_ready_i;
+  assign send_write = send && pick_write;
+  assign send_read = send && !pick_write;
 
   /* verilator lint_off PINCONNECTEMPTY */
   shn_rr_arb #(
@@ -255,7 +304,7 @@ module shn_mem_if
       .rst_ni     (rst_ni),
       .req_i      (rd_req),
       .advance_i  (send_read),
-      .gnt_o      (),
+      .gnt_o      (rd_gnt),
       .gnt_idx_o  (rd_idx),
       .gnt_valid_o()
   );
@@ -267,72 +316,126 @@ module shn_mem_if
       .rst_ni     (rst_ni),
       .req_i      (wr_req),
       .advance_i  (send_write),
-      .gnt_o      (),
+      .gnt_o      (wr_gnt),
       .gnt_idx_o  (wr_idx),
       .gnt_valid_o()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_turn_q <= 1'b0;
-    end else if (send_read || send_write) begin
-      write_turn_q <= send_read;
-    end
-  end
-
-  // Request flit
-  /* verilator lint_off UNUSEDSIGNAL */
-  rd_slot_t rd_pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign rd_pick = rd_slot_q[rd_idx];
+  // The pick spends its node's credit in the same cycle
+  logic [MEM_W-1:0] pick_node;
 
   always_comb begin
-    req_flit_o = '0;
-    req_flit_o.src_id = node_id_i;
-    req_flit_o.size = SIZE_64B;
+    pick_node = '0;
     if (pick_write) begin
-      req_flit_o.qos = wbq_qos[wr_idx];
-      req_flit_o.tgt_id = NID_W'(wbq_node[wr_idx]);
-      req_flit_o.txn_id = WRITE_TXN | TXN_W'(wr_idx);
-      req_flit_o.opcode = REQ_WRITE_NO_SNP_FULL;
-      req_flit_o.addr = {wbq_line[wr_idx], LINE_OFS_W'(0)};
-      req_flit_o.part_id = wbq_part[wr_idx];
+      for (int unsigned e = 0; e < N_WBQ; e++) begin
+        pick_node |= wr_gnt[e] ? wbq_node[e] : '0;
+      end
     end else begin
-      req_flit_o.qos = rd_pick.qos;
-      req_flit_o.tgt_id = NID_W'(rd_pick.node);
-      req_flit_o.txn_id = TXN_W'(rd_idx);
-      req_flit_o.opcode = REQ_READ_NO_SNP;
-      req_flit_o.addr = {rd_pick.line, LINE_OFS_W'(0)};
-      req_flit_o.part_id = rd_pick.part_id;
-      if (rd_pick.kind == MEM_READ_DMT) begin
-        // The memory node grants the state its opcode names
-        unique case (rd_pick.grant)
-          ST_SC: req_flit_o.opcode = REQ_READ_CLEAN;
-          ST_UC, ST_UD: req_flit_o.opcode = REQ_READ_UNIQUE;
-          default: req_flit_o.opcode = REQ_READ_NO_SNP;
-        endcase
-        req_flit_o.excl = rd_pick.excl;
-        req_flit_o.return_nid = rd_pick.return_nid;
-        req_flit_o.return_txn_id = rd_pick.return_txn_id;
-      end else begin
-        req_flit_o.return_nid = node_id_i;
-        req_flit_o.return_txn_id = TXN_W'(rd_idx);
+      for (int unsigned t = 0; t < N_TRK; t++) begin
+        pick_node |= rd_gnt[t] ? rd_slot_q[t].node : '0;
       end
     end
   end
 
-  assign req_valid_o = send;
+  assign crd_take_o = send ? (N_MEM'(1) << pick_node) : '0;
   assign wbq_sent = send_write;
   assign wbq_sent_idx = wr_idx;
 
-  assign bw_evt_valid_o = send_read || send_write;
-  assign bw_evt_part_o = req_flit_o.part_id;
-  assign evt_read_o = send_read;
-  assign evt_dmt_o = send_read && (rd_pick.kind == MEM_READ_DMT);
-  assign evt_write_o = send_write;
+  // Pick register
+  logic             pick_valid_q;
+  logic             pick_write_q;
+  logic [TRK_W-1:0] pick_trk_q;
+  logic [WBQ_W-1:0] pick_wbq_q;
 
-  // Write data: both beats of each sent write, in send order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_turn_q <= 1'b0;
+      pick_valid_q <= 1'b0;
+      pick_write_q <= 1'b0;
+      pick_trk_q   <= '0;
+      pick_wbq_q   <= '0;
+    end else begin
+      pick_valid_q <= send;
+      if (send) begin
+        write_turn_q <= send_read;
+        pick_write_q <= pick_write;
+        pick_trk_q   <= rd_idx;
+        pick_wbq_q   <= wr_idx;
+      end
+    end
+  end
+
+  // Request flit, from the picked slot or entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  rd_slot_t      rd_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  shn_req_flit_t req_flit;
+
+  assign rd_pick = rd_slot_q[pick_trk_q];
+
+  always_comb begin
+    req_flit = '0;
+    req_flit.src_id = node_id_i;
+    req_flit.size = SIZE_64B;
+    if (pick_write_q) begin
+      req_flit.qos = wbq_qos[pick_wbq_q];
+      req_flit.tgt_id = NID_W'(wbq_node[pick_wbq_q]);
+      req_flit.txn_id = WRITE_TXN | TXN_W'(pick_wbq_q);
+      req_flit.opcode = wbq_ptl[pick_wbq_q] ? REQ_WRITE_NO_SNP_PTL : REQ_WRITE_NO_SNP_FULL;
+      req_flit.addr = {wbq_line[pick_wbq_q], LINE_OFS_W'(0)};
+      req_flit.part_id = wbq_part[pick_wbq_q];
+    end else begin
+      req_flit.qos = rd_pick.qos;
+      req_flit.tgt_id = NID_W'(rd_pick.node);
+      req_flit.txn_id = TXN_W'(pick_trk_q);
+      req_flit.opcode = REQ_READ_NO_SNP;
+      req_flit.addr = {rd_pick.line, LINE_OFS_W'(0)};
+      req_flit.part_id = rd_pick.part_id;
+      if (rd_pick.kind == MEM_READ_DMT) begin
+        // The memory node grants the state its opcode names
+        unique case (rd_pick.grant)
+          ST_SC: req_flit.opcode = REQ_READ_CLEAN;
+          ST_UC, ST_UD: req_flit.opcode = REQ_READ_UNIQUE;
+          default: req_flit.opcode = REQ_READ_NO_SNP;
+        endcase
+        req_flit.excl = rd_pick.excl;
+        req_flit.return_nid = rd_pick.return_nid;
+        req_flit.return_txn_id = rd_pick.return_txn_id;
+      end else begin
+        req_flit.return_nid = node_id_i;
+        req_flit.return_txn_id = TXN_W'(pick_trk_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_o <= 1'b0;
+      evt_read_o  <= 1'b0;
+      evt_write_o <= 1'b0;
+      evt_dmt_o   <= 1'b0;
+    end else begin
+      req_valid_o <= pick_valid_q;
+      evt_read_o  <= pick_valid_q && !pick_write_q;
+      evt_write_o <= pick_valid_q && pick_write_q;
+      evt_dmt_o   <= pick_valid_q && !pick_write_q && (rd_pick.kind == MEM_READ_DMT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_valid_q) begin
+      req_flit_o <= req_flit;
+    end
+  end
+
+  assign bw_evt_valid_o = req_valid_o;
+  assign bw_evt_part_o = req_flit_o.part_id;
+
+  // Something waits for the channel or is on its way to it
+  assign req_pend_o = pick_valid_q || (rd_waiting != '0) || (wbq_send_req != '0);
+
+  // Write data: both beats of each sent write, in send order, after its request
   logic                      wd_push_ready;
   logic                      wd_head_valid;
   logic          [WBQ_W-1:0] wd_head;
@@ -355,8 +458,8 @@ module shn_mem_if
   ) u_wd_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(send_write),
-      .push_data_i (wr_idx),
+      .push_valid_i(pick_valid_q && pick_write_q),
+      .push_data_i (pick_wbq_q),
       .push_ready_o(wd_push_ready),
       .pop_valid_o (wd_head_valid),
       .pop_data_o  (wd_head),
@@ -391,6 +494,7 @@ module shn_mem_if
     end
   end
 
+  // A partial write sends the buffer's byte enables as they are, a full write every byte
   always_comb begin
     out_flit = '0;
     out_flit.qos = wbq_qos[rd_inflight_idx_q];
@@ -399,7 +503,7 @@ module shn_mem_if
     out_flit.txn_id = WRITE_TXN | TXN_W'(rd_inflight_idx_q);
     out_flit.opcode = DAT_NON_COPY_BACK_WR;
     out_flit.data_id = rd_inflight_beat_q;
-    out_flit.be = lb_rd_data_i.be;
+    out_flit.be = wbq_ptl[rd_inflight_idx_q] ? lb_rd_data_i.be : '1;
     out_flit.data = lb_rd_data_i.data;
     out_flit.poison = lb_rd_data_i.poison;
   end
@@ -480,8 +584,8 @@ module shn_mem_if
       mem_err_valid_o  <= 1'b0;
       unmapped_valid_o <= 1'b0;
     end else begin
-      mem_err_valid_o <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
-      unmapped_valid_o <= cmd_take && (cmd_write ? (wbq_write_ok && !wbq_write_mapped) : !cmd_mapped);
+      mem_err_valid_o  <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
+      unmapped_valid_o <= cmd_take && !cmd_mapped && (!cmd_write || wbq_write_ok);
     end
   end
 
@@ -499,13 +603,15 @@ module shn_mem_if
       mem_err_rec_o.addr <= '0;
       mem_err_rec_o.info <= {MERR_UNEXPECTED_RSP, rsp_flit_i.txn_id[5:0]};
     end
-    unmapped_rec_o.addr <= {cmd_write ? wbq_write_line : cmd_i.line, LINE_OFS_W'(0)};
-    unmapped_rec_o.info <= {2'b00, cmd_i.trk};
+    unmapped_rec_o.addr <= {cmd_write ? wbq_write_line : cmd_q.line, LINE_OFS_W'(0)};
+    unmapped_rec_o.info <= {2'b00, cmd_q.trk};
   end
 
-  // Completions: one a cycle from the slots that are done
+  // Completions: one a cycle from the slots that are done, registered. The slot is idle from the
+  // cycle its done is seen, so the tracker may send its next command at once.
   logic [N_TRK-1:0] rd_done;
   logic [TRK_W-1:0] done_trk;
+  logic             done_any;
 
   always_comb begin
     done_trk = '0;
@@ -517,10 +623,21 @@ module shn_mem_if
     end
   end
 
-  assign done_valid_o = (rd_done != '0);
-  assign done_o.trk   = done_trk;
-  assign done_o.kind  = rd_slot_q[done_trk].kind;
-  assign done_o.err   = rd_err_q[done_trk];
+  assign done_any = (rd_done != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_o <= 1'b0;
+      done_o <= '0;
+    end else begin
+      done_valid_o <= done_any;
+      if (done_any) begin
+        done_o.trk  <= done_trk;
+        done_o.kind <= rd_slot_q[done_trk].kind;
+        done_o.err  <= rd_err_q[done_trk];
+      end
+    end
+  end
 
   // Slot states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -531,39 +648,47 @@ module shn_mem_if
         rd_err_q[t] <= ERR_OK;
       end
     end else begin
-      if (done_valid_o) begin
-        rd_state_q[done_trk] <= RD_IDLE;
-      end
-
-      if (send_read) begin
-        rd_state_q[rd_idx] <= (rd_pick.kind == MEM_READ_DMT) ? RD_DONE : RD_DATA;
-      end
-
-      if (dat_take) begin
-        rd_beats_q[dat_trk] <= dat_beats;
-        // NDERR for the whole access outranks DERR on a beat
-        if ((dat_flit_i.resp_err == ERR_NDERR) || (rd_err_q[dat_trk] == ERR_NDERR)) begin
-          rd_err_q[dat_trk] <= ERR_NDERR;
-        end else if (dat_err_beat) begin
-          rd_err_q[dat_trk] <= ERR_DERR;
+      for (int unsigned t = 0; t < N_TRK; t++) begin
+        if (done_any && (done_trk == TRK_W'(t))) begin
+          rd_state_q[t] <= RD_IDLE;
         end
-        if (dat_last) begin
-          rd_state_q[dat_trk] <= RD_DONE;
-        end
-      end
 
-      // Writes are done once the queue holds them, and unmapped reads at once
-      if (cmd_take) begin
-        rd_beats_q[cmd_i.trk] <= '0;
-        if (cmd_write) begin
-          rd_state_q[cmd_i.trk] <= RD_DONE;
-          rd_err_q[cmd_i.trk]   <= (wbq_write_ok && !wbq_write_mapped) ? ERR_NDERR : ERR_OK;
-        end else if (!cmd_mapped) begin
-          rd_state_q[cmd_i.trk] <= RD_DONE;
-          rd_err_q[cmd_i.trk]   <= ERR_NDERR;
-        end else begin
-          rd_state_q[cmd_i.trk] <= RD_SEND;
-          rd_err_q[cmd_i.trk]   <= ERR_OK;
+        if (send_read && rd_gnt[t]) begin
+          rd_state_q[t] <= (rd_slot_q[t].kind == MEM_READ_DMT) ? RD_DONE : RD_DATA;
+        end
+
+        if (dat_take && (dat_trk == TRK_W'(t))) begin
+          rd_beats_q[t] <= dat_beats;
+          // NDERR for the whole access outranks DERR on a beat
+          if ((dat_flit_i.resp_err == ERR_NDERR) || (rd_err_q[t] == ERR_NDERR)) begin
+            rd_err_q[t] <= ERR_NDERR;
+          end else if (dat_err_beat) begin
+            rd_err_q[t] <= ERR_DERR;
+          end
+          if (dat_last) begin
+            rd_state_q[t] <= RD_DONE;
+          end
+        end
+
+        if (wbq_notify && (wbq_notify_trk == TRK_W'(t))) begin
+          rd_state_q[t] <= RD_DONE;
+          rd_err_q[t]   <= wbq_notify_err;
+        end
+
+        // A write is done once the queue holds it, or once memory has answered Comp if its
+        // tracker waits for that. An unmapped read is done at once.
+        if (cmd_take && (cmd_q.trk == TRK_W'(t))) begin
+          rd_beats_q[t] <= '0;
+          if (cmd_write) begin
+            rd_state_q[t] <= cmd_q.wait_comp ? RD_WRITE : RD_DONE;
+            rd_err_q[t]   <= (wbq_write_ok && !cmd_mapped) ? ERR_NDERR : ERR_OK;
+          end else if (!cmd_mapped) begin
+            rd_state_q[t] <= RD_DONE;
+            rd_err_q[t]   <= ERR_NDERR;
+          end else begin
+            rd_state_q[t] <= RD_SEND;
+            rd_err_q[t]   <= ERR_OK;
+          end
         end
       end
     end
@@ -571,47 +696,45 @@ module shn_mem_if
 
   always_ff @(posedge clk_i) begin
     if (cmd_take) begin
-      rd_slot_q[cmd_i.trk].kind <= cmd_i.kind;
-      rd_slot_q[cmd_i.trk].line <= cmd_i.line;
-      rd_slot_q[cmd_i.trk].node <= cmd_node;
-      rd_slot_q[cmd_i.trk].lb <= cmd_i.lb;
-      rd_slot_q[cmd_i.trk].return_nid <= cmd_i.return_nid;
-      rd_slot_q[cmd_i.trk].return_txn_id <= cmd_i.return_txn_id;
-      rd_slot_q[cmd_i.trk].qos <= cmd_i.qos;
-      rd_slot_q[cmd_i.trk].part_id <= cmd_i.part_id;
-      rd_slot_q[cmd_i.trk].excl <= cmd_i.exclusive_ok;
-      rd_slot_q[cmd_i.trk].grant <= cmd_i.grant.state;
+      rd_slot_q[cmd_q.trk].kind <= cmd_q.kind;
+      rd_slot_q[cmd_q.trk].line <= cmd_q.line;
+      rd_slot_q[cmd_q.trk].node <= cmd_node;
+      rd_slot_q[cmd_q.trk].lb <= cmd_q.lb;
+      rd_slot_q[cmd_q.trk].return_nid <= cmd_q.return_nid;
+      rd_slot_q[cmd_q.trk].return_txn_id <= cmd_q.return_txn_id;
+      rd_slot_q[cmd_q.trk].qos <= cmd_q.qos;
+      rd_slot_q[cmd_q.trk].part_id <= cmd_q.part_id;
+      rd_slot_q[cmd_q.trk].excl <= cmd_q.exclusive_ok;
+      rd_slot_q[cmd_q.trk].grant <= cmd_q.grant.state;
     end
   end
 
-  assign busy_o = (rd_state_q != {N_TRK{RD_IDLE}}) || !wbq_empty_o || wd_head_valid || rd_inflight_q
-                || wdat_valid_o || mem_err_valid_o || unmapped_valid_o;
+  assign busy_o = cmd_valid_q || (rd_state_q != {N_TRK{RD_IDLE}}) || pick_valid_q || req_valid_o
+                || done_valid_o || !wbq_empty_o || wd_head_valid || rd_inflight_q || wdat_valid_o
+                || mem_err_valid_o || unmapped_valid_o;
 
   // Handshakes
-  `SHN_ASSERT_HANDSHAKE(a_mem_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
-  `SHN_ASSERT_HANDSHAKE(a_mem_req_stable, req_valid_o, req_ready_i, req_flit_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_mem_wdat_stable, wdat_valid_o, wdat_ready_i, wdat_flit_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_mem_lb_wr_stable, lb_wr_valid_o, lb_wr_ready_i, lb_wr_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_mem_lb_rd_stable, lb_rd_valid_o, lb_rd_ready_i, lb_rd_o, clk_i, rst_ni)
-  `SHN_ASSERT_KNOWN(a_mem_valid_known, {req_valid_o, wdat_valid_o, done_valid_o, lb_free_valid_o},
-                    clk_i, rst_ni)
+  `SHN_ASSERT_KNOWN(a_mem_valid_known, {req_valid_o, wdat_valid_o, done_valid_o, lb_free_valid_o,
+                                        crd_take_o}, clk_i, rst_ni)
 
-  // Credits: a request goes only to a node with a credit, which the link then takes
-  `SHN_ASSERT(a_mem_req_credit, req_valid_o |-> crd_avail_i[req_flit_o.tgt_id[MEM_W-1:0]], clk_i,
-              rst_ni)
-  `SHN_ASSERT(a_mem_req_ready, req_valid_o |-> req_ready_i, clk_i, rst_ni)
+  // Credits: a pick spends a credit its node has, and its flit follows two cycles later
+  `SHN_ASSERT(a_mem_pick_credit, send |-> crd_avail_i[pick_node], clk_i, rst_ni)
+  `SHN_ASSERT(a_mem_pick_flit, send |=> ##1 req_valid_o, clk_i, rst_ni)
 
   // A tracker has one memory command at a time, and a write names a held entry
-  `SHN_ASSERT_NEVER(a_mem_cmd_busy_trk,
-                    cmd_valid_i && !cmd_ready_o && !(done_valid_o && (done_trk == cmd_i.trk)),
-                    clk_i, rst_ni)
-  `SHN_ASSERT_NEVER(a_mem_write_not_held, cmd_valid_i && cmd_write && !wbq_write_ok, clk_i, rst_ni)
-  `SHN_ASSERT_NEVER(a_mem_cmd_kind, cmd_valid_i && (cmd_i.kind == shn_mem_kind_e'(2'd3)), clk_i,
+  `SHN_ASSERT_NEVER(a_mem_cmd_busy_trk, cmd_valid_q && (rd_state_q[cmd_q.trk] != RD_IDLE), clk_i,
                     rst_ni)
+  `SHN_ASSERT_NEVER(a_mem_write_not_held, cmd_valid_q && cmd_write && !wbq_write_ok, clk_i, rst_ni)
+  `SHN_ASSERT(a_mem_notify_waits, wbq_notify |-> rd_state_q[wbq_notify_trk] == RD_WRITE, clk_i,
+              rst_ni)
 
   // Write data never overruns its output queue
   `SHN_ASSERT_NEVER(a_mem_wdat_overrun, out_push && !out_push_ready, clk_i, rst_ni)
-  `SHN_ASSERT_NEVER(a_mem_wd_queue_full, send_write && !wd_push_ready, clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_mem_wd_queue_full, pick_valid_q && pick_write_q && !wd_push_ready, clk_i,
+                    rst_ni)
 
   // Cases the tests must reach
   `SHN_COVER(c_mem_over_limit_waits, send && (rd_over != '0) && rd_any_under, clk_i, rst_ni)
@@ -620,5 +743,7 @@ module shn_mem_if
   `SHN_COVER(c_mem_read_and_write_ready, rd_any && wr_any, clk_i, rst_ni)
   `SHN_COVER(c_mem_beat_one_first, dat_take && dat_flit_i.data_id && !rd_beats_q[dat_trk][0],
              clk_i, rst_ni)
+  `SHN_COVER(c_mem_partial_write, send_write && wbq_ptl[wr_idx], clk_i, rst_ni)
+  `SHN_COVER(c_mem_write_waits_comp, wbq_notify, clk_i, rst_ni)
 
 endmodule

@@ -1,4 +1,9 @@
 // Memory REQ out: one credit counter per memory node, on the free-running clock
+//
+// The memory interface spends a credit when it picks a request and sends the flit from its own
+// register two cycles later, so the counters here take the pick (take_i) and the flit passes
+// through. crd_avail_o comes straight from the counters, which link-up low clears, so no port
+// input reaches the pick.
 module shn_mem_req_tx
   import shn_pkg::*;
 #(
@@ -8,9 +13,10 @@ module shn_mem_req_tx
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
+    input  logic          [N_MEM-1:0] take_i,
+    input  logic                      pend_i,
     input  logic                      in_valid_i,
     input  shn_req_flit_t             in_flit_i,
-    output logic                      in_ready_o,
     output logic          [N_MEM-1:0] crd_avail_o,
     output logic                      idle_o,
     output logic                      txact_o,
@@ -24,8 +30,6 @@ module shn_mem_req_tx
   `include "shn_assert.svh"
 
   logic [N_MEM-1:0][CRD_W-1:0] crd_q;
-  logic [MEM_W-1:0]            node;
-  logic                        send;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -35,10 +39,7 @@ module shn_mem_req_tx
     end
   end
 
-  assign node = in_flit_i.tgt_id[MEM_W-1:0];
-  assign in_ready_o = lnkup_i && (crd_q[node] != '0);
-  assign send = in_valid_i && in_ready_o;
-
+  // Credit counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crd_q <= '0;
@@ -46,37 +47,32 @@ module shn_mem_req_tx
       crd_q <= '0;
     end else begin
       for (int unsigned n = 0; n < N_MEM; n++) begin
-        crd_q[n] <= crd_q[n] + CRD_W'(lcrdv_i[n]) - CRD_W'(send && (node == MEM_W'(n)));
+        crd_q[n] <= crd_q[n] + CRD_W'(lcrdv_i[n]) - CRD_W'(take_i[n]);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flitv_o <= 1'b0;
-    end else begin
-      flitv_o <= send;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (send) begin
-      flit_o <= in_flit_i;
-    end
-  end
+  // A request picked just before link-up fell is dropped here, like any flit in flight then,
+  // because the node must send nothing while link-up is low
+  assign flitv_o = in_valid_i && lnkup_i;
+  assign flit_o  = in_flit_i;
 
   always_comb begin
-    crd_avail_o = '0;
-    idle_o = !flitv_o;
+    idle_o = !in_valid_i && !pend_i;
     for (int unsigned n = 0; n < N_MEM; n++) begin
-      crd_avail_o[n] = lnkup_i && (crd_q[n] != '0);
+      crd_avail_o[n] = (crd_q[n] != '0);
       idle_o = idle_o && (crd_q[n] == CRD_W'(CRD_FULL));
     end
   end
 
-  assign flitpend_o = in_valid_i || flitv_o;
+  assign flitpend_o = pend_i || in_valid_i;
 
+  `SHN_ASSERT_NEVER(a_mem_take_no_credit, (take_i & ~crd_avail_o) != '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_mem_take_onehot, $onehot0(take_i), clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_mem_tgt_range, in_valid_i && (in_flit_i.tgt_id >= NID_W'(N_MEM)), clk_i,
                     rst_ni)
+  for (genvar n = 0; n < N_MEM; n++) begin : g_crd
+    `SHN_ASSERT_NEVER(a_mem_credit_overflow, crd_q[n] > CRD_W'(CRD_FULL), clk_i, rst_ni)
+  end
 
 endmodule

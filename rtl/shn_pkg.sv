@@ -430,6 +430,8 @@ package shn_pkg;
     logic [PART_W-1:0] part_id;
     logic              exclusive_ok;
     shn_resp_t         grant;
+    // A write reports done only once memory has answered Comp for it
+    logic              wait_comp;
   } shn_mem_cmd_t;
 
   typedef struct packed {

@@ -1,8 +1,9 @@
 // Write-back queue: sixteen entries, each holding one dirty line bound for
 // memory. The pipeline allocates an entry at the deciding pass, before the
 // data has left the data array, so every later pass finds the line here and
-// waits. A MEM_WRITE command readies the entry, and the memory's Comp after
-// both data beats retires it and frees its line buffer.
+// waits. A MEM_WRITE or MEM_WRITE_PTL command readies the entry, and the
+// memory's Comp after both data beats retires it and frees its line buffer.
+// A command that asked for it gets its own completion when the entry retires.
 module shn_wbq
   import shn_pkg::*;
 (
@@ -11,21 +12,23 @@ module shn_wbq
     // Allocation from the pipeline
     input  logic                                    alloc_valid_i,
     input  shn_wbq_alloc_t                          alloc_i,
-    input  logic                                    alloc_mapped_i,
-    input  logic           [ MEM_W-1:0]             alloc_node_i,
     output logic           [ WBQ_W-1:0]             alloc_idx_o,
     output logic                                    full_o,
     output logic                                    empty_o,
     // Search by every pass
     input  logic           [LINE_W-1:0]             search_line_i,
     output logic                                    search_hit_o,
-    // MEM_WRITE command
+    // Write command
     input  logic                                    write_valid_i,
     input  logic           [ WBQ_W-1:0]             write_idx_i,
     input  logic           [  LB_W-1:0]             write_lb_i,
     input  logic           [ QOS_W-1:0]             write_qos_i,
+    input  logic                                    write_ptl_i,
+    input  logic                                    write_notify_i,
+    input  logic           [ TRK_W-1:0]             write_trk_i,
+    input  logic                                    write_mapped_i,
+    input  logic           [ MEM_W-1:0]             write_node_i,
     output logic                                    write_ok_o,
-    output logic                                    write_mapped_o,
     output logic           [LINE_W-1:0]             write_line_o,
     // Entries waiting to send their request
     output logic           [ N_WBQ-1:0]             send_req_o,
@@ -34,6 +37,7 @@ module shn_wbq
     output logic           [ N_WBQ-1:0][ QOS_W-1:0] qos_o,
     output logic           [ N_WBQ-1:0][LINE_W-1:0] line_o,
     output logic           [ N_WBQ-1:0][  LB_W-1:0] lb_o,
+    output logic           [ N_WBQ-1:0]             ptl_o,
     input  logic                                    sent_valid_i,
     input  logic           [ WBQ_W-1:0]             sent_idx_i,
     // Both data beats handed to the link
@@ -42,10 +46,14 @@ module shn_wbq
     // Comp from memory
     input  logic                                    comp_valid_i,
     input  logic           [ WBQ_W-1:0]             comp_idx_i,
+    input  shn_resp_err_e                           comp_err_i,
     output logic                                    comp_ok_o,
     // Entry retired, its line buffer freed
     output logic                                    release_o,
     output logic           [  LB_W-1:0]             release_lb_o,
+    output logic                                    release_notify_o,
+    output logic           [ TRK_W-1:0]             release_trk_o,
+    output shn_resp_err_e                           release_err_o,
     output logic           [ N_WBQ-1:0]             held_o
 );
 
@@ -68,6 +76,10 @@ module shn_wbq
   logic [N_WBQ-1:0][PART_W-1:0] part_q;
   logic [N_WBQ-1:0][MEM_W-1:0] node_q;
   logic [N_WBQ-1:0][QOS_W-1:0] qos_q;
+  logic [N_WBQ-1:0] ptl_q;
+  logic [N_WBQ-1:0] notify_q;
+  logic [N_WBQ-1:0][TRK_W-1:0] trk_q;
+  shn_resp_err_e [N_WBQ-1:0] err_q;
 
   // Free entry, search and status
   logic [N_WBQ-1:0] free;
@@ -105,9 +117,9 @@ module shn_wbq
   assign qos_o = qos_q;
   assign line_o = line_q;
   assign lb_o = lb_q;
+  assign ptl_o = ptl_q;
 
   assign write_ok_o = (state_q[write_idx_i] == WB_HELD);
-  assign write_mapped_o = mapped_q[write_idx_i];
   assign write_line_o = line_q[write_idx_i];
 
   // A Comp is expected once the request has gone
@@ -116,6 +128,9 @@ module shn_wbq
 
   assign release_o = (retiring != '0);
   assign release_lb_o = lb_q[release_idx];
+  assign release_notify_o = release_o && notify_q[release_idx];
+  assign release_trk_o = trk_q[release_idx];
+  assign release_err_o = mapped_q[release_idx] ? err_q[release_idx] : ERR_NDERR;
 
   // Entry states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,7 +149,7 @@ module shn_wbq
 
       // An unmapped line has nowhere to go, so its entry retires at once
       if (write_valid_i && write_ok_o) begin
-        state_q[write_idx_i] <= mapped_q[write_idx_i] ? WB_READY : WB_RELEASE;
+        state_q[write_idx_i] <= write_mapped_i ? WB_READY : WB_RELEASE;
       end
 
       if (sent_valid_i) begin
@@ -166,13 +181,29 @@ module shn_wbq
     if (alloc_valid_i) begin
       line_q[alloc_idx_o] <= alloc_i.line;
       part_q[alloc_idx_o] <= alloc_i.part_id;
-      node_q[alloc_idx_o] <= alloc_node_i;
-      mapped_q[alloc_idx_o] <= alloc_mapped_i;
-      lb_q[alloc_idx_o] <= alloc_i.lb;
+      lb_q[alloc_idx_o]   <= alloc_i.lb;
     end
+    // The line is mapped only when its write is commanded, off the allocation's path
     if (write_valid_i && write_ok_o) begin
-      lb_q[write_idx_i]  <= write_lb_i;
+      node_q[write_idx_i] <= write_node_i;
+      mapped_q[write_idx_i] <= write_mapped_i;
+      lb_q[write_idx_i] <= write_lb_i;
       qos_q[write_idx_i] <= write_qos_i;
+      ptl_q[write_idx_i] <= write_ptl_i;
+      trk_q[write_idx_i] <= write_trk_i;
+      err_q[write_idx_i] <= ERR_OK;
+    end
+    if (comp_valid_i && comp_ok_o) begin
+      err_q[comp_idx_i] <= comp_err_i;
+    end
+  end
+
+  // The notify flag is control state, so it is reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notify_q <= '0;
+    end else if (write_valid_i && write_ok_o) begin
+      notify_q[write_idx_i] <= write_notify_i;
     end
   end
 
@@ -190,6 +221,6 @@ module shn_wbq
   `SHN_COVER(c_wbq_full, full_o, clk_i, rst_ni)
   `SHN_COVER(c_wbq_comp_early, comp_valid_i && comp_ok_o && (state_q[comp_idx_i] == WB_SENT),
              clk_i, rst_ni)
-  `SHN_COVER(c_wbq_unmapped, write_valid_i && write_ok_o && !mapped_q[write_idx_i], clk_i, rst_ni)
+  `SHN_COVER(c_wbq_unmapped, write_valid_i && write_ok_o && !write_mapped_i, clk_i, rst_ni)
 
 endmodule

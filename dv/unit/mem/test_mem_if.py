@@ -30,6 +30,8 @@ N_WBQ = P["N_WBQ"]
 N_MEM = P["N_MEM"]
 LINE_W = P["LINE_W"]
 READ_DMT, READ_NODE, WRITE = P["MEM_READ_DMT"], P["MEM_READ_NODE"], P["MEM_WRITE"]
+WRITE_PTL = P["MEM_WRITE_PTL"]
+WRITES = (WRITE, WRITE_PTL)
 ERR_OK, ERR_DERR, ERR_NDERR = P["ERR_OK"], P["ERR_DERR"], P["ERR_NDERR"]
 FULL_BE = (1 << 32) - 1
 
@@ -93,8 +95,9 @@ def random_line(regions, unmapped_prob=0.0):
 
 class Read:
     def __init__(self, trk, kind, line, lb=0, return_nid=0, return_txn_id=0, qos=0, part=0, excl=0,
-                 data_err=ERR_OK, grant=0):
+                 data_err=ERR_OK, grant=0, wait_comp=0):
         self.trk = trk
+        self.wait_comp = wait_comp
         self.grant = grant
         self.kind = kind
         self.line = line
@@ -115,7 +118,8 @@ class Read:
     def word(self):
         return CMD.pack(trk=self.trk, kind=self.kind, line=self.line, lb=self.lb, wbq_idx=self.wbq_idx,
                         return_nid=self.return_nid, return_txn_id=self.return_txn_id, qos=self.qos,
-                        part_id=self.part, exclusive_ok=self.excl, grant=RESP.pack(state=self.grant))
+                        part_id=self.part, exclusive_ok=self.excl, grant=RESP.pack(state=self.grant),
+                        wait_comp=self.wait_comp)
 
 
 class Entry:
@@ -130,7 +134,10 @@ class Entry:
         self.data = None
         self.beats = {}
         self.comp_sent = False
+        self.comp_err = ERR_OK
         self.sent = False
+        self.ptl = False
+        self.released = None
 
 
 class Bench:
@@ -156,6 +163,7 @@ class Bench:
         self.dat_queue = []
         self.rsp_queue = []
         self.credit_returns = []
+        self.takes = []
         self.lb_read_pending = None
         self.bw_over = 0
         self.done = []
@@ -180,7 +188,7 @@ class Bench:
         dut.cfg_i.value = cfg_word(self.regions)
         dut.node_id_i.value = NODE_ID
         for name in ("cmd_valid_i", "cmd_i", "wbq_search_line_i", "wbq_alloc_valid_i", "wbq_alloc_i",
-                     "req_ready_i", "crd_avail_i", "wdat_ready_i", "rsp_valid_i", "rsp_flit_i",
+                     "crd_avail_i", "wdat_ready_i", "rsp_valid_i", "rsp_flit_i",
                      "dat_valid_i", "dat_flit_i", "lb_wr_ready_i", "lb_rd_ready_i", "lb_rd_data_i",
                      "bw_over_i"):
             getattr(dut, name).value = 0
@@ -192,16 +200,30 @@ class Bench:
     def error(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
 
-    # Memory node side
-    def on_request(self, word):
-        flit = REQ.unpack(word)
-        node = flit["tgt_id"]
-        if node >= N_MEM or self.credits[node] == 0:
-            self.error(f"request to node {node} without a credit")
+    # Memory node side: a pick spends its credit, and its flit follows in pick order
+    def on_take(self, take):
+        nodes = [n for n in range(N_MEM) if take >> n & 1]
+        if len(nodes) != 1:
+            self.error(f"credit take {take:#x} is not one node")
+            return
+        node = nodes[0]
+        if self.credits[node] == 0:
+            self.error(f"pick for node {node} without a credit")
             return
         self.credits[node] -= 1
         in_flight = self.max_credits[node] - self.credits[node]
         self.max_in_flight[node] = max(self.max_in_flight[node], in_flight)
+        self.takes.append((self.cycle, node))
+
+    def on_request(self, word):
+        flit = REQ.unpack(word)
+        node = flit["tgt_id"]
+        if not self.takes:
+            self.error(f"request to node {node} with no credit taken for it")
+            return
+        take_cycle, take_node = self.takes.pop(0)
+        if take_node != node or self.cycle - take_cycle != 2:
+            self.error(f"request to node {node} follows a take for node {take_node} at cycle {take_cycle}")
         delay = random.randint(*self.mem_delay)
         self.credit_returns.append((self.cycle + delay, node))
         common = dict(src_id=NODE_ID, size=6, allow_retry=0, pcrd_type=0, instr=0, stash_valid=0,
@@ -218,14 +240,15 @@ class Bench:
                 comp = RSP.pack(tgt_id=NODE_ID, src_id=node, txn_id=0x40 | index, opcode=P["RSP_COMP"])
                 self.rsp_queue.append((self.cycle + 1, comp))
                 entry.comp_sent = True
-            expect = dict(common, opcode=P["REQ_WRITE_NO_SNP_FULL"], addr=entry.line << 6,
+            opcode = P["REQ_WRITE_NO_SNP_PTL"] if entry.ptl else P["REQ_WRITE_NO_SNP_FULL"]
+            expect = dict(common, opcode=opcode, addr=entry.line << 6,
                           tgt_id=memory_node(self.regions, entry.line), part_id=entry.part,
                           qos=entry.qos, excl=0)
             self.check_fields("write request", flit, expect)
             self.sent.append((self.cycle, "write", index))
             return
         read = self.outstanding.get(flit["txn_id"])
-        if read is None or read.kind == WRITE or read.sent_cycle is not None:
+        if read is None or read.kind in WRITES or read.sent_cycle is not None:
             self.error(f"read request for tracker {flit['txn_id']} with no read waiting")
             return
         read.sent_cycle = self.cycle
@@ -272,12 +295,16 @@ class Bench:
         entry.beats[beat] = (flit["be"], flit["data"], flit["poison"])
         if len(entry.beats) == 2:
             for b in (0, 1):
-                if entry.beats[b] != entry.data[b]:
-                    self.error(f"entry {index}: beat {b} data differs from line buffer {entry.lb}")
+                # A full write carries every byte, a partial one the buffer's byte enables
+                be, data, poison = entry.data[b]
+                expect = (be if entry.ptl else FULL_BE, data, poison)
+                if entry.beats[b] != expect:
+                    self.error(f"entry {index}: beat {b} differs from line buffer {entry.lb}")
         if len(entry.beats) == 2 and not self.early_comp:
             err = self.comp_err.get(entry.line, ERR_OK)
             comp = RSP.pack(tgt_id=NODE_ID, src_id=flit["tgt_id"], txn_id=0x40 | index, opcode=P["RSP_COMP"],
                             resp_err=err)
+            entry.comp_err = err
             self.rsp_queue.append((self.cycle + random.randint(2, 12), comp))
             entry.comp_sent = True
 
@@ -288,8 +315,14 @@ class Bench:
         if read is None:
             self.error(f"done for tracker {done['trk']} with no command")
             return
-        mapped = memory_node(self.regions, read.line) is not None if read.kind != WRITE else read.mapped
-        if read.kind == WRITE:
+        mapped = memory_node(self.regions, read.line) is not None if read.kind not in WRITES else read.mapped
+        if read.kind in WRITES and read.wait_comp:
+            # Done only once memory has answered Comp and the entry has retired
+            entry = read.entry
+            if entry.released is None:
+                self.error(f"tracker {read.trk}: write done before its entry retired")
+            expect_err = entry.comp_err if mapped else ERR_NDERR
+        elif read.kind in WRITES:
             expect_err = ERR_OK if mapped else ERR_NDERR
         elif not mapped:
             expect_err = ERR_NDERR
@@ -331,6 +364,7 @@ class Bench:
         entry = matches[0]
         if entry.mapped and len(entry.beats) != 2:
             self.error(f"entry {entry.index} freed before its data left")
+        entry.released = self.cycle
         del self.entries[entry.index]
         self.releases.append((self.cycle, entry.index, entry.line))
 
@@ -361,7 +395,6 @@ class Bench:
                     self.credits[node] += 1
             avail = sum(1 << n for n in range(N_MEM) if self.credits[n] > 0)
             dut.crd_avail_i.value = avail
-            dut.req_ready_i.value = 1
             dut.bw_over_i.value = self.bw_over
 
             # Commands, held until taken
@@ -422,7 +455,8 @@ class Bench:
             if int(dut.wbq_search_hit_o.value) != int(model_hit):
                 self.error(f"search of {search:#x}: hit {int(dut.wbq_search_hit_o.value)}, expected {int(model_hit)}")
             self.search_results.append(model_hit)
-            pending = any(not e.ready for e in self.entries.values())
+            # The queue sees a command a cycle after taking it, so the entry stays held that long
+            pending = any(not e.ready or e.ready_cycle >= self.cycle - 1 for e in self.entries.values())
             if int(dut.wbq_grp_pending_o.value) != (0xF if pending else 0):
                 self.error(f"wbq_grp_pending_o = {int(dut.wbq_grp_pending_o.value):#x}")
             if int(dut.wbq_empty_o.value) != int(not self.entries):
@@ -433,9 +467,12 @@ class Bench:
                 entry.mapped = memory_node(self.regions, alloc[0]) is not None
                 self.entries[index] = entry
             if cmd is not None and int(dut.cmd_ready_o.value):
-                if cmd.kind == WRITE:
+                if cmd.kind in WRITES:
                     entry = self.entries[cmd.wbq_idx]
+                    cmd.entry = entry
                     entry.ready = True
+                    entry.ready_cycle = self.cycle
+                    entry.ptl = cmd.kind == WRITE_PTL
                     entry.qos = cmd.qos
                     entry.lb = cmd.lb
                     entry.data = {b: self.lb.get((cmd.lb, b)) for b in (0, 1)}
@@ -444,6 +481,8 @@ class Bench:
                 self.outstanding[cmd.trk] = cmd
                 self.accepted.append(cmd)
                 cmd = None
+            if int(dut.crd_take_o.value):
+                self.on_take(int(dut.crd_take_o.value))
             if int(dut.req_valid_o.value):
                 flit = int(dut.req_flit_o.value)
                 self.on_request(flit)
@@ -763,3 +802,80 @@ async def reset_in_traffic(dut):
     await bench.drain()
     bench.finish()
     assert len(bench.done) == 2 and len(bench.releases) == 1
+
+
+@cocotb.test()
+async def partial_writes(dut):
+    """Full and partial writes mixed: WriteNoSnpPtl with the buffer's byte enables, full writes every byte."""
+    random.seed(20)
+    bench = Bench(dut, lb_rd_ready=0.7, wdat_ready=0.7)
+    await bench.reset()
+    for number in range(N_WBQ):
+        preload(bench, number)
+        bench.alloc_queue.append((random_line(bench.regions), number, random.randrange(64)))
+    await ClockCycles(dut.clk_i, N_WBQ + 4)
+    kinds = {}
+    for index, entry in sorted(bench.entries.items()):
+        kinds[index] = WRITE_PTL if index % 2 else WRITE
+        cmd = Read(40 + index, kinds[index], entry.line, lb=entry.lb, qos=index)
+        cmd.wbq_idx = index
+        bench.cmd_queue.append(cmd)
+    await bench.drain()
+    bench.finish()
+    assert len(bench.releases) == N_WBQ
+    assert sorted(kind for _, kind, _ in bench.sent) == ["write"] * N_WBQ
+    # Every buffer held random byte enables, so a partial write that went out full would show here
+    assert all(bench.lb[(lb, 0)][0] != FULL_BE for lb in range(N_WBQ))
+
+
+@cocotb.test()
+async def write_completion(dut):
+    """A write whose tracker waits for Comp is done only after memory answered, with its error."""
+    random.seed(21)
+    bench = Bench(dut, mem_delay=(10, 30))
+    await bench.reset()
+    lines = [random_line(bench.regions) for _ in range(10)]
+    unmapped_line = 0x0000_9000_0000 >> 6
+    lines.append(unmapped_line)
+    bench.comp_err[lines[3]] = ERR_DERR
+    bench.comp_err[lines[4]] = ERR_NDERR
+    for number, line in enumerate(lines):
+        preload(bench, number)
+        bench.alloc_queue.append((line, number, number))
+    await ClockCycles(dut.clk_i, len(lines) + 4)
+    waiting = []
+    for index, entry in sorted(bench.entries.items()):
+        cmd = Read(20 + index, random.choice(WRITES), entry.line, lb=entry.lb, wait_comp=int(index != 5))
+        cmd.wbq_idx = index
+        bench.cmd_queue.append(cmd)
+        waiting.append(cmd)
+    await bench.drain()
+    bench.finish()
+    done = {d["trk"]: (cycle, d) for cycle, d in bench.done}
+    assert len(done) == len(lines)
+    for cmd in waiting:
+        cycle, record = done[cmd.trk]
+        if cmd.wait_comp:
+            assert cycle > cmd.entry.released, f"tracker {cmd.trk} done at {cycle}, entry retired at {cmd.entry.released}"
+    errs = {cmd.entry.line: done[cmd.trk][1]["err"] for cmd in waiting}
+    assert errs[lines[3]] == ERR_DERR and errs[lines[4]] == ERR_NDERR and errs[unmapped_line] == ERR_NDERR
+    # The write that did not wait was done before memory could answer it
+    plain = [cmd for cmd in waiting if not cmd.wait_comp][0]
+    assert done[plain.trk][0] < plain.entry.released
+
+
+@cocotb.test()
+async def one_request_a_cycle(dut):
+    """With credits at every node, reads that arrive one a cycle leave one a cycle, with no gap."""
+    random.seed(22)
+    regions = [Region(0, 0xFFFF_FFFF, 0, 8, 256)] + [None] * 7
+    bench = Bench(dut, regions=regions, credits=8, mem_delay=(200, 200))
+    await bench.reset()
+    for trk in range(N_TRK):
+        line = ((random.randrange(1 << 20) << 11) | ((trk % N_MEM) << 8)) >> 6
+        bench.cmd_queue.append(Read(trk, READ_DMT, line, part=random.randrange(64)))
+    await bench.drain()
+    bench.finish()
+    cycles = [cycle for cycle, kind, _ in bench.sent]
+    assert len(cycles) == N_TRK
+    assert cycles == list(range(cycles[0], cycles[0] + N_TRK)), f"gaps in the send cycles {cycles}"
