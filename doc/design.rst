@@ -118,6 +118,59 @@ hazard CAM one stage later, and a match replays the pass. Since replays go in ag
 oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
 ways in use.
 
+Memory interface
+----------------
+
+Each tracker has one memory slot, and the POC queue sends it one command at a time
+(``shn_mem_cmd_t``). Commands are always taken. The interface registers a command before it looks
+at it, and it registers its completion (``shn_mem_done_t``) as well, so the slot is already idle
+in the cycle the tracker sees its done and the next command can follow at once. A read waits in
+its slot until its memory node has a credit, and a write waits in its write-back queue entry.
+
+A request takes three cycles from its slot to the wire, and one request can leave every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - Pick
+     - Reads whose node has a credit and entries ready to send are the candidates. Candidates of
+       partitions under their bandwidth limit go first, then reads and writes take turns, each
+       class round robin. The pick spends its node's credit and moves its slot on in this cycle,
+       so the next pick already sees both.
+   * - Build
+     - The picked slot or entry is multiplexed into the request flit, which is registered.
+   * - Send
+     - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
+       two beats are read from the line buffer after this and follow on ``mem_dat_out``.
+
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
+directly. They are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+tracker waits.
+
+The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
+pick. A partition can therefore send a request or two past its limit near the end of a window.
+The limit only orders requests, so nothing else changes.
+
+Writes
+~~~~~~
+
+A pass takes a write-back queue entry when it decides the write, and the MEM_WRITE or
+MEM_WRITE_PTL command readies it. The line is mapped to its memory node when the command
+arrives. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
+WriteNoSnpPtl with the line buffer's byte enables as they are. Memory answers Comp, and the entry
+retires and frees its line buffer once the Comp and both beats are through.
+
+A write is normally done as soon as the queue holds it, because the queue's search keeps every
+later request for the line waiting until memory has answered. A cache maintenance request must
+wait for memory itself, so its tracker sets ``wait_comp`` in the command. The write is then done
+only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
+unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
+sends its Comp when the MEM_WRITE done comes back.
+
 RAMs
 ----
 

@@ -1653,7 +1653,8 @@ Every write to memory goes through the write-back queue (16 entries): SLC victim
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
 is taken by the deciding or completing pass that decides the write, before the data has left the
 data array or line buffer, and it is freed when memory answers Comp. Write data beats follow their
-request on ``mem_dat_out`` with ``txn_id`` = 64 + entry.
+request on ``mem_dat_out`` with ``txn_id`` = 64 + entry. Both beats of a WriteNoSnpFull have every
+byte enable set, and the beats of a WriteNoSnpPtl carry the byte enables of the written bytes.
 
 Ordering
 --------
