@@ -77,7 +77,7 @@ Units
        data routing to the trackers.
    * - Atomics
      - ``shn_atomics``
-     - The far-atomic ALU (two stages) and the 32 exclusive monitors.
+     - The far-atomic ALU (four stages, at most one 32-bit carry chain in each) and the 32 exclusive monitors.
    * - Partitioning
      - ``shn_partition``
      - Way masks, capacity limits, occupancy and bandwidth limits of the 64 partitions.

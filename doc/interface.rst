@@ -1506,6 +1506,19 @@ the write data at bytes 0x20 to 0x2F. Values are little-endian. The write data b
 operand byte at its own line offset and the byte enables of those bytes. A size or alignment
 outside the table, or an ``atomic_op`` of 8 or more, is a protocol error (code 6). The node still
 takes the data, changes nothing and answers with ``resp_err`` NDERR (CompData with zero data).
+Because the check needs only the request, the deciding pass of such an atomic sends DBIDResp and
+nothing else: no snoop is sent, and the SF, the SLC, memory and the monitors keep their state.
+AtomicStore then gets Comp with NDERR, and the others CompData with zero data and NDERR on both
+beats, followed by CompAck as usual.
+
+Poison is kept per 64-bit word. A word that the atomic writes is poisoned in the new line if any
+word the atomic reads is poisoned. It reads the old bytes at ``addr`` (except for AtomicSwap) and
+the write data it uses, which for AtomicCompare is the whole *n*-byte window of compare and swap
+data. A written word that keeps some of its old bytes also keeps its old poison, and a word that is
+not written keeps its poison as it was, so a failed compare changes no poison bit. The old line in
+CompData carries its own poison bits with ``resp_err`` OK. For example, an 8-byte AtomicLoad ADD at
+offset 0x08 whose write data has word 1 poisoned leaves word 1 of the new line poisoned and the
+other words as they were.
 
 Exclusive monitors
 ------------------

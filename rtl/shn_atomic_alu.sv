@@ -1,87 +1,119 @@
 // Far-atomic ALU on one 32-byte beat
 //
-// The first stage checks size and alignment and shifts the old value, the operand and the swap
-// value down to byte 0. The second stage computes the new value and shifts it back into the beat.
-// An illegal request leaves the beat as it was and reports legal_o low.
+// We shift the old value, the operand and the swap value down to byte 0 in the first stage, work
+// the low and high 32-bit halves of the 64-bit arithmetic in the next two, and shift the new value
+// back into the beat in the last, so that no stage holds more than one 32-bit carry chain. The
+// pipeline takes a request every cycle. An illegal request leaves the beat and its poison as they
+// were and reports legal_o low.
 module shn_atomic_alu
   import shn_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        in_valid_i,
-    input  shn_req_op_e                 in_opcode_i,
-    input  shn_atomic_op_e              in_aop_i,
-    input  logic           [       2:0] in_size_i,
-    input  logic           [       4:0] in_offset_i,
-    input  logic           [DATA_W-1:0] in_mem_i,
-    input  logic           [DATA_W-1:0] in_opnd_i,
-    output logic                        out_valid_o,
-    output logic           [DATA_W-1:0] out_data_o,
-    output logic           [  BE_W-1:0] out_be_o,
-    output logic                        out_legal_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                in_valid_i,
+    input  shn_req_op_e                         in_opcode_i,
+    input  shn_atomic_op_e                      in_aop_i,
+    input  logic           [               2:0] in_size_i,
+    input  logic           [               4:0] in_offset_i,
+    input  logic           [        DATA_W-1:0] in_mem_i,
+    input  logic           [WORDS_PER_BEAT-1:0] in_mem_poison_i,
+    input  logic           [        DATA_W-1:0] in_opnd_i,
+    input  logic           [WORDS_PER_BEAT-1:0] in_opnd_poison_i,
+    output logic                                out_valid_o,
+    output logic           [        DATA_W-1:0] out_data_o,
+    output logic           [WORDS_PER_BEAT-1:0] out_poison_o,
+    output logic           [          BE_W-1:0] out_be_o,
+    output logic                                out_legal_o
 );
 
   `include "shn_assert.svh"
 
   localparam int unsigned CMP_W = 128;
+  localparam int unsigned CMP_BYTES = CMP_W / 8;
 
-  // Stage 1
-  logic                        s1_valid_q;
-  logic                        s1_compare_q;
-  logic                        s1_swap_q;
-  logic                        s1_legal_q;
-  shn_atomic_op_e              s1_aop_q;
-  logic           [       2:0] s1_size_q;
-  logic           [       4:0] s1_offset_q;
-  logic           [DATA_W-1:0] s1_mem_q;
-  logic           [ CMP_W-1:0] s1_old_q;
-  logic           [ CMP_W-1:0] s1_opnd_q;
-  logic           [ CMP_W-1:0] s1_swap_val_q;
+  localparam int unsigned HALF_W = 32;
 
-  logic                        compare;
-  logic                        legal;
-  logic           [       4:0] half_offset;
-  logic           [       4:0] swap_offset;
-  logic           [       4:0] align_mask;
+  typedef logic [WORDS_PER_BEAT-1:0] word_mask_t;
+
+  function automatic word_mask_t words_of(input logic [BE_W-1:0] bytes);
+    word_mask_t words;
+    for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
+      words[w] = (bytes[w*8+:8] != '0);
+    end
+    return words;
+  endfunction
+
+  // Fields that ride along every stage
+  typedef struct packed {
+    logic              compare;
+    logic              swap;
+    logic              legal;
+    logic              signed_order;
+    shn_atomic_op_e    aop;
+    logic [2:0]        size;
+    logic [4:0]        offset;
+    logic [DATA_W-1:0] mem;
+    word_mask_t        mem_poison;
+    // Bytes written on success, from byte 0
+    logic [15:0]       value_bytes;
+    // Any word the operation reads is poisoned
+    logic              in_poison;
+  } carry_t;
+
+  // Stage 1: legality, byte masks, alignment
+  logic              compare;
+  logic              legal;
+  logic   [     5:0] width_bytes;
+  logic   [    32:0] width_ones;
+  logic   [    32:0] window_ones;
+  logic   [BE_W-1:0] target_bytes;
+  logic   [BE_W-1:0] operand_bytes;
+  logic   [BE_W-1:0] old_bytes;
+  logic   [     4:0] swap_offset;
+  carry_t            s0;
 
   assign compare = (in_opcode_i == REQ_ATOMIC_COMPARE);
+  assign legal   = shn_atomic_legal(in_opcode_i, in_aop_i, in_size_i, {1'b0, in_offset_i});
 
-  // Compare data is half of 2^size bytes, aligned to its own size
   always_comb begin
-    half_offset = '0;
-    align_mask  = '0;
-    if (compare) begin
-      unique case (in_size_i)
-        3'd1: begin
-          half_offset = 5'd1;
-          align_mask  = 5'h00;
-        end
-        3'd2: begin
-          half_offset = 5'd2;
-          align_mask  = 5'h01;
-        end
-        3'd3: begin
-          half_offset = 5'd4;
-          align_mask  = 5'h03;
-        end
-        3'd4: begin
-          half_offset = 5'd8;
-          align_mask  = 5'h07;
-        end
-        3'd5: begin
-          half_offset = 5'd16;
-          align_mask  = 5'h0F;
-        end
-        default: ;
-      endcase
-      legal = (in_size_i inside {[3'd1 : 3'd5]}) && ((in_offset_i & align_mask) == '0);
-    end else begin
-      align_mask = 5'((1 << in_size_i) - 1);
-      legal = (in_size_i <= 3'd3) && ((in_offset_i & align_mask) == '0)
-           && ((in_opcode_i == REQ_ATOMIC_SWAP) || (in_aop_i <= AOP_UMIN));
-    end
-    swap_offset = in_offset_i ^ half_offset;
+    // Bytes written on success: n = 2^size, or the compare half h = n/2
+    unique case (compare ? in_size_i - 3'd1 : in_size_i)
+      3'd0: width_bytes = 6'd1;
+      3'd1: width_bytes = 6'd2;
+      3'd2: width_bytes = 6'd4;
+      3'd3: width_bytes = 6'd8;
+      3'd4: width_bytes = 6'd16;
+      default: width_bytes = 6'd0;
+    endcase
+    width_ones = (33'd1 << width_bytes) - 33'd1;
+    window_ones = (33'd1 << (compare ? 2 * width_bytes : width_bytes)) - 33'd1;
+    swap_offset = in_offset_i ^ width_bytes[4:0];
+    target_bytes = BE_W'(width_ones << in_offset_i);
+
+    // A compare reads the whole n-byte window, compare half and swap half
+    operand_bytes = compare ? BE_W'(window_ones << (in_offset_i & ~width_bytes[4:0])) : target_bytes;
+    old_bytes = (in_opcode_i == REQ_ATOMIC_SWAP) ? '0 : target_bytes;
+
+    s0 = '0;
+    s0.compare = compare;
+    s0.swap = (in_opcode_i == REQ_ATOMIC_SWAP);
+    s0.legal = legal;
+    s0.signed_order = in_aop_i inside {AOP_SMAX, AOP_SMIN};
+    s0.aop = in_aop_i;
+    s0.size = in_size_i;
+    s0.offset = in_offset_i;
+    s0.mem = in_mem_i;
+    s0.mem_poison = in_mem_poison_i;
+    s0.value_bytes = width_ones[15:0];
+    s0.in_poison = ((in_mem_poison_i & words_of(old_bytes)) != '0) ||
+        ((in_opnd_poison_i & words_of(operand_bytes)) != '0);
   end
+
+  logic               s1_valid_q;
+  carry_t             s1_q;
+  logic   [CMP_W-1:0] s1_old_q;
+  logic   [CMP_W-1:0] s1_opnd_q;
+  logic   [CMP_W-1:0] s1_swap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,93 +125,168 @@ module shn_atomic_alu
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      s1_compare_q  <= compare;
-      s1_swap_q     <= (in_opcode_i == REQ_ATOMIC_SWAP);
-      s1_legal_q    <= legal;
-      s1_aop_q      <= in_aop_i;
-      s1_size_q     <= in_size_i;
-      s1_offset_q   <= in_offset_i;
-      s1_mem_q      <= in_mem_i;
-      s1_old_q      <= CMP_W'(in_mem_i >> (8 * in_offset_i));
-      s1_opnd_q     <= CMP_W'(in_opnd_i >> (8 * in_offset_i));
-      s1_swap_val_q <= CMP_W'(in_opnd_i >> (8 * swap_offset));
+      s1_q      <= s0;
+      s1_old_q  <= CMP_W'(in_mem_i >> (8 * in_offset_i));
+      s1_opnd_q <= CMP_W'(in_opnd_i >> (8 * in_offset_i));
+      s1_swap_q <= CMP_W'(in_opnd_i >> (8 * swap_offset));
     end
   end
 
-  // Stage 2
-  logic [        7:0] width_mask;
-  logic [       63:0] value_mask;
-  logic [       63:0] sign_bit;
-  logic [       63:0] old_val;
-  logic [       63:0] opnd_val;
-  logic [       63:0] old_signed;
-  logic [       63:0] opnd_signed;
-  logic [       63:0] result;
-  logic               equal;
-  logic [CMP_W/8-1:0] half_bytes;
-  logic [  CMP_W-1:0] cmp_mask;
-  logic [  CMP_W-1:0] new_val;
-  logic [CMP_W/8-1:0] new_bytes;
-  logic [ DATA_W-1:0] placed_val;
-  logic [   BE_W-1:0] placed_be;
-  logic [ DATA_W-1:0] placed_mask;
+  // Stage 2: operand masks, low half of the add, half-word compares
+  logic [     63:0] value_mask;
+  logic [     63:0] sign_bit;
+  logic [     63:0] old_val;
+  logic [     63:0] opnd_val;
+  logic [     63:0] old_ord;
+  logic [     63:0] opnd_ord;
+  logic [CMP_W-1:0] cmp_mask;
+  logic             equal;
 
   always_comb begin
-    unique case (s1_size_q)
+    unique case (s1_q.size)
       3'd0: value_mask = 64'h0000_0000_0000_00FF;
       3'd1: value_mask = 64'h0000_0000_0000_FFFF;
       3'd2: value_mask = 64'h0000_0000_FFFF_FFFF;
       default: value_mask = '1;
     endcase
-    width_mask = 8'((1 << (1 << s1_size_q[1:0])) - 1);
     sign_bit = value_mask ^ (value_mask >> 1);
-    old_val = s1_old_q[63:0] & value_mask;
+    old_val  = s1_old_q[63:0] & value_mask;
     opnd_val = s1_opnd_q[63:0] & value_mask;
 
-    // Flip the sign bit so that signed order becomes unsigned order
-    old_signed = old_val ^ sign_bit;
-    opnd_signed = opnd_val ^ sign_bit;
+    // Flipping the sign bit turns signed order into unsigned order
+    old_ord  = s1_q.signed_order ? (old_val ^ sign_bit) : old_val;
+    opnd_ord = s1_q.signed_order ? (opnd_val ^ sign_bit) : opnd_val;
 
-    unique case (s1_aop_q)
-      AOP_ADD:  result = (old_val + opnd_val) & value_mask;
-      AOP_CLR:  result = old_val & ~opnd_val;
-      AOP_EOR:  result = old_val ^ opnd_val;
-      AOP_SET:  result = old_val | opnd_val;
-      AOP_SMAX: result = (opnd_signed > old_signed) ? opnd_val : old_val;
-      AOP_SMIN: result = (opnd_signed < old_signed) ? opnd_val : old_val;
-      AOP_UMAX: result = (opnd_val > old_val) ? opnd_val : old_val;
-      default:  result = (opnd_val < old_val) ? opnd_val : old_val;
-    endcase
-
-    // Compare-and-swap over h = 2^(size-1) bytes
-    half_bytes = '0;
-    for (int unsigned i = 0; i < CMP_W / 8; i++) begin
-      half_bytes[i] = (i < (1 << (s1_size_q - 3'd1)));
-    end
-    for (int unsigned i = 0; i < CMP_W / 8; i++) begin
-      cmp_mask[i*8+:8] = {8{half_bytes[i]}};
+    for (int unsigned i = 0; i < CMP_BYTES; i++) begin
+      cmp_mask[i*8+:8] = {8{s1_q.value_bytes[i]}};
     end
     equal = ((s1_old_q ^ s1_opnd_q) & cmp_mask) == '0;
+  end
 
-    new_val = '0;
+  logic               s2_valid_q;
+  carry_t             s2_q;
+  logic   [     63:0] s2_old_q;
+  logic   [     63:0] s2_opnd_q;
+  logic   [CMP_W-1:0] s2_swap_q;
+  logic   [ HALF_W:0] s2_sum_low_q;
+  logic               s2_less_low_q;
+  logic               s2_more_low_q;
+  logic               s2_less_high_q;
+  logic               s2_more_high_q;
+  logic               s2_equal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_q           <= s1_q;
+      s2_old_q       <= old_val;
+      s2_opnd_q      <= opnd_val;
+      s2_swap_q      <= s1_swap_q;
+      s2_sum_low_q   <= {1'b0, old_val[HALF_W-1:0]} + {1'b0, opnd_val[HALF_W-1:0]};
+      s2_less_low_q  <= opnd_ord[HALF_W-1:0] < old_ord[HALF_W-1:0];
+      s2_more_low_q  <= opnd_ord[HALF_W-1:0] > old_ord[HALF_W-1:0];
+      s2_less_high_q <= opnd_ord[63:HALF_W] < old_ord[63:HALF_W];
+      s2_more_high_q <= opnd_ord[63:HALF_W] > old_ord[63:HALF_W];
+      s2_equal_q     <= equal;
+    end
+  end
+
+  // Stage 3: high half of the add, the operation, and the bytes it writes
+  logic [         63:0] value_mask_s2;
+  logic [   HALF_W-1:0] sum_high;
+  logic                 opnd_less;
+  logic                 opnd_more;
+  logic [         63:0] result;
+  logic [    CMP_W-1:0] new_val;
+  logic [CMP_BYTES-1:0] new_bytes;
+
+  always_comb begin
+    unique case (s2_q.size)
+      3'd0: value_mask_s2 = 64'h0000_0000_0000_00FF;
+      3'd1: value_mask_s2 = 64'h0000_0000_0000_FFFF;
+      3'd2: value_mask_s2 = 64'h0000_0000_FFFF_FFFF;
+      default: value_mask_s2 = '1;
+    endcase
+    sum_high  = s2_old_q[63:HALF_W] + s2_opnd_q[63:HALF_W] + HALF_W'(s2_sum_low_q[HALF_W]);
+    opnd_less = s2_less_high_q || (!s2_more_high_q && s2_less_low_q);
+    opnd_more = s2_more_high_q || (!s2_less_high_q && s2_more_low_q);
+
+    unique case (s2_q.aop)
+      AOP_ADD: result = {sum_high, s2_sum_low_q[HALF_W-1:0]} & value_mask_s2;
+      AOP_CLR: result = s2_old_q & ~s2_opnd_q;
+      AOP_EOR: result = s2_old_q ^ s2_opnd_q;
+      AOP_SET: result = s2_old_q | s2_opnd_q;
+      AOP_SMAX, AOP_UMAX: result = opnd_more ? s2_opnd_q : s2_old_q;
+      default: result = opnd_less ? s2_opnd_q : s2_old_q;
+    endcase
+
+    new_val   = '0;
     new_bytes = '0;
-    if (s1_legal_q) begin
-      if (s1_compare_q) begin
-        new_val   = s1_swap_val_q;
-        new_bytes = equal ? half_bytes : '0;
-      end else if (s1_swap_q) begin
-        new_val   = CMP_W'(opnd_val);
-        new_bytes = (CMP_W / 8)'(width_mask);
+    if (s2_q.legal) begin
+      if (s2_q.compare) begin
+        new_val   = s2_swap_q;
+        new_bytes = s2_equal_q ? s2_q.value_bytes : '0;
+      end else if (s2_q.swap) begin
+        new_val   = CMP_W'(s2_opnd_q);
+        new_bytes = s2_q.value_bytes;
       end else begin
         new_val   = CMP_W'(result);
-        new_bytes = (CMP_W / 8)'(width_mask);
+        new_bytes = s2_q.value_bytes;
       end
     end
+  end
 
-    placed_val = DATA_W'(new_val) << (8 * s1_offset_q);
-    placed_be  = BE_W'(new_bytes) << s1_offset_q;
+  logic                   s3_valid_q;
+  // The last stage needs only the beat, its poison, the offset and the legal flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  carry_t                 s3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [    CMP_W-1:0] s3_new_val_q;
+  logic   [CMP_BYTES-1:0] s3_new_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_q           <= s2_q;
+      s3_new_val_q   <= new_val;
+      s3_new_bytes_q <= new_bytes;
+    end
+  end
+
+  // Stage 4: the new value back into the beat, with its poison
+  logic       [DATA_W-1:0] placed_val;
+  logic       [  BE_W-1:0] placed_be;
+  logic       [DATA_W-1:0] placed_mask;
+  word_mask_t              written;
+  word_mask_t              whole;
+  word_mask_t              new_poison;
+
+  always_comb begin
+    placed_val = DATA_W'(s3_new_val_q) << (8 * s3_q.offset);
+    placed_be  = BE_W'(s3_new_bytes_q) << s3_q.offset;
     for (int unsigned i = 0; i < BE_W; i++) begin
       placed_mask[i*8+:8] = {8{placed_be[i]}};
+    end
+    for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
+      written[w] = (placed_be[w*8+:8] != '0);
+      whole[w] = (placed_be[w*8+:8] == '1);
+      // A word keeps its old poison where old bytes remain in it
+      new_poison[w] = written[w] ? (s3_q.in_poison || (s3_q.mem_poison[w] && !whole[w]))
+                                 : s3_q.mem_poison[w];
     end
   end
 
@@ -187,15 +294,16 @@ module shn_atomic_alu
     if (!rst_ni) begin
       out_valid_o <= 1'b0;
     end else begin
-      out_valid_o <= s1_valid_q;
+      out_valid_o <= s3_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      out_data_o  <= (s1_mem_q & ~placed_mask) | (placed_val & placed_mask);
-      out_be_o    <= placed_be;
-      out_legal_o <= s1_legal_q;
+    if (s3_valid_q) begin
+      out_data_o   <= (s3_q.mem & ~placed_mask) | (placed_val & placed_mask);
+      out_poison_o <= new_poison;
+      out_be_o     <= placed_be;
+      out_legal_o  <= s3_q.legal;
     end
   end
 
@@ -203,9 +311,8 @@ module shn_atomic_alu
       a_in_atomic,
       in_valid_i |-> in_opcode_i inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE},
       clk_i, rst_ni)
-  `SHN_ASSERT(
-      a_legal_in_beat,
-      s1_valid_q && s1_legal_q |-> 32'(s1_offset_q) + (32'(1) << (s1_size_q - 3'(s1_compare_q))) <= 32,
-      clk_i, rst_ni)
+  `SHN_ASSERT(a_legal_in_beat, s3_valid_q && s3_q.legal |-> 32'(s3_q.offset) + 32'($countones
+                               (s3_new_bytes_q)) <= 32, clk_i, rst_ni)
+  `SHN_ASSERT(a_illegal_unchanged, out_valid_o && !out_legal_o |-> out_be_o == '0, clk_i, rst_ni)
 
 endmodule

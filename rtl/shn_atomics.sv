@@ -1,33 +1,34 @@
 // Far atomics and the exclusive monitors
 //
-// An atomic reads the beat of the line that holds its operand from line_lb and the same beat of
-// the write data from operand_lb, runs the two-stage ALU and writes the new beat back into
-// line_lb. AtomicLoad, AtomicSwap and AtomicCompare also copy the whole old line into operand_lb,
-// from where it is returned as CompData. One atomic runs at a time. The monitors hold one line
-// address per cluster.
+// An atomic reads the beat of the old line that holds its operand from line_lb and the same beat of
+// the write data from operand_lb, runs the pipelined ALU and writes the new beat back into line_lb.
+// AtomicLoad, AtomicSwap and AtomicCompare also copy the whole old line into operand_lb, from where
+// the tracker returns it as CompData. An atomic that fails the size, alignment or atomic_op check
+// touches neither buffer and is reported done with illegal set. The monitors hold one line address
+// per cluster.
 module shn_atomics
   import shn_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       cmd_valid_i,
-    input  shn_atom_cmd_t              cmd_i,
-    output logic                       cmd_ready_o,
-    output logic                       done_valid_o,
-    output logic          [ TRK_W-1:0] done_trk_o,
-    output logic                       lb_wr_valid_o,
-    output shn_lb_wr_t                 lb_wr_o,
-    input  logic                       lb_wr_ready_i,
-    output logic                       lb_rd_valid_o,
-    output shn_lb_rd_t                 lb_rd_o,
-    input  logic                       lb_rd_ready_i,
-    input  shn_lb_data_t               lb_rd_data_i,
-    input  logic                       excl_valid_i,
-    input  shn_excl_op_e               excl_op_i,
-    input  logic          [  CL_W-1:0] excl_cluster_i,
-    input  logic          [LINE_W-1:0] excl_line_i,
-    output logic                       excl_pass_o,
-    output logic                       busy_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        cmd_valid_i,
+    input  shn_atom_cmd_t               cmd_i,
+    output logic                        cmd_ready_o,
+    output logic                        done_valid_o,
+    output shn_atom_done_t              done_o,
+    output logic                        lb_wr_valid_o,
+    output shn_lb_wr_t                  lb_wr_o,
+    input  logic                        lb_wr_ready_i,
+    output logic                        lb_rd_valid_o,
+    output shn_lb_rd_t                  lb_rd_o,
+    input  logic                        lb_rd_ready_i,
+    input  shn_lb_data_t                lb_rd_data_i,
+    input  logic                        excl_valid_i,
+    input  shn_excl_op_e                excl_op_i,
+    input  logic           [  CL_W-1:0] excl_cluster_i,
+    input  logic           [LINE_W-1:0] excl_line_i,
+    output logic                        excl_pass_o,
+    output logic                        busy_o
 );
 
   `include "shn_assert.svh"
@@ -50,31 +51,33 @@ module shn_atomics
     logic [WORDS_PER_BEAT-1:0] poison;
   } beat_t;
 
-  at_state_e                  state_q;
-  shn_atom_cmd_t              cmd_q;
-  logic          [       1:0] xfer_q;
-  logic          [       1:0] xfer_last;
-  logic                       rd_pend_q;
-  logic          [       1:0] rd_pend_xfer_q;
-  beat_t                      line_q;
-  beat_t                      opnd_q;
-  beat_t                      other_q;
-  logic          [DATA_W-1:0] result_q;
-  logic          [  BE_W-1:0] result_be_q;
-  logic                       beat;
-  logic                       keeps_old;
-  logic                       alu_in_valid;
-  logic                       alu_out_valid;
-  logic          [DATA_W-1:0] alu_data;
-  logic          [  BE_W-1:0] alu_be;
-  logic                       alu_legal;
-  logic                       rd_go;
-  logic                       wr_go;
+  at_state_e                          state_q;
+  shn_atom_cmd_t                      cmd_q;
+  logic          [               1:0] xfer_q;
+  logic          [               1:0] xfer_last;
+  logic                               rd_pend_q;
+  logic          [               1:0] rd_pend_xfer_q;
+  beat_t                              line_q;
+  beat_t                              opnd_q;
+  beat_t                              other_q;
+  beat_t                              result_q;
+  logic                               beat;
+  logic                               keeps_old;
+  logic                               alu_in_valid;
+  logic                               alu_out_valid;
+  logic          [        DATA_W-1:0] alu_data;
+  logic          [WORDS_PER_BEAT-1:0] alu_poison;
+  logic          [          BE_W-1:0] alu_be;
+  logic                               alu_legal;
+  logic                               cmd_legal;
+  logic                               rd_go;
+  logic                               wr_go;
 
   assign beat = cmd_q.offset[5];
   assign keeps_old = (cmd_q.opcode != REQ_ATOMIC_STORE);
   assign xfer_last = keeps_old ? XF_OTHER : XF_OPND;
   assign cmd_ready_o = (state_q == AT_IDLE);
+  assign cmd_legal = shn_atomic_legal(cmd_i.opcode, cmd_i.aop, cmd_i.size, cmd_i.offset);
 
   // Line-buffer reads
   always_comb begin
@@ -91,17 +94,13 @@ module shn_atomics
 
   // Line-buffer writes: the new beat, then the old line for the response
   always_comb begin
-    logic [WORDS_PER_BEAT-1:0] touched;
-    for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
-      touched[w] = (result_be_q[w*8+:8] != '0);
-    end
     lb_wr_o = '{
         lb: cmd_q.line_lb,
         beat: beat,
         merge: 1'b0,
         be: '1,
-        data: result_q,
-        poison: line_q.poison | (opnd_q.poison & touched)
+        data: result_q.data,
+        poison: result_q.poison
     };
     unique case (xfer_q)
       XF_OPND:
@@ -137,17 +136,20 @@ module shn_atomics
       rd_pend_q      <= 1'b0;
       rd_pend_xfer_q <= XF_LINE;
       done_valid_o   <= 1'b0;
-      done_trk_o     <= '0;
+      done_o         <= '0;
     end else begin
       rd_pend_q      <= rd_go;
       rd_pend_xfer_q <= xfer_q;
       done_valid_o   <= 1'b0;
       unique case (state_q)
         AT_IDLE: begin
-          if (cmd_valid_i) begin
+          if (cmd_valid_i && cmd_legal) begin
             cmd_q   <= cmd_i;
             xfer_q  <= XF_LINE;
             state_q <= AT_READ;
+          end else if (cmd_valid_i) begin
+            done_valid_o <= 1'b1;
+            done_o       <= '{trk: cmd_i.trk, illegal: 1'b1};
           end
         end
         AT_READ: begin
@@ -175,7 +177,7 @@ module shn_atomics
             if (!keeps_old || (xfer_q == XF_OTHER)) begin
               state_q      <= AT_IDLE;
               done_valid_o <= 1'b1;
-              done_trk_o   <= cmd_q.trk;
+              done_o       <= '{trk: cmd_q.trk, illegal: 1'b0};
             end
           end
         end
@@ -194,8 +196,7 @@ module shn_atomics
       endcase
     end
     if (alu_out_valid) begin
-      result_q    <= alu_data;
-      result_be_q <= alu_be;
+      result_q <= '{data: alu_data, poison: alu_poison};
     end
   end
 
@@ -203,25 +204,37 @@ module shn_atomics
   assign alu_in_valid = (state_q == AT_WAIT) && !rd_pend_q;
 
   shn_atomic_alu u_alu (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (alu_in_valid),
-      .in_opcode_i(cmd_q.opcode),
-      .in_aop_i   (cmd_q.aop),
-      .in_size_i  (cmd_q.size),
-      .in_offset_i(cmd_q.offset[4:0]),
-      .in_mem_i   (line_q.data),
-      .in_opnd_i  (opnd_q.data),
-      .out_valid_o(alu_out_valid),
-      .out_data_o (alu_data),
-      .out_be_o   (alu_be),
-      .out_legal_o(alu_legal)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (alu_in_valid),
+      .in_opcode_i     (cmd_q.opcode),
+      .in_aop_i        (cmd_q.aop),
+      .in_size_i       (cmd_q.size),
+      .in_offset_i     (cmd_q.offset[4:0]),
+      .in_mem_i        (line_q.data),
+      .in_mem_poison_i (line_q.poison),
+      .in_opnd_i       (opnd_q.data),
+      .in_opnd_poison_i(opnd_q.poison),
+      .out_valid_o     (alu_out_valid),
+      .out_data_o      (alu_data),
+      .out_poison_o    (alu_poison),
+      .out_be_o        (alu_be),
+      .out_legal_o     (alu_legal)
   );
+
+  logic [DATA_W-1:0] alu_written;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BE_W; i++) begin
+      alu_written[i*8+:8] = {8{alu_be[i]}};
+    end
+  end
 
   // Exclusive monitors
   logic [N_CLUSTER-1:0]             mon_valid_q;
   logic [N_CLUSTER-1:0][LINE_W-1:0] mon_line_q;
   logic [N_CLUSTER-1:0]             mon_match;
+  logic [N_CLUSTER-1:0]             mon_cleared;
 
   always_comb begin
     for (int unsigned c = 0; c < N_CLUSTER; c++) begin
@@ -230,6 +243,14 @@ module shn_atomics
   end
 
   assign excl_pass_o = mon_match[excl_cluster_i];
+
+  // Clears spare the requester's own monitor except for CleanUnique
+  always_comb begin
+    mon_cleared = mon_match;
+    if (excl_op_i == EXCL_CLEAR_OTHERS) begin
+      mon_cleared[excl_cluster_i] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,7 +262,7 @@ module shn_atomics
           mon_valid_q[excl_cluster_i] <= 1'b1;
           mon_line_q[excl_cluster_i]  <= excl_line_i;
         end
-        EXCL_CLEAR: mon_valid_q <= mon_valid_q & ~mon_match;
+        EXCL_CLEAR, EXCL_CLEAR_OTHERS: mon_valid_q <= mon_valid_q & ~mon_cleared;
         default: ;
       endcase
     end
@@ -261,14 +282,17 @@ module shn_atomics
   // The old line is whole; an illegal request changes no byte
   `SHN_ASSERT(a_line_whole, rd_pend_q && rd_pend_xfer_q != XF_OPND |-> &lb_rd_data_i.be, clk_i,
               rst_ni)
-  `SHN_ASSERT(a_illegal_no_change, alu_out_valid && !alu_legal |-> alu_be == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_alu_legal, alu_out_valid |-> alu_legal, clk_i, rst_ni)
+  `SHN_ASSERT(a_alu_in_place, alu_out_valid |-> ((alu_data ^ line_q.data) & ~alu_written) == '0,
+              clk_i, rst_ni)
   `SHN_ASSERT(a_alu_on_time, alu_out_valid |-> state_q == AT_ALU, clk_i, rst_ni)
   `SHN_ASSERT(a_excl_set, excl_valid_i && excl_op_i == EXCL_SET |=> mon_valid_q[$past
                           (excl_cluster_i)], clk_i, rst_ni)
   `SHN_ASSERT(a_excl_cleared, excl_valid_i && excl_op_i == EXCL_CLEAR |=> !(|mon_match) || $past
                               (excl_line_i) != excl_line_i, clk_i, rst_ni)
-  `SHN_ASSERT_NEVER(a_excl_op_known,
-                    excl_valid_i && !(excl_op_i inside {EXCL_SET, EXCL_CHECK, EXCL_CLEAR}), clk_i,
-                    rst_ni)
+  `SHN_ASSERT(
+      a_excl_spared,
+      excl_valid_i && excl_op_i == EXCL_CLEAR_OTHERS && mon_match[excl_cluster_i] |=> mon_valid_q[$past
+      (excl_cluster_i)], clk_i, rst_ni)
 
 endmodule

@@ -431,7 +431,7 @@ module shn_hnf_top
   shn_atom_cmd_t                              atom_cmd;
   logic                                       atom_cmd_ready;
   logic                                       atom_done_valid;
-  logic           [    TRK_W-1:0]             atom_done_trk;
+  shn_atom_done_t                             atom_done;
   logic                                       lb_alloc_req;
   logic                                       lb_alloc_gnt;
   logic           [     LB_W-1:0]             lb_alloc_idx;
@@ -591,7 +591,7 @@ module shn_hnf_top
       .atom_cmd_o       (atom_cmd),
       .atom_cmd_ready_i (atom_cmd_ready),
       .atom_done_valid_i(atom_done_valid),
-      .atom_done_trk_i  (atom_done_trk),
+      .atom_done_trk_i  (atom_done.trk),
       .lb_alloc_req_o   (lb_alloc_req),
       .lb_alloc_gnt_i   (lb_alloc_gnt),
       .lb_alloc_idx_i   (lb_alloc_idx),
@@ -885,7 +885,7 @@ module shn_hnf_top
       .cmd_i         (atom_cmd),
       .cmd_ready_o   (atom_cmd_ready),
       .done_valid_o  (atom_done_valid),
-      .done_trk_o    (atom_done_trk),
+      .done_o        (atom_done),
       .lb_wr_valid_o (lb_wr_valid[2]),
       .lb_wr_o       (lb_wr[2]),
       .lb_wr_ready_i (lb_wr_ready[2]),

@@ -408,6 +408,8 @@ package shn_pkg;
     logic                 fwded;
     logic [N_CLUSTER-1:0] still_holding;
     logic                 err;
+    // SnpStash only: the target answered SnpResp UD
+    logic                 stash_accepted;
   } shn_snp_done_t;
 
   // Memory interface
@@ -541,10 +543,20 @@ package shn_pkg;
     logic [LB_W-1:0]  operand_lb;
   } shn_atom_cmd_t;
 
+  // An atomic that fails the size, alignment or atomic_op check changes no byte
+  typedef struct packed {
+    logic [TRK_W-1:0] trk;
+    logic             illegal;
+  } shn_atom_done_t;
+
+  // EXCL_CLEAR empties every monitor that holds the line (CleanUnique). EXCL_CLEAR_OTHERS spares
+  // the monitor of the cluster given with it (ReadUnique, MakeUnique, writes, atomics), so the
+  // pipeline must send EXCL_CLEAR for a requester that is not a cluster.
   typedef enum logic [1:0] {
-    EXCL_SET   = 2'd0,
-    EXCL_CHECK = 2'd1,
-    EXCL_CLEAR = 2'd2
+    EXCL_SET          = 2'd0,
+    EXCL_CHECK        = 2'd1,
+    EXCL_CLEAR        = 2'd2,
+    EXCL_CLEAR_OTHERS = 2'd3
   } shn_excl_op_e;
 
   // Partition lookup
@@ -733,6 +745,20 @@ package shn_pkg;
   function automatic logic shn_is_copy_back(input shn_req_op_e op);
     return op inside {REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL,
                       REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL};
+  endfunction
+
+  // Size, alignment and atomic_op check of an atomic
+  function automatic logic shn_atomic_legal(input shn_req_op_e op, input shn_atomic_op_e aop,
+                                            input logic [2:0] size, input logic [5:0] offset);
+    logic [5:0] align_mask;
+    if (op == REQ_ATOMIC_COMPARE) begin
+      // The compare half is aligned to its own size
+      align_mask = 6'((6'd1 << (size - 3'd1)) - 6'd1);
+      return (size >= 3'd1) && (size <= 3'd5) && ((offset & align_mask) == '0);
+    end
+    align_mask = 6'((6'd1 << size[1:0]) - 6'd1);
+    return (size <= 3'd3) && ((offset & align_mask) == '0)
+        && ((op == REQ_ATOMIC_SWAP) || (aop <= AOP_UMIN));
   endfunction
 
 endpackage

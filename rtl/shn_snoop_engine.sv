@@ -3,7 +3,8 @@
 // round robin, one flit a cycle through an output register. Each answer (a
 // SnpResp, or both beats of a SnpRespData) closes its target, and a finished
 // entry reports one summary. The data goes to the line buffer through the
-// response unit, so only headers arrive here.
+// response unit, so only headers arrive here. A stash offer goes to one target,
+// whose SnpResp UD (accept) or I (decline) is reported as stash_accepted.
 module shn_snoop_engine
   import shn_pkg::*;
 (
@@ -53,6 +54,7 @@ module shn_snoop_engine
     logic poison;
     logic fwded;
     logic err;
+    logic stash_accepted;
   } snp_sum_t;
 
   function automatic logic is_fwd(input shn_snp_op_e op);
@@ -185,14 +187,25 @@ module shn_snoop_engine
   assign dat_expected = active_q[dat_trk] && waiting_q[dat_trk][dat_src] && !unsent_q[dat_trk][dat_src]
                       && !(out_valid_q && (out_trk_q == dat_trk) && (out_tgt_q == dat_src));
 
+  // A stash target answers SnpResp in UD or I and nothing else
+  logic rsp_is_stash;
+  logic rsp_fits_op;
+  logic dat_is_stash;
+
+  assign rsp_is_stash = (info_q[rsp_trk].op == SNP_STASH);
+  assign rsp_fits_op = !rsp_is_stash || ((rsp_flit_i.opcode == RSP_SNP_RESP)
+                                         && (rsp_flit_i.resp.state inside {ST_I, ST_UD}));
+  assign dat_is_stash = (info_q[dat_trk].op == SNP_STASH);
+
   assign rsp_known = (rsp_flit_i.txn_id < TXN_W'(N_TRK)) && (rsp_flit_i.src_id < NID_W'(N_CLUSTER))
                    && (rsp_flit_i.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED});
-  assign rsp_ok = rsp_valid_i && rsp_known && rsp_expected && !half_q[rsp_trk][rsp_src];
+  assign rsp_ok = rsp_valid_i && rsp_known && rsp_expected && !half_q[rsp_trk][rsp_src]
+                && rsp_fits_op;
 
   // A data beat from the target that answered on RSP in this same cycle is a duplicate
   assign dat_known = (dat_flit_i.txn_id < TXN_W'(N_TRK)) && (dat_flit_i.src_id < NID_W'(N_CLUSTER))
                    && (dat_flit_i.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED});
-  assign dat_ok = dat_valid_i && dat_known && dat_expected
+  assign dat_ok = dat_valid_i && dat_known && dat_expected && !dat_is_stash
                 && !(rsp_ok && (rsp_trk == dat_trk) && (rsp_src == dat_src));
   assign dat_last = half_q[dat_trk][dat_src];
 
@@ -220,6 +233,7 @@ module shn_snoop_engine
   assign done_o.fwded = sum_q[done_trk].fwded;
   assign done_o.still_holding = holding_q[done_trk];
   assign done_o.err = sum_q[done_trk].err;
+  assign done_o.stash_accepted = sum_q[done_trk].stash_accepted;
 
   // Table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -249,6 +263,9 @@ module shn_snoop_engine
         end
         if (rsp_flit_i.opcode == RSP_SNP_RESP_FWDED) begin
           sum_q[rsp_trk].fwded <= 1'b1;
+        end
+        if (rsp_is_stash && (rsp_flit_i.resp.state == ST_UD)) begin
+          sum_q[rsp_trk].stash_accepted <= 1'b1;
         end
         if (rsp_flit_i.resp_err inside {ERR_DERR, ERR_NDERR}) begin
           sum_q[rsp_trk].err <= 1'b1;
@@ -312,6 +329,8 @@ module shn_snoop_engine
       rst_ni)
   `SHN_ASSERT(a_snp_fwd_single, cmd_valid_i && is_fwd(cmd_i.op) |-> $onehot(cmd_i.targets), clk_i,
               rst_ni)
+  `SHN_ASSERT(a_snp_stash_single,
+              cmd_valid_i && (cmd_i.op == SNP_STASH) |-> $onehot(cmd_i.targets), clk_i, rst_ni)
   `SHN_ASSERT(a_snp_done_active, done_valid_o |-> active_q[done_o.trk], clk_i, rst_ni)
   `SHN_ASSERT(a_snp_flit_target, snp_valid_o |-> snp_flit_o.tgt_id < NID_W'(N_CLUSTER), clk_i,
               rst_ni)
@@ -329,5 +348,6 @@ module shn_snoop_engine
   `SHN_COVER(c_snp_rsp_and_dat, rsp_ok && dat_ok, clk_i, rst_ni)
   `SHN_COVER(c_snp_two_done, $countones(complete) > 1, clk_i, rst_ni)
   `SHN_COVER(c_snp_backpressure, snp_valid_o && !snp_ready_i && send_any, clk_i, rst_ni)
+  `SHN_COVER(c_snp_stash_accepted, done_valid_o && done_o.stash_accepted, clk_i, rst_ni)
 
 endmodule

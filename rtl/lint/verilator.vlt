@@ -6,3 +6,8 @@
 // asynchronous resets only.
 lint_off -rule SYNCASYNCNET -file "*" -match "*flopped as both synchronous and async: 'rst_ni'"
 lint_off -rule SYNCASYNCNET -file "*/shn_rst_sync.sv" -match "*flopped as both synchronous and async: '*.sync_q'"
+
+// Only the stash flow reads a snoop summary's stash_accepted, and only the atomic flow reads
+// whether an atomic was illegal. Until the trackers have those flows the two bits have no reader.
+lint_off -rule UNUSEDSIGNAL -file "*/shn_trk_entry.sv" -match "*not used: 'snp_done_i'?0?*"
+lint_off -rule UNUSEDSIGNAL -file "*/shn_hnf_top.sv" -match "*not used: 'atom_done'?0?*"

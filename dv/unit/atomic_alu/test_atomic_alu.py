@@ -8,6 +8,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 import atomic_ref as ref
 
+# Cycles from a request to its result
+LATENCY = 4
+
 SPECIAL = [0, 1, 0x7F, 0x80, 0xFF, 0x7FFF, 0x8000, 0xFFFF, 0x7FFF_FFFF, 0x8000_0000, 0xFFFF_FFFF,
            0x7FFF_FFFF_FFFF_FFFF, 0x8000_0000_0000_0000, 0xFFFF_FFFF_FFFF_FFFF]
 
@@ -49,7 +52,10 @@ def vector(opcode, aop, size, legal=True):
             opnd = place(opnd, (mem >> (8 * offset)) & ((1 << (8 * nbytes)) - 1), offset, nbytes)
         else:
             opnd = place(opnd, operand_value(nbytes), offset, nbytes)
-    return dict(opcode=opcode, aop=aop, size=size, offset=offset, mem=mem, opnd=opnd)
+    mem_poison = random.getrandbits(4) if random.random() < 0.3 else 0
+    opnd_poison = random.getrandbits(4) if random.random() < 0.3 else 0
+    return dict(opcode=opcode, aop=aop, size=size, offset=offset, mem=mem, opnd=opnd,
+                mem_poison=mem_poison, opnd_poison=opnd_poison)
 
 
 async def run_vectors(dut, vectors):
@@ -59,11 +65,11 @@ async def run_vectors(dut, vectors):
     await ClockCycles(dut.clk_i, 2)
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
-    pipe = [None, None]
+    pipe = [None] * LATENCY
     checked = 0
     pending = list(vectors)
     idle = 0
-    while pending or idle < 3:
+    while pending or idle <= LATENCY:
         await FallingEdge(dut.clk_i)
         sent = None
         if pending and random.random() > 0.1:
@@ -74,6 +80,8 @@ async def run_vectors(dut, vectors):
             dut.in_offset_i.value = sent["offset"]
             dut.in_mem_i.value = sent["mem"]
             dut.in_opnd_i.value = sent["opnd"]
+            dut.in_mem_poison_i.value = sent["mem_poison"]
+            dut.in_opnd_poison_i.value = sent["opnd_poison"]
         dut.in_valid_i.value = int(sent is not None)
         idle = idle + 1 if not pending else 0
         await ReadOnly()
@@ -86,16 +94,16 @@ async def run_vectors(dut, vectors):
             got = int(dut.out_data_o.value)
             assert got == expect, (done, hex(got), hex(expect))
             assert int(dut.out_be_o.value) == expect_be, (done, hex(int(dut.out_be_o.value)))
-            assert int(dut.out_legal_o.value) == int(is_legal(done)), done
+            legal = ref.is_legal(done["opcode"], done["aop"], done["size"], done["offset"])
+            assert int(dut.out_legal_o.value) == int(legal), done
+            if legal:
+                expect_poison = ref.poison(done["opcode"], done["size"], done["offset"],
+                                           done["mem_poison"], done["opnd_poison"], expect_be)
+            else:
+                expect_poison = done["mem_poison"]
+            assert int(dut.out_poison_o.value) == expect_poison, done
             checked += 1
     return checked
-
-
-def is_legal(vec):
-    size, offset = vec["size"], vec["offset"]
-    if vec["opcode"] == ref.COMPARE:
-        return 1 <= size <= 5 and offset % ((1 << size) // 2) == 0
-    return size <= 3 and offset % (1 << size) == 0 and (vec["opcode"] == ref.SWAP or vec["aop"] < 8)
 
 
 @cocotb.test()

@@ -15,8 +15,10 @@ CMD = PKG.structs["shn_atom_cmd_t"]
 LB_WR = PKG.structs["shn_lb_wr_t"]
 LB_RD = PKG.structs["shn_lb_rd_t"]
 LB_DATA = PKG.structs["shn_lb_data_t"]
+DONE = PKG.structs["shn_atom_done_t"]
 ALL_BE = (1 << 32) - 1
-EXCL_SET, EXCL_CHECK, EXCL_CLEAR = P["EXCL_SET"], P["EXCL_CHECK"], P["EXCL_CLEAR"]
+EXCL_SET, EXCL_CHECK = P["EXCL_SET"], P["EXCL_CHECK"]
+EXCL_CLEAR, EXCL_CLEAR_OTHERS = P["EXCL_CLEAR"], P["EXCL_CLEAR_OTHERS"]
 
 
 class Bench:
@@ -30,6 +32,8 @@ class Bench:
         self.dones = []
         self.excl = []
         self.excl_seen = []
+        self.reads = 0
+        self.writes = 0
 
     async def start(self):
         dut = self.dut
@@ -69,12 +73,14 @@ class Bench:
             if int(dut.lb_rd_valid_o.value) and int(dut.lb_rd_ready_i.value):
                 rd = LB_RD.unpack(dut.lb_rd_o.value)
                 self.rd_pending = self.lb[rd["lb"]][rd["beat"]]
+                self.reads += 1
             if int(dut.lb_wr_valid_o.value) and int(dut.lb_wr_ready_i.value):
                 wr = LB_WR.unpack(dut.lb_wr_o.value)
                 assert wr["be"] == ALL_BE and wr["merge"] == 0
                 self.lb[wr["lb"]][wr["beat"]] = (wr["data"], wr["poison"])
+                self.writes += 1
             if int(dut.done_valid_o.value):
-                self.dones.append(int(dut.done_trk_o.value))
+                self.dones.append(DONE.unpack(dut.done_o.value))
             if op is not None:
                 self.excl_seen.append((op, int(dut.excl_pass_o.value)))
 
@@ -120,13 +126,13 @@ async def test_atomics_on_line_buffers(dut):
             bench.lb[operand_lb] = list(operand)
         new_data, written = ref.apply(opcode, aop, size, offset & 31, old_line[beat][0],
                                       operand[beat][0])
-        touched = sum(1 << w for w in range(4) if (written >> (8 * w)) & 0xFF)
-        new_poison = old_line[beat][1] | (operand[beat][1] & touched)
+        new_poison = ref.poison(opcode, size, offset & 31, old_line[beat][1], operand[beat][1],
+                                written)
         bench.cmds.append(dict(trk=trk % 64, opcode=opcode, aop=aop, size=size, offset=offset,
                                line_lb=line_lb, operand_lb=operand_lb))
         count = len(bench.dones)
         await bench.wait(lambda: len(bench.dones) > count)
-        assert bench.dones[-1] == trk % 64
+        assert bench.dones[-1] == dict(trk=trk % 64, illegal=0)
         expect_line = list(old_line)
         expect_line[beat] = (new_data, new_poison)
         assert bench.lb[line_lb] == expect_line, (trk, opcode, size, offset)
@@ -138,16 +144,77 @@ async def test_atomics_on_line_buffers(dut):
     assert not int(dut.busy_o.value)
 
 
+def random_illegal():
+    """An atomic outside the operand table: bad size, misalignment or atomic_op 8 to 15."""
+    while True:
+        opcode = random.choice([ref.STORE, ref.LOAD, ref.SWAP, ref.COMPARE])
+        aop = random.randrange(16)
+        size = random.randrange(8)
+        offset = random.randrange(64)
+        if not ref.is_legal(opcode, aop, size, offset & 31):
+            return opcode, aop, size, offset
+
+
+@cocotb.test()
+async def test_illegal_atomics(dut):
+    """An illegal atomic reads and writes no line buffer and is reported done with illegal set."""
+    bench = Bench(dut)
+    await bench.start()
+    before = {lb: list(beats) for lb, beats in bench.lb.items()}
+    for trk in range(100):
+        opcode, aop, size, offset = random_illegal()
+        line_lb, operand_lb = random.sample(range(32), 2)
+        bench.cmds.append(dict(trk=trk % 64, opcode=opcode, aop=aop, size=size, offset=offset,
+                               line_lb=line_lb, operand_lb=operand_lb))
+        count = len(bench.dones)
+        await bench.wait(lambda: len(bench.dones) > count)
+        assert bench.dones[-1] == dict(trk=trk % 64, illegal=1), (opcode, aop, size, offset)
+    assert bench.reads == 0 and bench.writes == 0
+    assert bench.lb == before
+    await ClockCycles(dut.clk_i, 3)
+    assert not int(dut.busy_o.value)
+
+
+@cocotb.test()
+async def test_poisoned_operands(dut):
+    """Poison in the old line or the write data reaches the words the atomic writes."""
+    bench = Bench(dut, ready_prob=1.0)
+    await bench.start()
+    for trk in range(120):
+        opcode, aop, size, offset = random_atomic()
+        line_lb, operand_lb = random.sample(range(32), 2)
+        beat = offset >> 5
+        data, _ = bench.lb[line_lb][beat]
+        bench.lb[line_lb][beat] = (data, 1 << random.randrange(4) if trk % 2 else 0)
+        data, _ = bench.lb[operand_lb][beat]
+        bench.lb[operand_lb][beat] = (data, 0 if trk % 2 else 1 << random.randrange(4))
+        old_line = list(bench.lb[line_lb])
+        operand = list(bench.lb[operand_lb])
+        _, written = ref.apply(opcode, aop, size, offset & 31, old_line[beat][0], operand[beat][0])
+        expect = ref.poison(opcode, size, offset & 31, old_line[beat][1], operand[beat][1],
+                            written)
+        bench.cmds.append(dict(trk=trk % 64, opcode=opcode, aop=aop, size=size, offset=offset,
+                               line_lb=line_lb, operand_lb=operand_lb))
+        count = len(bench.dones)
+        await bench.wait(lambda: len(bench.dones) > count)
+        assert bench.lb[line_lb][beat][1] == expect, (opcode, size, offset, old_line[beat][1],
+                                                      operand[beat][1])
+        assert bench.lb[line_lb][1 - beat] == old_line[1 - beat]
+        if opcode != ref.STORE:
+            assert bench.lb[operand_lb] == old_line
+
+
 @cocotb.test()
 async def test_exclusive_monitors(dut):
-    """Set, check and clear against a model of 32 monitors, with few lines so they collide."""
+    """Set, check and both clears against a model of 32 monitors, with few lines so they collide."""
     bench = Bench(dut)
     await bench.start()
     lines = [random.getrandbits(P["LINE_W"]) for _ in range(5)]
     model = {}
     expected = []
+    spared = 0
     for _ in range(3000):
-        op = random.choice([EXCL_SET, EXCL_CHECK, EXCL_CHECK, EXCL_CLEAR])
+        op = random.choice([EXCL_SET, EXCL_CHECK, EXCL_CHECK, EXCL_CLEAR, EXCL_CLEAR_OTHERS])
         cluster = random.randrange(32)
         line = random.choice(lines)
         expected.append(int(model.get(cluster) == line) if op == EXCL_CHECK else None)
@@ -155,6 +222,9 @@ async def test_exclusive_monitors(dut):
             model[cluster] = line
         elif op == EXCL_CLEAR:
             model = {c: l for c, l in model.items() if l != line}
+        elif op == EXCL_CLEAR_OTHERS:
+            spared += int(model.get(cluster) == line)
+            model = {c: l for c, l in model.items() if l != line or c == cluster}
         bench.excl.append((op, cluster, line))
     await bench.wait(lambda: len(bench.excl_seen) == len(expected))
     checks = 0
@@ -163,3 +233,4 @@ async def test_exclusive_monitors(dut):
             assert seen == expect, op
             checks += 1
     assert checks > 1000 and any(e == 1 for e in expected) and any(e == 0 for e in expected)
+    assert spared > 10

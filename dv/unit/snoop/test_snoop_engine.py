@@ -80,6 +80,7 @@ class Snoop:
             fwded=int(any(r.fwd for r in values)),
             still_holding=holding,
             err=int(any(r.err in (2, 3) for r in values)),
+            stash_accepted=int(self.op == P["SNP_STASH"] and any(r.state == ST_UD for r in values)),
         )
 
 
@@ -332,6 +333,37 @@ async def forwarding(dut):
     assert fwded == {20: 1, 21: 1, 22: 1, 23: 0, 24: 0, 25: 0}
     holding = {d["trk"]: d["still_holding"] for _, d in bench.done}
     assert holding[24] == 1 << 14 and holding[25] == 0
+    accepted = {d["trk"]: d["stash_accepted"] for _, d in bench.done}
+    assert accepted == {20: 0, 21: 0, 22: 0, 23: 0, 24: 1, 25: 0}
+
+
+@cocotb.test()
+async def stash_offers(dut):
+    """SnpStash accepted and declined; any other answer to a stash offer is dropped as an error."""
+    random.seed(9)
+    bench = Bench(dut, ready_prob=0.8)
+    await bench.reset()
+    bench.issue(Snoop(40, P["SNP_STASH"], {9: Reply(state=ST_UD, delay=40)}, qos=5))
+    bench.issue(Snoop(41, P["SNP_STASH"], {31: Reply(state=ST_I, delay=3)}))
+    bench.issue(Snoop(42, P["SNP_STASH"], {0: Reply(state=ST_UD, delay=1)}))
+    wrong_state = RSP.pack(tgt_id=NODE_ID, src_id=9, txn_id=40, opcode=P["RSP_SNP_RESP"],
+                           resp=resp(ST_SC))
+    unique_clean = RSP.pack(tgt_id=NODE_ID, src_id=9, txn_id=40, opcode=P["RSP_SNP_RESP"],
+                            resp=resp(ST_UC))
+    forwarded = RSP.pack(tgt_id=NODE_ID, src_id=9, txn_id=40, opcode=P["RSP_SNP_RESP_FWDED"],
+                         resp=resp(ST_UD))
+    with_data = DAT.pack(tgt_id=NODE_ID, src_id=9, txn_id=40, opcode=P["DAT_SNP_RESP_DATA"],
+                         resp=resp(ST_UD), data_id=0, be=(1 << 32) - 1)
+    bench.inject = [(12, "rsp", wrong_state), (14, "rsp", unique_clean), (16, "rsp", forwarded),
+                    (18, "dat", with_data)]
+    await bench.drain()
+    bench.finish()
+    summary = {d["trk"]: d for _, d in bench.done}
+    assert sorted(summary) == [40, 41, 42]
+    assert summary[40]["stash_accepted"] == 1 and summary[40]["still_holding"] == 1 << 9
+    assert summary[41]["stash_accepted"] == 0 and summary[41]["still_holding"] == 0
+    assert summary[42]["stash_accepted"] == 1
+    assert all(d["data_rcvd"] == 0 for d in summary.values())
 
 
 @cocotb.test()
