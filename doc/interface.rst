@@ -1426,9 +1426,13 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
    line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
-4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers).
-5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
-   CompAck. The SLC does not keep the line. Decline: the node keeps the new line (keep dirty).
+4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
+   other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
+   and the node goes on waiting for T's answer.
+5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
+   which answers CompAck with ``txn_id`` = tracker. The SLC does not keep the line. Decline: the
+   node keeps the new line (keep dirty). It is written into the SLC line on a hit (dirty set, RRIP
+   unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
 6. The node sends Comp to R after T's answer.
 
 After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
@@ -1479,6 +1483,10 @@ clean snoop data, else from the SLC, else from memory (a read to the node). It c
 line, which is then written into the SLC line if hit (dirty set, RRIP unchanged), else allocated
 as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
 whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
+The response is sent once the new line is in the SLC or its memory write is queued, so an
+unmapped address shows as NDERR in it (see Errors). If the old line had to be read from memory and
+that read returned DERR or NDERR, the atomic is not carried out. Nothing is written, and the
+response carries NDERR as for an illegal atomic below.
 
 .. list-table:: Atomic operands
    :header-rows: 1
@@ -1526,8 +1534,9 @@ Exclusive monitors
 Each cluster has one exclusive monitor that holds at most one line. An exclusive ReadShared or
 ReadClean sets R's monitor to the line and replaces what it held. An exclusive CleanUnique passes
 only when R is present and its monitor holds the line. The tables above say which requests clear
-monitors. The ``excl`` bit of any other opcode, and of any request from an I/O requester, is
-ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
+monitors. Where a table says "all but R's cleared" and R is an I/O requester, every monitor on the
+line is cleared, because R has none. The ``excl`` bit of any other opcode, and of any request from
+an I/O requester, is ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
 
 Back-invalidation
 -----------------
