@@ -82,9 +82,30 @@ module shn_hnf_tb
   shn_pwr_e [N_RAM_GRP-1:0] sram_pwr;
   assign sram_pwr_o = sram_pwr;
 
+  // Power-on reset
+  // The node gets a falling reset edge at 1 ps and stays in reset until the testbench has driven
+  // rst_ni low, and its clock starts at the next falling edge of clk_i after that. A simulator that
+  // starts from random values would otherwise clock the reset synchronizer before any reset edge.
+  logic power_on_done = 1'b0;
+  logic reset_driven = 1'b0;
+  logic clock_on = 1'b0;
+  logic node_clk;
+  logic node_rst_n;
+
+  initial begin
+    #1ps power_on_done = 1'b1;
+    wait (rst_ni === 1'b0);
+    reset_driven = 1'b1;
+    @(negedge clk_i);
+    clock_on = 1'b1;
+  end
+
+  assign node_clk   = clk_i && clock_on;
+  assign node_rst_n = !power_on_done || (rst_ni && reset_driven);
+
   shn_hnf_top u_dut (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
+      .clk_i                 (node_clk),
+      .rst_ni                (node_rst_n),
       .test_en_i             (test_en_i),
       .node_id_i             (node_id_i),
       .req_lnkup_o           (req_lnkup_o),
