@@ -4,6 +4,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from hnf_common import expect
 from hnf_flits import BE_ALL, DAT, DAT_OP, P, REQ, REQ_OP, RSP, RSP_OP, beat_data, unpack
+from hnf_power import flush_group, power_up_group
 
 N_UNIT = P["N_UNIT"]
 UNIT_NAMES = ["ingress", "poc", "pipe", "sf", "data", "snoop", "mem", "dbuf", "atom", "part", "cfg"]
@@ -149,33 +150,12 @@ __all__ = ["clock_enables", "cycles_until_enables_low", "FlitLog", "RequestLog",
 
 # Way-group flush in the model
 def model_flush_group(env, group):
-    """Apply a way group's flush walk to the model: the group's dirty lines are written to memory,
-    its ways become invalid and leave their partition's occupancy, and it takes no more fills.
-
-    The model has no flush of its own, so this follows the specification's Way-group power-down
-    steps. Returns the lines the walk must write back."""
-    model = env.model
-    slc = model.slc
-    written = []
-    model.cfg.group_on &= ~(1 << group)
-    for set_index, row in list(slc.sets.items()):
-        for way in range(4 * group, 4 * group + 4):
-            entry = row[way]
-            if not entry.valid:
-                continue
-            line = slc.line_of(set_index, way)
-            if entry.dirty:
-                data = slc.data[(set_index, way)]
-                model.mem_write(line, data, model.slc_poison.get((set_index, way), 0))
-                written.append(line)
-            model.occupancy[entry.part_id] -= 1
-            slc.invalidate(set_index, way)
-            model.slc_poison.pop((set_index, way), None)
-    return written
+    """Apply a way group's whole flush walk to the model; returns the lines it must write back."""
+    return flush_group(env.model, group)
 
 
 def model_power_up_group(env, group):
-    env.model.cfg.group_on |= 1 << group
+    power_up_group(env.model, group)
 
 
 def lines_in_group(env, group):
