@@ -174,7 +174,7 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``qreqn_i``
      - in
      - 1
-     - Q-channel quiescence request, active low.
+     - Q-channel quiescence request, active low. Asynchronous to ``clk_i``.
    * - ``qacceptn_o``
      - out
      - 1
@@ -1426,9 +1426,13 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
    line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
-4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers).
-5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
-   CompAck. The SLC does not keep the line. Decline: the node keeps the new line (keep dirty).
+4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
+   other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
+   and the node goes on waiting for T's answer.
+5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
+   which answers CompAck with ``txn_id`` = tracker. The SLC does not keep the line. Decline: the
+   node keeps the new line (keep dirty). It is written into the SLC line on a hit (dirty set, RRIP
+   unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
 6. The node sends Comp to R after T's answer.
 
 After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
@@ -1479,6 +1483,10 @@ clean snoop data, else from the SLC, else from memory (a read to the node). It c
 line, which is then written into the SLC line if hit (dirty set, RRIP unchanged), else allocated
 as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
 whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
+The response is sent once the new line is in the SLC or its memory write is queued, so an
+unmapped address shows as NDERR in it (see Errors). If the old line had to be read from memory and
+that read returned DERR or NDERR, the atomic is not carried out. Nothing is written, and the
+response carries NDERR as for an illegal atomic below.
 
 .. list-table:: Atomic operands
    :header-rows: 1
@@ -1506,6 +1514,19 @@ the write data at bytes 0x20 to 0x2F. Values are little-endian. The write data b
 operand byte at its own line offset and the byte enables of those bytes. A size or alignment
 outside the table, or an ``atomic_op`` of 8 or more, is a protocol error (code 6). The node still
 takes the data, changes nothing and answers with ``resp_err`` NDERR (CompData with zero data).
+Because the check needs only the request, the deciding pass of such an atomic sends DBIDResp and
+nothing else: no snoop is sent, and the SF, the SLC, memory and the monitors keep their state.
+AtomicStore then gets Comp with NDERR, and the others CompData with zero data and NDERR on both
+beats, followed by CompAck as usual.
+
+Poison is kept per 64-bit word. A word that the atomic writes is poisoned in the new line if any
+word the atomic reads is poisoned. It reads the old bytes at ``addr`` (except for AtomicSwap) and
+the write data it uses, which for AtomicCompare is the whole *n*-byte window of compare and swap
+data. A written word that keeps some of its old bytes also keeps its old poison, and a word that is
+not written keeps its poison as it was, so a failed compare changes no poison bit. The old line in
+CompData carries its own poison bits with ``resp_err`` OK. For example, an 8-byte AtomicLoad ADD at
+offset 0x08 whose write data has word 1 poisoned leaves word 1 of the new line poisoned and the
+other words as they were.
 
 Exclusive monitors
 ------------------
@@ -1513,8 +1534,9 @@ Exclusive monitors
 Each cluster has one exclusive monitor that holds at most one line. An exclusive ReadShared or
 ReadClean sets R's monitor to the line and replaces what it held. An exclusive CleanUnique passes
 only when R is present and its monitor holds the line. The tables above say which requests clear
-monitors. The ``excl`` bit of any other opcode, and of any request from an I/O requester, is
-ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
+monitors. Where a table says "all but R's cleared" and R is an I/O requester, every monitor on the
+line is cleared, because R has none. The ``excl`` bit of any other opcode, and of any request from
+an I/O requester, is ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
 
 Back-invalidation
 -----------------
@@ -1653,7 +1675,8 @@ Every write to memory goes through the write-back queue (16 entries): SLC victim
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
 is taken by the deciding or completing pass that decides the write, before the data has left the
 data array or line buffer, and it is freed when memory answers Comp. Write data beats follow their
-request on ``mem_dat_out`` with ``txn_id`` = 64 + entry.
+request on ``mem_dat_out`` with ``txn_id`` = 64 + entry. Both beats of a WriteNoSnpFull have every
+byte enable set, and the beats of a WriteNoSnpPtl carry the byte enables of the written bytes.
 
 Ordering
 --------
@@ -1833,15 +1856,21 @@ in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration
 The link buffers, credit counters, power controller and scrub timer run on the free-running
 clock.
 
-**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber takes one step every
-``SCRUB_INTERVAL`` cycles (0 acts as 1), walking the SLC sets in order and wrapping. A step reads
-and rewrites every valid, unlocked way of its set in the powered-up groups, corrects single-bit
-errors and poisons double-bit ones, with records as above. Flush and scrub passes yield to
+**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber starts a step once ``SCRUB_INTERVAL``
+cycles (0 acts as 1) have passed since the previous step ended, counting only cycles in which the
+node is not stopped. The steps walk the SLC sets in order and wrap. A step reads and rewrites every
+valid, unlocked way of its set in the groups that are ON and open or closing (a group that is OFF
+or powering up is skipped), corrects single-bit errors and poisons double-bit ones, with records
+as above. A step counts as activity, so the clock enables fall between steps as after any other
+work. Flush and scrub passes yield to
 tracker passes, except that one that has waited ``FLUSH_RATE`` cycles takes the next slot. A value
 of 0 turns this guarantee off.
 
 **Q-channel.** The node follows the usual four-phase handshake, and it starts in the run state
-with ``qacceptn_o`` high.
+with ``qacceptn_o`` high. ``qreqn_i`` may change at any time, because it passes through a
+two-stage synchronizer. The node sees a change at the second rising edge of ``clk_i`` after it and
+answers at the next edge, so ``qacceptn_o`` or ``qdeny_o`` changes two or three cycles after
+``qreqn_i``. Both come straight from registers.
 
 1. The controller lowers ``qreqn_i``.
 2. The node denies (raises ``qdeny_o``) if any deny condition holds in the cycle it sees the
