@@ -72,11 +72,13 @@ module shn_data_buf
   logic                      pool_busy;
 
   logic                      own_wr_valid;
+  logic                      own_wr_take;
+  logic                      dat_lost;
   shn_lb_wr_t                own_wr;
   logic                      own_rd_valid;
   shn_lb_rd_t                own_rd;
 
-  assign pool_wr_valid = {own_wr_valid, wr_valid_i};
+  assign pool_wr_valid = {own_wr_take, wr_valid_i};
   assign pool_wr       = {own_wr, wr_i};
   assign wr_ready_o    = pool_wr_ready[2:0];
   assign pool_rd_valid = {own_rd_valid, rd_valid_i};
@@ -84,9 +86,11 @@ module shn_data_buf
   assign rd_ready_o    = pool_rd_ready[2:0];
   assign rd_data_o     = pool_rd_data[2:0];
 
+  // Port 0 is the data array, whose SLC line reads merge under a partial write
   shn_lb_pool #(
-      .N_WR(N_PORT),
-      .N_RD(N_PORT)
+      .N_WR      (N_PORT),
+      .N_RD      (N_PORT),
+      .FILL_PORTS(N_PORT'(1))
   ) u_pool (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -134,6 +138,10 @@ module shn_data_buf
   assign dat_bad = (32'(dat_in_flit_i.txn_id) >= N_TRK) || !(dat_is_wdata || dat_is_snp || dat_is_cancel);
 
   assign own_wr_valid = dat_in_valid_i && !dat_bad && (dat_is_wdata || dat_is_snp);
+
+  // Copy-back data in state I is never used, and leaving the buffer empty keeps it out of memory
+  assign dat_lost = (dat_in_flit_i.opcode == DAT_COPY_BACK_WR) && (dat_in_flit_i.resp.state == ST_I);
+  assign own_wr_take = own_wr_valid && !dat_lost;
   always_comb begin
     own_wr.lb     = trk_lb_i[dat_trk];
     own_wr.beat   = dat_in_flit_i.data_id;
@@ -143,7 +151,7 @@ module shn_data_buf
     own_wr.poison = dat_in_flit_i.poison;
   end
 
-  assign dat_in_ready_o = !own_wr_valid || pool_wr_ready[P_OWN];
+  assign dat_in_ready_o = !own_wr_take || pool_wr_ready[P_OWN];
   assign dat_take = dat_in_valid_i && dat_in_ready_o;
   // Write data and WriteDataCancel both come as two beats; the event follows the second
   assign wd_both = wd_seen_q[dat_trk][!dat_in_flit_i.data_id];

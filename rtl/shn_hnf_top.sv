@@ -441,6 +441,8 @@ module shn_hnf_top
   logic                                       poc_proto_err;
   logic                                       snoop_proto_err;
   logic                                       dbuf_proto_err;
+  logic                                       ing_proto_err;
+  logic           [          3:0]             ing_proto_code;
   logic           [          3:0]             proto_code;
   logic           [      TRK_W:0]             trk_occupancy;
 
@@ -544,6 +546,8 @@ module shn_hnf_top
       .evt_retry_o   (evt[EVT_RETRY]),
       .evt_pcrd_o    (evt[EVT_PCRD_GRANT]),
       .evt_alloc_o   (evt[EVT_TRK_ALLOC]),
+      .err_valid_o   (ing_proto_err),
+      .err_code_o    (ing_proto_code),
       .busy_o        (unit_busy[U_INGRESS])
   );
 
@@ -598,6 +602,7 @@ module shn_hnf_top
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
       .wbq_release_i    (wbq_release),
+      .wbq_release_lb_i (lb_free_idx[1]),
       .occupancy_o      (trk_occupancy),
       .proto_err_o      (poc_proto_err),
       .busy_o           (unit_busy[U_POC])
@@ -980,9 +985,12 @@ module shn_hnf_top
   assign evt[EVT_NONE] = 1'b0;
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
   assign evt[EVT_CYCLES] = 1'b1;
-  assign evt[N_EVT-1:EVT_CYCLES+1] = '0;
-  // Protocol error codes of the specification: 2 unexpected by its tracker, 3 no live tracker,
-  // 5 a flit without a credit
+  assign evt[EVT_PIPE_COMPLETE] = res_valid && (pass_res.kind == PASS_COMPLETE)
+                               && (pass_res.replay == RPL_NONE);
+  assign evt[N_EVT-1:EVT_PIPE_COMPLETE+1] = '0;
+  // Protocol error codes of the specification: 1 illegal opcode, 2 unexpected by its tracker,
+  // 3 no live tracker, 4 a cluster-only request from an I/O requester, 5 a flit without a credit.
+  // A dropped request also pulses the POC queue's error, so the ingress code wins over 2.
   always_comb begin
     proto_code = 4'd0;
     if (dbuf_proto_err) begin
@@ -991,12 +999,16 @@ module shn_hnf_top
     if (poc_proto_err || snoop_proto_err) begin
       proto_code = 4'd2;
     end
+    if (ing_proto_err) begin
+      proto_code = ing_proto_code;
+    end
     if (|rx_overflow) begin
       proto_code = 4'd5;
     end
   end
 
-  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | (|rx_overflow);
+  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | ing_proto_err
+                                  | (|rx_overflow);
   assign err_rec[ERRK_PROTOCOL] = '{addr: '0, info: {4'd0, proto_code}};
 
   shn_cfg_regs u_cfg (

@@ -9,7 +9,10 @@ module shn_lb_pool
   import shn_pkg::*;
 #(
     parameter int unsigned N_WR = 4,
-    parameter int unsigned N_RD = 4
+    parameter int unsigned N_RD = 4,
+    // A write from one of these ports fills only the bytes not yet valid, unless the beat is
+    // already whole, so an old line read in after partial write data merges under it
+    parameter logic [N_WR-1:0] FILL_PORTS = '0
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -147,7 +150,8 @@ module shn_lb_pool
 
     always_comb begin
       req = wr_i[wr_sel[b]];
-      wr_mask[b] = req.merge ? (req.be & ~valid_q[b][req.lb]) : req.be;
+      wr_mask[b] = (req.merge || (FILL_PORTS[wr_sel[b]] && (valid_q[b][req.lb] != '1)))
+                 ? (req.be & ~valid_q[b][req.lb]) : req.be;
       wr_valid_new[b] = valid_q[b][req.lb] | req.be;
       wr_full[b] = (wr_mask[b] == '1);
       wr_partial[b] = wr_any[b] && !wr_full[b] && (wr_mask[b] != '0);

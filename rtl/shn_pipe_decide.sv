@@ -92,6 +92,7 @@ module shn_pipe_decide
   slc_state_e                   slc_state;
   logic                         complete;
   logic                         full_copy_back;
+  logic                         implied_dirty;
   logic                         full_write;
   logic                         stash_write;
   logic         [N_CLUSTER-1:0] present;
@@ -116,7 +117,8 @@ module shn_pipe_decide
   assign slc_state = !slc_hit_i ? SLCS_MISS : (slc_hit_entry_i.dirty ? SLCS_DIRTY : SLCS_CLEAN);
   assign complete = (pass_i.kind == PASS_COMPLETE);
   assign full_copy_back = (pass_i.opcode != REQ_WRITE_BACK_PTL);
-  assign full_write = (pass_i.opcode == REQ_WRITE_UNIQUE_FULL);
+  assign full_write = pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
+  assign implied_dirty = (pass_i.opcode != REQ_WRITE_EVICT_FULL);
   assign stash_write = pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH};
   assign present = sf_hit_i ? sf_entry_i.presence : '0;
   assign home_node_src = slc_hit_i ? DSRC_SLC : DSRC_MEM_NODE;
@@ -125,10 +127,9 @@ module shn_pipe_decide
 
   // What the SLC keeps of the line buffer's data
   typedef enum logic [1:0] {
-    KEEP_NONE    = 2'd0,
-    KEEP_CLEAN   = 2'd1,
-    KEEP_DIRTY   = 2'd2,
-    KEEP_PARTIAL = 2'd3
+    KEEP_NONE  = 2'd0,
+    KEEP_CLEAN = 2'd1,
+    KEEP_DIRTY = 2'd2
   } keep_e;
 
   // Plan before replay checks
@@ -153,6 +154,7 @@ module shn_pipe_decide
   logic                      excl_clear;
   logic                      discard;
   logic                      drop;
+  logic                      clean;
   logic                      sf_own;
   logic                      sf_clear;
   shn_replay_e               replay;
@@ -187,6 +189,7 @@ module shn_pipe_decide
     excl_clear      = 1'b0;
     discard         = 1'b0;
     drop            = 1'b0;
+    clean           = 1'b0;
     sf_own          = 1'b0;
     sf_clear        = 1'b0;
 
@@ -249,6 +252,9 @@ module shn_pipe_decide
         end else if (pass_i.data_in_lb && pass_i.data_dirty) begin
           // Dirty data of the unique holder stays with the node
           keep = KEEP_DIRTY;
+        end else if (!pass_i.data_in_lb && slc_hit_i && !pass_i.prior_hit) begin
+          // An instruction fill whose memory data came back with an error
+          discard = 1'b1;
         end
       end
 
@@ -310,7 +316,7 @@ module shn_pipe_decide
           plan.snp_targets   = others;
           plan.slc_lock      = slc_hit_i;
           plan.slc_way       = slc_hit_way_i;
-          plan.complete_pass = (others != '0) || (slc_state == SLCS_DIRTY);
+          plan.complete_pass = (slc_state == SLCS_DIRTY);
           discard            = (slc_state == SLCS_CLEAN);
           excl_clear         = 1'b1;
           sf_own             = 1'b1;
@@ -366,19 +372,53 @@ module shn_pipe_decide
         sf_touch  = !complete;
       end
 
-      // The deciding pass only answers; the data decides the outcome at the completing pass
+      // The deciding pass places the line as the request implies; the completing pass only runs
+      // when the data says otherwise
       CLS_COPY_BACK: begin
         if (!complete) begin
-          plan.complete_pass = 1'b1;
-        end else if (pass_i.data_in_lb) begin
-          if (!full_copy_back) begin
-            keep = KEEP_PARTIAL;
-          end else if (pass_i.data_dirty) begin
-            keep = KEEP_DIRTY;
-          end else begin
-            keep = KEEP_CLEAN;
-          end
           sf_remove = (pass_i.opcode != REQ_WRITE_CLEAN_FULL);
+          if (!full_copy_back) begin
+            plan.complete_pass = 1'b1;
+          end else if (slc_hit_i) begin
+            // Clean data never replaces a dirty line
+            plan.slc_lock = 1'b1;
+            plan.slc_way  = slc_hit_way_i;
+            plan.fill     = implied_dirty || (slc_state == SLCS_CLEAN);
+            mark_dirty    = implied_dirty;
+          end else if (slc_vic_found_i) begin
+            fill       = 1'b1;
+            fill_dirty = implied_dirty;
+          end else if (implied_dirty) begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
+        end else if (!full_copy_back) begin
+          if (pass_i.data_in_lb && slc_hit_i) begin
+            plan.fill      = 1'b1;
+            plan.slc_to_lb = 1'b1;
+            plan.slc_lock  = 1'b1;
+            plan.slc_way   = slc_hit_way_i;
+            mark_dirty     = 1'b1;
+          end else if (pass_i.data_in_lb) begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
+        end else if (!pass_i.data_in_lb) begin
+          // Data in state I: an allocated way goes, a kept one gets its old dirty bit back
+          discard = slc_hit_i && !pass_i.prior_hit;
+          clean   = slc_hit_i && pass_i.prior_hit && !pass_i.prior_dirty;
+        end else if (pass_i.data_dirty) begin
+          if (slc_hit_i) begin
+            plan.fill     = !pass_i.data_placed;
+            plan.slc_lock = 1'b1;
+            plan.slc_way  = slc_hit_way_i;
+            mark_dirty    = 1'b1;
+          end else begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
+        end else begin
+          clean = slc_hit_i && !pass_i.prior_dirty;
         end
       end
 
@@ -390,49 +430,84 @@ module shn_pipe_decide
         end
       end
 
-      // WriteUnique and WriteNoSnp: the completing pass places the merged line
+      // WriteUnique and WriteNoSnp: a hit keeps its way and turns dirty, a miss queues the memory
+      // write. Only WriteDataCancel takes a completing pass.
       CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP: begin
         if (!complete && !stash_write) begin
-          plan.complete_pass = 1'b1;
-          plan.slc_lock      = slc_hit_i;
-          plan.slc_way       = slc_hit_way_i;
-          excl_clear         = 1'b1;
+          plan.slc_lock = slc_hit_i;
+          plan.slc_way  = slc_hit_way_i;
+          excl_clear    = 1'b1;
+          if (slc_hit_i) begin
+            plan.fill  = 1'b1;
+            mark_dirty = 1'b1;
+          end else begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
           if (table_cls == CLS_WRITE_UNIQUE) begin
             plan.snp_valid   = (present != '0);
             plan.snp_op      = full_write ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
             plan.snp_targets = present;
             sf_clear         = 1'b1;
           end
-        end else if (complete && pass_i.data_in_lb) begin
-          if (slc_hit_i) begin
+        end else if (complete && slc_hit_i) begin
+          if (pass_i.data_in_lb && pass_i.data_dirty) begin
             plan.fill     = 1'b1;
             plan.slc_lock = 1'b1;
             plan.slc_way  = slc_hit_way_i;
-            mark_dirty    = 1'b1;
           end else begin
-            plan.mem_write = 1'b1;
-            need_wbq       = 1'b1;
+            clean = !pass_i.prior_dirty;
           end
         end
       end
 
-      // CleanInvalid and MakeInvalid leave no copy; CleanShared is not decided here
+      // CMOs: dirty data goes to memory, and the tracker holds Comp until memory has it
       CLS_CMO: begin
-        if (!complete && (pass_i.opcode == REQ_MAKE_INVALID)) begin
+        if (!complete && (pass_i.opcode == REQ_CLEAN_SHARED)) begin
+          sf_touch      = 1'b1;
+          plan.slc_lock = slc_hit_i;
+          plan.slc_way  = slc_hit_way_i;
+          if (sf_hit_i && sf_entry_i.unique_flag && (present != '0)) begin
+            plan.snp_valid     = 1'b1;
+            plan.snp_op        = SNP_CLEAN_SHARED;
+            plan.snp_targets   = present;
+            plan.complete_pass = (slc_state == SLCS_DIRTY);
+          end else if (slc_state == SLCS_DIRTY) begin
+            clean          = 1'b1;
+            plan.slc_to_lb = 1'b1;
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
+        end else if (complete && (pass_i.opcode == REQ_CLEAN_SHARED)) begin
+          // Dirty snoop data is newer than the SLC line, which only turns clean
+          clean = (slc_state == SLCS_DIRTY);
+          if (pass_i.data_in_lb && pass_i.data_dirty) begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end else if (slc_state == SLCS_DIRTY) begin
+            plan.slc_to_lb = 1'b1;
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
+        end else if (!complete && (pass_i.opcode == REQ_MAKE_INVALID)) begin
           plan.snp_valid   = (present != '0);
           plan.snp_op      = SNP_MAKE_INVALID;
           plan.snp_targets = present;
           sf_clear         = 1'b1;
           discard          = slc_hit_i;
         end else if (!complete && (pass_i.opcode == REQ_CLEAN_INVALID)) begin
-          plan.snp_valid     = (present != '0);
-          plan.snp_op        = SNP_CLEAN_INVALID;
-          plan.snp_targets   = present;
-          plan.slc_lock      = slc_hit_i;
-          plan.slc_way       = slc_hit_way_i;
-          plan.complete_pass = (present != '0) || (slc_state == SLCS_DIRTY);
-          sf_clear           = 1'b1;
-          discard            = (slc_state == SLCS_CLEAN);
+          plan.snp_valid   = (present != '0);
+          plan.snp_op      = SNP_CLEAN_INVALID;
+          plan.snp_targets = present;
+          plan.slc_lock    = slc_hit_i;
+          plan.slc_way     = slc_hit_way_i;
+          sf_clear         = 1'b1;
+          discard          = (slc_state == SLCS_CLEAN);
+          if (present == '0) begin
+            drop = (slc_state == SLCS_DIRTY);
+          end else begin
+            plan.complete_pass = (slc_state == SLCS_DIRTY);
+          end
         end else if (complete && (pass_i.opcode == REQ_CLEAN_INVALID)) begin
           if (pass_i.data_in_lb && pass_i.data_dirty) begin
             plan.mem_write = 1'b1;
@@ -441,6 +516,13 @@ module shn_pipe_decide
           end else begin
             drop = slc_hit_i;
           end
+        end
+      end
+
+      // Flush of a closing way group: the line leaves the SLC, a dirty one through memory
+      CLS_FLUSH: begin
+        if (!complete) begin
+          drop = slc_hit_i;
         end
       end
 
@@ -484,15 +566,19 @@ module shn_pipe_decide
       sf_entry.nru         = 1'b1;
     end
 
-    // A dirty SLC copy is swapped into the line buffer and written to memory, and the tag dropped
+    // The tag is dropped, and a dirty line is copied into the line buffer and written to memory
     if (drop) begin
-      discard          = 1'b1;
-      plan.fill        = 1'b1;
-      plan.evict_dirty = 1'b1;
-      plan.slc_lock    = 1'b1;
-      plan.slc_way     = slc_hit_way_i;
-      need_wbq         = 1'b1;
+      discard       = 1'b1;
+      plan.slc_lock = 1'b1;
+      plan.slc_way  = slc_hit_way_i;
+      if (slc_state == SLCS_DIRTY) begin
+        plan.slc_to_lb = 1'b1;
+        plan.mem_write = 1'b1;
+        need_wbq       = 1'b1;
+      end
     end
+
+    plan.slc_clean = clean;
 
     // The requester leaves the SF entry; an entry left empty is invalidated
     if (sf_remove && sf_hit_i && ((sf_entry_i.presence & req_bit) != '0)) begin
@@ -520,13 +606,13 @@ module shn_pipe_decide
 
     // Data kept in the SLC: the line's own way on a hit, else a victim, else memory if dirty
     unique case (keep)
-      KEEP_DIRTY, KEEP_PARTIAL: begin
+      KEEP_DIRTY: begin
         if (slc_hit_i) begin
           plan.fill     = 1'b1;
           plan.slc_lock = 1'b1;
           plan.slc_way  = slc_hit_way_i;
           mark_dirty    = 1'b1;
-        end else if (slc_vic_found_i && (keep == KEEP_DIRTY)) begin
+        end else if (slc_vic_found_i) begin
           fill       = 1'b1;
           fill_dirty = 1'b1;
         end else begin

@@ -321,6 +321,10 @@ package shn_pkg;
     logic              data_in_lb;
     logic              data_dirty;
     logic              data_poison;
+    // What the deciding pass found and did, for a completing pass that undoes part of it
+    logic              prior_hit;
+    logic              prior_dirty;
+    logic              data_placed;
   } shn_pass_req_t;
 
   // Where the requester's data comes from
@@ -376,6 +380,9 @@ package shn_pkg;
     // Another pass is needed once snoops or write data are in
     logic                 complete_pass;
     logic                 bi_issued;
+    // The hit line's dirty bit is cleared, and the line is copied into the line buffer
+    logic                 slc_clean;
+    logic                 slc_to_lb;
   } shn_pass_res_t;
 
   // Locks held by a tracker, compared by every pass

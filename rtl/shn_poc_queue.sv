@@ -55,6 +55,7 @@ module shn_poc_queue
     output logic                                   lb_free_valid_o,
     output logic           [ LB_W-1:0]             lb_free_idx_o,
     input  logic                                   wbq_release_i,
+    input  logic           [ LB_W-1:0]             wbq_release_lb_i,
     output logic           [  TRK_W:0]             occupancy_o,
     output logic                                   proto_err_o,
     output logic                                   busy_o
@@ -150,6 +151,7 @@ module shn_poc_queue
         .res_valid_i     (res_ok && res_i.trk == TRK_W'(t)),
         .res_i           (res_i),
         .wbq_release_i   (wbq_release_i),
+        .wbq_release_lb_i(wbq_release_lb_i),
         .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt_i),
         .lb_idx_i        (lb_alloc_idx_i),
         .lb_free_gnt_i   (lb_free_gnt[t]),

@@ -26,6 +26,8 @@ module shn_req_ingress
     output logic                       evt_retry_o,
     output logic                       evt_pcrd_o,
     output logic                       evt_alloc_o,
+    output logic                       err_valid_o,
+    output logic           [      3:0] err_code_o,
     output logic                       busy_o
 );
 
@@ -273,12 +275,30 @@ module shn_req_ingress
   end
 
   assign rsp_valid_o = rsp_valid_q;
-  assign rsp_flit_o = rsp_flit_q;
+  assign rsp_flit_o  = rsp_flit_q;
 
   assign evt_retry_o = req_retry;
-  assign evt_pcrd_o = gnt_fire;
+  assign evt_pcrd_o  = gnt_fire;
   assign evt_alloc_o = bi_fire || req_alloc;
-  assign busy_o = rsp_valid_q || rt_waiting || (held_q != '0) || bi_wait_q;
+  // Protocol error of a dropped request: 1 for an illegal opcode, 4 for a cluster-only request
+  // from an I/O requester. It is held one cycle, in step with the POC queue's own report.
+  logic       err_valid_q;
+  logic [3:0] err_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_code_q  <= '0;
+    end else begin
+      err_valid_q <= req_drop;
+      err_code_q  <= (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_code_o = err_code_q;
+
+  assign busy_o = rsp_valid_q || rt_waiting || (held_q != '0) || bi_wait_q || err_valid_q;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.dmt_en, cfg_i.dct_en, cfg_i.instr_alloc_en, cfg_i.scrub_en,
@@ -294,9 +314,10 @@ module shn_req_ingress
               bi_fire || (req_alloc && req_pick != held_pick) |-> !held_q[alloc_trk_o], clk_i,
               rst_ni)
   `SHN_ASSERT(a_ing_held_free, (held_q & ~trk_free_i) == '0, clk_i, rst_ni)
-  `SHN_ASSERT(a_ing_bi_first,
-              bi_req_valid_i && bi_avail_o |-> alloc_valid_o && alloc_o.kind == TRK_BACK_INV,
-              clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_ing_bi_first,
+      bi_req_valid_i && bi_avail_o |-> alloc_valid_o && alloc_o.kind inside {TRK_BACK_INV, TRK_FLUSH},
+      clk_i, rst_ni)
   `SHN_ASSERT(a_ing_read_general, req_alloc && !req_cb |-> alloc_trk_o < TRK_W'(N_GEN_TRK), clk_i,
               rst_ni)
   `SHN_ASSERT(a_ing_gnt_holds, gnt_fire |-> $onehot(gnt_pick) && (gnt_pick & req_pick) == '0,

@@ -1,8 +1,9 @@
 // One tracker of the POC queue. Its state is a set of pending actions (line buffer,
-// pipeline pass, snoop, memory, data-array and response commands, line-buffer free)
-// and of waits for the completions those actions bring back. The deciding pass result
-// sets the first actions; every completion sets the next ones. The tracker retires
-// when nothing is pending or awaited, which also hands its line to the next tracker.
+// pipeline pass, snoop, memory, data-array and response commands) and of waits for the
+// completions those actions bring back. The deciding pass result sets the first actions,
+// every completion sets the next ones, and a class-specific step runs once the snoops and
+// the write data are in. The tracker retires when nothing is pending or awaited, which
+// also hands its line to the next tracker.
 module shn_trk_entry
   import shn_pkg::*;
 #(
@@ -19,6 +20,7 @@ module shn_trk_entry
     input  logic                        res_valid_i,
     input  shn_pass_res_t               res_i,
     input  logic                        wbq_release_i,
+    input  logic           [  LB_W-1:0] wbq_release_lb_i,
     // Command grants
     input  logic                        lb_gnt_i,
     input  logic           [  LB_W-1:0] lb_idx_i,
@@ -91,9 +93,12 @@ module shn_trk_entry
     logic                 snp_fwd;
     logic                 fill;
     logic                 evict_dirty;
+    logic                 mem_queued;
     logic                 complete;
     logic [WBQ_W-1:0]     wbq_idx;
     shn_trk_lock_t        lock;
+    logic                 prior_hit;
+    logic                 prior_dirty;
     // Line buffer
     logic                 lb_need;
     logic                 lb_valid;
@@ -108,6 +113,14 @@ module shn_trk_entry
     logic                 rsp_pend;
     shn_rsp_kind_e        rsp_kind;
     shn_resp_err_e        rsp_err;
+    // Steps chained behind a data-array or memory command
+    logic                 then_write;
+    logic                 then_mem;
+    shn_mem_kind_e        then_mem_kind;
+    logic                 comp_placed;
+    logic                 comp_written;
+    logic                 dbid_ready;
+    logic                 place_want;
     // Waits
     logic                 snp_wait;
     logic                 mem_wait;
@@ -115,40 +128,94 @@ module shn_trk_entry
     logic                 rsp_wait;
     logic                 ack_wait;
     logic                 wdata_wait;
+    logic                 wb_wait;
+    logic [LB_W-1:0]      wb_lb;
     // Data held in the line buffer
     logic                 data_in_lb;
     logic                 data_dirty;
     logic                 data_poison;
+    logic                 data_placed;
+    logic                 fill_bad;
   } state_t;
 
-  state_t    q;
-  state_t    d;
-  logic      idle;
-
-  // Start of a data path to the requester
-  logic      dispatch;
-  shn_dsrc_e dispatch_src;
-  // The requester has its data: write back, fill or free the line buffer
-  logic      after_data;
+  state_t q;
+  state_t d;
+  logic   idle;
 
   assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
-      || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait);
+      || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.wb_wait || q.place_want
+      || q.dbid_ready);
+
+  // Request kinds
+  logic          is_req;
+  logic          is_copy_back;
+  logic          is_write;
+  logic          is_cmo;
+  logic          is_flush;
+  logic          partial;
+  logic          implied_dirty;
+  logic          full_copy_back;
+  logic          lb_first;
+  logic          ack_expected;
+  logic          rsp_needs_lb;
+  shn_mem_kind_e write_kind;
+
+  assign is_req = q.info.kind == TRK_REQ;
+  assign is_copy_back = is_req && q.info.cls == CLS_COPY_BACK;
+  assign is_write = is_req && q.info.cls inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP}
+      && !(q.info.req.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH});
+  assign is_cmo = is_req && q.info.cls == CLS_CMO;
+  assign is_flush = q.info.kind == TRK_FLUSH;
+  assign partial = q.info.req.opcode inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_PTL,
+      REQ_WRITE_BACK_PTL};
+  assign implied_dirty = q.info.req.opcode != REQ_WRITE_EVICT_FULL;
+  assign full_copy_back = q.info.req.opcode != REQ_WRITE_BACK_PTL;
+
+  // Copy-backs, writes, CMOs and flushes hold a line buffer before their first pass, so the
+  // pass can take a write-back queue entry and does not replay for want of one
+  assign lb_first = is_copy_back || is_write || is_cmo || is_flush;
 
   // CompAck follows every CompData and the Comp of CleanUnique and MakeUnique, nothing else
-  logic ack_expected;
-  logic rsp_needs_lb;
-
-  assign ack_expected = q.info.kind == TRK_REQ && (q.info.cls inside {CLS_READ, CLS_READ_ONCE,
-      CLS_READ_NOSNP, CLS_READ_UNIQUE, CLS_DATALESS} || (q.info.cls == CLS_ATOMIC
+  assign ack_expected = is_req && (q.info.cls inside {CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP,
+      CLS_READ_UNIQUE, CLS_DATALESS} || (q.info.cls == CLS_ATOMIC
       && q.info.req.opcode != REQ_ATOMIC_STORE));
   assign rsp_needs_lb = q.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID};
+
+  // A partial write with nothing to merge goes to memory with its own byte enables
+  assign write_kind = (partial && !q.data_in_lb) ? MEM_WRITE_PTL : MEM_WRITE;
+
+  // Start of a data path to the requester
+  logic          dispatch;
+  shn_dsrc_e     dispatch_src;
+  // The requester has its data: write back, fill or free the line buffer
+  logic          after_data;
+  // Placement of the line buffer's data: SLC line copied in first, way written, memory written
+  logic          place;
+  logic          place_read;
+  logic          place_fill;
+  logic          place_swap;
+  logic          place_mem;
+  shn_mem_kind_e place_kind;
+  // Requests for a completing pass and for Comp
+  logic          want_complete;
+  logic          send_comp;
+  logic          send_dbid;
 
   always_comb begin
     d = q;
     dispatch = 1'b0;
     dispatch_src = DSRC_NONE;
     after_data = 1'b0;
+    place = 1'b0;
+    place_read = 1'b0;
+    place_fill = 1'b0;
+    place_swap = 1'b0;
+    place_mem = 1'b0;
+    place_kind = MEM_WRITE;
+    want_complete = 1'b0;
+    send_comp = 1'b0;
+    send_dbid = 1'b0;
 
     // Grants
     if (pass_gnt_i) begin
@@ -192,6 +259,12 @@ module shn_trk_entry
       d.pass_want = 1'b1;
     end
 
+    // Memory has completed this tracker's own write
+    if (wbq_release_i && q.wb_wait && (wbq_release_lb_i == q.wb_lb)) begin
+      d.wb_wait = 1'b0;
+      send_comp = 1'b1;
+    end
+
     // Pass result
     if (res_valid_i) begin
       d.pass_fly = 1'b0;
@@ -200,6 +273,9 @@ module shn_trk_entry
           d.pass_kind = PASS_REPLAY;
         end
         d.victim_busy = (res_i.replay == RPL_VICTIM_BUSY);
+        if (res_i.replay == RPL_NO_LB && !d.lb_valid) begin
+          d.lb_need = 1'b1;
+        end
         // A release seen while the pass was in flight may be the one it waited for
         if (res_i.replay == RPL_WBQ_HIT && !q.release_seen && !wbq_release_i) begin
           d.wbq_wait = 1'b1;
@@ -217,28 +293,41 @@ module shn_trk_entry
           d.lock.sf_set   = res_i.sf_set;
           d.lock.sf_way   = res_i.sf_way;
         end
-        d.wbq_idx = res_i.wbq_idx;
-        d.fill = res_i.fill;
-        d.evict_dirty = res_i.evict_dirty;
-        if (res_i.fill || q.pass_kind != PASS_COMPLETE) begin
+        if (res_i.evict_dirty || res_i.mem_write) begin
+          d.wbq_idx = res_i.wbq_idx;
+        end
+        if (res_i.slc_lock || q.pass_kind != PASS_COMPLETE) begin
           d.slc_set = res_i.slc_set;
           d.slc_way = res_i.slc_way;
         end
 
         if (q.pass_kind == PASS_COMPLETE) begin
-          // Completing pass: place the line buffer's data
-          d.data_dirty = 1'b0;
-          d.complete   = 1'b0;
-          if (res_i.fill) begin
-            d.da_pend = 1'b1;
-            d.da_op   = res_i.evict_dirty ? DA_SWAP_LB : DA_WRITE_LB;
-          end else if (res_i.mem_write) begin
-            d.mem_pend = 1'b1;
-            d.mem_kind = MEM_WRITE;
-          end else begin
-            // A fallback read to the node or a response from the buffer may still need it
-            d.lb_free = q.lb_valid && !((q.mem_pend || q.mem_wait) && q.mem_kind == MEM_READ_NODE)
-                      && !(q.rsp_pend || q.rsp_wait);
+          // Completing pass: place what it decided
+          d.complete = 1'b0;
+          place      = 1'b1;
+          place_read = res_i.slc_to_lb;
+          place_fill = res_i.fill;
+          place_swap = res_i.evict_dirty;
+          place_mem  = res_i.mem_write;
+          place_kind = (is_copy_back && !full_copy_back) ? MEM_WRITE_PTL : MEM_WRITE;
+          if (res_i.fill && !res_i.slc_to_lb) begin
+            d.fill = 1'b1;
+            d.evict_dirty = res_i.evict_dirty;
+          end
+          if (is_cmo) begin
+            if (res_i.mem_write) begin
+              d.comp_written = 1'b1;
+            end else begin
+              send_comp = 1'b1;
+            end
+          end
+          if (is_write) begin
+            // WriteDataCancel: only dirty snoop data is placed, Comp follows
+            d.comp_placed = 1'b1;
+            place_fill = res_i.fill;
+            place_mem = q.mem_queued;
+            place_kind = q.data_in_lb ? MEM_WRITE : MEM_WRITE_PTL;
+            send_comp = !place_fill && !place_mem;
           end
         end else begin
           d.fallback = res_i.dsrc_fallback;
@@ -249,19 +338,49 @@ module shn_trk_entry
           d.snp_fwd = res_i.snp_fwd;
           d.complete = res_i.complete_pass;
           d.ack_wait = ack_expected;
-          if (q.info.cls == CLS_COPY_BACK) begin
-            // CompDBIDResp only once the write data has a buffer to land in
-            d.lb_need = !q.lb_valid;
-            d.rsp_pend = 1'b1;
-            d.rsp_kind = RC_COMP_DBID;
-            d.rsp_err = ERR_OK;
+          d.fill = res_i.fill;
+          d.evict_dirty = res_i.evict_dirty;
+          d.mem_queued = res_i.mem_write;
+          d.prior_hit = res_i.slc_hit;
+          d.prior_dirty = res_i.slc_dirty;
+          if (is_flush) begin
+            place      = 1'b1;
+            place_read = res_i.slc_to_lb;
+            place_mem  = res_i.mem_write;
+          end else if (is_copy_back) begin
+            d.rsp_pend   = 1'b1;
+            d.rsp_kind   = RC_COMP_DBID;
+            d.rsp_err    = ERR_OK;
             d.wdata_wait = 1'b1;
+          end else if (is_write) begin
+            // A partial write takes its DBIDResp once the old line is in the buffer, so the
+            // write data always lands last and wins over the snoop data and the SLC line
+            d.snp_pend = res_i.snp_valid;
+            if (!partial || (!res_i.snp_valid && !res_i.fill)) begin
+              send_dbid = 1'b1;
+            end else begin
+              d.dbid_ready = 1'b1;
+              if (!res_i.snp_valid) begin
+                d.da_pend = 1'b1;
+                d.da_op   = DA_READ_LB;
+              end
+            end
+          end else if (is_cmo && !res_i.snp_valid) begin
+            if (res_i.mem_write) begin
+              place          = 1'b1;
+              place_read     = res_i.slc_to_lb;
+              place_mem      = 1'b1;
+              d.comp_written = 1'b1;
+            end else begin
+              send_comp = 1'b1;
+            end
           end else if (res_i.snp_valid) begin
             d.lb_need  = !q.lb_valid;
             d.snp_pend = 1'b1;
           end else begin
             dispatch = 1'b1;
             dispatch_src = res_i.dsrc;
+            want_complete = res_i.complete_pass;
           end
         end
       end
@@ -274,12 +393,27 @@ module shn_trk_entry
       if (q.info.kind == TRK_BACK_INV || (q.snp_fwd && snp_done_i.fwded)) begin
         // Dirty data stays with the node; the requester, if any, got its copy
         if ((snp_done_i.data_rcvd && snp_done_i.data_dirty) || q.complete) begin
-          d.data_in_lb = snp_done_i.data_rcvd;
-          d.data_dirty = snp_done_i.data_rcvd && snp_done_i.data_dirty;
-          d.pass_want  = 1'b1;
-          d.pass_kind  = PASS_COMPLETE;
-        end else begin
-          d.lb_free = 1'b1;
+          d.data_in_lb  = snp_done_i.data_rcvd;
+          d.data_dirty  = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+          want_complete = 1'b1;
+        end
+      end else if (is_write) begin
+        d.data_in_lb = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+        d.data_dirty = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+        if (q.dbid_ready && !(snp_done_i.data_rcvd && snp_done_i.data_dirty) && q.fill) begin
+          d.da_pend = 1'b1;
+          d.da_op   = DA_READ_LB;
+        end else if (q.dbid_ready) begin
+          d.dbid_ready = 1'b0;
+          send_dbid    = 1'b1;
+        end
+      end else if (is_cmo || (q.info.cls == CLS_DATALESS)) begin
+        // Comp of a dataless request follows the last answer; a CMO's waits for memory
+        d.data_in_lb  = snp_done_i.data_rcvd;
+        d.data_dirty  = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+        want_complete = q.complete || d.data_dirty;
+        if (q.info.cls == CLS_DATALESS || !want_complete) begin
+          send_comp = 1'b1;
         end
       end else if (snp_done_i.data_rcvd) begin
         d.data_in_lb = 1'b1;
@@ -288,13 +422,9 @@ module shn_trk_entry
         d.rsp_kind = RC_COMP_DATA_LB;
         d.rsp_err = q.resp_err;
       end else begin
-        d.lb_free = 1'b1;
         dispatch = 1'b1;
         dispatch_src = q.fallback;
-        if (q.complete) begin
-          d.pass_want = 1'b1;
-          d.pass_kind = PASS_COMPLETE;
-        end
+        want_complete = q.complete;
       end
     end
 
@@ -312,6 +442,7 @@ module shn_trk_entry
         MEM_READ_NODE: begin
           d.rsp_pend   = 1'b1;
           d.data_in_lb = mem_done_i.err != ERR_NDERR;
+          d.fill_bad   = mem_done_i.err != ERR_OK;
           if (mem_done_i.err == ERR_NDERR) begin
             d.rsp_kind = RC_COMP_DATA_ERR;
             d.rsp_err  = ERR_NDERR;
@@ -324,6 +455,15 @@ module shn_trk_entry
           // The write-back queue now owns the line buffer
           d.lb_valid   = 1'b0;
           d.data_in_lb = 1'b0;
+          if (mem_done_i.err == ERR_NDERR) begin
+            d.resp_err = ERR_NDERR;
+          end
+          if (q.comp_written && !(wbq_release_i && (wbq_release_lb_i == q.lb))) begin
+            d.wb_wait = 1'b1;
+            d.wb_lb   = q.lb;
+          end else if (q.comp_written || q.comp_placed) begin
+            send_comp = 1'b1;
+          end
         end
       endcase
     end
@@ -332,13 +472,26 @@ module shn_trk_entry
     if (da_done_valid_i) begin
       d.da_wait = 1'b0;
       unique case (q.da_op)
-        DA_WRITE_LB: d.lb_free = 1'b1;
+        DA_WRITE_LB: send_comp = q.comp_placed;
         DA_SWAP_LB: begin
           // The line buffer now holds the dirty victim
           d.mem_pend = 1'b1;
           d.mem_kind = MEM_WRITE;
         end
-        DA_READ_LB: d.data_in_lb = 1'b1;
+        DA_READ_LB: begin
+          if (q.then_write) begin
+            d.da_pend = 1'b1;
+            d.da_op   = DA_WRITE_LB;
+          end else if (q.then_mem) begin
+            d.mem_pend = 1'b1;
+            d.mem_kind = q.then_mem_kind;
+          end else if (q.dbid_ready) begin
+            d.dbid_ready = 1'b0;
+            send_dbid    = 1'b1;
+          end
+          d.then_write = 1'b0;
+          d.then_mem   = 1'b0;
+        end
         default: ;
       endcase
     end
@@ -350,12 +503,48 @@ module shn_trk_entry
 
     // Write data in the line buffer, or cancelled
     if (ev_valid_i[1]) begin
-      d.wdata_wait = 1'b0;
-      d.data_in_lb = ev_i[1].ev == EV_WDATA && ev_i[1].resp.state != ST_I;
-      d.data_dirty = ev_i[1].ev == EV_WDATA && (ev_i[1].resp.pass_dirty || ev_i[1].resp.state == ST_UD);
+      d.wdata_wait  = 1'b0;
       d.data_poison = ev_i[1].poison;
-      d.pass_want = 1'b1;
-      d.pass_kind = PASS_COMPLETE;
+      if (is_copy_back) begin
+        d.data_in_lb = ev_i[1].ev == EV_WDATA && ev_i[1].resp.state != ST_I;
+        d.data_dirty = d.data_in_lb && (ev_i[1].resp.pass_dirty || ev_i[1].resp.state == ST_UD);
+        if (!full_copy_back) begin
+          want_complete = d.data_in_lb;
+        end else begin
+          want_complete = !d.data_in_lb || (d.data_dirty != implied_dirty);
+          // What the deciding pass prepared is placed now: the way or memory for valid data,
+          // only the dirty victim for data in state I
+          if (d.data_in_lb && (q.fill || q.mem_queued)) begin
+            place      = 1'b1;
+            place_fill = q.fill;
+            place_swap = q.evict_dirty;
+            place_mem  = !q.fill && q.mem_queued;
+          end else if (!d.data_in_lb) begin
+            place      = 1'b1;
+            place_read = q.fill && q.evict_dirty;
+            place_mem  = q.evict_dirty || q.mem_queued;
+            place_kind = q.evict_dirty ? MEM_WRITE : MEM_WRITE_PTL;
+          end
+        end
+      end else if (is_write && ev_i[1].ev == EV_WDATA_CANCEL) begin
+        want_complete = 1'b1;
+      end else if (is_write) begin
+        d.place_want = 1'b1;
+      end else begin
+        d.data_in_lb = ev_i[1].ev == EV_WDATA && ev_i[1].resp.state != ST_I;
+        d.data_dirty = ev_i[1].ev == EV_WDATA && (ev_i[1].resp.pass_dirty || ev_i[1].resp.state == ST_UD);
+        want_complete = 1'b1;
+      end
+    end
+
+    // The write data and every snoop answer are in: place the new line
+    if (q.place_want && !q.snp_pend && !q.snp_wait) begin
+      d.place_want  = 1'b0;
+      d.comp_placed = 1'b1;
+      place         = 1'b1;
+      place_fill    = q.fill;
+      place_mem     = !q.fill && q.mem_queued;
+      place_kind    = write_kind;
     end
 
     // Response sent
@@ -364,15 +553,19 @@ module shn_trk_entry
       after_data = q.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DATA_ERR};
     end
 
+    // A fill whose memory data has an error leaves the SLC, and only its dirty victim is written
     if (after_data) begin
       if (q.data_dirty || q.complete) begin
-        d.pass_want = 1'b1;
-        d.pass_kind = PASS_COMPLETE;
+        want_complete = 1'b1;
+      end else if (q.fill && q.lb_valid && q.fill_bad) begin
+        want_complete = 1'b1;
+        d.data_in_lb  = 1'b0;
+        place         = q.evict_dirty;
+        place_read    = 1'b1;
+        place_mem     = 1'b1;
       end else if (q.fill && q.lb_valid) begin
         d.da_pend = 1'b1;
         d.da_op   = q.evict_dirty ? DA_SWAP_LB : DA_WRITE_LB;
-      end else begin
-        d.lb_free = q.lb_valid;
       end
     end
 
@@ -401,17 +594,54 @@ module shn_trk_entry
           d.rsp_kind = RC_COMP_DATA_ERR;
           d.rsp_err  = ERR_NDERR;
         end
-        default: begin
-          d.rsp_pend = 1'b1;
-          d.rsp_kind = RC_COMP;
-          d.rsp_err  = d.resp_err;
-        end
+        default: send_comp = 1'b1;
       endcase
-      // A fallback read to the node reuses the snoop's buffer, so it must not be freed
-      if (dispatch_src inside {DSRC_LB, DSRC_SNOOP, DSRC_MEM_NODE}) begin
-        d.lb_free = 1'b0;
+    end
+
+    // Placement
+    if (place) begin
+      d.data_placed = d.data_placed || place_fill;
+      if (place_read) begin
+        d.da_pend       = 1'b1;
+        d.da_op         = DA_READ_LB;
+        d.then_write    = place_fill;
+        d.then_mem      = place_mem;
+        d.then_mem_kind = place_kind;
+      end else if (place_fill) begin
+        d.da_pend = 1'b1;
+        d.da_op   = place_swap ? DA_SWAP_LB : DA_WRITE_LB;
+      end else if (place_mem) begin
+        d.mem_pend = 1'b1;
+        d.mem_kind = place_kind;
       end
     end
+
+    // Responses
+    if (send_comp) begin
+      d.rsp_pend = 1'b1;
+      d.rsp_kind = RC_COMP;
+      d.rsp_err  = d.resp_err;
+    end
+    if (send_dbid) begin
+      d.rsp_pend   = 1'b1;
+      d.rsp_kind   = RC_DBID;
+      d.rsp_err    = ERR_OK;
+      d.wdata_wait = 1'b1;
+    end
+
+    // A completing pass holds a line buffer, so it can take a write-back queue entry
+    if (want_complete) begin
+      d.pass_want = 1'b1;
+      d.pass_kind = PASS_COMPLETE;
+      d.lb_need   = !d.lb_valid;
+    end
+
+    // A line buffer that nothing will use again is freed
+    d.lb_free = d.lb_valid && !(d.pass_want || d.pass_fly || d.wbq_wait || d.snp_pend || d.snp_wait
+        || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
+        || ((d.da_pend || d.da_wait) && d.da_op != DA_READ_OUT)
+        || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
+        || d.wdata_wait || d.place_want || d.dbid_ready);
 
     // Retire, and allocation of the free tracker
     if (retire_o) begin
@@ -429,6 +659,8 @@ module shn_trk_entry
       end else begin
         d.pass_want = 1'b1;
         d.pass_kind = PASS_FIRST;
+        d.lb_need = alloc_data_i.kind == TRK_FLUSH || (alloc_data_i.kind == TRK_REQ
+            && alloc_data_i.cls inside {CLS_COPY_BACK, CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP, CLS_CMO});
       end
     end
   end
@@ -449,7 +681,8 @@ module shn_trk_entry
   assign lb_valid_o = q.lb_valid;
   assign lb_o = q.lb;
 
-  assign pass_req_o = q.busy && head_i && q.pass_want;
+  // A pass that will need a line buffer waits for it
+  assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need;
   assign pass_low_o = q.victim_busy;
   assign lb_req_o = q.busy && head_i && q.lb_need && !q.lb_valid;
   assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
@@ -483,6 +716,9 @@ module shn_trk_entry
     pass_o.data_in_lb = q.data_in_lb;
     pass_o.data_dirty = q.data_dirty;
     pass_o.data_poison = q.data_poison;
+    pass_o.prior_hit = q.prior_hit;
+    pass_o.prior_dirty = q.prior_dirty;
+    pass_o.data_placed = q.data_placed;
 
     snp_cmd_o = '0;
     snp_cmd_o.trk = TRK_W'(IDX);
@@ -532,7 +768,7 @@ module shn_trk_entry
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{res_i.trk, res_i.kind, res_i.slc_hit, res_i.slc_dirty, res_i.bi_issued,
+  assign unused_inputs = ^{res_i.trk, res_i.kind, res_i.bi_issued, res_i.slc_clean,
                            snp_done_i.trk, snp_done_i.still_holding,
                            snp_done_i.err, mem_done_i.trk, mem_done_i.kind, da_done_i,
                            ev_i[0], ev_i[1].trk, ev_i[2]};
@@ -556,5 +792,8 @@ module shn_trk_entry
       clk_i, rst_ni)
   `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o |-> !lb_in_use, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_pass, !(q.pass_want && q.pass_fly), clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_first_pass_lb,
+              pass_req_o && q.pass_kind == PASS_FIRST && lb_first |-> q.lb_valid, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_one_data_op, !(q.da_pend && q.da_wait), clk_i, rst_ni)
 
 endmodule

@@ -57,8 +57,11 @@ class BeatModel:
         self.history = []
         self.pending = []
 
-    def write(self, cycle, be, data, poison, merge):
+    def write(self, cycle, be, data, poison, merge, fill=False):
         self.history.append((hex(be), merge, hex(self.valid_now)))
+        # The data-array port fills around valid bytes unless the beat is already whole
+        if fill and self.valid_now != ALL_BE:
+            merge = 1
         mask = be & ~self.valid_now if merge else be
         keep = self.valid_now & ~mask
         self.valid_now |= be
@@ -168,9 +171,9 @@ class Bench:
         await FallingEdge(self.dut.clk_i)
         return got
 
-    def apply_write(self, wr):
+    def apply_write(self, wr, port=None):
         self.lb.setdefault((wr["lb"], wr["beat"]), BeatModel()).write(
-            self.cycle, wr["be"], wr["data"], wr["poison"], wr["merge"])
+            self.cycle, wr["be"], wr["data"], wr["poison"], wr["merge"], fill=port == 0)
 
     async def loop(self):
         dut = self.dut
@@ -233,7 +236,7 @@ class Bench:
             wr_ready = int(dut.wr_ready_o.value)
             for port in range(3):
                 if heads[port] is not None and (wr_ready >> port) & 1:
-                    self.wr_apply.append(heads[port])
+                    self.wr_apply.append((port, heads[port]))
                     self.wr_q[port].pop(0)
             rd_ready = int(dut.rd_ready_o.value)
             for port in range(3):
@@ -249,11 +252,13 @@ class Bench:
                     flit = self.dat_in.pop(0)
                     if flit["opcode"] in (P["DAT_COPY_BACK_WR"], P["DAT_NON_COPY_BACK_WR"],
                                           P["DAT_SNP_RESP_DATA"], P["DAT_SNP_RESP_DATA_FWDED"]) \
-                            and flit["txn_id"] < N_TRK:
-                        self.wr_apply.append(dict(lb=self.trk_lb[flit["txn_id"]],
+                            and flit["txn_id"] < N_TRK and not (
+                                flit["opcode"] == P["DAT_COPY_BACK_WR"] and flit["resp"] & 3 == 0):
+                        # Copy-back data in state I is not written
+                        self.wr_apply.append((None, dict(lb=self.trk_lb[flit["txn_id"]],
                                                   beat=flit["data_id"], be=flit["be"],
                                                   data=flit["data"], poison=flit["poison"],
-                                                  merge=0))
+                                                  merge=0)))
                 else:
                     self.dat_in_stalls += 1
             if self.rsp_cmds and int(dut.rsp_cmd_ready_o.value):
@@ -276,8 +281,8 @@ class Bench:
             if int(dut.snp_dat_valid_o.value):
                 self.snp_dat.append(DAT.unpack(dut.snp_dat_flit_o.value))
             self.proto_err += int(dut.proto_err_o.value)
-            for wr in self.wr_apply:
-                self.apply_write(wr)
+            for port, wr in self.wr_apply:
+                self.apply_write(wr, port)
             self.wr_apply = []
 
     async def drain(self, limit=3000):

@@ -76,6 +76,10 @@ class Request:
             cls = P["CLS_EVICT"]
         elif self.opcode in COPY_BACK_OPS:
             cls = P["CLS_COPY_BACK"]
+        elif self.opcode in (P["REQ_WRITE_UNIQUE_FULL"], P["REQ_WRITE_UNIQUE_PTL"]):
+            cls = P["CLS_WRITE_UNIQUE"]
+        elif self.opcode in (P["REQ_CLEAN_SHARED"], P["REQ_CLEAN_INVALID"], P["REQ_MAKE_INVALID"]):
+            cls = P["CLS_CMO"]
         else:
             cls = P["CLS_READ"]
         return ALLOC.pack(kind=self.kind, cls=cls, req=req, bi_presence=self.presence)
@@ -105,6 +109,7 @@ class PocEnv:
         self.lb_owner = {}
         self.wbq_lbs = deque()
         self.wbq_release = 0
+        self.wbq_release_lb = 0
         self.log = []
         self.proto_errs = 0
         self.errors = []
@@ -127,7 +132,7 @@ class PocEnv:
                      "mem_done_i", "da_cmd_ready_i", "da_done_valid_i", "da_done_i",
                      "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
                      "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_gnt_i", "lb_alloc_idx_i",
-                     "wbq_release_i", "cfg_i", "node_id_i"):
+                     "wbq_release_i", "wbq_release_lb_i", "cfg_i", "node_id_i"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
@@ -208,6 +213,7 @@ class PocEnv:
         dut.ev_valid_i.value = ev_valid
         dut.ev_i.value = ev_word
         dut.wbq_release_i.value = self.wbq_release
+        dut.wbq_release_lb_i.value = self.wbq_release_lb
         release = self.wbq_release
         self.wbq_release = 0
 
@@ -304,13 +310,14 @@ class PocEnv:
             if cmd["kind"] != P["MEM_READ_DMT"]:
                 self._own_lb(trk, cmd["lb"], now, "memory")
             err = P["ERR_OK"]
-            if cmd["kind"] != P["MEM_WRITE"]:
+            write = cmd["kind"] in (P["MEM_WRITE"], P["MEM_WRITE_PTL"])
+            if not write:
                 err = self.mem_err(self.requests[trk], cmd)
-            delay = {P["MEM_READ_DMT"]: 1, P["MEM_READ_NODE"]: 6, P["MEM_WRITE"]: 1}[cmd["kind"]]
+            delay = 1 if write else {P["MEM_READ_DMT"]: 1, P["MEM_READ_NODE"]: 6}[cmd["kind"]]
             self.mem_done.append((now + delay, MEM_DONE.pack(trk=trk, kind=cmd["kind"], err=err)))
             if cmd["kind"] == P["MEM_READ_DMT"] and err == P["ERR_OK"]:
                 self._deliver_later(trk, now + delay, "dmt")
-            if cmd["kind"] == P["MEM_WRITE"]:
+            if write:
                 self.lb_owner[cmd["lb"]] = "wbq"
                 self.wbq_lbs.append((now + 10, cmd["lb"]))
 
@@ -340,11 +347,15 @@ class PocEnv:
             if cmd["kind"] in (P["RC_COMP_DATA_LB"], P["RC_COMP_DATA_ERR"]):
                 self._deliver_later(trk, now + 2, "lb" if cmd["kind"] == P["RC_COMP_DATA_LB"] else "err")
 
-        # The write-back queue gives its line buffers back after the memory's Comp
-        while self.wbq_lbs and self.wbq_lbs[0][0] <= now:
+        # The write-back queue gives its line buffers back after the memory's Comp, one a cycle,
+        # and says which one on its release output
+        if self.wbq_lbs and self.wbq_lbs[0][0] <= now:
             _, idx = self.wbq_lbs.popleft()
             self.lb_owner.pop(idx, None)
             self.lb_pool.append(idx)
+            self.wbq_release = 1
+            self.wbq_release_lb = idx
+            self.note("wbq_release", lb=idx)
 
         # Locks and retirement
         free = int(dut.trk_free_o.value)

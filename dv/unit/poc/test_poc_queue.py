@@ -388,14 +388,19 @@ async def back_invalidation(dut):
 
 @cocotb.test()
 async def copy_back_flows(dut):
-    """WriteBackFull: lb, CompDBIDResp, write data, completing pass, fill; data in state I only
-    frees the buffer. Evict: Comp. Neither expects CompAck."""
+    """The line buffer comes before the deciding pass. WriteBackFull with UD data: CompDBIDResp,
+    then the data goes into the way the pass kept, with no second pass. WriteCleanFull whose data
+    comes in state I: the dirty victim of the allocated way still goes to memory, and a completing
+    pass undoes the allocation. Evict: Comp. None expects CompAck."""
 
     def plan(request, word):
         if word["kind"] == P["PASS_COMPLETE"]:
-            if request.trk == 60:
-                return dict(slc_set=0x66, slc_way=6, slc_lock=1, fill=1)
             return dict()
+        if request.trk == 60:
+            return dict(slc_set=0x66, slc_way=6, slc_lock=1, slc_hit=1, fill=1,
+                        sf_set=0x12, sf_way=2, sf_lock=1)
+        if request.trk == 61:
+            return dict(slc_set=0x44, slc_way=3, slc_lock=1, fill=1, evict_dirty=1, wbq_idx=5)
         return dict(sf_set=0x12, sf_way=2, sf_lock=1)
 
     env = PocEnv(dut, plan)
@@ -407,21 +412,29 @@ async def copy_back_flows(dut):
     await env.run_until_idle()
 
     for request in (dirty, lost):
+        lb_cycle, _ = env.events_of("lb_alloc")[[60, 61].index(request.trk)]
         rsp_cycle, info = only(env.events_of("rsp", request.trk), "response command")
         cmd = info["cmd"]
         assert cmd["kind"] == P["RC_COMP_DBID"] and cmd["resp_err"] == P["ERR_OK"]
         assert (cmd["tgt_id"], cmd["txn_id"]) == (request.src_id, request.txn_id)
         passes = env.events_of("pass", request.trk)
-        assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
-        assert passes[1][0] > rsp_cycle + 5, "completed before the write data was in"
-        assert passes[1][1]["word"]["has_lb"] == 1
-    assert env.events_of("pass", 60)[1][1]["word"]["data_in_lb"] == 1
-    assert env.events_of("pass", 60)[1][1]["word"]["data_dirty"] == 1
-    assert env.events_of("pass", 61)[1][1]["word"]["data_in_lb"] == 0
+        assert passes[0][1]["word"]["has_lb"] == 1, "deciding pass without a line buffer"
+        assert passes[0][0] > lb_cycle
+    assert [i["kind"] for _, i in env.events_of("pass", 60)] == [P["PASS_FIRST"]]
     _, info = only(env.events_of("da", 60), "data-array command")
     assert info["cmd"]["op"] == P["DA_WRITE_LB"] and (info["cmd"]["set"], info["cmd"]["way"]) == (0x66, 6)
-    assert not env.events_of("da", 61) and not env.events_of("mem")
-    assert len(env.events_of("lb_free")) == 2
+    assert not env.events_of("mem", 60)
+
+    passes = env.events_of("pass", 61)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+    word = passes[1][1]["word"]
+    assert (word["data_in_lb"], word["prior_hit"], word["prior_dirty"]) == (0, 0, 0)
+    da_cycle, info = only(env.events_of("da", 61), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"] and (info["cmd"]["set"], info["cmd"]["way"]) == (0x44, 3)
+    mem_cycle, info = only(env.events_of("mem", 61), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 5
+    assert mem_cycle > da_cycle, "victim written before it was read out"
+
     _, info = only(env.events_of("rsp", 62), "response command")
     assert info["cmd"]["kind"] == P["RC_COMP"]
     assert not env.events_of("lb_alloc", 62)
@@ -494,4 +507,55 @@ async def hit_stream_throughput(dut):
     assert len(reads) == count and reads[-1] - reads[0] + 1 <= count * 1.05
     cocotb.log.info(f"{count} hits: allocations over {span} cycles, passes over "
                     f"{passes[-1] - passes[0] + 1}, data-array reads over {reads[-1] - reads[0] + 1}")
+    env.check_clean()
+
+
+@cocotb.test()
+async def partial_write_hit_merges_before_dbid(dut):
+    """WriteUniquePtl hitting the SLC: the line buffer comes first, the SLC line is read into it
+    before DBIDResp, the merged line goes back into the way, and Comp follows that write. One pass."""
+
+    def plan(request, word):
+        return dict(slc_set=0x31, slc_way=9, slc_lock=1, slc_hit=1, fill=1)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    request = env.add(Request(trk=5, line=LINE, opcode=P["REQ_WRITE_UNIQUE_PTL"], src_id=40))
+    await env.run_until_idle()
+    assert [i["kind"] for _, i in env.events_of("pass", 5)] == [P["PASS_FIRST"]]
+    ops = [(c, i["cmd"]["op"]) for c, i in env.events_of("da", 5)]
+    assert [op for _, op in ops] == [P["DA_READ_LB"], P["DA_WRITE_LB"]]
+    rsps = [(c, i["cmd"]["kind"]) for c, i in env.events_of("rsp", 5)]
+    assert [kind for _, kind in rsps] == [P["RC_DBID"], P["RC_COMP"]]
+    assert rsps[0][0] > ops[0][0], "DBIDResp before the SLC line was in the buffer"
+    assert rsps[1][0] > ops[1][0], "Comp before the write was placed"
+    assert not env.events_of("mem", 5)
+    assert request.retired_at is not None
+    env.check_clean()
+
+
+@cocotb.test()
+async def clean_invalid_comp_after_memory(dut):
+    """CleanInvalid dropping a dirty SLC line with no holder: the line is copied into the buffer
+    and written to memory, and Comp waits for the write-back queue to release that buffer."""
+
+    def plan(request, word):
+        return dict(slc_set=0x31, slc_way=2, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                    mem_write=1, wbq_idx=7)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    request = env.add(Request(trk=6, line=LINE, opcode=P["REQ_CLEAN_INVALID"], src_id=40))
+    await env.run_until_idle()
+    assert [i["kind"] for _, i in env.events_of("pass", 6)] == [P["PASS_FIRST"]]
+    _, info = only(env.events_of("da", 6), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"]
+    _, info = only(env.events_of("mem", 6), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 7
+    release_cycle, _ = only([e for e in env.events_of("wbq_release") if e[1]["lb"] == info["cmd"]["lb"]],
+                            "write-back release")
+    rsp_cycle, rsp = only(env.events_of("rsp", 6), "response command")
+    assert rsp["cmd"]["kind"] == P["RC_COMP"] and rsp["cmd"]["resp_err"] == P["ERR_OK"]
+    assert rsp_cycle > release_cycle, "Comp before memory completed the write"
+    assert request.retired_at is not None
     env.check_clean()
