@@ -118,6 +118,70 @@ hazard CAM one stage later, and a match replays the pass. Since replays go in ag
 oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
 ways in use.
 
+Trackers
+--------
+
+A tracker is a set of pending commands and of waits, not a sequencer. The deciding pass sets the
+first commands, and every completion sets the next ones, so a tracker can have a snoop, a memory
+write and a response in flight at once. It retires when nothing is pending or awaited. A line
+buffer is freed as soon as no pending command or pass needs it, which saves each flow from
+tracking that itself.
+
+Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
+pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
+never replays for want of a buffer. Other requests ask for one only when they snoop or read
+memory into the node.
+
+Most requests of the throughput mix need one pass. The second, completing pass runs only where the
+outcome depends on data the deciding pass could not see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Completing pass when
+   * - Copy-backs
+     - the data arrives in state I, or its dirtiness is not the one the request implies, and
+       always for WriteBackPtl
+   * - CleanUnique
+     - a snoop returns dirty data, or the SLC line is dirty
+   * - WriteUnique, WriteNoSnp
+     - the requester sends WriteDataCancel
+   * - CleanShared, CleanInvalid
+     - a snoop returns dirty data, or the SLC line is dirty while snoops are out
+   * - ReadShared, ReadClean, ReadUnique
+     - the unique holder passes dirty data, or a dirty SLC line must go to memory
+   * - Instruction fill
+     - the memory read returned an error, and the allocated way is dropped again
+
+The deciding pass of a copy-back already places the line as the request implies, and the data is
+then written into the kept or allocated way with no further pass. When the data disagrees, the
+completing pass sees what the deciding pass found (``prior_hit``, ``prior_dirty``) and whether the
+data was already written (``data_placed``), and puts the dirty bit or the allocation right. A
+dirty victim is swapped out of its way by the write of the new data, so it never needs a second
+buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
+clean data into way 6 and writes the victim from the buffer to memory.
+
+A partial write that hits, or that snoops, sends DBIDResp only after the old line is in its
+buffer: the dirty snoop data, else the SLC line. The write data therefore always lands last and
+overwrites exactly its own bytes. A WriteBackPtl cannot wait like this, because CompDBIDResp goes
+out at its deciding pass. Its completing pass reads the SLC line into the buffer through the data
+array port of the line-buffer pool, which only fills bytes that are not yet valid unless the beat
+is already whole. Swaps and fills see a whole beat and overwrite it as before.
+
+Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
+of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it
+gave the write-back queue and sends Comp when the queue releases that buffer, which it does after
+the memory's Comp. A flush tracker drops its line through the same path and retires once the
+write is queued, with no response.
+
+Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
+that found no way queues its memory write at the deciding pass, so clean data for it is still
+written (memory holds the same bytes), and data in state I is written as a partial write with no
+byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
+write-back queue has no way to drop a held entry, which these cases would need.
+
 RAMs
 ----
 
