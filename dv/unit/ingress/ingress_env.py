@@ -55,6 +55,7 @@ class IngressEnv:
         self.queue = deque()
         self.bi = deque()
         self.allocs = []
+        self.errors = []
         self.rsps = []
         self.retried = []
         self.frees = {}
@@ -110,6 +111,8 @@ class IngressEnv:
         await ReadOnly()
 
         self.busy_trace.append(int(dut.busy_o.value))
+        if int(dut.err_valid_o.value):
+            self.errors.append((now, int(dut.err_code_o.value)))
         self.bi_avail_trace.append(int(dut.bi_avail_o.value))
         accepted = head is not None and int(dut.req_ready_o.value)
         self.req_ready_trace.append(int(dut.req_ready_o.value) if head else None)

@@ -308,6 +308,10 @@ async def dropped_requests(dut):
     drops = [a for a in env.allocs if a[1] == "drop"]
     assert len(drops) == 5 and not env.rsps and not env.queue
     assert all(a[3]["cls"] == P["CLS_ILLEGAL"] for a in drops)
+    # One protocol error a dropped request, the cycle after it: code 1 for the illegal opcode,
+    # code 4 for a cluster-only request from an I/O requester
+    assert [code for _, code in env.errors] == [1, 4, 4, 4, 4]
+    assert [cycle for cycle, _ in env.errors] == [a[0] + 1 for a in drops]
     assert int(dut.busy_o.value) == 0
     env.busy = 0
     env.send(Req(src=31, txn=6, op="REQ_EVICT"))
