@@ -431,7 +431,7 @@ module shn_hnf_top
   shn_atom_cmd_t                              atom_cmd;
   logic                                       atom_cmd_ready;
   logic                                       atom_done_valid;
-  logic           [    TRK_W-1:0]             atom_done_trk;
+  shn_atom_done_t                             atom_done;
   logic                                       lb_alloc_req;
   logic                                       lb_alloc_gnt;
   logic           [     LB_W-1:0]             lb_alloc_idx;
@@ -595,7 +595,7 @@ module shn_hnf_top
       .atom_cmd_o       (atom_cmd),
       .atom_cmd_ready_i (atom_cmd_ready),
       .atom_done_valid_i(atom_done_valid),
-      .atom_done_trk_i  (atom_done_trk),
+      .atom_done_trk_i  (atom_done.trk),
       .lb_alloc_req_o   (lb_alloc_req),
       .lb_alloc_gnt_i   (lb_alloc_gnt),
       .lb_alloc_idx_i   (lb_alloc_idx),
@@ -684,6 +684,7 @@ module shn_hnf_top
       .evt_sf_bi_o       (evt[EVT_SF_BACK_INV]),
       .evt_pass_o        (evt[EVT_PIPE_PASS]),
       .evt_replay_o      (evt[EVT_PIPE_REPLAY]),
+      .evt_complete_o    (evt[EVT_PIPE_COMPLETE]),
       .evt_set_stall_o   (evt[EVT_SET_STALL]),
       .busy_o            (unit_busy[U_PIPE])
   );
@@ -890,7 +891,7 @@ module shn_hnf_top
       .cmd_i         (atom_cmd),
       .cmd_ready_o   (atom_cmd_ready),
       .done_valid_o  (atom_done_valid),
-      .done_trk_o    (atom_done_trk),
+      .done_o        (atom_done),
       .lb_wr_valid_o (lb_wr_valid[2]),
       .lb_wr_o       (lb_wr[2]),
       .lb_wr_ready_i (lb_wr_ready[2]),
@@ -944,7 +945,8 @@ module shn_hnf_top
                            | da_dat_valid;
   assign unit_wake[U_ATOM] = atom_cmd_valid | excl_valid;
   assign unit_wake[U_PART] = part_wr_valid | part_inc_valid | part_dec_valid | (|bw_evt_valid);
-  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT]);
+  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT])
+                         | evt[EVT_PIPE_COMPLETE];
 
   // Power controller, on the free-running clock
   shn_power_ctrl u_pwr (
@@ -985,8 +987,6 @@ module shn_hnf_top
   assign evt[EVT_NONE] = 1'b0;
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
   assign evt[EVT_CYCLES] = 1'b1;
-  assign evt[EVT_PIPE_COMPLETE] = res_valid && (pass_res.kind == PASS_COMPLETE)
-                               && (pass_res.replay == RPL_NONE);
   assign evt[N_EVT-1:EVT_PIPE_COMPLETE+1] = '0;
   // Protocol error codes of the specification: 1 illegal opcode, 2 unexpected by its tracker,
   // 3 no live tracker, 4 a cluster-only request from an I/O requester, 5 a flit without a credit.
