@@ -24,6 +24,7 @@ module shn_data_buf
     output logic          [      2:0]           rd_ready_o,
     output shn_lb_data_t  [      2:0]           rd_data_o,
     input  logic          [N_TRK-1:0][LB_W-1:0] trk_lb_i,
+    input  logic          [ N_LB-1:0]           lb_fill_i,
     input  logic                                rsp_in_valid_i,
     input  shn_rsp_flit_t                       rsp_in_flit_i,
     output logic                                rsp_in_ready_o,
@@ -86,7 +87,8 @@ module shn_data_buf
   assign rd_ready_o    = pool_rd_ready[2:0];
   assign rd_data_o     = pool_rd_data[2:0];
 
-  // Port 0 is the data array, whose SLC line reads merge under a partial write
+  // Port 0 is the data array, whose SLC line reads merge under a partial write when the tracker
+  // asks for it
   shn_lb_pool #(
       .N_WR      (N_PORT),
       .N_RD      (N_PORT),
@@ -100,6 +102,7 @@ module shn_data_buf
       .alloc_idx_o (alloc_idx_o),
       .free_valid_i(free_valid_i),
       .free_idx_i  (free_idx_i),
+      .fill_lb_i   (lb_fill_i),
       .wr_valid_i  (pool_wr_valid),
       .wr_i        (pool_wr),
       .wr_ready_o  (pool_wr_ready),
@@ -145,7 +148,8 @@ module shn_data_buf
   always_comb begin
     own_wr.lb     = trk_lb_i[dat_trk];
     own_wr.beat   = dat_in_flit_i.data_id;
-    own_wr.merge  = 1'b0;
+    // Snoop data fills in around write data that landed first
+    own_wr.merge  = dat_is_snp;
     own_wr.be     = dat_in_flit_i.be;
     own_wr.data   = dat_in_flit_i.data;
     own_wr.poison = dat_in_flit_i.poison;

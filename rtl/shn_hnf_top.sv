@@ -405,6 +405,7 @@ module shn_hnf_top
   logic           [          1:0][LINE_W-1:0] vcam_line;
   logic           [          1:0]             vcam_hit;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
+  logic           [     N_LB-1:0]             lb_fill;
 
   // POC queue commands and completions
   logic                                       snp_cmd_valid;
@@ -571,6 +572,7 @@ module shn_hnf_top
       .vcam_line_i      (vcam_line),
       .vcam_hit_o       (vcam_hit),
       .trk_lb_o         (trk_lb),
+      .lb_fill_o        (lb_fill),
       .snp_cmd_valid_o  (snp_cmd_valid),
       .snp_cmd_o        (snp_cmd),
       .snp_cmd_ready_i  (snp_cmd_ready),
@@ -852,6 +854,7 @@ module shn_hnf_top
       .rd_ready_o     (lb_rd_ready),
       .rd_data_o      (lb_rd_data),
       .trk_lb_i       (trk_lb),
+      .lb_fill_i      (lb_fill),
       .rsp_in_valid_i (rsp_in_valid),
       .rsp_in_flit_i  (rsp_in_flit),
       .rsp_in_ready_o (rsp_in_ready),

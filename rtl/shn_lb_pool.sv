@@ -10,8 +10,8 @@ module shn_lb_pool
 #(
     parameter int unsigned N_WR = 4,
     parameter int unsigned N_RD = 4,
-    // A write from one of these ports fills only the bytes not yet valid, unless the beat is
-    // already whole, so an old line read in after partial write data merges under it
+    // A write from one of these ports to a buffer marked in fill_lb_i fills only the bytes that
+    // are not yet valid, so an old line read in after partial write data merges under it
     parameter logic [N_WR-1:0] FILL_PORTS = '0
 ) (
     input  logic                              clk_i,
@@ -22,6 +22,7 @@ module shn_lb_pool
     output logic         [LB_W-1:0]           alloc_idx_o,
     input  logic         [     1:0]           free_valid_i,
     input  logic         [     1:0][LB_W-1:0] free_idx_i,
+    input  logic         [N_LB-1:0]           fill_lb_i,
     input  logic         [N_WR-1:0]           wr_valid_i,
     input  shn_lb_wr_t   [N_WR-1:0]           wr_i,
     output logic         [N_WR-1:0]           wr_ready_o,
@@ -150,7 +151,7 @@ module shn_lb_pool
 
     always_comb begin
       req = wr_i[wr_sel[b]];
-      wr_mask[b] = (req.merge || (FILL_PORTS[wr_sel[b]] && (valid_q[b][req.lb] != '1)))
+      wr_mask[b] = (req.merge || (FILL_PORTS[wr_sel[b]] && fill_lb_i[req.lb]))
                  ? (req.be & ~valid_q[b][req.lb]) : req.be;
       wr_valid_new[b] = valid_q[b][req.lb] | req.be;
       wr_full[b] = (wr_mask[b] == '1);

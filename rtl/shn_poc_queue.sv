@@ -24,6 +24,7 @@ module shn_poc_queue
     input  logic           [      1:0][LINE_W-1:0] vcam_line_i,
     output logic           [      1:0]             vcam_hit_o,
     output logic           [N_TRK-1:0][  LB_W-1:0] trk_lb_o,
+    output logic           [ N_LB-1:0]             lb_fill_o,
     output logic                                   snp_cmd_valid_o,
     output shn_snp_cmd_t                           snp_cmd_o,
     input  logic                                   snp_cmd_ready_i,
@@ -69,6 +70,7 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             head;
   logic          [N_TRK-1:0][LINE_W-1:0] line;
   logic          [N_TRK-1:0]             lb_valid;
+  logic          [N_TRK-1:0]             lb_merge;
   logic          [N_TRK-1:0]             alloc_onehot;
   logic                                  alloc_take;
   logic                                  alloc_illegal;
@@ -173,6 +175,7 @@ module shn_poc_queue
         .lock_o          (trk_lock_o[t]),
         .lb_valid_o      (lb_valid[t]),
         .lb_o            (trk_lb_o[t]),
+        .lb_merge_o      (lb_merge[t]),
         .pass_req_o      (pass_req[t]),
         .pass_low_o      (pass_low[t]),
         .pass_o          (pass_all[t]),
@@ -198,6 +201,16 @@ module shn_poc_queue
   end
 
   assign trk_free_o = ~busy;
+
+  // Buffers whose SLC line read merges under the data already in them
+  always_comb begin
+    lb_fill_o = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      if (lb_merge[t]) begin
+        lb_fill_o[trk_lb_o[t]] = 1'b1;
+      end
+    end
+  end
 
   // Same-line chains and victim search
   shn_hazard_cam u_cam (

@@ -45,6 +45,7 @@ module shn_trk_entry
     output shn_trk_lock_t               lock_o,
     output logic                        lb_valid_o,
     output logic           [  LB_W-1:0] lb_o,
+    output logic                        lb_merge_o,
     // Requests
     output logic                        pass_req_o,
     output logic                        pass_low_o,
@@ -119,8 +120,10 @@ module shn_trk_entry
     shn_mem_kind_e        then_mem_kind;
     logic                 comp_placed;
     logic                 comp_written;
-    logic                 dbid_ready;
+    logic                 old_line_want;
+    logic                 read_merge;
     logic                 place_want;
+    logic                 cancel;
     // Waits
     logic                 snp_wait;
     logic                 mem_wait;
@@ -145,7 +148,7 @@ module shn_trk_entry
   assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
       || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.wb_wait || q.place_want
-      || q.dbid_ready);
+      || q.old_line_want);
 
   // Request kinds
   logic          is_req;
@@ -303,13 +306,14 @@ module shn_trk_entry
 
         if (q.pass_kind == PASS_COMPLETE) begin
           // Completing pass: place what it decided
-          d.complete = 1'b0;
-          place      = 1'b1;
-          place_read = res_i.slc_to_lb;
-          place_fill = res_i.fill;
-          place_swap = res_i.evict_dirty;
-          place_mem  = res_i.mem_write;
-          place_kind = (is_copy_back && !full_copy_back) ? MEM_WRITE_PTL : MEM_WRITE;
+          d.complete   = 1'b0;
+          place        = 1'b1;
+          place_read   = res_i.slc_to_lb;
+          place_fill   = res_i.fill;
+          place_swap   = res_i.evict_dirty;
+          place_mem    = res_i.mem_write;
+          place_kind   = (is_copy_back && !full_copy_back) ? MEM_WRITE_PTL : MEM_WRITE;
+          d.read_merge = is_copy_back && !full_copy_back && res_i.slc_to_lb;
           if (res_i.fill && !res_i.slc_to_lb) begin
             d.fill = 1'b1;
             d.evict_dirty = res_i.evict_dirty;
@@ -353,17 +357,16 @@ module shn_trk_entry
             d.rsp_err    = ERR_OK;
             d.wdata_wait = 1'b1;
           end else if (is_write) begin
-            // A partial write takes its DBIDResp once the old line is in the buffer, so the
-            // write data always lands last and wins over the snoop data and the SLC line
+            // A partial write that hits reads the SLC line in under its data, after the snoops,
+            // because dirty snoop data is the newer old line
             d.snp_pend = res_i.snp_valid;
-            if (!partial || (!res_i.snp_valid && !res_i.fill)) begin
-              send_dbid = 1'b1;
-            end else begin
-              d.dbid_ready = 1'b1;
-              if (!res_i.snp_valid) begin
-                d.da_pend = 1'b1;
-                d.da_op   = DA_READ_LB;
-              end
+            send_dbid  = 1'b1;
+            if (partial && res_i.fill && res_i.snp_valid) begin
+              d.old_line_want = 1'b1;
+            end else if (partial && res_i.fill) begin
+              d.da_pend    = 1'b1;
+              d.da_op      = DA_READ_LB;
+              d.read_merge = 1'b1;
             end
           end else if (is_cmo && !res_i.snp_valid) begin
             if (res_i.mem_write) begin
@@ -400,12 +403,11 @@ module shn_trk_entry
       end else if (is_write) begin
         d.data_in_lb = snp_done_i.data_rcvd && snp_done_i.data_dirty;
         d.data_dirty = snp_done_i.data_rcvd && snp_done_i.data_dirty;
-        if (q.dbid_ready && !(snp_done_i.data_rcvd && snp_done_i.data_dirty) && q.fill) begin
-          d.da_pend = 1'b1;
-          d.da_op   = DA_READ_LB;
-        end else if (q.dbid_ready) begin
-          d.dbid_ready = 1'b0;
-          send_dbid    = 1'b1;
+        d.old_line_want = 1'b0;
+        if (q.old_line_want && !d.data_dirty) begin
+          d.da_pend    = 1'b1;
+          d.da_op      = DA_READ_LB;
+          d.read_merge = 1'b1;
         end
       end else if (is_cmo || (q.info.cls == CLS_DATALESS)) begin
         // Comp of a dataless request follows the last answer; a CMO's waits for memory
@@ -485,12 +487,10 @@ module shn_trk_entry
           end else if (q.then_mem) begin
             d.mem_pend = 1'b1;
             d.mem_kind = q.then_mem_kind;
-          end else if (q.dbid_ready) begin
-            d.dbid_ready = 1'b0;
-            send_dbid    = 1'b1;
           end
           d.then_write = 1'b0;
           d.then_mem   = 1'b0;
+          d.read_merge = 1'b0;
         end
         default: ;
       endcase
@@ -526,10 +526,9 @@ module shn_trk_entry
             place_kind = q.evict_dirty ? MEM_WRITE : MEM_WRITE_PTL;
           end
         end
-      end else if (is_write && ev_i[1].ev == EV_WDATA_CANCEL) begin
-        want_complete = 1'b1;
       end else if (is_write) begin
         d.place_want = 1'b1;
+        d.cancel = ev_i[1].ev == EV_WDATA_CANCEL;
       end else begin
         d.data_in_lb = ev_i[1].ev == EV_WDATA && ev_i[1].resp.state != ST_I;
         d.data_dirty = ev_i[1].ev == EV_WDATA && (ev_i[1].resp.pass_dirty || ev_i[1].resp.state == ST_UD);
@@ -537,14 +536,20 @@ module shn_trk_entry
       end
     end
 
-    // The write data and every snoop answer are in: place the new line
-    if (q.place_want && !q.snp_pend && !q.snp_wait) begin
-      d.place_want  = 1'b0;
-      d.comp_placed = 1'b1;
-      place         = 1'b1;
-      place_fill    = q.fill;
-      place_mem     = !q.fill && q.mem_queued;
-      place_kind    = write_kind;
+    // The write data, every snoop answer and the old line are in: place the new line. After
+    // WriteDataCancel a completing pass decides what the snoop data and the dirty bit become.
+    if (q.place_want && !q.snp_pend && !q.snp_wait && !q.old_line_want && !q.da_pend
+        && !q.da_wait) begin
+      d.place_want = 1'b0;
+      if (q.cancel) begin
+        want_complete = 1'b1;
+      end else begin
+        d.comp_placed = 1'b1;
+        place         = 1'b1;
+        place_fill    = q.fill;
+        place_mem     = !q.fill && q.mem_queued;
+        place_kind    = write_kind;
+      end
     end
 
     // Response sent
@@ -641,7 +646,7 @@ module shn_trk_entry
         || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
         || ((d.da_pend || d.da_wait) && d.da_op != DA_READ_OUT)
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
-        || d.wdata_wait || d.place_want || d.dbid_ready);
+        || d.wdata_wait || d.place_want || d.old_line_want);
 
     // Retire, and allocation of the free tracker
     if (retire_o) begin
@@ -680,6 +685,7 @@ module shn_trk_entry
   assign lock_o = q.lock;
   assign lb_valid_o = q.lb_valid;
   assign lb_o = q.lb;
+  assign lb_merge_o = q.lb_valid && q.read_merge;
 
   // A pass that will need a line buffer waits for it
   assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need;

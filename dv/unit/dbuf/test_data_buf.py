@@ -59,8 +59,8 @@ class BeatModel:
 
     def write(self, cycle, be, data, poison, merge, fill=False):
         self.history.append((hex(be), merge, hex(self.valid_now)))
-        # The data-array port fills around valid bytes unless the beat is already whole
-        if fill and self.valid_now != ALL_BE:
+        # The data-array port fills around valid bytes of a buffer marked for it
+        if fill:
             merge = 1
         mask = be & ~self.valid_now if merge else be
         keep = self.valid_now & ~mask
@@ -131,6 +131,7 @@ class Bench:
         self.proto_err = 0
         self.dat_in_stalls = 0
         self.wr_apply = []
+        self.fill_lbs = 0
 
     async def start(self):
         dut = self.dut
@@ -145,6 +146,7 @@ class Bench:
                      "dat_out_ready_i"):
             getattr(dut, name).value = 0
         self.drive_trk_lb()
+        dut.lb_fill_i.value = 0
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
@@ -173,7 +175,8 @@ class Bench:
 
     def apply_write(self, wr, port=None):
         self.lb.setdefault((wr["lb"], wr["beat"]), BeatModel()).write(
-            self.cycle, wr["be"], wr["data"], wr["poison"], wr["merge"], fill=port == 0)
+            self.cycle, wr["be"], wr["data"], wr["poison"], wr["merge"],
+            fill=port == 0 and (self.fill_lbs >> wr["lb"]) & 1)
 
     async def loop(self):
         dut = self.dut
@@ -258,7 +261,9 @@ class Bench:
                         self.wr_apply.append((None, dict(lb=self.trk_lb[flit["txn_id"]],
                                                   beat=flit["data_id"], be=flit["be"],
                                                   data=flit["data"], poison=flit["poison"],
-                                                  merge=0)))
+                                                  merge=int(flit["opcode"] in (
+                                                      P["DAT_SNP_RESP_DATA"],
+                                                      P["DAT_SNP_RESP_DATA_FWDED"])))))
                 else:
                     self.dat_in_stalls += 1
             if self.rsp_cmds and int(dut.rsp_cmd_ready_o.value):
@@ -584,3 +589,45 @@ async def test_write_bandwidth(dut):
     dut._log.info("largest write backlog %d, inbound stalls %d", max_backlog, bench.dat_in_stalls)
     assert max_backlog < 16, max_backlog
     assert bench.dat_in_stalls == 0
+
+
+@cocotb.test()
+async def test_old_line_merges_under_write(dut):
+    """A data-array write to a buffer marked for filling only fills bytes not yet valid, also in a
+    whole beat; snoop data fills around write data that landed first; an unmarked buffer is
+    overwritten whole, as a victim swap needs."""
+    bench = Bench(dut)
+    await bench.start()
+    marked, snooped, plain = await bench.allocate(3)
+    bench.trk_lb[0], bench.trk_lb[1], bench.trk_lb[2] = marked, snooped, plain
+    bench.drive_trk_lb()
+    bench.fill_lbs = 1 << marked
+    dut.lb_fill_i.value = bench.fill_lbs
+    write = [random.getrandbits(256), random.getrandbits(256)]
+    old = [random.getrandbits(256), random.getrandbits(256)]
+    low = 0x0000FFFF
+    for trk in (0, 1, 2):
+        bench.dat_in += [dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=trk, data_id=0, be=low,
+                              data=write[0], poison=0),
+                         dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=trk, data_id=1, be=ALL_BE,
+                              data=write[1], poison=0)]
+    await bench.drain()
+    for lb in (marked, plain):
+        for beat in range(2):
+            bench.wr_q[0].append(dict(lb=lb, beat=beat, merge=0, be=ALL_BE, data=old[beat], poison=0))
+    for beat in range(2):
+        bench.dat_in.append(dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=1, data_id=beat, be=ALL_BE,
+                                 data=old[beat], poison=0, resp=1))
+    await bench.drain()
+    await ClockCycles(dut.clk_i, 4)
+    for key in bench.lb:
+        bench.lb[key].settle(bench.cycle)
+    mask = byte_mask(low)
+    merged = [(write[0] & mask) | (old[0] & ~mask & ((1 << 256) - 1)), write[1]]
+    for lb, expected in ((marked, merged), (snooped, merged), (plain, old)):
+        for beat in range(2):
+            assert bench.lb[(lb, beat)].data == expected[beat], (lb, beat)
+            bench.rd_q[1].append(dict(lb=lb, beat=beat))
+    await bench.drain()
+    assert bench.rd_done[1] == 6
+

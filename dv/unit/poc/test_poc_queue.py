@@ -511,26 +511,53 @@ async def hit_stream_throughput(dut):
 
 
 @cocotb.test()
-async def partial_write_hit_merges_before_dbid(dut):
-    """WriteUniquePtl hitting the SLC: the line buffer comes first, the SLC line is read into it
-    before DBIDResp, the merged line goes back into the way, and Comp follows that write. One pass."""
+async def partial_write_hit_merges_old_line(dut):
+    """WriteUniquePtl hitting the SLC: the line buffer comes first, DBIDResp goes with the deciding
+    pass, the SLC line is read in under the write data with the buffer marked for merging, the
+    merged line goes back into the way once the data is in, and Comp follows that write. With a
+    snoop out, the SLC line is read only after the answer, and not at all when it brings dirty
+    data. One pass each."""
 
     def plan(request, word):
-        return dict(slc_set=0x31, slc_way=9, slc_lock=1, slc_hit=1, fill=1)
+        fields = dict(slc_set=0x31, slc_way=9, slc_lock=1, slc_hit=1, fill=1)
+        if request.trk != 5:
+            fields.update(snp_valid=1, snp_op=P["SNP_CLEAN_INVALID"], snp_targets=1 << 4)
+        return fields
 
-    env = PocEnv(dut, plan)
+    def reply(request, cmd):
+        return dict(data_rcvd=1, data_dirty=1) if request.trk == 7 else dict()
+
+    env = PocEnv(dut, plan, snoop_reply=reply)
     await env.start()
-    request = env.add(Request(trk=5, line=LINE, opcode=P["REQ_WRITE_UNIQUE_PTL"], src_id=40))
+    merges = []
+    requests = [env.add(Request(trk=trk, line=LINE + trk, opcode=P["REQ_WRITE_UNIQUE_PTL"], src_id=40))
+                for trk in (5, 6, 7)]
+    for _ in range(400):
+        await env.step()
+        merges.append(int(dut.lb_fill_o.value))
     await env.run_until_idle()
-    assert [i["kind"] for _, i in env.events_of("pass", 5)] == [P["PASS_FIRST"]]
-    ops = [(c, i["cmd"]["op"]) for c, i in env.events_of("da", 5)]
-    assert [op for _, op in ops] == [P["DA_READ_LB"], P["DA_WRITE_LB"]]
-    rsps = [(c, i["cmd"]["kind"]) for c, i in env.events_of("rsp", 5)]
-    assert [kind for _, kind in rsps] == [P["RC_DBID"], P["RC_COMP"]]
-    assert rsps[0][0] > ops[0][0], "DBIDResp before the SLC line was in the buffer"
-    assert rsps[1][0] > ops[1][0], "Comp before the write was placed"
-    assert not env.events_of("mem", 5)
-    assert request.retired_at is not None
+    for request in requests:
+        trk = request.trk
+        assert [i["kind"] for _, i in env.events_of("pass", trk)] == [P["PASS_FIRST"]]
+        pass_cycle = env.events_of("pass", trk)[0][0]
+        rsps = [(c, i["cmd"]["kind"]) for c, i in env.events_of("rsp", trk)]
+        assert [kind for _, kind in rsps] == [P["RC_DBID"], P["RC_COMP"]]
+        assert rsps[0][0] < pass_cycle + 10, "DBIDResp held back"
+        ops = [(c, i["cmd"]["op"], i["cmd"]["lb"]) for c, i in env.events_of("da", trk)]
+        writes = [c for c, op, _ in ops if op == P["DA_WRITE_LB"]]
+        reads = [(c, lb) for c, op, lb in ops if op == P["DA_READ_LB"]]
+        assert len(writes) == 1 and rsps[1][0] > writes[0], "Comp before the write was placed"
+        if trk == 7:
+            assert not reads, "SLC line read although the snoop brought dirty data"
+        else:
+            cycle, lb = only(reads, "SLC line read")
+            assert cycle < writes[0]
+            assert any((m >> lb) & 1 for m in merges), "buffer not marked for merging"
+        if trk == 6:
+            snp_cycle, _ = only(env.events_of("snp", trk), "snoop")
+            assert reads[0][0] > snp_cycle + 3, "SLC line read before the snoop answer"
+        assert not env.events_of("mem", trk)
+        assert request.retired_at is not None
     env.check_clean()
 
 
