@@ -175,12 +175,14 @@ dirty victim is swapped out of its way by the write of the new data, so it never
 buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
 clean data into way 6 and writes the victim from the buffer to memory.
 
-A partial write that hits, or that snoops, sends DBIDResp only after the old line is in its
-buffer: the dirty snoop data, else the SLC line. The write data therefore always lands last and
-overwrites exactly its own bytes. A WriteBackPtl cannot wait like this, because CompDBIDResp goes
-out at its deciding pass. Its completing pass reads the SLC line into the buffer through the data
-array port of the line-buffer pool, which only fills bytes that are not yet valid unless the beat
-is already whole. Swaps and fills see a whole beat and overwrite it as before.
+Every write sends DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
+line can reach the line buffer in any order. The write data always overwrites its own bytes, and
+snoop data only fills bytes that are not yet valid. The SLC line of a partial write that hits is
+read in once the snoops are answered, and only if none brought dirty data, because dirty snoop
+data is the newer old line. While that read is out, the tracker marks its buffer (``lb_fill_o`` of
+the POC queue), and the line-buffer pool then lets the data-array port fill only bytes that are
+not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
+completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
 
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
 of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it

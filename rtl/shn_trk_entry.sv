@@ -740,7 +740,9 @@ module shn_trk_entry
     mem_cmd_o.trk = TRK_W'(IDX);
     mem_cmd_o.kind = q.mem_kind;
     mem_cmd_o.line = line_o;
-    mem_cmd_o.lb = q.lb;
+    // A command that moves no data through the buffer carries no buffer index, so a buffer
+    // granted while it waits does not change it
+    mem_cmd_o.lb = (q.mem_kind == MEM_READ_DMT) ? '0 : q.lb;
     mem_cmd_o.wbq_idx = q.wbq_idx;
     mem_cmd_o.return_nid = q.info.req.src_id;
     mem_cmd_o.return_txn_id = q.info.req.txn_id;
@@ -754,7 +756,7 @@ module shn_trk_entry
     da_cmd_o.op = q.da_op;
     da_cmd_o.set = q.slc_set;
     da_cmd_o.way = q.slc_way;
-    da_cmd_o.lb = q.lb;
+    da_cmd_o.lb = (q.da_op == DA_READ_OUT) ? '0 : q.lb;
     da_cmd_o.line = line_o;
     da_cmd_o.tgt_id = q.info.req.src_id;
     da_cmd_o.txn_id = q.info.req.txn_id;
@@ -770,7 +772,7 @@ module shn_trk_entry
     rsp_cmd_o.qos = q.info.req.qos;
     rsp_cmd_o.resp = q.grant;
     rsp_cmd_o.resp_err = q.rsp_err;
-    rsp_cmd_o.lb = q.lb;
+    rsp_cmd_o.lb = rsp_needs_lb ? q.lb : '0;
   end
 
   logic unused_inputs;

@@ -72,6 +72,10 @@ class Request:
                        instr=self.instr, part_id=self.part_id, exp_comp_ack=1)
         if self.kind == P["TRK_BACK_INV"]:
             cls = P["CLS_BACK_INV"]
+        elif self.kind == P["TRK_FLUSH"]:
+            cls = P["CLS_FLUSH"]
+        elif self.opcode in (P["REQ_CLEAN_UNIQUE"], P["REQ_MAKE_UNIQUE"]):
+            cls = P["CLS_DATALESS"]
         elif self.opcode == P["REQ_EVICT"]:
             cls = P["CLS_EVICT"]
         elif self.opcode in COPY_BACK_OPS:

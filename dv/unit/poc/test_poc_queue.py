@@ -2,7 +2,7 @@
 
 import cocotb
 
-from poc_env import P, PocEnv, Request, resp
+from poc_env import EV, P, PocEnv, Request, resp
 
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 LINE = 0x12_3456_789A
@@ -586,3 +586,65 @@ async def clean_invalid_comp_after_memory(dut):
     assert rsp_cycle > release_cycle, "Comp before memory completed the write"
     assert request.retired_at is not None
     env.check_clean()
+
+
+@cocotb.test()
+async def flush_tracker_writes_back_quietly(dut):
+    """A flush tracker takes a line buffer, then one pass of class CLS_FLUSH, copies the dropped
+    line into the buffer, hands it to the write-back queue and retires with no response."""
+
+    def plan(request, word):
+        return dict(slc_set=0x12, slc_way=13, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                    mem_write=1, wbq_idx=4)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    request = env.add(Request(trk=62, line=LINE, kind=P["TRK_FLUSH"]))
+    await env.run_until_idle()
+    passes = env.events_of("pass", 62)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"]]
+    assert passes[0][1]["word"]["cls"] == P["CLS_FLUSH"] and passes[0][1]["word"]["has_lb"] == 1
+    da_cycle, info = only(env.events_of("da", 62), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"] and (info["cmd"]["set"], info["cmd"]["way"]) == (0x12, 13)
+    mem_cycle, info = only(env.events_of("mem", 62), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 4 and mem_cycle > da_cycle
+    assert not env.events_of("rsp", 62) and not env.events_of("snp", 62)
+    assert request.retired_at is not None and request.retired_at < mem_cycle + 10
+    env.check_clean()
+
+
+@cocotb.test()
+async def clean_unique_dirty_slc_line(dut):
+    """CleanUnique with no other holder and a dirty SLC line: Comp UC at once, then a completing
+    pass with a line buffer that drops the line through memory, and CompAck is awaited."""
+
+    def plan(request, word):
+        if word["kind"] == P["PASS_COMPLETE"]:
+            return dict(slc_set=0x40, slc_way=1, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                        mem_write=1, wbq_idx=2)
+        return dict(slc_set=0x40, slc_way=1, slc_lock=1, slc_hit=1, slc_dirty=1,
+                    grant=resp(ST_UC), complete_pass=1)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    request = env.add(Request(trk=9, line=LINE, opcode=P["REQ_CLEAN_UNIQUE"]))
+    # The stand-ins acknowledge data only, so the requester's CompAck is sent here
+    while not env.events_of("rsp", 9):
+        await env.step()
+    for _ in range(20):
+        await env.step()
+    assert request.retired_at is None, "retired before CompAck"
+    env.inject(env.cycle_no + 1, "ev0", EV.pack(trk=9, ev=P["EV_COMP_ACK"]))
+    await env.run_until_idle()
+    passes = env.events_of("pass", 9)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+    assert passes[0][1]["word"]["has_lb"] == 0 and passes[1][1]["word"]["has_lb"] == 1
+    _, info = only(env.events_of("rsp", 9), "response command")
+    assert info["cmd"]["kind"] == P["RC_COMP"] and info["cmd"]["resp"] == resp(ST_UC)
+    _, info = only(env.events_of("da", 9), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"]
+    _, info = only(env.events_of("mem", 9), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 2
+    assert request.retired_at is not None
+    env.check_clean()
+
