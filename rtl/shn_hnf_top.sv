@@ -407,6 +407,7 @@ module shn_hnf_top
   logic           [          1:0][LINE_W-1:0] vcam_line;
   logic           [          1:0]             vcam_hit;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
+  logic           [     N_LB-1:0]             lb_fill;
 
   // POC queue commands and completions
   logic                                       snp_cmd_valid;
@@ -443,6 +444,8 @@ module shn_hnf_top
   logic                                       poc_proto_err;
   logic                                       snoop_proto_err;
   logic                                       dbuf_proto_err;
+  logic                                       ing_proto_err;
+  logic           [          3:0]             ing_proto_code;
   logic           [          3:0]             proto_code;
   logic           [      TRK_W:0]             trk_occupancy;
 
@@ -548,6 +551,8 @@ module shn_hnf_top
       .evt_retry_o   (evt[EVT_RETRY]),
       .evt_pcrd_o    (evt[EVT_PCRD_GRANT]),
       .evt_alloc_o   (evt[EVT_TRK_ALLOC]),
+      .err_valid_o   (ing_proto_err),
+      .err_code_o    (ing_proto_code),
       .busy_o        (unit_busy[U_INGRESS])
   );
 
@@ -571,6 +576,7 @@ module shn_hnf_top
       .vcam_line_i      (vcam_line),
       .vcam_hit_o       (vcam_hit),
       .trk_lb_o         (trk_lb),
+      .lb_fill_o        (lb_fill),
       .snp_cmd_valid_o  (snp_cmd_valid),
       .snp_cmd_o        (snp_cmd),
       .snp_cmd_ready_i  (snp_cmd_ready),
@@ -602,6 +608,7 @@ module shn_hnf_top
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
       .wbq_release_i    (wbq_release),
+      .wbq_release_lb_i (lb_free_idx[1]),
       .occupancy_o      (trk_occupancy),
       .proto_err_o      (poc_proto_err),
       .busy_o           (unit_busy[U_POC])
@@ -853,6 +860,7 @@ module shn_hnf_top
       .rd_ready_o     (lb_rd_ready),
       .rd_data_o      (lb_rd_data),
       .trk_lb_i       (trk_lb),
+      .lb_fill_i      (lb_fill),
       .rsp_in_valid_i (rsp_in_valid),
       .rsp_in_flit_i  (rsp_in_flit),
       .rsp_in_ready_o (rsp_in_ready),
@@ -991,8 +999,9 @@ module shn_hnf_top
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
   assign evt[EVT_CYCLES] = 1'b1;
   assign evt[N_EVT-1:EVT_PIPE_COMPLETE+1] = '0;
-  // Protocol error codes of the specification: 2 unexpected by its tracker, 3 no live tracker,
-  // 5 a flit without a credit
+  // Protocol error codes of the specification: 1 illegal opcode, 2 unexpected by its tracker,
+  // 3 no live tracker, 4 a cluster-only request from an I/O requester, 5 a flit without a credit.
+  // A dropped request also pulses the POC queue's error, so the ingress code wins over 2.
   always_comb begin
     proto_code = 4'd0;
     if (dbuf_proto_err) begin
@@ -1001,12 +1010,16 @@ module shn_hnf_top
     if (poc_proto_err || snoop_proto_err) begin
       proto_code = 4'd2;
     end
+    if (ing_proto_err) begin
+      proto_code = ing_proto_code;
+    end
     if (|rx_overflow) begin
       proto_code = 4'd5;
     end
   end
 
-  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | (|rx_overflow);
+  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | ing_proto_err
+                                  | (|rx_overflow);
   assign err_rec[ERRK_PROTOCOL] = '{addr: '0, info: {4'd0, proto_code}};
 
   shn_cfg_regs u_cfg (
