@@ -1484,9 +1484,7 @@ line, which is then written into the SLC line if hit (dirty set, RRIP unchanged)
 as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
 whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
 The response is sent once the new line is in the SLC or its memory write is queued, so an
-unmapped address shows as NDERR in it (see Errors). If the old line had to be read from memory and
-that read returned DERR or NDERR, the atomic is not carried out. Nothing is written, and the
-response carries NDERR as for an illegal atomic below.
+unmapped address shows as NDERR in it (see Errors).
 
 .. list-table:: Atomic operands
    :header-rows: 1
@@ -1513,20 +1511,21 @@ bytes 0x30 to 0x3F of the line with the write data at bytes 0x30 to 0x3F, and th
 the write data at bytes 0x20 to 0x2F. Values are little-endian. The write data beats carry every
 operand byte at its own line offset and the byte enables of those bytes. A size or alignment
 outside the table, or an ``atomic_op`` of 8 or more, is a protocol error (code 6). The node still
-takes the data, changes nothing and answers with ``resp_err`` NDERR (CompData with zero data).
-Because the check needs only the request, the deciding pass of such an atomic sends DBIDResp and
-nothing else: no snoop is sent, and the SF, the SLC, memory and the monitors keep their state.
-AtomicStore then gets Comp with NDERR, and the others CompData with zero data and NDERR on both
-beats, followed by CompAck as usual.
+sends DBIDResp and takes the data, but it sends no snoop and changes no SF entry, SLC line, memory
+line or monitor. AtomicStore gets Comp and the others get CompData with zero data, each with
+``resp_err`` NDERR.
 
-Poison is kept per 64-bit word. A word that the atomic writes is poisoned in the new line if any
-word the atomic reads is poisoned. It reads the old bytes at ``addr`` (except for AtomicSwap) and
-the write data it uses, which for AtomicCompare is the whole *n*-byte window of compare and swap
-data. A written word that keeps some of its old bytes also keeps its old poison, and a word that is
-not written keeps its poison as it was, so a failed compare changes no poison bit. The old line in
-CompData carries its own poison bits with ``resp_err`` OK. For example, an 8-byte AtomicLoad ADD at
-offset 0x08 whose write data has word 1 poisoned leaves word 1 of the new line poisoned and the
-other words as they were.
+The memory read for the old line may be sent before the operand data arrives, once the deciding
+pass has found an SLC miss. Its data is then used only if no snoop returns data.
+
+Poison follows the words. The new line keeps the old line's poison bits and also poisons every
+64-bit word that holds an operand byte whose write data word was poisoned. The data bytes of a
+poisoned word are not defined. CompData carries the old line with its poison bits, and a
+double-bit error found in the SLC on the way sets ``resp_err`` DERR on its beat as for a read.
+When the memory read of the old line returns DERR or NDERR, the atomic is not performed and
+nothing is written. CompData then carries the memory data and ``resp_err`` of each beat (zero
+data on an NDERR beat), and Comp of an AtomicStore carries the first error. The memory-error
+record is made as for any read.
 
 Exclusive monitors
 ------------------
@@ -1534,9 +1533,8 @@ Exclusive monitors
 Each cluster has one exclusive monitor that holds at most one line. An exclusive ReadShared or
 ReadClean sets R's monitor to the line and replaces what it held. An exclusive CleanUnique passes
 only when R is present and its monitor holds the line. The tables above say which requests clear
-monitors. Where a table says "all but R's cleared" and R is an I/O requester, every monitor on the
-line is cleared, because R has none. The ``excl`` bit of any other opcode, and of any request from
-an I/O requester, is ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
+monitors. The ``excl`` bit of any other opcode, and of any request from an I/O requester, is
+ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
 
 Back-invalidation
 -----------------

@@ -56,8 +56,8 @@ module shn_atomic_alu
     word_mask_t        mem_poison;
     // Bytes written on success, from byte 0
     logic [15:0]       value_bytes;
-    // Any word the operation reads is poisoned
-    logic              in_poison;
+    // Words of the operand whose write data is poisoned
+    word_mask_t        operand_poison;
   } carry_t;
 
   // Stage 1: legality, byte masks, alignment
@@ -68,7 +68,6 @@ module shn_atomic_alu
   logic   [    32:0] window_ones;
   logic   [BE_W-1:0] target_bytes;
   logic   [BE_W-1:0] operand_bytes;
-  logic   [BE_W-1:0] old_bytes;
   logic   [     4:0] swap_offset;
   carry_t            s0;
 
@@ -90,9 +89,8 @@ module shn_atomic_alu
     swap_offset = in_offset_i ^ width_bytes[4:0];
     target_bytes = BE_W'(width_ones << in_offset_i);
 
-    // A compare reads the whole n-byte window, compare half and swap half
+    // A compare's operand is the whole n-byte window, compare half and swap half
     operand_bytes = compare ? BE_W'(window_ones << (in_offset_i & ~width_bytes[4:0])) : target_bytes;
-    old_bytes = (in_opcode_i == REQ_ATOMIC_SWAP) ? '0 : target_bytes;
 
     s0 = '0;
     s0.compare = compare;
@@ -105,8 +103,7 @@ module shn_atomic_alu
     s0.mem = in_mem_i;
     s0.mem_poison = in_mem_poison_i;
     s0.value_bytes = width_ones[15:0];
-    s0.in_poison = ((in_mem_poison_i & words_of(old_bytes)) != '0) ||
-        ((in_opnd_poison_i & words_of(operand_bytes)) != '0);
+    s0.operand_poison = legal ? (in_opnd_poison_i & words_of(operand_bytes)) : '0;
   end
 
   logic               s1_valid_q;
@@ -268,25 +265,15 @@ module shn_atomic_alu
   end
 
   // Stage 4: the new value back into the beat, with its poison
-  logic       [DATA_W-1:0] placed_val;
-  logic       [  BE_W-1:0] placed_be;
-  logic       [DATA_W-1:0] placed_mask;
-  word_mask_t              written;
-  word_mask_t              whole;
-  word_mask_t              new_poison;
+  logic [DATA_W-1:0] placed_val;
+  logic [  BE_W-1:0] placed_be;
+  logic [DATA_W-1:0] placed_mask;
 
   always_comb begin
     placed_val = DATA_W'(s3_new_val_q) << (8 * s3_q.offset);
     placed_be  = BE_W'(s3_new_bytes_q) << s3_q.offset;
     for (int unsigned i = 0; i < BE_W; i++) begin
       placed_mask[i*8+:8] = {8{placed_be[i]}};
-    end
-    for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
-      written[w] = (placed_be[w*8+:8] != '0);
-      whole[w] = (placed_be[w*8+:8] == '1);
-      // A word keeps its old poison where old bytes remain in it
-      new_poison[w] = written[w] ? (s3_q.in_poison || (s3_q.mem_poison[w] && !whole[w]))
-                                 : s3_q.mem_poison[w];
     end
   end
 
@@ -301,7 +288,8 @@ module shn_atomic_alu
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
       out_data_o   <= (s3_q.mem & ~placed_mask) | (placed_val & placed_mask);
-      out_poison_o <= new_poison;
+      // Poison stays, and poisoned operand words poison the line whatever the outcome
+      out_poison_o <= s3_q.mem_poison | s3_q.operand_poison;
       out_be_o     <= placed_be;
       out_legal_o  <= s3_q.legal;
     end

@@ -98,7 +98,7 @@ async def run_vectors(dut, vectors):
             assert int(dut.out_legal_o.value) == int(legal), done
             if legal:
                 expect_poison = ref.poison(done["opcode"], done["size"], done["offset"],
-                                           done["mem_poison"], done["opnd_poison"], expect_be)
+                                           done["mem_poison"], done["opnd_poison"])
             else:
                 expect_poison = done["mem_poison"]
             assert int(dut.out_poison_o.value) == expect_poison, done

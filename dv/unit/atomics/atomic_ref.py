@@ -67,30 +67,13 @@ def words(byte_mask):
     return sum(1 << w for w in range(4) if (byte_mask >> (8 * w)) & 0xFF)
 
 
-def poison(opcode, size, offset, mem_poison, opnd_poison, written):
-    """Poison of the new beat.
-
-    A written word is poisoned if any word the atomic reads is poisoned (the old bytes at the
-    address, except for AtomicSwap, and the write data it uses: for AtomicCompare the whole window
-    of compare and swap data), or if it was poisoned and keeps some of its old bytes. Words not
-    written keep their poison.
-    """
+def poison(opcode, size, offset, mem_poison, opnd_poison):
+    """Poison of the new beat: the old poison bits, and every word that holds an operand byte whose
+    write data word is poisoned (for AtomicCompare the whole window of compare and swap data),
+    whether or not the compare matched."""
     if opcode == COMPARE:
         half = (1 << size) // 2
-        target = ((1 << half) - 1) << offset
         window = ((1 << (2 * half)) - 1) << (offset & ~half)
     else:
-        target = ((1 << (1 << size)) - 1) << offset
-        window = target
-    old_read = 0 if opcode == SWAP else target
-    tainted = bool(mem_poison & words(old_read)) or bool(opnd_poison & words(window))
-    result = 0
-    for w in range(4):
-        written_bytes = (written >> (8 * w)) & 0xFF
-        old = (mem_poison >> w) & 1
-        if written_bytes:
-            bit = tainted or (old and written_bytes != 0xFF)
-        else:
-            bit = old
-        result |= int(bit) << w
-    return result
+        window = ((1 << (1 << size)) - 1) << offset
+    return mem_poison | (opnd_poison & words(window))

@@ -126,8 +126,7 @@ async def test_atomics_on_line_buffers(dut):
             bench.lb[operand_lb] = list(operand)
         new_data, written = ref.apply(opcode, aop, size, offset & 31, old_line[beat][0],
                                       operand[beat][0])
-        new_poison = ref.poison(opcode, size, offset & 31, old_line[beat][1], operand[beat][1],
-                                written)
+        new_poison = ref.poison(opcode, size, offset & 31, old_line[beat][1], operand[beat][1])
         bench.cmds.append(dict(trk=trk % 64, opcode=opcode, aop=aop, size=size, offset=offset,
                                line_lb=line_lb, operand_lb=operand_lb))
         count = len(bench.dones)
@@ -190,9 +189,7 @@ async def test_poisoned_operands(dut):
         bench.lb[operand_lb][beat] = (data, 0 if trk % 2 else 1 << random.randrange(4))
         old_line = list(bench.lb[line_lb])
         operand = list(bench.lb[operand_lb])
-        _, written = ref.apply(opcode, aop, size, offset & 31, old_line[beat][0], operand[beat][0])
-        expect = ref.poison(opcode, size, offset & 31, old_line[beat][1], operand[beat][1],
-                            written)
+        expect = ref.poison(opcode, size, offset & 31, old_line[beat][1], operand[beat][1])
         bench.cmds.append(dict(trk=trk % 64, opcode=opcode, aop=aop, size=size, offset=offset,
                                line_lb=line_lb, operand_lb=operand_lb))
         count = len(bench.dones)
