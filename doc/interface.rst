@@ -174,7 +174,7 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``qreqn_i``
      - in
      - 1
-     - Q-channel quiescence request, active low.
+     - Q-channel quiescence request, active low. Asynchronous to ``clk_i``.
    * - ``qacceptn_o``
      - out
      - 1
@@ -1673,7 +1673,8 @@ Every write to memory goes through the write-back queue (16 entries): SLC victim
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
 is taken by the deciding or completing pass that decides the write, before the data has left the
 data array or line buffer, and it is freed when memory answers Comp. Write data beats follow their
-request on ``mem_dat_out`` with ``txn_id`` = 64 + entry.
+request on ``mem_dat_out`` with ``txn_id`` = 64 + entry. Both beats of a WriteNoSnpFull have every
+byte enable set, and the beats of a WriteNoSnpPtl carry the byte enables of the written bytes.
 
 Ordering
 --------
@@ -1853,15 +1854,21 @@ in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration
 The link buffers, credit counters, power controller and scrub timer run on the free-running
 clock.
 
-**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber takes one step every
-``SCRUB_INTERVAL`` cycles (0 acts as 1), walking the SLC sets in order and wrapping. A step reads
-and rewrites every valid, unlocked way of its set in the powered-up groups, corrects single-bit
-errors and poisons double-bit ones, with records as above. Flush and scrub passes yield to
+**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber starts a step once ``SCRUB_INTERVAL``
+cycles (0 acts as 1) have passed since the previous step ended, counting only cycles in which the
+node is not stopped. The steps walk the SLC sets in order and wrap. A step reads and rewrites every
+valid, unlocked way of its set in the groups that are ON and open or closing (a group that is OFF
+or powering up is skipped), corrects single-bit errors and poisons double-bit ones, with records
+as above. A step counts as activity, so the clock enables fall between steps as after any other
+work. Flush and scrub passes yield to
 tracker passes, except that one that has waited ``FLUSH_RATE`` cycles takes the next slot. A value
 of 0 turns this guarantee off.
 
 **Q-channel.** The node follows the usual four-phase handshake, and it starts in the run state
-with ``qacceptn_o`` high.
+with ``qacceptn_o`` high. ``qreqn_i`` may change at any time, because it passes through a
+two-stage synchronizer. The node sees a change at the second rising edge of ``clk_i`` after it and
+answers at the next edge, so ``qacceptn_o`` or ``qdeny_o`` changes two or three cycles after
+``qreqn_i``. Both come straight from registers.
 
 1. The controller lowers ``qreqn_i``.
 2. The node denies (raises ``qdeny_o``) if any deny condition holds in the cycle it sees the

@@ -280,8 +280,9 @@ module shn_hnf_top
   logic                      dat_out_ready;
   logic                      mem_req_valid;
   shn_req_flit_t             mem_req_flit;
-  logic                      mem_req_ready;
+  logic                      mem_req_pend;
   logic          [N_MEM-1:0] mem_crd_avail;
+  logic          [N_MEM-1:0] mem_crd_take;
   logic                      mem_wdat_valid;
   shn_dat_flit_t             mem_wdat_flit;
   logic                      mem_wdat_ready;
@@ -350,9 +351,10 @@ module shn_hnf_top
   ) u_mem_req_tx (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .take_i     (mem_crd_take),
+      .pend_i     (mem_req_pend),
       .in_valid_i (mem_req_valid),
       .in_flit_i  (mem_req_flit),
-      .in_ready_o (mem_req_ready),
       .crd_avail_o(mem_crd_avail),
       .idle_o     (tx_idle[3]),
       .txact_o    (mem_req_txact_o),
@@ -514,6 +516,8 @@ module shn_hnf_top
   // Power
   logic                                       wbq_empty;
   logic                                       scrub_active;
+  logic                                       scrub_busy;
+  logic                                       scrub_due;
   logic                                       flush_active;
   logic           [          1:0]             bw_evt_valid;
   logic           [          1:0][PART_W-1:0] bw_evt_part;
@@ -713,7 +717,6 @@ module shn_hnf_top
   shn_slc_data u_data (
       .clk_i            (unit_clk[U_DATA]),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
       .node_id_i        (node_id_i),
       .grp_pwr_i        (ram_pwr[RG_DATA0+:N_WAYGRP]),
       .cmd_valid_i      (da_cmd_valid),
@@ -736,6 +739,8 @@ module shn_hnf_top
       .scrub_ready_i    (scrub_ready),
       .scrub_res_valid_i(scrub_res_valid),
       .scrub_res_ways_i (scrub_res_ways),
+      .scrub_due_i      (scrub_due),
+      .scrub_busy_o     (scrub_busy),
       .scrub_active_o   (scrub_active),
       .grp_pending_o    (da_grp_pending),
       .ce_valid_o       (err_valid[ERRK_ECC_CE]),
@@ -792,8 +797,9 @@ module shn_hnf_top
       .wbq_grp_pending_o(wbq_grp_pending),
       .req_valid_o      (mem_req_valid),
       .req_flit_o       (mem_req_flit),
-      .req_ready_i      (mem_req_ready),
+      .req_pend_o       (mem_req_pend),
       .crd_avail_i      (mem_crd_avail),
+      .crd_take_o       (mem_crd_take),
       .wdat_valid_o     (mem_wdat_valid),
       .wdat_flit_o      (mem_wdat_flit),
       .wdat_ready_i     (mem_wdat_ready),
@@ -960,7 +966,9 @@ module shn_hnf_top
       .wbq_empty_i       (wbq_empty),
       .wbq_grp_pending_i (wbq_grp_pending),
       .da_grp_pending_i  (da_grp_pending),
+      .scrub_busy_i      (scrub_busy),
       .scrub_active_i    (scrub_active),
+      .scrub_due_o       (scrub_due),
       .qreqn_i           (qreqn_i),
       .qacceptn_o        (qacceptn_o),
       .qdeny_o           (qdeny_o),
