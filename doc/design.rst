@@ -162,7 +162,8 @@ Budgets
    * - Streaming hit reads keep DAT out 85% busy
      - two data-array engines and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
-     - hold of at most 15 cycles after a unit's last activity
+     - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
+       for the enable register
 
 The throughput figure assumes the mix of the acceptance test: 50% reads, 30% evictions, 10%
 upgrades and 10% I/O writes, with 80% of reads hitting. At 0.9 requests a cycle that needs about
@@ -172,10 +173,35 @@ line buffers have one RAM per beat.
 Power
 -----
 
-Every unit runs on its own gated clock. Its enable is its busy signal or any valid input, held for
-``CTRL.CG_HOLD`` idle cycles. The link ends and the power controller stay on the free-running
-clock, so credits and flits are never lost and the Q-channel can answer while
-everything else is gated. Way groups are flushed through the pipeline before they go down, which
+Every unit runs on its own gated clock. The link ends and the power controller stay on the
+free-running clock, so credits and flits are never lost and the Q-channel can answer while
+everything else is gated.
+
+Each enable comes straight from a flop in the power controller, because the wake sources are
+spread over the whole node and a path from all of them into the gate's latch does not close at
+400 MHz. So the enable for a cycle has to be known one cycle earlier. We open a unit's clock in
+the next cycle when any of these holds in this one:
+
+* the unit is busy, has a valid input, or was active within the last ``CTRL.CG_HOLD`` cycles;
+* a unit that feeds it (``UNIT_FEEDS`` in ``shn_hnf_top``) is in that state, because a unit can
+  only raise a new valid after a clock edge of its own;
+* an early wake-up says work arrives next cycle: ``flitv`` on an inbound channel (the flit is in
+  the receive buffer one cycle later), ``psel_i`` (the APB setup cycle comes before the access),
+  the start of a flush walk, and the scrub timer one cycle before its due flag.
+
+For example, a read request that arrives with ``req_flitv_i`` in cycle 0 opens ingress and the
+units it feeds for cycle 1, when the request leaves the buffer, so the hit latency is the same as
+with a combinational enable. The tag pipeline passes a lookup to the snoop filter in its first
+stage, so the snoop filter also counts the pipeline's own sources as its feeders. The
+configuration unit is fed by every unit (events and error records), but it feeds no one in this
+sense, since an event counter on ``EVT_CYCLES`` keeps it busy for good.
+
+A receive buffer hands a flit to its unit only in a cycle in which the unit's clock runs (the
+valid and ready are both ANDed with the enable). A flit that lands while its unit sleeps, for
+example one that a sender pushes into a stopped node, waits one cycle and is not lost. A flit
+beyond its credits raises an error with no warning a cycle ahead, so it is held in a flag until
+the configuration unit runs and records it. Every enable is low within ``CG_HOLD`` + 2 cycles of
+the last activity of the unit and its feeders, well inside 32. Way groups are flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.
 
 The scrub interval timer sits in the power controller, on the free-running clock, and the step

@@ -1826,9 +1826,11 @@ in-flight flits, and must not expect answers to requests sent before. Memory kee
 Power
 -----
 
-**Clock enables.** Each unit has its own clock gate. Its enable is high while the unit is busy or
-has a valid input and stays high for ``CTRL.CG_HOLD`` more cycles (0 to 15). Every enable is low
-within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
+**Clock enables.** Each unit has its own clock gate, whose enable comes from a register. The
+enable is high in every cycle in which the unit is busy or has a valid input, it may open one
+cycle early or while a unit that feeds it is working, and it stays high for ``CTRL.CG_HOLD`` more
+cycles (0 to 15). The configuration unit's clock may stay off in the setup cycle of an APB
+transfer, which needs no clock edge. Every enable is low within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
 in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration unit's clock on.
 The link buffers, credit counters, power controller and scrub timer run on the free-running
 clock.

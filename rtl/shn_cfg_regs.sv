@@ -600,8 +600,19 @@ module shn_cfg_regs
   `SHN_ASSERT(a_cfg_penable_after_psel, penable_i |-> psel_i, clk_i, rst_ni)
   `SHN_ASSERT(a_cfg_setup_then_access, psel_i && !penable_i && ready_q |=> psel_i && penable_i,
               clk_i, rst_ni)
-  `SHN_ASSERT(a_cfg_stable_in_access,
-              psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i), clk_i, rst_ni)
+  // The clock may be off in a setup cycle, so the access is compared with it only when it ran
+  logic setup_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_seen_q <= 1'b0;
+    end else begin
+      setup_seen_q <= psel_i && !penable_i;
+    end
+  end
+
+  `SHN_ASSERT(a_cfg_stable_in_access, psel_i && penable_i && setup_seen_q |-> $stable(paddr_i)
+                                      && $stable(pwrite_i), clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_cfg_part_wr_while_reading, part_wr_valid_o && !pwrite_i, clk_i, rst_ni)
   `SHN_ASSERT(a_cfg_granule_range, mem_map_q[0].granule_log2 <= GRANULE_MAX, clk_i, rst_ni)
   `SHN_ASSERT_KNOWN(a_cfg_pready_known, pready_o, clk_i, rst_ni)

@@ -268,6 +268,30 @@ module shn_hnf_top
       .err_overflow_o(rx_overflow[4])
   );
 
+  // A receive buffer hands a flit only to a unit whose clock runs in that cycle. The enables are
+  // registered, so a flit that lands while its unit sleeps waits one cycle instead of being lost.
+  logic req_valid_run;
+  logic req_ready_run;
+  logic rsp_in_valid_run;
+  logic rsp_in_ready_run;
+  logic dat_in_valid_run;
+  logic dat_in_ready_run;
+  logic mem_rsp_valid_run;
+  logic mem_rsp_ready_run;
+  logic mem_dat_valid_run;
+  logic mem_dat_ready_run;
+
+  assign req_valid_run     = req_valid && cg_en[U_INGRESS];
+  assign req_ready         = req_ready_run && cg_en[U_INGRESS];
+  assign rsp_in_valid_run  = rsp_in_valid && cg_en[U_DBUF];
+  assign rsp_in_ready      = rsp_in_ready_run && cg_en[U_DBUF];
+  assign dat_in_valid_run  = dat_in_valid && cg_en[U_DBUF];
+  assign dat_in_ready      = dat_in_ready_run && cg_en[U_DBUF];
+  assign mem_rsp_valid_run = mem_rsp_valid && cg_en[U_MEM];
+  assign mem_rsp_ready     = mem_rsp_ready_run && cg_en[U_MEM];
+  assign mem_dat_valid_run = mem_dat_valid && cg_en[U_MEM];
+  assign mem_dat_ready     = mem_dat_ready_run && cg_en[U_MEM];
+
   // Outbound credit counters
   logic                      rsp_out_valid;
   shn_rsp_flit_t             rsp_out_flit;
@@ -530,9 +554,9 @@ module shn_hnf_top
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .node_id_i     (node_id_i),
-      .req_valid_i   (req_valid),
+      .req_valid_i   (req_valid_run),
       .req_flit_i    (req_flit),
-      .req_ready_o   (req_ready),
+      .req_ready_o   (req_ready_run),
       .trk_free_i    (trk_free),
       .alloc_valid_o (alloc_valid),
       .alloc_trk_o   (alloc_trk),
@@ -799,12 +823,12 @@ module shn_hnf_top
       .wdat_valid_o     (mem_wdat_valid),
       .wdat_flit_o      (mem_wdat_flit),
       .wdat_ready_i     (mem_wdat_ready),
-      .rsp_valid_i      (mem_rsp_valid),
+      .rsp_valid_i      (mem_rsp_valid_run),
       .rsp_flit_i       (mem_rsp_flit),
-      .rsp_ready_o      (mem_rsp_ready),
-      .dat_valid_i      (mem_dat_valid),
+      .rsp_ready_o      (mem_rsp_ready_run),
+      .dat_valid_i      (mem_dat_valid_run),
       .dat_flit_i       (mem_dat_flit),
-      .dat_ready_o      (mem_dat_ready),
+      .dat_ready_o      (mem_dat_ready_run),
       .lb_wr_valid_o    (lb_wr_valid[1]),
       .lb_wr_o          (lb_wr[1]),
       .lb_wr_ready_i    (lb_wr_ready[1]),
@@ -849,12 +873,12 @@ module shn_hnf_top
       .rd_ready_o     (lb_rd_ready),
       .rd_data_o      (lb_rd_data),
       .trk_lb_i       (trk_lb),
-      .rsp_in_valid_i (rsp_in_valid),
+      .rsp_in_valid_i (rsp_in_valid_run),
       .rsp_in_flit_i  (rsp_in_flit),
-      .rsp_in_ready_o (rsp_in_ready),
-      .dat_in_valid_i (dat_in_valid),
+      .rsp_in_ready_o (rsp_in_ready_run),
+      .dat_in_valid_i (dat_in_valid_run),
       .dat_in_flit_i  (dat_in_flit),
-      .dat_in_ready_o (dat_in_ready),
+      .dat_in_ready_o (dat_in_ready_run),
       .rsp_cmd_valid_i(rsp_cmd_valid),
       .rsp_cmd_i      (rsp_cmd),
       .rsp_cmd_ready_o(rsp_cmd_ready),
@@ -928,7 +952,7 @@ module shn_hnf_top
       .busy_o        (unit_busy[U_PART])
   );
 
-  // Unit wake-ups: any valid input opens the unit's clock in the same cycle
+  // Unit wake-ups: a valid input or event that the unit must take in this cycle
   assign unit_wake[U_INGRESS] = req_valid | bi_req_valid;
   assign unit_wake[U_POC] = alloc_valid | res_valid | snp_done_valid | mem_done_valid
                           | da_done_valid | (|trk_ev_valid) | atom_done_valid | wbq_release;
@@ -944,13 +968,78 @@ module shn_hnf_top
   assign unit_wake[U_PART] = part_wr_valid | part_inc_valid | part_dec_valid | (|bw_evt_valid);
   assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT]);
 
+  // A flit beyond its credits is seen on the free-running clock, with no warning a cycle ahead, so
+  // it is held until the configuration unit runs and can record it
+  logic overflow_q;
+  logic overflow_report;
+
+  assign overflow_report = overflow_q && cg_en[U_CFG];
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= 1'b0;
+    end else begin
+      overflow_q <= (overflow_q && !cg_en[U_CFG]) || (rx_overflow != '0);
+    end
+  end
+
+  // Early wake-ups, one cycle ahead: a flit landing in a receive buffer, and an APB setup cycle,
+  // whose access may write the partition table or record nothing but needs the clock
+  logic [N_UNIT-1:0] unit_early;
+  logic              flit_arriving;
+
+  assign flit_arriving = req_flitv_i | rsp_in_flitv_i | dat_in_flitv_i | mem_rsp_in_flitv_i
+                       | mem_dat_in_flitv_i;
+
+  always_comb begin
+    unit_early = '0;
+    unit_early[U_INGRESS] = req_flitv_i;
+    unit_early[U_DBUF] = rsp_in_flitv_i | dat_in_flitv_i;
+    unit_early[U_MEM] = mem_rsp_in_flitv_i | mem_dat_in_flitv_i;
+    unit_early[U_PART] = psel_i;
+    unit_early[U_CFG] = psel_i | flit_arriving | overflow_q;
+  end
+
+  // Which units drive valids or events into which, from the connections above. The
+  // configuration unit is no source here: its outputs are levels, and its one pulse (a partition
+  // write) follows an APB setup cycle that wakes the partition unit early.
+  function automatic logic [N_UNIT-1:0] unit_bit(input int unsigned unit);
+    return N_UNIT'(1) << unit;
+  endfunction
+
+  function automatic logic [N_UNIT-1:0][N_UNIT-1:0] feeds_table();
+    logic [N_UNIT-1:0][N_UNIT-1:0] feeds;
+    feeds = '0;
+    feeds[U_INGRESS] = unit_bit(U_POC) | unit_bit(U_PIPE) | unit_bit(U_DBUF);
+    feeds[U_POC] = unit_bit(U_INGRESS) | unit_bit(U_PIPE) | unit_bit(U_DATA) | unit_bit(U_SNOOP) |
+        unit_bit(U_MEM) | unit_bit(U_DBUF) | unit_bit(U_ATOM);
+    feeds[U_PIPE] = unit_bit(U_INGRESS) | unit_bit(U_POC) | unit_bit(U_SF) | unit_bit(U_DATA) |
+        unit_bit(U_MEM) | unit_bit(U_ATOM) | unit_bit(U_PART);
+    // The pipeline's first stage hands its client's pass to the SF lookup in the same cycle
+    feeds[U_SF] = unit_bit(U_PIPE) | feeds[U_PIPE];
+    feeds[U_DATA] = unit_bit(U_POC) | unit_bit(U_PIPE) | unit_bit(U_DBUF);
+    feeds[U_SNOOP] = unit_bit(U_POC) | unit_bit(U_DBUF);
+    feeds[U_MEM] = unit_bit(U_POC) | unit_bit(U_PIPE) | unit_bit(U_DBUF) | unit_bit(U_PART);
+    feeds[U_DBUF] = unit_bit(U_INGRESS) | unit_bit(U_POC) | unit_bit(U_DATA) | unit_bit(U_MEM) |
+        unit_bit(U_ATOM);
+    feeds[U_ATOM] = unit_bit(U_POC) | unit_bit(U_PIPE) | unit_bit(U_DBUF);
+    feeds[U_PART] = unit_bit(U_PIPE) | unit_bit(U_MEM);
+    feeds[U_CFG] = ~unit_bit(U_CFG);
+    return feeds;
+  endfunction
+
+  localparam logic [N_UNIT-1:0][N_UNIT-1:0] UNIT_FEEDS = feeds_table();
+
   // Power controller, on the free-running clock
-  shn_power_ctrl u_pwr (
+  shn_power_ctrl #(
+      .UNIT_FEEDS(UNIT_FEEDS)
+  ) u_pwr (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
       .unit_busy_i       (unit_busy),
       .unit_wake_i       (unit_wake),
+      .unit_early_i      (unit_early),
       .cg_en_o           (cg_en),
       .init_done_i       (init_done),
       .trk_free_i        (trk_free),
@@ -996,12 +1085,12 @@ module shn_hnf_top
     if (poc_proto_err || snoop_proto_err) begin
       proto_code = 4'd2;
     end
-    if (|rx_overflow) begin
+    if (overflow_report) begin
       proto_code = 4'd5;
     end
   end
 
-  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | (|rx_overflow);
+  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | overflow_report;
   assign err_rec[ERRK_PROTOCOL] = '{addr: '0, info: {4'd0, proto_code}};
 
   shn_cfg_regs u_cfg (
@@ -1038,5 +1127,10 @@ module shn_hnf_top
   );
 
   `SHN_ASSERT(a_top_no_credit_in_reset, !init_done |-> !req_lcrdv_o, clk_i, rst_n)
+  // The configuration unit runs in every cycle that brings it an access, an error or an event
+  `SHN_ASSERT(
+      a_top_cfg_clocked,
+      (psel_i && penable_i) || (err_valid != '0) || (evt[EVT_CYCLES-1:EVT_SLC_HIT] != '0) |-> cg_en[U_CFG],
+      clk_i, rst_n)
 
 endmodule

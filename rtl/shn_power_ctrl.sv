@@ -1,12 +1,15 @@
-// Power controller, on the free-running clock. It keeps each unit's clock
-// enable open while the unit is busy or has a valid input, and for cg_hold
-// cycles after. It accepts a Q-channel request only when the whole node is
-// quiet, then stops every unit clock but the configuration port's and puts the
-// RAMs in retention. It also takes way groups down (close, wait for locks,
-// flush every set, drain, OFF) and back up when software asks.
+// Power controller, on the free-running clock. Each unit's clock enable is a register that opens
+// one cycle ahead of the unit's work: when the unit or a unit feeding it is active, or a wake
+// source says work arrives next cycle, and it stays open cg_hold cycles after. A Q-channel request
+// is accepted only when the whole node is quiet, and then every unit clock but the configuration
+// port's stops and the RAMs retain. Way groups are taken down (close, wait for locks, flush every
+// set, drain, OFF) and back up when software asks.
 module shn_power_ctrl
   import shn_pkg::*;
-(
+#(
+    // Bit [u][p] is set where unit p drives a valid or an event into unit u
+    parameter logic [N_UNIT-1:0][N_UNIT-1:0] UNIT_FEEDS = '0
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     // Only the power fields of the configuration are used here
@@ -16,6 +19,7 @@ module shn_power_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [   N_UNIT-1:0] unit_busy_i,
     input  logic          [   N_UNIT-1:0] unit_wake_i,
+    input  logic          [   N_UNIT-1:0] unit_early_i,
     output logic          [   N_UNIT-1:0] cg_en_o,
     input  logic                          init_done_i,
     input  logic          [    N_TRK-1:0] trk_free_i,
@@ -107,24 +111,6 @@ module shn_power_ctrl
     end
   end
 
-  // Every unit clock runs through reset and the cycle after it, so each unit
-  // sees its reset on a running clock even if the reset never had an edge
-  logic reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_q <= 1'b1;
-    end else begin
-      reset_q <= 1'b0;
-    end
-  end
-
-  // The configuration port keeps its clock while stopped, so APB works then
-  always_comb begin
-    for (int unsigned u = 0; u < N_UNIT; u++) begin
-      cg_en_o[u] = reset_q || ((!stopped || (u == U_CFG)) && (unit_active[u] || (hold_q[u] != '0)));
-    end
-  end
 
   // Way groups held by trackers, registered for timing
   logic [N_WAYGRP-1:0] grp_locked;
@@ -383,6 +369,12 @@ module shn_power_ctrl
 
   assign scrub_due_o = scrub_due_q && !stop_asked && !stopped;
 
+  // The data array's clock opens in the cycle the due flag rises
+  logic scrub_due_early;
+
+  assign scrub_due_early = cfg_i.scrub_en && !scrub_busy_i && !stopped && !stop_asked
+                         && !scrub_due_q && (scrub_timer_q >= scrub_last);
+
   // Q-channel: a request is accepted only when nothing in the node is moving
   logic quiet;
 
@@ -415,6 +407,42 @@ module shn_power_ctrl
   assign qdeny_o = (q_state_q == Q_DENIED);
   assign qactive_o = init_done_i && ((rx_pending_i != '0) || (trk_free_i != '1));
 
+  // Registered clock enables
+  logic              stop_next;
+  logic [N_UNIT-1:0] unit_own;
+  logic [N_UNIT-1:0] unit_early;
+  logic [N_UNIT-1:0] unit_need;
+  logic [N_UNIT-1:0] cg_en_q;
+
+  assign stop_next = (stop_asked && init_done_i && quiet) || (stopped && !qreqn);
+
+  always_comb begin
+    unit_own = unit_active;
+    unit_early = unit_early_i;
+    unit_early[U_PIPE] = unit_early[U_PIPE] | walk_start;
+    unit_early[U_DATA] = unit_early[U_DATA] | scrub_due_early;
+    for (int unsigned u = 0; u < N_UNIT; u++) begin
+      unit_own[u] = unit_own[u] || (hold_q[u] != '0);
+    end
+    for (int unsigned u = 0; u < N_UNIT; u++) begin
+      unit_need[u] = unit_own[u] || unit_early[u] || ((UNIT_FEEDS[u] & (unit_own | unit_early)) != '0);
+    end
+  end
+
+  // Every enable resets open, so each unit sees its reset on a running clock, and the
+  // configuration port keeps its clock while stopped, so APB works then
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cg_en_q <= '1;
+    end else begin
+      for (int unsigned u = 0; u < N_UNIT; u++) begin
+        cg_en_q[u] <= unit_need[u] && (!stop_next || (u == U_CFG));
+      end
+    end
+  end
+
+  assign cg_en_o = cg_en_q;
+
   // Q-channel protocol, both sides
   `SHN_ASSERT_NEVER(a_q_accept_and_deny, !qacceptn_o && qdeny_o, clk_i, rst_ni)
   `SHN_ASSERT(a_q_accept_on_req, $fell(qacceptn_o) |-> $past(!qreqn && quiet), clk_i, rst_ni)
@@ -432,9 +460,15 @@ module shn_power_ctrl
 
   // Enables: open with work, closed within the hold after it
   for (genvar u = 0; u < N_UNIT; u++) begin : g_cg_inv
-    `SHN_ASSERT(a_cg_open, !stopped && (unit_busy_i[u] || unit_wake_i[u]) |-> cg_en_o[u], clk_i,
-                rst_ni)
-    `SHN_ASSERT(a_cg_idle_32, !unit_active[u] [* 32] |-> !cg_en_o[u], clk_i, rst_ni)
+    // The configuration port is left out: its APB setup cycle needs no clock edge
+    if (u != U_CFG) begin : g_open
+      `SHN_ASSERT(a_cg_open, !stopped && (unit_busy_i[u] || unit_wake_i[u]) |-> cg_en_o[u], clk_i,
+                  rst_ni)
+    end
+    `SHN_ASSERT(a_cg_idle_32,
+                (((UNIT_FEEDS[u] | (N_UNIT'(1) << u)) & (unit_active | unit_early)) == '0) [* 32]
+                |-> !cg_en_o[u],
+                clk_i, rst_ni)
   end
 
   // Flush client handshake and ordering

@@ -34,7 +34,12 @@ class Bench:
         self.pwr_up_delay = 20
         self.busy = 0
         self.wake = 0
+        self.early = 0
         self.pulses = []
+        self.held_busy = 0
+        self.held_wake = 0
+        self.last_need = (1 << N_UNIT) - 1
+        self.last_flush_active = 0
         self.init_done = 1
         self.trk_free = ALL_TRK
         self.locks = {}
@@ -93,13 +98,20 @@ class Bench:
     def drive(self):
         dut = self.dut
         dut.cfg_i.value = self.cfg()
-        busy = self.busy
-        wake = self.wake
+        # Busy and wake set by a test take effect a cycle later, announced by the early wake-up in
+        # between, as the units and link buffers of the node announce them
+        busy = self.held_busy
+        wake = self.held_wake
+        early = self.early | self.busy | self.wake
+        self.held_busy = self.busy
+        self.held_wake = self.wake
         # A scrub step keeps the data array busy, and it is in flight after its first cycle
         scrubbing = self.scrub_left > 0
         if scrubbing:
             busy |= 1 << P["U_DATA"]
         for due, unit, kind in list(self.pulses):
+            if due == self.cycle + 1:
+                early |= 1 << unit
             if due == self.cycle:
                 if kind == "busy":
                     busy |= 1 << unit
@@ -107,8 +119,10 @@ class Bench:
                     wake |= 1 << unit
         self.now_busy = busy
         self.now_wake = wake
+        self.now_early = early
         dut.unit_busy_i.value = busy
         dut.unit_wake_i.value = wake
+        dut.unit_early_i.value = early
         dut.init_done_i.value = self.init_done
         dut.trk_free_i.value = self.trk_free
         dut.trk_lock_i.value = self.lock_word()
@@ -126,12 +140,20 @@ class Bench:
     def now_active(self):
         return self.now_busy | self.now_wake | (self.now_due << P["U_DATA"])
 
-    def expected_enable(self, unit):
-        """Open in the cycle reset ends, then busy or woken now, or within cg_hold cycles of that."""
-        if self.cycle <= 1 or self.now_active() >> unit & 1:
+    def own(self, unit):
+        """Busy or woken now, or within cg_hold cycles of that."""
+        if self.now_active() >> unit & 1:
             return 1
         last = self.last_active[unit]
         return int(last is not None and self.cycle - last <= self.cg_hold)
+
+    def expected_enable(self, unit, flush_active):
+        """Open in the cycle reset ends, then what the unit needed one cycle earlier."""
+        if self.cycle <= 1:
+            return 1
+        # The start of a flush walk wakes the pipeline a cycle ahead of its first pass
+        walk_start = flush_active and not self.last_flush_active
+        return (self.last_need >> unit & 1) | int(walk_start and unit == P["U_PIPE"])
 
     async def loop(self):
         dut = self.dut
@@ -165,14 +187,25 @@ class Bench:
             elif self.now_due and enables >> P["U_DATA"] & 1:
                 self.scrub_left = self.scrub_step_len
                 self.scrub_steps.append(self.cycle + 1)
+            flush_active = int(dut.flush_active_o.value)
+            # The timer's own one-cycle warning; the scrub tests check the step timing it gives
+            due_early = int(dut.scrub_due_early.value)
+            need = 0
             for unit in range(N_UNIT):
                 # The configuration unit keeps its clock while stopped, for APB
-                expect = 0 if stopped and unit != P["U_CFG"] and self.cycle > 1 else self.expected_enable(unit)
+                if stopped and unit != P["U_CFG"] and self.cycle > 1:
+                    expect = 0
+                else:
+                    expect = self.expected_enable(unit, flush_active)
                 if (enables >> unit & 1) != expect:
                     self.errors.append(f"cycle {self.cycle}: cg_en_o[{unit}] = {enables >> unit & 1}, "
                                        f"expected {expect}")
                 if self.now_active() >> unit & 1:
                     self.last_active[unit] = self.cycle
+                need |= (self.own(unit) | (self.now_early >> unit & 1)) << unit
+            need |= due_early << P["U_DATA"]
+            self.last_need = need
+            self.last_flush_active = flush_active
             if int(dut.flush_valid_o.value) and ready:
                 set_index = int(dut.flush_set_o.value)
                 group = int(dut.flush_grp_o.value)
@@ -251,7 +284,7 @@ async def clock_enables(dut):
         for _ in range(200):
             for unit in range(N_UNIT):
                 if random.random() < 0.05:
-                    bench.pulses.append((bench.cycle + 1, unit, random.choice(("busy", "wake"))))
+                    bench.pulses.append((bench.cycle + 2, unit, random.choice(("busy", "wake"))))
             await bench.cycles(1)
         # A long busy stretch on one unit, then silence everywhere
         bench.busy = 1 << P["U_POC"]
@@ -762,3 +795,4 @@ async def q_request_at_any_phase(dut):
     bench.qreqn_by_hand = False
     await bench.cycles(IDLE_LIMIT)
     bench.finish()
+
