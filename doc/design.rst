@@ -201,7 +201,11 @@ valid and ready are both ANDed with the enable). A flit that lands while its uni
 example one that a sender pushes into a stopped node, waits one cycle and is not lost. A flit
 beyond its credits raises an error with no warning a cycle ahead, so it is held in a flag until
 the configuration unit runs and records it. Every enable is low within ``CG_HOLD`` + 2 cycles of
-the last activity of the unit and its feeders, well inside 32. Way groups are flushed through the pipeline before they go down, which
+the last activity of the unit and its feeders, well inside 32.
+
+The clock gate wrapper builds the gate from a latch that is open while the clock is low and an
+AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
+the layout may not touch could not be resized for the load of a unit's clock tree. Way groups are flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.
 
 The scrub interval timer sits in the power controller, on the free-running clock, and the step

@@ -7,11 +7,28 @@ module shn_clk_gate (
 );
 
 `ifdef SHN_ASAP7_CELLS
-  ICGx1_ASAP7_75t_R u_icg (
-      .CLK (clk_i),
-      .ENA (en_i),
-      .SE  (test_en_i),
-      .GCLK(clk_o)
+  // The ASAP7 platform lists every ICG cell as don't-use, so the layout could never resize one.
+  // We build the gate from a latch that is open while the clock is low and an AND, which the
+  // layout may size like any other cell.
+  logic en_any;
+  logic en_latch;
+
+  OR2x2_ASAP7_75t_R u_or (
+      .A(en_i),
+      .B(test_en_i),
+      .Y(en_any)
+  );
+
+  DLLx1_ASAP7_75t_R u_latch (
+      .CLK(clk_i),
+      .D  (en_any),
+      .Q  (en_latch)
+  );
+
+  AND2x2_ASAP7_75t_R u_and (
+      .A(clk_i),
+      .B(en_latch),
+      .Y(clk_o)
   );
 `else
   logic en_latch;
