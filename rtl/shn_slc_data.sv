@@ -945,6 +945,11 @@ module shn_slc_data
         clk_i, rst_ni)
   end
 
+  // A fill or swap is only ever sent to a group whose RAMs are ON
+  `SHN_ASSERT(a_fill_group_on,
+              cmd_valid_i && (cmd_i.op inside {DA_WRITE_LB, DA_SWAP_LB}) |-> (grp_of(cmd_i.way
+              ) & ~grp_on) == '0, clk_i, rst_ni)
+
   for (genvar w = 0; w < SLC_WAYS; w++) begin : g_pwr_chk
     `SHN_ASSERT_NEVER(a_access_powered, way_req[w] && grp_pwr_i[w/WAYS_PER_GRP] != PWR_ON, clk_i,
                       rst_ni)
