@@ -273,6 +273,47 @@ async def q_handshake(bench, limit=50):
 
 
 @cocotb.test()
+async def assertions_wait_for_reset(dut):
+    """Run first: before the first reset the checks are off, even against inputs that break them; after it they are on."""
+    random.seed(32)
+    dut.rst_ni.value = 1
+    dut.cfg_i.value = 0
+    dut.unit_busy_i.value = 0
+    dut.unit_wake_i.value = 0
+    dut.unit_early_i.value = 0
+    dut.init_done_i.value = 1
+    dut.trk_free_i.value = ALL_TRK
+    dut.trk_lock_i.value = 0
+    dut.rx_empty_i.value = 0x1F
+    dut.rx_pending_i.value = 0
+    dut.tx_idle_i.value = 0x1F
+    dut.wbq_empty_i.value = 1
+    dut.wbq_grp_pending_i.value = 0
+    dut.da_grp_pending_i.value = 0
+    dut.scrub_busy_i.value = 0
+    dut.scrub_active_i.value = 0
+    dut.qreqn_i.value = 1
+    dut.flush_ready_i.value = 0
+    dut.flush_done_whole_i.value = 1
+    # A flush result with no pass outstanding breaks a_flush_result_unasked in every cycle
+    dut.flush_done_valid_i.value = 1
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    await ClockCycles(dut.clk_i, 10)
+    await ReadOnly()
+    assert int(dut.a_flush_result_unasked_armed.value) == 0
+    await FallingEdge(dut.clk_i)
+    dut.flush_done_valid_i.value = 0
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 5)
+    await ReadOnly()
+    assert int(dut.a_flush_result_unasked_armed.value) == 1
+    assert int(dut.g_cg_inv[P["U_POC"]].a_cg_idle_32_armed.value) == 1
+
+
+@cocotb.test()
 async def clock_enables(dut):
     """Enables follow busy and wake, hold for cg_hold cycles, and every one is low within 32 idle cycles."""
     random.seed(21)
