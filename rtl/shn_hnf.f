@@ -25,6 +25,7 @@ rtl/shn_ram_sp.sv
 rtl/shn_req_ingress.sv
 rtl/shn_retry_table.sv
 rtl/shn_rr_arb.sv
+rtl/shn_rr_arb_yield.sv
 rtl/shn_rrip_victim.sv
 rtl/shn_rsp_arb.sv
 rtl/shn_rst_sync.sv

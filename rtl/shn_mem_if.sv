@@ -133,17 +133,32 @@ module shn_mem_if
   assign cmd_take    = cmd_valid_q;
   assign cmd_write   = (cmd_q.kind == MEM_WRITE) || (cmd_q.kind == MEM_WRITE_PTL);
 
-  // Address map of a read's line, or of a write's line in its queue entry
+  // Address maps of a read's line and of a write's line in its queue entry, side by side so that
+  // the entry's read does not lead into the compares of the read map
   logic [LINE_W-1:0] wbq_write_line;
+  logic              read_mapped;
+  logic [ MEM_W-1:0] read_node;
+  logic              write_mapped;
+  logic [ MEM_W-1:0] write_node;
   logic              cmd_mapped;
   logic [ MEM_W-1:0] cmd_node;
 
-  shn_mem_map u_cmd_map (
+  shn_mem_map u_read_map (
       .map_i   (cfg_i.mem_map),
-      .line_i  (cmd_write ? wbq_write_line : cmd_q.line),
-      .mapped_o(cmd_mapped),
-      .node_o  (cmd_node)
+      .line_i  (cmd_q.line),
+      .mapped_o(read_mapped),
+      .node_o  (read_node)
   );
+
+  shn_mem_map u_write_map (
+      .map_i   (cfg_i.mem_map),
+      .line_i  (wbq_write_line),
+      .mapped_o(write_mapped),
+      .node_o  (write_node)
+  );
+
+  assign cmd_mapped = cmd_write ? write_mapped : read_mapped;
+  assign cmd_node   = cmd_write ? write_node : read_node;
 
   // Write-back queue
   logic                                  wbq_write_ok;
@@ -264,8 +279,6 @@ module shn_mem_if
   logic             wr_any;
   logic             pick_write;
   logic             write_turn_q;
-  logic [N_TRK-1:0] rd_req;
-  logic [N_WBQ-1:0] wr_req;
   logic [N_TRK-1:0] rd_gnt;
   logic [N_WBQ-1:0] wr_gnt;
   logic [TRK_W-1:0] rd_idx;
@@ -278,8 +291,6 @@ module shn_mem_if
   assign wr_any_under = (wr_under != '0);
   assign rd_any = rd_any_under || (rd_over != '0);
   assign wr_any = wr_any_under || (wr_over != '0);
-  assign rd_req = rd_any_under ? rd_under : rd_over;
-  assign wr_req = wr_any_under ? wr_under : wr_over;
 
   // Reads and writes take turns, but a class with in-limit requests goes before one without
   always_comb begin
@@ -297,24 +308,26 @@ module shn_mem_if
   assign send_read = send && !pick_write;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  shn_rr_arb #(
+  shn_rr_arb_yield #(
       .N(N_TRK)
   ) u_rd_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (rd_req),
+      .req_i      (rd_under),
+      .yield_i    (rd_over),
       .advance_i  (send_read),
       .gnt_o      (rd_gnt),
       .gnt_idx_o  (rd_idx),
       .gnt_valid_o()
   );
 
-  shn_rr_arb #(
+  shn_rr_arb_yield #(
       .N(N_WBQ)
   ) u_wr_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (wr_req),
+      .req_i      (wr_under),
+      .yield_i    (wr_over),
       .advance_i  (send_write),
       .gnt_o      (wr_gnt),
       .gnt_idx_o  (wr_idx),
@@ -322,23 +335,23 @@ module shn_mem_if
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The pick spends its node's credit in the same cycle
-  logic [MEM_W-1:0] pick_node;
+  // The pick spends its node's credit in the same cycle. Both classes' nodes are decoded beside
+  // the search, so only the choice of class follows it.
+  logic [N_MEM-1:0] take_read;
+  logic [N_MEM-1:0] take_write;
 
   always_comb begin
-    pick_node = '0;
-    if (pick_write) begin
-      for (int unsigned e = 0; e < N_WBQ; e++) begin
-        pick_node |= wr_gnt[e] ? wbq_node[e] : '0;
-      end
-    end else begin
-      for (int unsigned t = 0; t < N_TRK; t++) begin
-        pick_node |= rd_gnt[t] ? rd_slot_q[t].node : '0;
-      end
+    take_read  = '0;
+    take_write = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      take_read |= rd_gnt[t] ? (N_MEM'(1) << rd_slot_q[t].node) : '0;
+    end
+    for (int unsigned e = 0; e < N_WBQ; e++) begin
+      take_write |= wr_gnt[e] ? (N_MEM'(1) << wbq_node[e]) : '0;
     end
   end
 
-  assign crd_take_o = send ? (N_MEM'(1) << pick_node) : '0;
+  assign crd_take_o = !send ? '0 : pick_write ? take_write : take_read;
   assign wbq_sent = send_write;
   assign wbq_sent_idx = wr_idx;
 
@@ -721,7 +734,8 @@ module shn_mem_if
                                         crd_take_o}, clk_i, rst_ni)
 
   // Credits: a pick spends a credit its node has, and its flit follows two cycles later
-  `SHN_ASSERT(a_mem_pick_credit, send |-> crd_avail_i[pick_node], clk_i, rst_ni)
+  `SHN_ASSERT(a_mem_pick_credit, send |-> $onehot(crd_take_o)
+                                 && ((crd_take_o & ~crd_avail_i) == '0), clk_i, rst_ni)
   `SHN_ASSERT(a_mem_pick_flit, send |=> ##1 req_valid_o, clk_i, rst_ni)
 
   // A tracker has one memory command at a time, and a write names a held entry

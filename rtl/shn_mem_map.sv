@@ -24,31 +24,34 @@ module shn_mem_map
     end
   end
 
-  // Winning region and its interleave
-  logic [MEM_W-1:0] first_node;
-  logic [1:0] count_log2;
-  logic [2:0] granule;
-  logic [MEM_W-1:0] select;
-  logic [MEM_W-1:0] mask;
+  // Every region's node is formed beside the compares, and the first hit only selects one
+  logic [N_MEM_REGION-1:0][MEM_W-1:0] region_node;
+  logic [N_MEM_REGION-1:0]            first_hit;
 
   always_comb begin
-    first_node = '0;
-    count_log2 = '0;
-    granule = '0;
-    for (int r = N_MEM_REGION - 1; r >= 0; r--) begin
-      if (hit[r]) begin
-        first_node = map_i[r].first_node;
-        count_log2 = map_i[r].node_cnt_log2;
-        granule = map_i[r].granule_log2;
-      end
+    for (int unsigned r = 0; r < N_MEM_REGION; r++) begin
+      logic [2:0] granule;
+      logic [MEM_W-1:0] select;
+      logic [MEM_W-1:0] mask;
+      // Node bits start at PA bit 8 + granule, that is line bit 2 + granule
+      granule = (map_i[r].granule_log2 > 3'(MAX_GRANULE)) ? 3'(MAX_GRANULE) : map_i[r].granule_log2;
+      select = MEM_W'(line_i >> (2 + granule));
+      mask = MEM_W'((1 << map_i[r].node_cnt_log2) - 1);
+      region_node[r] = map_i[r].first_node + (select & mask);
     end
   end
 
-  // Node bits start at PA bit 8 + granule, that is line bit 2 + granule
-  assign select = MEM_W'(line_i >> (2 + ((granule > 3'(MAX_GRANULE)) ? 3'(MAX_GRANULE) : granule)));
-  assign mask = MEM_W'((1 << count_log2) - 1);
+  always_comb begin
+    logic earlier;
+    earlier = 1'b0;
+    node_o  = '0;
+    for (int unsigned r = 0; r < N_MEM_REGION; r++) begin
+      first_hit[r] = hit[r] && !earlier;
+      earlier |= hit[r];
+      node_o |= first_hit[r] ? region_node[r] : '0;
+    end
+  end
 
   assign mapped_o = (hit != '0);
-  assign node_o = first_node + (select & mask);
 
 endmodule

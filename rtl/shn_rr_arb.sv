@@ -14,7 +14,7 @@ module shn_rr_arb #(
 
   `include "shn_assert.svh"
 
-  // Bits at or below each position, ORed. The doubling steps keep this log2(N) gates deep,
+  // Bits at or reached each position, ORed. The doubling steps keep this log2(N) gates deep,
   // where the usual x & (~x + 1) becomes an N-bit carry chain at 64 requesters.
   function automatic logic [N-1:0] prefix_or(logic [N-1:0] bits);
     logic [N-1:0] result;
@@ -27,15 +27,17 @@ module shn_rr_arb #(
 
   logic [N-1:0] mask_q;
   logic [N-1:0] masked_req;
-  logic [N-1:0] pick_masked;
-  logic [N-1:0] pick_any;
+  logic [N-1:0] reached_masked;
+  logic [N-1:0] reached_any;
+  logic [N-1:0] reached;
 
   assign masked_req = req_i & mask_q;
+  assign reached_masked = prefix_or(masked_req);
+  assign reached_any = prefix_or(req_i);
 
   // Lowest set bit, first among requesters at or above the pointer
-  assign pick_masked = masked_req & ~(prefix_or(masked_req) << 1);
-  assign pick_any = req_i & ~(prefix_or(req_i) << 1);
-  assign gnt_o = (masked_req != '0) ? pick_masked : pick_any;
+  assign reached = (masked_req != '0) ? reached_masked : reached_any;
+  assign gnt_o = ((masked_req != '0) ? masked_req : req_i) & ~(reached << 1);
   assign gnt_valid_o = (req_i != '0);
 
   always_comb begin
@@ -45,12 +47,13 @@ module shn_rr_arb #(
     end
   end
 
-  // Requesters above the winner keep priority next time
+  // Requesters above the winner keep priority next time. The prefix of the set the winner came
+  // from has its first bit at the winner, so it gives the new mask without a second prefix.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (advance_i && gnt_valid_o) begin
-      mask_q <= prefix_or(gnt_o) << 1;
+      mask_q <= reached << 1;
     end
   end
 
