@@ -24,6 +24,12 @@ mkdir -p "$RESULTS_DIR" "$REPORTS_DIR" "$LOG_DIR"
 gatesyn --run-record "$REPORTS_DIR/synth.run.json" --orfs -o "$out/netlist.v" 2>&1 |
   tee "$LOG_DIR/synth.log"
 
+# Every failing endpoint of the netlist at the slow corner, and their sums by unit
+gatesyn "$root/tools/timing_units.tcl" "$out/netlist.v" > "$REPORTS_DIR/synth_endpoints.txt" 2>&1 ||
+  { tail -20 "$REPORTS_DIR/synth_endpoints.txt"; exit 1; }
+"$root/tools/timing_units.py" "$REPORTS_DIR/synth_endpoints.txt" > "$REPORTS_DIR/synth_units.txt"
+head -40 "$REPORTS_DIR/synth_units.txt"
+
 # Reference of the same sources and settings, for the equivalence check
 gatesyn --orfs -ref "$out/ref.v" > "$LOG_DIR/ref.log" 2>&1 || { cat "$LOG_DIR/ref.log"; exit 1; }
-echo "netlist: $out/netlist.v, reference: $out/ref.v, reports: $REPORTS_DIR"
+echo "netlist: $out/netlist.v, reference: $out/ref.v, reports: $REPORTS_DIR (synth_units.txt by unit)"
