@@ -77,7 +77,7 @@ Units
        data routing to the trackers.
    * - Atomics
      - ``shn_atomics``
-     - The far-atomic ALU (two stages) and the 32 exclusive monitors.
+     - The far-atomic ALU (four stages, at most one 32-bit carry chain in each) and the 32 exclusive monitors.
    * - Partitioning
      - ``shn_partition``
      - Way masks, capacity limits, occupancy and bandwidth limits of the 64 partitions.
@@ -107,6 +107,18 @@ at the programmed minimum rate.
 
 The pass never reads data. A hit sends one read command for the hit way to the data array, and a
 miss sends none, so a hit reads exactly one data way and a miss reads none.
+
+A flush pass works on one way group of one set. It drops one clean, unlocked way of the group in
+place, and it hands the lowest dirty, unlocked way to a flush tracker, which it asks for on the
+same allocation port that back-invalidations use. The flush tracker then takes an ordinary pass
+that moves the line to memory through the write-back queue. Before asking, the pass searches the
+dirty line in the hazard CAM, so a line that already has a tracker (an earlier flush tracker, for
+example) is not asked for twice. A pass that leaves anything of the group valid or locked reports
+the set as not flushed whole, and the walk comes back to it. A set with two clean lines and one
+dirty line in the group therefore takes three passes: the first drops a clean line and asks for
+the flush tracker, the second drops the other clean line, and a later one finds the group empty.
+Only one pass is in P3 at a time, so a back-invalidation and a flush request never meet on the
+port.
 
 Victims and locks
 -----------------
@@ -230,3 +242,20 @@ Every unit runs on its own gated clock. Its enable is its busy signal or any val
 clock, so credits and flits are never lost and the Q-channel can answer while
 everything else is gated. Way groups are flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.
+
+The scrub interval timer sits in the power controller, on the free-running clock, and the step
+machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
+raises a due flag, which opens the data array's clock. The scrubber then asks the pipeline for
+its set, gets back the valid ways that are neither locked nor in a group that is OFF or waking,
+and reads and rewrites them in the line-buffer engine as one operation. Between steps the
+scrubber is idle and every unit clock falls as usual, which is why the timer cannot live behind
+a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
+is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in
+the cycle the node accepts. A step in flight makes the node deny.
+
+The system power controller sits in another clock domain, so ``qreqn_i`` goes through
+``shn_sync`` (two flops) before the Q-channel state machine looks at it. Every decision uses the
+synchronized copy, which adds two cycles to each answer. ``qactive_o`` stays combinational from
+the flit-pending inputs, because it is how a stopped node gets the controller to raise its
+request again, and a flit that comes anyway lands in a receive buffer on the free-running
+clock.
