@@ -1,9 +1,13 @@
-"""Reset alone in mid-traffic, and an APB access and a request in the first cycle each is allowed."""
+"""Resets in mid-traffic, while stopped and during a register write, and what the first cycle after reset allows."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
+from hnf_accept import ram_states, reset_node
 from hnf_common import expect, finish, read, start
+from hnf_flits import BE_ALL, DAT, DAT_OP, P, REQ, REQ_OP, RSP, RSP_OP
+
+OUTBOUND = ("rsp_out", "snp_out", "dat_out", "mem_req", "mem_dat_out")
 
 
 @cocotb.test()
@@ -83,4 +87,129 @@ async def request_in_first_allowed_cycle(dut):
     expect(txn.sent_cycle == credit_cycle + 1, f"request taken at edge {txn.sent_cycle}, first credit at {credit_cycle}")
     await env.wait_done([txn])
     expect(txn.data_origin == "memory 0", f"after reset every address maps to memory node 0 ({txn.data_origin})")
+    await finish(env)
+
+
+# First cycle after reset, on every inbound channel
+def first_cycle_flit(env, name):
+    node = env.node_id
+    if name == "req":
+        return REQ.pack(tgt_id=node, src_id=1, txn_id=7, opcode=REQ_OP["ReadShared"], size=6, addr=0xB000,
+                        allow_retry=1, exp_comp_ack=1)
+    if name == "rsp_in":
+        return RSP.pack(tgt_id=node, src_id=1, txn_id=3, opcode=RSP_OP["CompAck"])
+    if name == "dat_in":
+        return DAT.pack(tgt_id=node, src_id=1, txn_id=3, opcode=DAT_OP["CopyBackWrData"], be=BE_ALL)
+    if name == "mem_rsp_in":
+        return RSP.pack(tgt_id=node, src_id=0, txn_id=0x40, opcode=RSP_OP["Comp"])
+    return DAT.pack(tgt_id=node, src_id=0, txn_id=3, home_nid=node, opcode=DAT_OP["CompData"], be=BE_ALL)
+
+
+@cocotb.test()
+async def flit_in_first_cycle_after_reset(dut):
+    """A flit sent in the first cycle after reset is dropped and recorded with code 5, on every
+    inbound channel; sender-active rises at the edge that ends that cycle."""
+    env = await start(dut)
+    regs = env.regs
+    kind = regs.SHN_ERR_PROTOCOL
+    for link in env.inbound:
+        await reset_node(env)
+        env.in_reset = True
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        low = [name for name in OUTBOUND if int(getattr(dut, f"{name}_txact_o").value) != 0]
+        expect(not low, f"sender-active {low} already high in the first cycle after reset")
+        expect(int(link.lnkup.value) == 0, f"{link.name}_lnkup_o high in the first cycle after reset")
+        await Timer(100, unit="ps")
+        link.flitpend.value = 1
+        link.flitv.value = 1
+        link.flit.value = first_cycle_flit(env, link.name)
+        await RisingEdge(dut.clk_i)
+        link.flitv.value = 0
+        link.flitpend.value = 0
+        await ReadOnly()
+        high = [name for name in OUTBOUND if int(getattr(dut, f"{name}_txact_o").value) != 1]
+        expect(not high, f"sender-active {high} still low after the first cycle after reset")
+        await RisingEdge(dut.clk_i)
+        env.in_reset = False
+        await env.wait_link_up()
+        env.model.record_error(kind, 0, 5)
+        await env.wait_cycles(8)
+
+        status = await env.apb.read(regs.SHN_ERR_STATUS(kind))
+        info = await env.apb.read(regs.SHN_ERR_INFO(kind))
+        count = await env.apb.read(regs.SHN_ERR_COUNT(kind))
+        want = env.model.records[kind]
+        expect(status & regs.SHN_ERR_STATUS_VALID and info & 0xF == want["info"] and count == want["count"],
+               f"{link.name} flit in the first cycle after reset: protocol record status {status:#x} info "
+               f"{info:#x} count {count}, expected code {want['info']} count {want['count']}")
+    await env.configure()
+    await read(env, 2, "ReadShared", 0xB000)
+    await finish(env)
+
+
+@cocotb.test()
+async def reset_while_stopped(dut):
+    """A reset while the node is stopped: in reset qacceptn_o is high, and the node comes out
+    running, with its RAM groups on."""
+    env = await start(dut)
+    await read(env, 1, "ReadShared", 0xC000)
+    await env.drain()
+    answer = await env.qch.request_stop()
+    expect(answer == "accept", f"an idle node answered {answer}")
+    dut.rst_ni.value = 0
+    await env.wait_cycles(2)
+    await ReadOnly()
+    expect(int(dut.qacceptn_o.value) == 1 and int(dut.qdeny_o.value) == 0 and int(dut.qactive_o.value) == 0,
+           "Q-channel outputs in reset")
+    await RisingEdge(dut.clk_i)
+    dut.qreqn_i.value = 1
+    await reset_node(env)
+    await env.wait_link_up()
+    expect(all(state == P["PWR_ON"] for state in ram_states(dut)), f"RAM states {ram_states(dut)} after reset")
+    expect(int(dut.qacceptn_o.value) == 1, "qacceptn_o low after reset")
+    await env.configure()
+    await read(env, 2, "ReadShared", 0xC000)
+    await read(env, 3, "ReadShared", 0xC040)
+    await finish(env)
+
+
+@cocotb.test()
+async def reset_during_register_write(dut):
+    """A reset in the access cycle of a register write: the register keeps its reset value, and a
+    read in the first cycle after reset returns it."""
+    env = await start(dut)
+    regs = env.regs
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 1
+    dut.paddr_i.value = regs.SHN_SCRUB_INTERVAL
+    dut.pwdata_i.value = 0x0123
+    dut.pstrb_i.value = 0xF
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await Timer(1000, unit="ps")
+    dut.rst_ni.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    await reset_node(env)
+    env.in_reset = True
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 1
+    dut.pwrite_i.value = 0
+    dut.paddr_i.value = regs.SHN_SCRUB_INTERVAL
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    ready, data = dut.pready_o.value, dut.prdata_o.value
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    env.in_reset = False
+    expect(ready.is_resolvable and int(ready) == 1, "no pready in the first access cycle after reset")
+    expect(data.is_resolvable and int(data) == 0x1000, f"SCRUB_INTERVAL reads {data} after a reset that cut "
+           f"its write, expected the reset value 0x1000")
+    await env.wait_link_up()
+    await env.configure()
+    await read(env, 4, "ReadShared", 0xD000)
     await finish(env)
