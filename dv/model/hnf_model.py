@@ -22,6 +22,7 @@ N_CLUSTER = 32
 N_TRK = 64
 N_RSV_TRK = 4
 LINE_BYTES = 64
+LINE_ENABLES = (1 << LINE_BYTES) - 1
 WORDS = 8
 
 
@@ -192,6 +193,7 @@ class HomeModel:
         self.on_mem_write = None
         self.occupancy = collections.Counter()
         self.fill_seq = collections.Counter()
+        self.write_enables = LINE_ENABLES
         self._undo_memory = None
 
     def snapshot(self):
@@ -225,16 +227,26 @@ class HomeModel:
     def mem_read(self, line):
         return self.memory.get(line, (memory_init(line, self.seed), 0))
 
-    def mem_write(self, line, data, poison=0):
+    def mem_write(self, line, data, poison=0, byte_enables=LINE_ENABLES):
+        """A write through the write-back queue; a partial one merges into what memory holds."""
         if self.cfg.mem_node(line << 6) is None:
             self.record_error(ERRK_UNMAPPED, line << 6, None)
-            return
+            return False
         if self._undo_memory is not None and line not in self._undo_memory:
             self._undo_memory[line] = self.memory.get(line)
+        if byte_enables != LINE_ENABLES:
+            old, old_poison = self.mem_read(line)
+            for byte in range(LINE_BYTES):
+                if (byte_enables >> byte) & 1:
+                    mask = 0xFF << (8 * byte)
+                    old = (old & ~mask) | (data & mask)
+            data, poison = old, old_poison
         self.memory[line] = (data, poison)
         self.events["MEM_WRITE"] += 1
+        self.write_enables = byte_enables
         if self.on_mem_write:
             self.on_mem_write(line, data, poison)
+        return True
 
     # Errors
     def record_error(self, kind, addr, info=None):
@@ -455,7 +467,8 @@ class HomeModel:
         way = observed_victim if observed_victim is not None else next(iter(choices))
         self.slc.sets[slc_set] = choices[way][1]
         if way is None:
-            if dirty:
+            # A copy-back's deciding pass only places the line; its data comes later
+            if dirty and data is not None:
                 self.mem_write(request.line, data, poison)
                 plan.mem_writes.append(request.line)
             plan.fill = ("memory" if dirty else "dropped", slc_set, None, None)

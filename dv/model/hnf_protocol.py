@@ -2,8 +2,8 @@
 atomics and stashing writes, as the protocol tables give them."""
 
 from hnf_arrays import lock_subsets
-from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, N_CLUSTER, REQ_CODES,
-                       ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation)
+from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, LINE_ENABLES, N_CLUSTER,
+                       REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation)
 
 COPY_BACKS = ("WriteBackFull", "WriteBackPtl", "WriteCleanFull", "WriteEvictFull")
 WRITES = ("WriteUniqueFull", "WriteUniquePtl", "WriteNoSnpFull", "WriteNoSnpPtl")
@@ -24,6 +24,15 @@ def merge(old, new, byte_enables):
         if (byte_enables >> byte) & 1:
             mask = 0xFF << (8 * byte)
             out = (out & ~mask) | (new & mask)
+    return out
+
+
+def merge_poison(old, new, byte_enables):
+    """Poison of a merged line: a 64-bit word with any byte written takes the written word's bit."""
+    out = old
+    for word in range(8):
+        if (byte_enables >> (8 * word)) & 0xFF:
+            out = (out & ~(1 << word)) | (new & (1 << word))
     return out
 
 
@@ -101,7 +110,7 @@ class ProtocolModel(HomeModel):
         if op in ("CleanUnique", "MakeUnique", "Evict"):
             return self.decide_dataless(request, sf_locked)
         if op in COPY_BACKS:
-            return self._plan(request, "CompDBIDResp", ST_I)
+            return self.decide_copy_back(request, slc_locked)
         if op in WRITES or op in STASHES:
             return self.decide_write(request)
         if op in CMOS:
@@ -167,6 +176,14 @@ class ProtocolModel(HomeModel):
         self.sf.touch(sf_set, sf_way)
         plan.sf_way = sf_way
 
+    def _sf_touch(self, plan, line):
+        """A deciding pass that finds the line in the SF and leaves the entry as it is."""
+        sf_set, sf_way = self.sf.lookup(line)
+        plan.sf_set = sf_set
+        if sf_way is not None:
+            plan.sf_way = sf_way
+            self.sf.touch(sf_set, sf_way)
+
     def _snoop(self, plan, op, targets, forward=False):
         plan.snoop_op = op
         plan.snoop_targets = list(targets)
@@ -216,6 +233,8 @@ class ProtocolModel(HomeModel):
                 owner = entry.presence.bit_length() - 1
                 if owner == request.src:
                     owner = None
+        if op == "ReadOnce":
+            self._sf_touch(plan, request.line)
         if owner is not None:
             self._snoop(plan, "SnpOnce", [owner])
             plan.source = "snoop_data"
@@ -306,17 +325,20 @@ class ProtocolModel(HomeModel):
         _, _, entry, requester_bit, others, _ = self._sf(request)
         present = bool(entry and entry.presence & requester_bit)
         plan = self._plan(request, "Comp", ST_I)
+        plan.slc_set, plan.slc_way = self.slc.lookup(line)
+        plan.slc_hit = plan.slc_way is not None
+        self._slc_hit_event(plan, False)
         if op == "Evict":
             if present:
                 self._sf_write(plan, request, entry.presence & ~requester_bit, 0, allocate=False)
+            else:
+                self._sf_touch(plan, line)
             plan.done = True
             return plan
         if op == "CleanUnique":
-            if not present:
-                plan.done = True
-                return plan
-            if request.excl and self.monitors.get(request.src) != line:
-                plan.grant = ST_SC
+            if not present or (request.excl and self.monitors.get(request.src) != line):
+                plan.grant = ST_SC if present else ST_I
+                self._sf_touch(plan, line)
                 plan.done = True
                 return plan
             self._snoop(plan, "SnpCleanInvalid", bits(others))
@@ -343,54 +365,110 @@ class ProtocolModel(HomeModel):
                 plan.mem_writes.append(plan.request.line)
 
     # Copy-backs
+    def decide_copy_back(self, request, slc_locked=0):
+        """The deciding pass places the line as if the data will come in the state the request implies."""
+        op = request.opcode
+        line = request.line
+        plan = self._plan(request, "CompDBIDResp", ST_I)
+        plan.slc_set, way = self.slc.lookup(line)
+        plan.slc_hit = way is not None
+        self._slc_hit_event(plan, False)
+        plan.implied_dirty = 0 if op == "WriteEvictFull" else 1
+        plan.pre_dirty = None
+
+        # R leaves the SF entry, except after WriteCleanFull. An R that already lost the line to a
+        # snoop is not in the entry, and the entry is left alone, so a unique holder keeps its flag.
+        sf_set, sf_way, entry, requester_bit, _, _ = self._sf(request)
+        plan.sf_set, plan.sf_way = sf_set, sf_way
+        plan.sf_pre = self.sf.snapshot(sf_set)
+        if entry is not None:
+            if op != "WriteCleanFull" and entry.presence & requester_bit:
+                self._sf_write(plan, request, entry.presence & ~requester_bit, 0, allocate=False)
+            else:
+                self.sf.touch(sf_set, sf_way)
+
+        if op == "WriteBackPtl":
+            plan.slc_way = way
+            return plan
+        if way is not None:
+            slot = self.slc.row(plan.slc_set)[way]
+            plan.pre_dirty = slot.dirty
+            slot.dirty |= plan.implied_dirty
+            plan.slc_way = way
+            plan.fill = ("update", plan.slc_set, way, None)
+        else:
+            self._fill(plan, None, 0, plan.implied_dirty, 0, None, slc_locked)
+        return plan
+
     def copy_back_data(self, plan, data, byte_enables, state, pass_dirty, poison=0, slc_locked=0,
                        observed_victim=None, base_locked=0):
+        """The data of a copy-back; returns what it did with it."""
         request = plan.request
         op = request.opcode
-        plan.done = True
-        if state == ST_I:
-            return "ignored"
-        dirty = 1 if (state == ST_UD or pass_dirty) else 0
         line = request.line
-        slc_set, way = self.slc.lookup(line)
+        plan.done = True
+        valid = state != ST_I
+        dirty = 1 if (state == ST_UD or pass_dirty) else 0
+
         if op == "WriteBackPtl":
+            self.events["PIPE_COMPLETE"] += 1
+            if not valid:
+                return "ignored"
+            slc_set, way = self.slc.lookup(line)
             if way is not None:
-                entry = self.slc.row(slc_set)[way]
                 self.slc.data[(slc_set, way)] = merge(self.slc.data[(slc_set, way)], data, byte_enables)
-                entry.dirty = 1
-            else:
-                self._write_partial(plan, line, data, byte_enables, poison)
-        elif way is not None:
-            entry = self.slc.row(slc_set)[way]
-            if dirty or not entry.dirty:
+                self.slc.row(slc_set)[way].dirty = 1
+                return "merged"
+            self._write_memory(plan, line, data, poison, byte_enables)
+            return "memory"
+
+        kind, slc_set, way, _ = plan.fill
+        slot = self.slc.row(slc_set)[way] if way is not None else None
+        if not valid:
+            self.events["PIPE_COMPLETE"] += 1
+            if kind == "fill":
+                self.occupancy[slot.part_id] -= 1
+                self.slc.invalidate(slc_set, way)
+                self.slc_poison.pop((slc_set, way), None)
+            elif kind == "update":
+                slot.dirty = plan.pre_dirty
+            return "ignored"
+
+        if dirty == plan.implied_dirty:
+            if slot is not None:
+                if op == "WriteEvictFull" and kind == "update" and slot.dirty:
+                    return "kept"
                 self.slc.data[(slc_set, way)] = data
                 self.slc_poison[(slc_set, way)] = poison
-                entry.dirty |= dirty
+                return "written"
+            if dirty:
+                self._write_memory(plan, line, data, poison)
+                return "memory"
+            return "dropped"
+
+        self.events["PIPE_COMPLETE"] += 1
+        if dirty:
+            if slot is None:
+                self._write_memory(plan, line, data, poison)
+                return "memory"
+            slot.dirty = 1
         else:
-            self._fill(plan, data, poison, dirty, slc_locked, observed_victim, base_locked)
-        if op != "WriteCleanFull":
-            sf_set, sf_way = self.sf.lookup(line)
-            if sf_way is not None:
-                entry = self.sf.row(sf_set)[sf_way]
-                presence = entry.presence & ~(1 << request.src)
-                if presence:
-                    entry.presence = presence
-                    entry.unique = 0
-                else:
-                    self.sf.invalidate(sf_set, sf_way)
-        return "placed"
+            if slot is None:
+                return "dropped"
+            slot.dirty = plan.pre_dirty if kind == "update" else 0
+        self.slc.data[(slc_set, way)] = data
+        self.slc_poison[(slc_set, way)] = poison
+        return "written"
+
+    def _write_memory(self, plan, line, data, poison=0, byte_enables=LINE_ENABLES):
+        """A memory write of the request's own line; NDERR in its answer if the line is unmapped."""
+        if self.mem_write(line, data, poison, byte_enables):
+            plan.mem_writes.append(line)
+        else:
+            plan.resp_err = ERR_NDERR
 
     def _write_partial(self, plan, line, data, byte_enables, poison=0):
-        if self.cfg.mem_node(line << 6) is None:
-            self.record_error(ERRK_UNMAPPED, line << 6, None)
-            plan.resp_err = ERR_NDERR
-            return
-        old, old_poison = self.mem_read(line)
-        self.memory[line] = (merge(old, data, byte_enables), old_poison)
-        self.events["MEM_WRITE"] += 1
-        if self.on_mem_write:
-            self.on_mem_write(line, self.memory[line][0], old_poison)
-        plan.mem_writes.append(line)
+        self._write_memory(plan, line, data, poison, byte_enables)
 
     # WriteUnique, WriteNoSnp and the stashing writes
     def decide_write(self, request):
@@ -412,41 +490,62 @@ class ProtocolModel(HomeModel):
         else:
             self._clear_monitors(line, keep=request.src)
         plan.partial = base.endswith("Ptl")
+        plan.pre_dirty = None
+        plan.slc_set, way = self.slc.lookup(line)
+        plan.slc_hit = way is not None
+        self._slc_hit_event(plan, False)
+        if not stash and way is not None:
+            slot = self.slc.row(plan.slc_set)[way]
+            plan.pre_dirty = slot.dirty
+            plan.slc_way = way
+            slot.dirty = 1
         return plan
 
     def write_data(self, plan, data, byte_enables, cancel=False, poison=0, slc_locked=0, observed_victim=None):
-        """The completing pass of a write once its snoops are answered and its data is in."""
+        """The write is placed once its snoops are answered and its data is in."""
         request = plan.request
         line = request.line
         dirty_snoop = [o for o in plan.outcomes.values() if o.data is not None and o.pass_dirty]
-        if cancel:
-            if dirty_snoop:
-                self.keep_dirty(plan, dirty_snoop[0].data, dirty_snoop[0].poison, slc_locked, observed_victim)
-            plan.done = True
-            return
         if plan.stash_target is not None:
+            if cancel:
+                if dirty_snoop:
+                    self.keep_dirty(plan, dirty_snoop[0].data, dirty_snoop[0].poison, slc_locked, observed_victim)
+                plan.done = True
+                return None
             return self._stash_line(plan, data, byte_enables, dirty_snoop)
         slc_set, way = self.slc.lookup(line)
+        plan.done = True
+
+        # A cancelled write takes a completing pass that undoes the dirty bit of the deciding pass
+        if cancel:
+            self.events["PIPE_COMPLETE"] += 1
+            if way is not None and plan.pre_dirty is not None:
+                self.slc.row(slc_set)[way].dirty = plan.pre_dirty
+            if dirty_snoop:
+                if way is not None:
+                    self.slc.data[(slc_set, way)] = dirty_snoop[0].data
+                    self.slc_poison[(slc_set, way)] = dirty_snoop[0].poison
+                    self.slc.row(slc_set)[way].dirty = 1
+                else:
+                    self._write_memory(plan, line, dirty_snoop[0].data, dirty_snoop[0].poison)
+            return None
+
         if dirty_snoop:
-            old = dirty_snoop[0].data
+            old, old_poison = dirty_snoop[0].data, dirty_snoop[0].poison
         elif way is not None:
-            old = self.slc.data[(slc_set, way)]
+            old, old_poison = self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0)
         else:
-            old = None
+            old, old_poison = None, 0
+        new_poison = merge_poison(old_poison, poison, byte_enables)
         if way is not None:
             self.slc.data[(slc_set, way)] = merge(old, data, byte_enables)
+            self.slc_poison[(slc_set, way)] = new_poison
             self.slc.row(slc_set)[way].dirty = 1
         elif old is not None or not plan.partial:
-            new = merge(old or 0, data, byte_enables)
-            if self.cfg.mem_node(line << 6) is None:
-                self.record_error(ERRK_UNMAPPED, line << 6, None)
-                plan.resp_err = ERR_NDERR
-            else:
-                self.mem_write(line, new, 0)
-                plan.mem_writes.append(line)
+            self._write_memory(plan, line, merge(old or 0, data, byte_enables), new_poison)
         else:
-            self._write_partial(plan, line, data, byte_enables)
-        plan.done = True
+            self._write_memory(plan, line, data, poison, byte_enables)
+        return None
 
     def _stash_line(self, plan, data, byte_enables, dirty_snoop):
         line = plan.request.line
@@ -476,13 +575,16 @@ class ProtocolModel(HomeModel):
         line = request.line
         _, _, entry, _, _, _ = self._sf(request)
         presence = entry.presence if entry else 0
+        plan.slc_set, plan.slc_way = self.slc.lookup(line)
+        plan.slc_hit = plan.slc_way is not None
+        self._slc_hit_event(plan, False)
+        unmapped = len(self.errors[ERRK_UNMAPPED])
         if op == "CleanShared":
             if entry and entry.unique:
                 self._snoop(plan, "SnpCleanShared", bits(presence))
             slc_set, way = self.slc.lookup(line)
             if way is not None and self.slc.row(slc_set)[way].dirty:
-                self.mem_write(line, self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0))
-                plan.mem_writes.append(line)
+                self._write_memory(plan, line, self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0))
                 self.slc.row(slc_set)[way].dirty = 0
             if entry:
                 plan.sf_set, plan.sf_way = self.sf.lookup(line)
@@ -495,7 +597,15 @@ class ProtocolModel(HomeModel):
             self._snoop(plan, "SnpMakeInvalid", bits(presence))
             self._drop_slc(plan, line, write_dirty=False)
             self._sf_write(plan, request, 0, 0)
+        if len(self.errors[ERRK_UNMAPPED]) > unmapped:
+            plan.resp_err = ERR_NDERR
         return plan
+
+    def cmo_answers(self, plan):
+        """Dirty snoop data of a CMO goes to memory; an unmapped line makes the Comp NDERR."""
+        for outcome in plan.outcomes.values():
+            if outcome.data is not None and outcome.pass_dirty:
+                self._write_memory(plan, plan.request.line, outcome.data, outcome.poison)
 
     # Atomics
     def decide_atomic(self, request):

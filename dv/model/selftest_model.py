@@ -4,7 +4,7 @@
 import sys
 
 from hnf_arrays import Geometry, Slc, SnoopFilter
-from hnf_model import (ERR_EXOK, ERR_NDERR, ST_I, ST_SC, ST_UC, ST_UD, Config, HomeModel, ModelError, Region, Request,
+from hnf_model import (LINE_ENABLES, ERR_EXOK, ERR_NDERR, ST_I, ST_SC, ST_UC, ST_UD, Config, HomeModel, ModelError, Region, Request,
                        SnoopOutcome)
 
 
@@ -253,6 +253,61 @@ def test_atomic_on_a_line_owned_elsewhere():
     slc_set, way = m.slc.lookup(line)
     check(way is not None and m.slc.data[(slc_set, way)] == 12 << 64 and m.slc.row(slc_set)[way].dirty,
           "the sum is kept dirty in the SLC")
+
+
+def test_copy_back_deciding_pass():
+    m = protocol_model()
+    geo = m.geo
+    slc_set = 0x155
+    lines = [geo.slc_line(slc_set, 0x200 + way) for way in range(17)]
+    for way in range(16):
+        m.slc.fill(slc_set, way, lines[way], way, 0, 0)
+        m.slc.row(slc_set)[way].rrip = 3 if way == 6 else 1
+    m.slc.row(slc_set)[6].dirty = 1
+    writes = []
+    m.on_mem_write = lambda line, data, poison: writes.append(line)
+
+    # The example of the specification: way 6 is taken and its dirty victim written back at once
+    m.decide(Request(3, 0, "ReadUnique", lines[16] << 6))
+    plan = m.decide(Request(3, 1, "WriteBackFull", lines[16] << 6))
+    check(plan.fill[2] == 6 and writes == [lines[6]], "the deciding pass evicts way 6")
+    entry = m.slc.row(slc_set)[6]
+    check(entry.dirty == 1 and entry.rrip == 2 and m.sf.entry(lines[16]) is None, "placed dirty, R removed")
+    m.copy_back_data(plan, 0xD00D, LINE_ENABLES, ST_UD, 0)
+    check(m.slc.data[(slc_set, 6)] == 0xD00D and m.events["PIPE_COMPLETE"] == 0, "data written, no second pass")
+
+    # WriteEvictFull that turns out dirty, and WriteBackFull that turns out clean, each take a second pass
+    plan = m.decide(Request(4, 0, "WriteEvictFull", lines[1] << 6))
+    check(m.slc.row(slc_set)[1].dirty == 0, "WriteEvictFull leaves a clean hit clean")
+    m.copy_back_data(plan, 0xE1, LINE_ENABLES, ST_UD, 0)
+    check(m.slc.row(slc_set)[1].dirty == 1 and m.events["PIPE_COMPLETE"] == 1, "dirty data makes it dirty")
+    plan = m.decide(Request(5, 0, "WriteBackFull", lines[2] << 6))
+    check(m.slc.row(slc_set)[2].dirty == 1, "the deciding pass sets the dirty bit")
+    m.copy_back_data(plan, 0xE2, LINE_ENABLES, ST_UC, 0)
+    check(m.slc.row(slc_set)[2].dirty == 0 and m.slc.data[(slc_set, 2)] == 0xE2, "clean data restores it")
+    plan = m.decide(Request(5, 1, "WriteCleanFull", lines[6] << 6))
+    written = list(writes)
+    m.copy_back_data(plan, 0xE3, LINE_ENABLES, ST_I, 0)
+    check(m.slc.lookup(lines[6])[1] is None, "data in state I gives back the allocated way")
+    check(writes == written and m.events["PIPE_COMPLETE"] == 3, "no write for state I data")
+
+
+def test_write_placement():
+    m = protocol_model()
+    line = 0xC000
+    m.decide(Request(6, 0, "ReadUnique", line << 6))
+    plan = m.decide(Request(6, 1, "WriteEvictFull", line << 6))
+    m.copy_back_data(plan, 0x77, LINE_ENABLES, ST_UC, 0)
+    slc_set, way = m.slc.lookup(line)
+    plan = m.decide(Request(40, 0, "WriteUniquePtl", line << 6))
+    check(m.slc.row(slc_set)[way].dirty == 1, "a write hit marks the line dirty at its deciding pass")
+    m.write_data(plan, 0, 0, cancel=True)
+    check(m.slc.row(slc_set)[way].dirty == 0 and m.slc.data[(slc_set, way)] == 0x77, "a cancel undoes it")
+    writes = []
+    m.on_mem_write = lambda line, data, poison: writes.append((line, m.write_enables))
+    plan = m.decide(Request(40, 1, "WriteUniquePtl", (line + 1) << 6))
+    m.write_data(plan, 0xAB00, 0x2)
+    check(writes == [(line + 1, 0x2)], "a partial miss goes to memory with its own byte enables")
 
 
 if __name__ == "__main__":

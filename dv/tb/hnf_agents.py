@@ -42,6 +42,8 @@ class Transaction:
         self.accepted = None
         self.write_data = None
         self.write_be = 0
+        self.write_poison = 0
+        self.cancel = False
         self.stash_nid = None
         self.comp = None
         self.dbid_resp = None
@@ -104,11 +106,16 @@ class Requester:
         self._send_request(txn)
         return txn
 
-    def request(self, opcode, addr, qos=0, excl=0, data=None, be=(1 << 64) - 1, stash_nid=None, part_id=0):
-        """A copy-back, write, dataless request or Evict; data is the line written by writes."""
+    def request(self, opcode, addr, qos=0, excl=0, data=None, be=(1 << 64) - 1, stash_nid=None, part_id=0,
+                cancel=False, poison=0):
+        """A copy-back, write, dataless request or Evict; data is the line written by writes.
+
+        be is also the byte enables of WriteBackPtl data. cancel sends WriteDataCancel for a partial write."""
         txn = Transaction(self, opcode, addr, self._txn_id(), qos, excl, 0, part_id)
         txn.write_data = data
         txn.write_be = be
+        txn.cancel = cancel
+        txn.write_poison = poison
         txn.stash_nid = stash_nid
         self.outstanding[txn.txn_id] = txn
         txn.issue_cycle = self.env.cycle
@@ -130,11 +137,12 @@ class Requester:
         txn.done_cycle = cycle
         txn.done.set()
 
-    def _send_data(self, txn, dbid, opcode, state, data, be, cycle):
+    def _send_data(self, txn, dbid, opcode, state, data, be, cycle, poison=0):
         for beat in range(2):
             word = DAT.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=dbid,
                             opcode=DAT_OP[opcode], resp=resp(state), data_id=beat,
-                            be=(be >> (32 * beat)) & BE_ALL, data=beat_data(data, beat))
+                            be=(be >> (32 * beat)) & BE_ALL, data=beat_data(data, beat),
+                            poison=beat_poison(poison, beat))
             callback = None
             if beat == 1:
                 def callback(sent_cycle, txn=txn):
@@ -157,11 +165,16 @@ class Requester:
                     self.lines[txn.line] = (ST_UC, data)
             else:
                 self.lines.pop(txn.line, None)
-            self._send_data(txn, flit["dbid"], "CopyBackWrData", state, data or 0, (1 << 64) - 1, cycle)
+            enables = txn.write_be if txn.opcode == "WriteBackPtl" else (1 << 64) - 1
+            self._send_data(txn, flit["dbid"], "CopyBackWrData", state, data or 0, enables, cycle, txn.write_poison)
         elif name == "DBIDResp" and txn.write_data is not None:
             txn.dbid = flit["dbid"]
             self.env.scoreboard.response(txn, flit, cycle)
-            self._send_data(txn, flit["dbid"], "NonCopyBackWrData", ST_I, txn.write_data, txn.write_be, cycle)
+            if txn.cancel:
+                self._send_data(txn, flit["dbid"], "WriteDataCancel", ST_I, 0, 0, cycle)
+            else:
+                self._send_data(txn, flit["dbid"], "NonCopyBackWrData", ST_I, txn.write_data, txn.write_be, cycle,
+                                txn.write_poison)
         elif name == "Comp":
             self.env.scoreboard.response(txn, flit, cycle)
             txn.comp = flit
@@ -389,6 +402,8 @@ class MemoryNode:
         self.store = store
         self.latency = (20, 20)
         self.write_latency = None
+        self.write_error_rate = 0.0
+        self.write_errors = 0
         self.writes = {}
         self.reads = 0
         self.write_count = 0
@@ -439,16 +454,28 @@ class MemoryNode:
                     word = (word & ~(0xFF << (8 * byte))) | (flit["data"] & (0xFF << (8 * byte)))
             data |= word << (beat * P["DATA_W"])
             poison |= flit["poison"] << (beat * P["WORDS_PER_BEAT"])
+        enables = 0
+        for beat, flit in entry["beats"].items():
+            enables |= flit["be"] << (beat * P["BE_W"])
         self.store.write(line, data, poison)
         self.write_count += 1
-        self.env.scoreboard.memory_write(self, request, data, poison, cycle)
+        self.env.scoreboard.memory_write(self, request, data, poison, cycle, enables=enables)
         delay = self.env.rng.randint(*self.latency)
+        resp_err = 0
+        if self.write_error_rate and self.env.rng.random() < self.write_error_rate:
+            # A memory error on a write is recorded by the node and changes nothing else
+            resp_err = 3
         word = RSP.pack(qos=request["qos"], tgt_id=request["src_id"], src_id=self.number,
-                        txn_id=request["txn_id"], opcode=RSP_OP["Comp"])
+                        txn_id=request["txn_id"], opcode=RSP_OP["Comp"], resp_err=resp_err)
         delay = self.write_latency if self.write_latency is not None else delay
 
+        def taken(cycle):
+            self.env.scoreboard.memory_write_done(line)
+            if resp_err:
+                self.write_errors += 1
+
         def complete(now):
-            self.env.mem_rsp_link.send(word, lambda taken: self.env.scoreboard.memory_write_done(line))
+            self.env.mem_rsp_link.send(word, taken)
 
         self.env.at(cycle + delay, complete)
 

@@ -137,6 +137,91 @@ async def read(env, requester, opcode, addr, **fields):
     return txn
 
 
+# Events compared around one request, eight counters' worth
+FLOW_EVENTS = ["PIPE_COMPLETE", "SLC_FILL", "SLC_EVICT", "MEM_WRITE", "SLC_HIT", "SLC_MISS", "SNP_SENT", "SF_ALLOC"]
+
+
+async def select_events(env, names=FLOW_EVENTS):
+    for counter, name in enumerate(names):
+        await env.apb.write(env.regs.SHN_EVT_SEL(counter), env.regs[f"SHN_EVT_{name}"])
+    env.counted_events = list(names)
+
+
+async def read_events(env):
+    return {name: await env.apb.read(env.regs.SHN_EVT_CNT(counter))
+            for counter, name in enumerate(env.counted_events)}
+
+
+async def step(env, requester, opcode, addr, events=False, **fields):
+    """One request alone on the node: wait for it, drain, compare the arrays and, with events, compare
+    the counters' increments over the request with the model's."""
+    if events:
+        env.scoreboard.apply_pending()
+        before = await read_events(env)
+        predicted = dict(env.model.events)
+    agent = env.requesters[requester]
+    if opcode.startswith("Read"):
+        txn = agent.read(opcode, addr, **fields)
+    else:
+        txn = agent.request(opcode, addr, **fields)
+    await env.wait_done([txn], limit=5_000)
+    await env.drain()
+    if ARRAY_PATHS is not None:
+        arrays_status(env)
+    if events:
+        env.scoreboard.apply_pending()
+        await env.wait_cycles(8)
+        after = await read_events(env)
+        wrong = []
+        for name in env.counted_events:
+            got = (after[name] - before[name]) & 0xFFFF_FFFF
+            want = env.model.events[name] - predicted.get(name, 0)
+            if got != want:
+                wrong.append(f"{name} counted {got}, model {want}")
+        expect(not wrong, f"{txn}: events " + ", ".join(wrong))
+    return txn
+
+
+async def set_way_mask(env, part_id, mask):
+    await env.apb.write(env.regs.SHN_PART_SEL, part_id)
+    await env.apb.write(env.regs.SHN_PART_WAY_MASK, mask)
+    env.config.way_masks[part_id] = mask
+
+
+async def set_capacity(env, part_id, limit):
+    await env.apb.write(env.regs.SHN_PART_SEL, part_id)
+    await env.apb.write(env.regs.SHN_PART_CAP_LIMIT, limit)
+    env.config.cap_limits[part_id] = limit
+
+
+async def own_line(env, requester, addr, dirty=True):
+    """The requester reads the line as the only holder (UC) and, if dirty, writes it (UD)."""
+    agent = env.requesters[requester]
+    await step(env, requester, "ReadShared", addr)
+    expect(agent.state(addr >> 6) == ST_UC, f"cluster {requester} got {addr:#x} in state "
+           f"{agent.state(addr >> 6)}, not UC, so the setup is wrong")
+    if dirty:
+        agent.store(addr >> 6, env.rng.getrandbits(512))
+
+
+async def put_in_slc(env, addr, dirty, keeper=30, part_id=0):
+    """Leave the line in the SLC, clean or dirty, with no cluster holding it."""
+    await own_line(env, keeper, addr, dirty)
+    await step(env, keeper, "WriteBackFull" if dirty else "WriteEvictFull", addr, part_id=part_id)
+    slc_set, way = env.model.slc.lookup(addr >> 6)
+    expect(way is not None and env.model.slc.row(slc_set)[way].dirty == int(dirty),
+           f"the model does not hold {addr:#x} {'dirty' if dirty else 'clean'} in the SLC after the setup")
+
+
+async def fill_slc_set(env, addr, dirty, tag_base=0x5A00, part_id=0):
+    """Fill every way of the line's SLC set with other lines."""
+    geo = env.model.geo
+    slc_set = geo.slc_set(addr >> 6)
+    for index in range(16):
+        other = geo.slc_line(slc_set, tag_base + index) << 6
+        await put_in_slc(env, other, dirty, keeper=16 + index % 14, part_id=part_id)
+
+
 def expect(condition, text):
     if not condition:
         raise AssertionError(text)
@@ -148,4 +233,5 @@ def sf_set_lines(env, sf_set, count, tag_base=0x2000):
 
 
 __all__ = ["ST_I", "ST_SC", "ST_UC", "ST_UD", "start", "finish", "read", "expect", "sf_set_lines",
-           "arrays_status"]
+           "arrays_status", "step", "select_events", "read_events", "set_way_mask", "set_capacity", "own_line",
+           "put_in_slc", "fill_slc_set", "FLOW_EVENTS"]

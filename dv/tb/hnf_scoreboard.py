@@ -7,10 +7,12 @@ from hnf_flits import BE_ALL, P, ST_SC, ST_UC, beat_data, beat_poison, resp_stat
 
 def beat_data_join_flits(beats):
     return sum(beats[beat]["data"] << (256 * beat) for beat in beats)
-from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, N_CLUSTER, N_RSV_TRK, N_TRK, ModelError, Request,
+from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, LINE_ENABLES, N_CLUSTER, N_RSV_TRK, N_TRK, ModelError, Request,
                        SnoopOutcome, STATE_NAMES)
 
 GENERAL_TRACKERS = N_TRK - N_RSV_TRK
+PLACING_OPS = ("WriteBackFull", "WriteCleanFull", "WriteEvictFull")
+CLEAN_INVALID_SENDERS = ("CleanUnique", "CleanInvalid", "WriteUniquePtl", "WriteUniquePtlStash")
 RETIRE_GRACE = 64
 STARVE_THRESH_RESET = 0x100
 GRANT_SLACK = 16
@@ -18,6 +20,12 @@ GRANT_SLACK = 16
 
 class Mismatch(AssertionError):
     pass
+
+
+class LoggedWrite(tuple):
+    """A memory write the model made: (line, data, poison), with its byte enables beside."""
+
+    enables = LINE_ENABLES
 
 
 class Scoreboard:
@@ -48,7 +56,9 @@ class Scoreboard:
         self.model.on_mem_write = self._model_wrote
 
     def _model_wrote(self, line, data, poison):
-        self.write_log.append((line, data, poison))
+        entry = LoggedWrite((line, data, poison))
+        entry.enables = self.model.write_enables
+        self.write_log.append(entry)
 
     def fail(self, text):
         raise Mismatch(f"cycle {self.env.cycle}: {text}")
@@ -187,27 +197,28 @@ class Scoreboard:
 
     def _decide(self, txn, request, locked, evidence):
         slc_set = self.model.geo.slc_set(txn.line)
+        slc_locked, _ = self.slc_locks(slc_set, txn)
         waiting = self.pending.get(slc_set)
         same_line = [entry[0] for entry in waiting or [] if entry[0].request.line == txn.line]
         if same_line:
             self.apply_pending(slc_set, upto=same_line[-1])
             waiting = self.pending.get(slc_set)
         if not waiting:
-            return self.model.decide(request, sf_locked=locked)
+            return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if evidence is None:
             self.apply_pending(slc_set)
-            return self.model.decide(request, sf_locked=locked)
+            return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         before = self.model.snapshot()
         log_length = len(self.write_log)
         saved = list(waiting)
         self.apply_pending(slc_set)
-        plan = self.model.decide(request, sf_locked=locked)
+        plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if evidence(plan):
             return plan
         self.model.restore(before)
         del self.write_log[log_length:]
         self.pending[slc_set] = saved
-        plan = self.model.decide(request, sf_locked=locked)
+        plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if evidence(plan):
             self.notes.append(f"{txn} decided before {len(saved)} pending pass(es) of its set")
             return plan
@@ -215,7 +226,7 @@ class Scoreboard:
         del self.write_log[log_length:]
         self.pending[slc_set] = list(saved)
         self.apply_pending(slc_set, all_locked=True)
-        plan = self.model.decide(request, sf_locked=locked)
+        plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if evidence(plan):
             self.notes.append(f"{txn} decided after {len(saved)} pending pass(es) that found their ways locked")
             return plan
@@ -223,7 +234,7 @@ class Scoreboard:
         del self.write_log[log_length:]
         self.pending[slc_set] = saved
         self.apply_pending(slc_set)
-        return self.model.decide(request, sf_locked=locked)
+        return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
 
     def plan_for(self, txn, evidence=None):
         plan = self.plans.get(txn)
@@ -302,22 +313,18 @@ class Scoreboard:
             if repaired is not None:
                 return repaired
         txn = self.head(line, cycle)
+        if (back_inv_snoop and txn is not None and txn not in self.plans
+                and (txn.qos != 15 or txn.opcode not in CLEAN_INVALID_SENDERS)):
+            # The victim's own request may still sit in the REQ buffer without a tracker, so the line may
+            # be taken; the back-invalidation then belongs to another request of the SF set
+            found = self._decide_set_waiters(line, cycle, exclude=line)
+            if found is not None:
+                return found
         if txn is None:
             # A back-invalidation of a request not yet seen: decide the waiting requests of this SF set
-            sf_set = self.model.geo.sf_set(line)
-            waiting = sorted((other for queue in self.queues.values() for other in queue
-                              if other.accepted is not False and other not in self.plans
-                              and self.model.geo.sf_set(other.line) == sf_set), key=lambda t: t.order)
-            for other in waiting:
-                if self.head(other.line, cycle) is not other:
-                    continue
-                self.plan_for(other)
-                for back_inv in self.back_invs.get(line, []):
-                    if not back_inv.retired:
-                        return back_inv
-                repaired = self._repair_victim(line)
-                if repaired is not None:
-                    return repaired
+            found = self._decide_set_waiters(line, cycle)
+            if found is not None:
+                return found
             repaired = self._repair_victim(line)
             if repaired is not None:
                 return repaired
@@ -337,6 +344,25 @@ class Scoreboard:
             self.fail(f"{what} for line {line:#x}, which no request or back-invalidation holds; the model's "
                       f"SF set {sf_set:#x} is {row}{ram}")
         return txn
+
+    def _decide_set_waiters(self, line, cycle, exclude=None):
+        """Decide the undecided head requests of the line's SF set, oldest first, until one of them turns
+        out to back-invalidate the line."""
+        sf_set = self.model.geo.sf_set(line)
+        waiting = sorted((other for queue in self.queues.values() for other in queue
+                          if other.accepted is not False and other not in self.plans and other.line != exclude
+                          and self.model.geo.sf_set(other.line) == sf_set), key=lambda t: t.order)
+        for other in waiting:
+            if self.head(other.line, cycle) is not other:
+                continue
+            self.plan_for(other)
+            for back_inv in self.back_invs.get(line, []):
+                if not back_inv.retired:
+                    return back_inv
+            repaired = self._repair_victim(line)
+            if repaired is not None:
+                return repaired
+        return None
 
     def _repair_victim(self, line):
         """A back-invalidation of another victim than predicted, which a different set of locks allows."""
@@ -516,7 +542,7 @@ class Scoreboard:
         if flit["part_id"] != owner.part_id:
             self.fail(f"{owner}: memory read {flit} part_id {flit['part_id']}, expected {owner.part_id}")
 
-    def memory_write(self, node, flit, data, poison, cycle):
+    def memory_write(self, node, flit, data, poison, cycle, enables=None):
         line = flit["addr"] >> 6
         expected_node = self.model.cfg.mem_node(flit["addr"])
         if node.number != expected_node:
@@ -526,17 +552,40 @@ class Scoreboard:
             for slc_set in list(self.pending):
                 if not any(entry[0] == line for entry in self.write_log):
                     self.apply_pending(slc_set)
+        if not any(entry[0] == line for entry in self.write_log):
+            self._decide_placing_passes(line, cycle)
         for attempt in range(2):
-            for index, (want_line, want_data, want_poison) in enumerate(self.write_log):
+            for index, entry in enumerate(self.write_log):
+                want_line, want_data, want_poison = entry
                 if want_line == line:
                     if want_data != data or want_poison != poison:
                         self.fail(f"memory write of {line:#x}: data {data:#x} poison {poison:#x}, expected "
                                   f"{want_data:#x} poison {want_poison:#x}")
+                    want_name = "WriteNoSnpFull" if entry.enables == LINE_ENABLES else "WriteNoSnpPtl"
+                    if flit.opname() != want_name or (enables is not None and enables != entry.enables):
+                        self.fail(f"memory write of {line:#x}: {flit.opname()} with byte enables "
+                                  f"{enables if enables is None else hex(enables)}, expected {want_name} with "
+                                  f"{entry.enables:#x}")
                     del self.write_log[index]
                     return
             if attempt == 0 and not self._repair_fill(line):
                 break
         self.fail(f"memory write of {line:#x} that the model does not expect")
+
+    def _decide_placing_passes(self, line, cycle):
+        """A victim's write-back can reach memory before the response of the copy-back or write whose
+        deciding pass chose it has left the node, so decide the open ones of the victim's SLC set."""
+        slc_set = self.model.geo.slc_set(line)
+        waiting = sorted((txn for queue in self.queues.values() for txn in queue
+                          if txn.accepted is not False and txn not in self.plans
+                          and txn.opcode in PLACING_OPS and self.model.geo.slc_set(txn.line) == slc_set),
+                         key=lambda txn: txn.order)
+        for txn in waiting:
+            if self.head(txn.line, cycle) is not txn:
+                continue
+            self.plan_for(txn)
+            if any(entry[0] == line for entry in self.write_log):
+                return
 
     def slc_locks(self, slc_set, txn):
         """SLC ways held by live trackers other than txn: (surely held, possibly held)."""
@@ -736,6 +785,10 @@ class Scoreboard:
         if plan.response == "Comp":
             if set(plan.outcomes) != set(plan.snoop_targets):
                 self.fail(f"{txn}: Comp before every snoop was answered")
+            if txn.opcode in ("CleanShared", "CleanInvalid"):
+                self._advance(plan)
+                if any(entry[0] == txn.line for entry in self.write_log) or self.writes_in_memory[txn.line] > 0:
+                    self.fail(f"{txn}: Comp before memory answered every write of the line")
         else:
             if not getattr(plan, "placed", False):
                 self.fail(f"{txn}: Comp before the write was placed")
@@ -765,10 +818,14 @@ class Scoreboard:
             if getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
                 plan.placed = True
                 state = txn.sent_state
-                sure, _ = self.slc_locks(self.model.geo.slc_set(txn.line), txn)
+                enables = txn.write_be if op == "WriteBackPtl" else LINE_ENABLES
                 self.defer(plan, lambda extra: self.model.copy_back_data(
-                    plan, txn.write_data or 0, (1 << 64) - 1, state, 0, base_locked=sure | extra))
+                    plan, txn.write_data or 0, enables, state, 0, txn.write_poison))
                 plan.acked = True
+        elif op in ("CleanShared", "CleanInvalid", "MakeInvalid"):
+            if answered and not getattr(plan, "placed", False):
+                plan.placed = True
+                self.model.cmo_answers(plan)
         elif op in ("CleanUnique", "MakeUnique"):
             if answered and not getattr(plan, "placed", False):
                 plan.placed = True
@@ -777,7 +834,8 @@ class Scoreboard:
         elif op.startswith("Write"):
             if answered and getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
                 plan.placed = True
-                line = self.model.write_data(plan, txn.write_data, txn.write_be)
+                line = self.model.write_data(plan, txn.write_data, txn.write_be, cancel=txn.cancel,
+                                             poison=txn.write_poison)
                 if plan.stash_target is not None:
                     plan.stash_offered = True
         self._maybe_retire(plan)
