@@ -280,8 +280,9 @@ module shn_hnf_top
   logic                      dat_out_ready;
   logic                      mem_req_valid;
   shn_req_flit_t             mem_req_flit;
-  logic                      mem_req_ready;
+  logic                      mem_req_pend;
   logic          [N_MEM-1:0] mem_crd_avail;
+  logic          [N_MEM-1:0] mem_crd_take;
   logic                      mem_wdat_valid;
   shn_dat_flit_t             mem_wdat_flit;
   logic                      mem_wdat_ready;
@@ -350,9 +351,10 @@ module shn_hnf_top
   ) u_mem_req_tx (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .take_i     (mem_crd_take),
+      .pend_i     (mem_req_pend),
       .in_valid_i (mem_req_valid),
       .in_flit_i  (mem_req_flit),
-      .in_ready_o (mem_req_ready),
       .crd_avail_o(mem_crd_avail),
       .idle_o     (tx_idle[3]),
       .txact_o    (mem_req_txact_o),
@@ -431,7 +433,7 @@ module shn_hnf_top
   shn_atom_cmd_t                              atom_cmd;
   logic                                       atom_cmd_ready;
   logic                                       atom_done_valid;
-  logic           [    TRK_W-1:0]             atom_done_trk;
+  shn_atom_done_t                             atom_done;
   logic                                       lb_alloc_req;
   logic                                       lb_alloc_gnt;
   logic           [     LB_W-1:0]             lb_alloc_idx;
@@ -514,6 +516,8 @@ module shn_hnf_top
   // Power
   logic                                       wbq_empty;
   logic                                       scrub_active;
+  logic                                       scrub_busy;
+  logic                                       scrub_due;
   logic                                       flush_active;
   logic           [          1:0]             bw_evt_valid;
   logic           [          1:0][PART_W-1:0] bw_evt_part;
@@ -591,7 +595,7 @@ module shn_hnf_top
       .atom_cmd_o       (atom_cmd),
       .atom_cmd_ready_i (atom_cmd_ready),
       .atom_done_valid_i(atom_done_valid),
-      .atom_done_trk_i  (atom_done_trk),
+      .atom_done_trk_i  (atom_done.trk),
       .lb_alloc_req_o   (lb_alloc_req),
       .lb_alloc_gnt_i   (lb_alloc_gnt),
       .lb_alloc_idx_i   (lb_alloc_idx),
@@ -679,6 +683,7 @@ module shn_hnf_top
       .evt_sf_bi_o       (evt[EVT_SF_BACK_INV]),
       .evt_pass_o        (evt[EVT_PIPE_PASS]),
       .evt_replay_o      (evt[EVT_PIPE_REPLAY]),
+      .evt_complete_o    (evt[EVT_PIPE_COMPLETE]),
       .evt_set_stall_o   (evt[EVT_SET_STALL]),
       .busy_o            (unit_busy[U_PIPE])
   );
@@ -712,7 +717,6 @@ module shn_hnf_top
   shn_slc_data u_data (
       .clk_i            (unit_clk[U_DATA]),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
       .node_id_i        (node_id_i),
       .grp_pwr_i        (ram_pwr[RG_DATA0+:N_WAYGRP]),
       .cmd_valid_i      (da_cmd_valid),
@@ -735,6 +739,8 @@ module shn_hnf_top
       .scrub_ready_i    (scrub_ready),
       .scrub_res_valid_i(scrub_res_valid),
       .scrub_res_ways_i (scrub_res_ways),
+      .scrub_due_i      (scrub_due),
+      .scrub_busy_o     (scrub_busy),
       .scrub_active_o   (scrub_active),
       .grp_pending_o    (da_grp_pending),
       .ce_valid_o       (err_valid[ERRK_ECC_CE]),
@@ -791,8 +797,9 @@ module shn_hnf_top
       .wbq_grp_pending_o(wbq_grp_pending),
       .req_valid_o      (mem_req_valid),
       .req_flit_o       (mem_req_flit),
-      .req_ready_i      (mem_req_ready),
+      .req_pend_o       (mem_req_pend),
       .crd_avail_i      (mem_crd_avail),
+      .crd_take_o       (mem_crd_take),
       .wdat_valid_o     (mem_wdat_valid),
       .wdat_flit_o      (mem_wdat_flit),
       .wdat_ready_i     (mem_wdat_ready),
@@ -885,7 +892,7 @@ module shn_hnf_top
       .cmd_i         (atom_cmd),
       .cmd_ready_o   (atom_cmd_ready),
       .done_valid_o  (atom_done_valid),
-      .done_trk_o    (atom_done_trk),
+      .done_o        (atom_done),
       .lb_wr_valid_o (lb_wr_valid[2]),
       .lb_wr_o       (lb_wr[2]),
       .lb_wr_ready_i (lb_wr_ready[2]),
@@ -939,7 +946,8 @@ module shn_hnf_top
                            | da_dat_valid;
   assign unit_wake[U_ATOM] = atom_cmd_valid | excl_valid;
   assign unit_wake[U_PART] = part_wr_valid | part_inc_valid | part_dec_valid | (|bw_evt_valid);
-  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT]);
+  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT])
+                         | evt[EVT_PIPE_COMPLETE];
 
   // Power controller, on the free-running clock
   shn_power_ctrl u_pwr (
@@ -958,7 +966,9 @@ module shn_hnf_top
       .wbq_empty_i       (wbq_empty),
       .wbq_grp_pending_i (wbq_grp_pending),
       .da_grp_pending_i  (da_grp_pending),
+      .scrub_busy_i      (scrub_busy),
       .scrub_active_i    (scrub_active),
+      .scrub_due_o       (scrub_due),
       .qreqn_i           (qreqn_i),
       .qacceptn_o        (qacceptn_o),
       .qdeny_o           (qdeny_o),
@@ -980,7 +990,7 @@ module shn_hnf_top
   assign evt[EVT_NONE] = 1'b0;
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
   assign evt[EVT_CYCLES] = 1'b1;
-  assign evt[N_EVT-1:EVT_CYCLES+1] = '0;
+  assign evt[N_EVT-1:EVT_PIPE_COMPLETE+1] = '0;
   // Protocol error codes of the specification: 2 unexpected by its tracker, 3 no live tracker,
   // 5 a flit without a credit
   always_comb begin
