@@ -44,8 +44,9 @@ fix. A row that names no passing test says so.
      - The write-back queue entry is allocated at the deciding pass. Every pass searches the queue
        and a matching request waits.
      - ``dv/unit/pipe/test_tag_pipe.py`` and ``dv/unit/poc/test_poc_order.py::replay_waits_for_write_back_release``
-       (a pass that finds its line in the queue waits), ``dv/unit/mem/test_mem_if.py::write_back_queue``.
-       A top-level test is not written yet, because copy-backs that evict are not complete.
+       (a pass that finds its line in the queue waits), ``dv/unit/mem/test_mem_if.py::write_back_queue``,
+       ``dv/tb/test_review.py::read_waits_for_dirty_victim_write_back`` (a ReadShared or WriteUniqueFull
+       of the victim sent around the WriteBackFull that evicts it, with slow memory writes).
    * - 4
      - The node accepts the Q-channel request while the mesh holds link credits or a requester
        holds a PCrdGrant. A flit then lands in a gated buffer and is lost.
@@ -74,8 +75,10 @@ fix. A row that names no passing test says so.
      - The deciding pass writes the final SF state with the unique flag exactly as granted.
        Inclusion is stated as SF plus outstanding snoop targets.
      - ``make formal`` (``dv/formal/shn_inclusion.sby``: every decision keeps other holders
-       unless it invalidates them), ``make model`` (messages model). A top-level CleanUnique test
-       is not written yet, because the tracker has no CleanUnique flow yet.
+       unless it invalidates them), ``make model`` (messages model),
+       ``dv/tb/test_review.py::clean_unique_leaves_requester_alone_and_unique`` (three sharers, one
+       CleanUnique and a write, then a reader, with and without a clean SLC copy) and the CleanUnique
+       rows of ``dv/tb/test_flows_dataless.py``.
    * - 7
      - ReadUnique from B with A and C sharing under DCT. A forwards UC data to B, B writes, while
        C's invalidating snoop is still queued and C reads the old value. A forwarding snoop to
@@ -106,7 +109,7 @@ fix. A row that names no passing test says so.
        (0.87 requests a cycle at half of them finding a holder).
      - target missed
      - As 6: the final SF state is written at the deciding pass, so no narrowing pass exists.
-     - ``dv/tb/test_acceptance.py::random_mix_rate``, which fails today (see the known issues
+     - ``dv/tb/test_throughput.py::random_mix_rate``, which fails today (see the known issues
        in the README)
    * - 11
      - One 1R1W line-buffer RAM needs about 0.9 writes and 0.8 reads a cycle before snoop and

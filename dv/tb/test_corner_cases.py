@@ -4,7 +4,7 @@ starvation under retry, and full write-back queue with every line buffer held.""
 import cocotb
 
 from hnf_accept import RawPort, line_from_beats, model_flush_group, set_off_req, slc_set_lines, wait_group_state
-from hnf_common import ST_I, ST_UC, expect, finish, read, read_rows, sf_set_lines, start
+from hnf_common import ST_I, ST_UC, ST_UD, arrays_status, expect, finish, read, read_rows, sf_set_lines, start, step
 from hnf_flits import SNP_NAME
 from hnf_protocol import atomic_result
 
@@ -256,3 +256,90 @@ async def write_back_queue_and_line_buffers_full(dut):
     await env.wait_done(burst, limit=30_000)
     env.log.info(f"48 requests done by cycle {env.cycle}; {env.scoreboard.memory_writes_seen} memory writes")
     await finish(env, limit=60_000)
+
+
+async def crossing_round(env, addr, copy_back, crossing, offset, owner, other):
+    """The owner sends its copy-back offset cycles after the other requester's request for the line."""
+    line = addr >> 6
+    owner_agent = env.requesters[owner]
+    await step(env, owner, "ReadShared", addr)
+    expect(owner_agent.state(line) == ST_UC, f"owner of {addr:#x} not UC")
+    if copy_back != "WriteEvictFull":
+        owner_agent.store(line, env.rng.getrandbits(512))
+    txns = []
+    for cycle in range(-3, 4):
+        if cycle == 0:
+            agent = env.requesters[other]
+            if crossing.startswith("Read"):
+                txns.append(agent.read(crossing, addr))
+            else:
+                enables = (1 << 64) - 1 if crossing != "WriteUniquePtl" else 0x0F0F_0F0F_0F0F_0F0F
+                txns.append(agent.request(crossing, addr, data=env.rng.getrandbits(512), be=enables))
+        if cycle == offset:
+            txns.append(owner_agent.request(copy_back, addr))
+        await env.wait_cycles(1)
+    await env.wait_done(txns, limit=5_000)
+    await env.drain()
+    arrays_status(env)
+    if copy_back == "WriteCleanFull" and owner_agent.state(line) != ST_I:
+        await step(env, owner, "Evict", addr)
+    for agent in (env.requesters[other],):
+        if agent.cache and agent.state(line) != ST_I:
+            await step(env, other, "WriteBackFull" if agent.state(line) == ST_UD else "Evict", addr)
+    await step(env, 34, "ReadOnce", addr)
+
+
+@cocotb.test()
+async def copy_back_crossing_snoop(dut):
+    """WriteBackFull, WriteCleanFull and WriteEvictFull from the owner, sent around a ReadUnique,
+    ReadShared, MakeUnique, WriteUniqueFull or WriteUniquePtl of the line from elsewhere."""
+    env = await start(dut)
+    index = 0
+    for copy_back in ("WriteBackFull", "WriteCleanFull", "WriteEvictFull"):
+        for crossing, other in (("ReadUnique", 17), ("ReadShared", 18), ("MakeUnique", 19),
+                                ("WriteUniqueFull", 33), ("WriteUniquePtl", 34)):
+            for offset in (-2, 0, 2):
+                addr = (0x5E_0000 + index) << 6
+                index += 1
+                await crossing_round(env, addr, copy_back, crossing, offset, 1 + index % 8, other)
+    await finish(env)
+
+
+@cocotb.test()
+async def copy_back_crossing_clean_unique(dut):
+    """Two sharers send CleanUnique around each other; the winner writes and sends WriteBackFull around
+    the loser's next request, a ReadUnique."""
+    env = await start(dut)
+    for index, offset in enumerate((-2, -1, 0, 1, 2)):
+        addr = (0x5F_0000 + index) << 6
+        line = addr >> 6
+        first, second = env.requesters[2], env.requesters[5]
+        for agent in (first, second):
+            await step(env, agent.nid, "ReadClean", addr)
+        txns = []
+        for cycle in range(-3, 4):
+            if cycle == 0:
+                txns.append(first.request("CleanUnique", addr))
+            if cycle == offset:
+                txns.append(second.request("CleanUnique", addr))
+            await env.wait_cycles(1)
+        await env.wait_done(txns, limit=5_000)
+        await env.drain()
+        arrays_status(env)
+        granted = [txn for txn in txns if txn.comp["resp"] & 3 == ST_UC]
+        expect(len(granted) == 1, f"CleanUnique {offset} cycles apart: {len(granted)} granted UC")
+        winner = granted[0].agent
+        loser = second if winner is first else first
+        winner.store(line, env.rng.getrandbits(512))
+        txns = []
+        for cycle in range(-3, 4):
+            if cycle == 0:
+                loser.lines.pop(line, None)
+                txns.append(loser.read("ReadUnique", addr))
+            if cycle == offset:
+                txns.append(winner.request("WriteBackFull", addr))
+            await env.wait_cycles(1)
+        await env.wait_done(txns, limit=5_000)
+        await env.drain()
+        arrays_status(env)
+    await finish(env)
