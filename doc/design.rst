@@ -77,7 +77,7 @@ Units
        data routing to the trackers.
    * - Atomics
      - ``shn_atomics``
-     - The far-atomic ALU (two stages) and the 32 exclusive monitors.
+     - The far-atomic ALU (four stages, at most one 32-bit carry chain in each) and the 32 exclusive monitors.
    * - Partitioning
      - ``shn_partition``
      - Way masks, capacity limits, occupancy and bandwidth limits of the 64 partitions.
@@ -134,6 +134,125 @@ hazard CAM one stage later, and a match replays the pass. Since replays go in ag
 oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
 ways in use.
 
+Trackers
+--------
+
+A tracker is a set of pending commands and of waits, not a sequencer. The deciding pass sets the
+first commands, and every completion sets the next ones, so a tracker can have a snoop, a memory
+write and a response in flight at once. It retires when nothing is pending or awaited. A line
+buffer is freed as soon as no pending command or pass needs it, which saves each flow from
+tracking that itself.
+
+Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
+pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
+never replays for want of a buffer. Other requests ask for one only when they snoop or read
+memory into the node.
+
+Most requests of the throughput mix need one pass. The second, completing pass runs only where the
+outcome depends on data the deciding pass could not see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Completing pass when
+   * - Copy-backs
+     - the data arrives in state I, or its dirtiness is not the one the request implies, and
+       always for WriteBackPtl
+   * - CleanUnique
+     - a snoop returns dirty data, or the SLC line is dirty
+   * - WriteUnique, WriteNoSnp
+     - the requester sends WriteDataCancel
+   * - CleanShared, CleanInvalid
+     - a snoop returns dirty data, or the SLC line is dirty while snoops are out
+   * - ReadShared, ReadClean, ReadUnique
+     - the unique holder passes dirty data, or a dirty SLC line must go to memory
+   * - Instruction fill
+     - the memory read returned an error, and the allocated way is dropped again
+
+The deciding pass of a copy-back already places the line as the request implies, and the data is
+then written into the kept or allocated way with no further pass. When the data disagrees, the
+completing pass sees what the deciding pass found (``prior_hit``, ``prior_dirty``) and whether the
+data was already written (``data_placed``), and puts the dirty bit or the allocation right. A
+dirty victim is swapped out of its way by the write of the new data, so it never needs a second
+buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
+clean data into way 6 and writes the victim from the buffer to memory.
+
+Every write sends DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
+line can reach the line buffer in any order. The write data always overwrites its own bytes, and
+snoop data only fills bytes that are not yet valid. The SLC line of a partial write that hits is
+read in once the snoops are answered, and only if none brought dirty data, because dirty snoop
+data is the newer old line. While that read is out, the tracker marks its buffer (``lb_fill_o`` of
+the POC queue), and the line-buffer pool then lets the data-array port fill only bytes that are
+not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
+completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
+
+Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
+of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it
+gave the write-back queue and sends Comp when the queue releases that buffer, which it does after
+the memory's Comp. A flush tracker drops its line through the same path and retires once the
+write is queued, with no response.
+
+Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
+that found no way queues its memory write at the deciding pass, so clean data for it is still
+written (memory holds the same bytes), and data in state I is written as a partial write with no
+byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
+write-back queue has no way to drop a held entry, which these cases would need.
+
+Memory interface
+----------------
+
+Each tracker has one memory slot, and the POC queue sends it one command at a time
+(``shn_mem_cmd_t``). Commands are always taken. The interface registers a command before it looks
+at it, and it registers its completion (``shn_mem_done_t``) as well, so the slot is already idle
+in the cycle the tracker sees its done and the next command can follow at once. A read waits in
+its slot until its memory node has a credit, and a write waits in its write-back queue entry.
+
+A request takes three cycles from its slot to the wire, and one request can leave every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - Pick
+     - Reads whose node has a credit and entries ready to send are the candidates. Candidates of
+       partitions under their bandwidth limit go first, then reads and writes take turns, each
+       class round robin. The pick spends its node's credit and moves its slot on in this cycle,
+       so the next pick already sees both.
+   * - Build
+     - The picked slot or entry is multiplexed into the request flit, which is registered.
+   * - Send
+     - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
+       two beats are read from the line buffer after this and follow on ``mem_dat_out``.
+
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
+directly. They are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+tracker waits.
+
+The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
+pick. A partition can therefore send a request or two past its limit near the end of a window.
+The limit only orders requests, so nothing else changes.
+
+Writes
+~~~~~~
+
+A pass takes a write-back queue entry when it decides the write, and the MEM_WRITE or
+MEM_WRITE_PTL command readies it. The line is mapped to its memory node when the command
+arrives. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
+WriteNoSnpPtl with the line buffer's byte enables as they are. Memory answers Comp, and the entry
+retires and frees its line buffer once the Comp and both beats are through.
+
+A write is normally done as soon as the queue holds it, because the queue's search keeps every
+later request for the line waiting until memory has answered. A cache maintenance request must
+wait for memory itself, so its tracker sets ``wait_comp`` in the command. The write is then done
+only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
+unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
+sends its Comp when the MEM_WRITE done comes back.
+
 RAMs
 ----
 
@@ -178,7 +297,8 @@ Budgets
    * - Streaming hit reads keep DAT out 85% busy
      - two data-array engines and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
-     - hold of at most 15 cycles after a unit's last activity
+     - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
+       for the enable register
 
 The throughput figure assumes the mix of the acceptance test: 50% reads, 30% evictions, 10%
 upgrades and 10% I/O writes, with 80% of reads hitting. At 0.9 requests a cycle that needs about
@@ -188,11 +308,60 @@ line buffers have one RAM per beat.
 Power
 -----
 
-Every unit runs on its own gated clock. Its enable is its busy signal or any valid input, held for
-``CTRL.CG_HOLD`` idle cycles. The pipeline's side requests (SF and tag writes, write-back queue entries,
-tracker requests, monitor and partition updates) come late in the cycle from the decision, so a
-pass in P3 opens the clocks of the units that take them, from a register, and the pipeline's event
-outputs are registered for the same reason. The link ends and the power controller stay on the free-running
-clock, so credits and flits are never lost and the Q-channel can answer while
-everything else is gated. Way groups are flushed through the pipeline before they go down, which
+Every unit runs on its own gated clock. The link ends and the power controller stay on the
+free-running clock, so credits and flits are never lost and the Q-channel can answer while
+everything else is gated.
+
+Each enable comes straight from a flop in the power controller, because the wake sources are
+spread over the whole node and a path from all of them into the gate's latch does not close at
+400 MHz. So the enable for a cycle has to be known one cycle earlier. We open a unit's clock in
+the next cycle when any of these holds in this one:
+
+* the unit is busy, has a valid input, or was active within the last ``CTRL.CG_HOLD`` cycles;
+* a unit that feeds it (``UNIT_FEEDS`` in ``shn_hnf_top``) is in that state, because a unit can
+  only raise a new valid after a clock edge of its own;
+* an early wake-up says work arrives next cycle: ``flitv`` on an inbound channel (the flit is in
+  the receive buffer one cycle later), ``psel_i`` (the APB setup cycle comes before the access),
+  the start of a flush walk, and the scrub timer one cycle before its due flag.
+
+For example, a read request that arrives with ``req_flitv_i`` in cycle 0 opens ingress and the
+units it feeds for cycle 1, when the request leaves the buffer, so the hit latency is the same as
+with a combinational enable. The tag pipeline passes a lookup to the snoop filter in its first
+stage, so the snoop filter also counts the pipeline's own sources as its feeders. The
+configuration unit is fed by every unit (events and error records), but it feeds no one in this
+sense, since an event counter on ``EVT_CYCLES`` keeps it busy for good.
+
+A receive buffer hands a flit to its unit only in a cycle in which the unit's clock runs (the
+valid and ready are both ANDed with the enable). A flit that lands while its unit sleeps, for
+example one that a sender pushes into a stopped node, waits one cycle and is not lost. A flit
+beyond its credits raises an error with no warning a cycle ahead, so it is held in a flag until
+the configuration unit runs and records it. Every enable is low within ``CG_HOLD`` + 2 cycles of
+the last activity of the unit and its feeders, well inside 32.
+
+The pipeline's side requests (SF and tag writes, write-back queue entries, tracker requests,
+monitor and partition updates) come late in the cycle from the decision, so in the wake-ups a
+pass in P3 stands for them, from a register. The pipeline's event outputs are registered for the
+same reason.
+
+The clock gate wrapper builds the gate from a latch that is open while the clock is low and an
+AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
+the layout may not touch could not be resized for the load of a unit's clock tree. Way groups are
+flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.
+
+The scrub interval timer sits in the power controller, on the free-running clock, and the step
+machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
+raises a due flag, which opens the data array's clock. The scrubber then asks the pipeline for
+its set, gets back the valid ways that are neither locked nor in a group that is OFF or waking,
+and reads and rewrites them in the line-buffer engine as one operation. Between steps the
+scrubber is idle and every unit clock falls as usual, which is why the timer cannot live behind
+a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
+is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in
+the cycle the node accepts. A step in flight makes the node deny.
+
+The system power controller sits in another clock domain, so ``qreqn_i`` goes through
+``shn_sync`` (two flops) before the Q-channel state machine looks at it. Every decision uses the
+synchronized copy, which adds two cycles to each answer. ``qactive_o`` stays combinational from
+the flit-pending inputs, because it is how a stopped node gets the controller to raise its
+request again, and a flit that comes anyway lands in a receive buffer on the free-running
+clock.

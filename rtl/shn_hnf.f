@@ -25,6 +25,7 @@ rtl/shn_ram_sp.sv
 rtl/shn_req_ingress.sv
 rtl/shn_retry_table.sv
 rtl/shn_rr_arb.sv
+rtl/shn_rr_arb_yield.sv
 rtl/shn_rrip_victim.sv
 rtl/shn_rsp_arb.sv
 rtl/shn_rst_sync.sv
@@ -35,6 +36,7 @@ rtl/shn_slc_data_err.sv
 rtl/shn_slc_rd_pipe.sv
 rtl/shn_snoop_engine.sv
 rtl/shn_snoop_filter.sv
+rtl/shn_sync.sv
 rtl/shn_tag_pipe.sv
 rtl/shn_trk_entry.sv
 rtl/shn_wbq.sv

@@ -1,12 +1,15 @@
-// Power controller, on the free-running clock. It keeps each unit's clock
-// enable open while the unit is busy or has a valid input, and for cg_hold
-// cycles after. It accepts a Q-channel request only when the whole node is
-// quiet, then stops every unit clock but the configuration port's and puts the
-// RAMs in retention. It also takes way groups down (close, wait for locks,
-// flush every set, drain, OFF) and back up when software asks.
+// Power controller, on the free-running clock. Each unit's clock enable is a register that opens
+// one cycle ahead of the unit's work: when the unit or a unit feeding it is active, or a wake
+// source says work arrives next cycle, and it stays open cg_hold cycles after. A Q-channel request
+// is accepted only when the whole node is quiet, and then every unit clock but the configuration
+// port's stops and the RAMs retain. Way groups are taken down (close, wait for locks, flush every
+// set, drain, OFF) and back up when software asks.
 module shn_power_ctrl
   import shn_pkg::*;
-(
+#(
+    // Bit [u][p] is set where unit p drives a valid or an event into unit u
+    parameter logic [N_UNIT-1:0][N_UNIT-1:0] UNIT_FEEDS = '0
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     // Only the power fields of the configuration are used here
@@ -16,6 +19,7 @@ module shn_power_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [   N_UNIT-1:0] unit_busy_i,
     input  logic          [   N_UNIT-1:0] unit_wake_i,
+    input  logic          [   N_UNIT-1:0] unit_early_i,
     output logic          [   N_UNIT-1:0] cg_en_o,
     input  logic                          init_done_i,
     input  logic          [    N_TRK-1:0] trk_free_i,
@@ -25,7 +29,9 @@ module shn_power_ctrl
     input  logic                          wbq_empty_i,
     input  logic          [ N_WAYGRP-1:0] wbq_grp_pending_i,
     input  logic          [ N_WAYGRP-1:0] da_grp_pending_i,
+    input  logic                          scrub_busy_i,
     input  logic                          scrub_active_i,
+    output logic                          scrub_due_o,
     input  logic                          qreqn_i,
     output logic                          qacceptn_o,
     output logic                          qdeny_o,
@@ -66,18 +72,37 @@ module shn_power_ctrl
 
   q_state_e q_state_q;
   logic     stopped;
+  logic     stop_asked;
+  logic     qreqn;
+
+  // The system power controller runs on its own clock, so its request is synchronized first
+  shn_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_qreqn_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (qreqn_i),
+      .q_o   (qreqn)
+  );
 
   assign stopped = (q_state_q == Q_STOPPED);
+  assign stop_asked = (q_state_q == Q_RUN) && !qreqn;
 
   // Clock enables
   logic [N_UNIT-1:0][3:0] hold_q;
+  logic [N_UNIT-1:0]      unit_active;
+
+  always_comb begin
+    unit_active = unit_busy_i | unit_wake_i;
+    unit_active[U_DATA] = unit_active[U_DATA] | scrub_due_o;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
     end else begin
       for (int unsigned u = 0; u < N_UNIT; u++) begin
-        if (unit_busy_i[u] || unit_wake_i[u]) begin
+        if (unit_active[u]) begin
           hold_q[u] <= cfg_i.cg_hold;
         end else if (hold_q[u] != '0) begin
           hold_q[u] <= hold_q[u] - 1'b1;
@@ -86,25 +111,6 @@ module shn_power_ctrl
     end
   end
 
-  // Every unit clock runs through reset and the cycle after it, so each unit
-  // sees its reset on a running clock even if the reset never had an edge
-  logic reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_q <= 1'b1;
-    end else begin
-      reset_q <= 1'b0;
-    end
-  end
-
-  // The configuration port keeps its clock while stopped, so APB works then
-  always_comb begin
-    for (int unsigned u = 0; u < N_UNIT; u++) begin
-      cg_en_o[u] = reset_q || ((!stopped || (u == U_CFG))
-                 && (unit_busy_i[u] || unit_wake_i[u] || (hold_q[u] != '0)));
-    end
-  end
 
   // Way groups held by trackers, registered for timing
   logic [N_WAYGRP-1:0] grp_locked;
@@ -339,6 +345,36 @@ module shn_power_ctrl
   assign grp_busy = grp_moving | (grp_closed_o & ~grp_off_o);
   assign status_o = grp_busy;
 
+  // Scrub interval timer. It counts the idle cycles between steps and stands still while the node
+  // is stopped. The due flag is also held back while a Q-channel request waits, so that no step
+  // can start in the cycle the node accepts.
+  logic [15:0] scrub_timer_q;
+  logic        scrub_due_q;
+  logic [15:0] scrub_last;
+
+  assign scrub_last = (cfg_i.scrub_interval == '0) ? '0 : cfg_i.scrub_interval - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_timer_q <= '0;
+      scrub_due_q   <= 1'b0;
+    end else if (!cfg_i.scrub_en || scrub_busy_i) begin
+      scrub_timer_q <= '0;
+      scrub_due_q   <= 1'b0;
+    end else if (!stopped && !scrub_due_q) begin
+      scrub_timer_q <= scrub_timer_q + 1'b1;
+      scrub_due_q   <= (scrub_timer_q >= scrub_last);
+    end
+  end
+
+  assign scrub_due_o = scrub_due_q && !stop_asked && !stopped;
+
+  // The data array's clock opens in the cycle the due flag rises
+  logic scrub_due_early;
+
+  assign scrub_due_early = cfg_i.scrub_en && !scrub_busy_i && !stopped && !stop_asked
+                         && !scrub_due_q && (scrub_timer_q >= scrub_last);
+
   // Q-channel: a request is accepted only when nothing in the node is moving
   logic quiet;
 
@@ -353,12 +389,12 @@ module shn_power_ctrl
       unique case (q_state_q)
         // A request seen during initialization is answered once it is done
         Q_RUN: begin
-          if (!qreqn_i && init_done_i) begin
+          if (!qreqn && init_done_i) begin
             q_state_q <= quiet ? Q_STOPPED : Q_DENIED;
           end
         end
         Q_STOPPED, Q_DENIED: begin
-          if (qreqn_i) begin
+          if (qreqn) begin
             q_state_q <= Q_RUN;
           end
         end
@@ -371,12 +407,48 @@ module shn_power_ctrl
   assign qdeny_o = (q_state_q == Q_DENIED);
   assign qactive_o = init_done_i && ((rx_pending_i != '0) || (trk_free_i != '1));
 
+  // Registered clock enables
+  logic              stop_next;
+  logic [N_UNIT-1:0] unit_own;
+  logic [N_UNIT-1:0] unit_early;
+  logic [N_UNIT-1:0] unit_need;
+  logic [N_UNIT-1:0] cg_en_q;
+
+  assign stop_next = (stop_asked && init_done_i && quiet) || (stopped && !qreqn);
+
+  always_comb begin
+    unit_own = unit_active;
+    unit_early = unit_early_i;
+    unit_early[U_PIPE] = unit_early[U_PIPE] | walk_start;
+    unit_early[U_DATA] = unit_early[U_DATA] | scrub_due_early;
+    for (int unsigned u = 0; u < N_UNIT; u++) begin
+      unit_own[u] = unit_own[u] || (hold_q[u] != '0);
+    end
+    for (int unsigned u = 0; u < N_UNIT; u++) begin
+      unit_need[u] = unit_own[u] || unit_early[u] || ((UNIT_FEEDS[u] & (unit_own | unit_early)) != '0);
+    end
+  end
+
+  // Every enable resets open, so each unit sees its reset on a running clock, and the
+  // configuration port keeps its clock while stopped, so APB works then
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cg_en_q <= '1;
+    end else begin
+      for (int unsigned u = 0; u < N_UNIT; u++) begin
+        cg_en_q[u] <= unit_need[u] && (!stop_next || (u == U_CFG));
+      end
+    end
+  end
+
+  assign cg_en_o = cg_en_q;
+
   // Q-channel protocol, both sides
   `SHN_ASSERT_NEVER(a_q_accept_and_deny, !qacceptn_o && qdeny_o, clk_i, rst_ni)
-  `SHN_ASSERT(a_q_accept_on_req, $fell(qacceptn_o) |-> $past(!qreqn_i && quiet), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_exit_on_req, $rose(qacceptn_o) |-> $past(qreqn_i), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn_i && init_done_i), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn_i), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_accept_on_req, $fell(qacceptn_o) |-> $past(!qreqn && quiet), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_exit_on_req, $rose(qacceptn_o) |-> $past(qreqn), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn && init_done_i), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> $past(qacceptn_o && !qdeny_o), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
 
@@ -388,10 +460,15 @@ module shn_power_ctrl
 
   // Enables: open with work, closed within the hold after it
   for (genvar u = 0; u < N_UNIT; u++) begin : g_cg_inv
-    `SHN_ASSERT(a_cg_open, !stopped && (unit_busy_i[u] || unit_wake_i[u]) |-> cg_en_o[u], clk_i,
-                rst_ni)
-    `SHN_ASSERT(a_cg_idle_32, (!unit_busy_i[u] && !unit_wake_i[u]) [* 32] |-> !cg_en_o[u], clk_i,
-                rst_ni)
+    // The configuration port is left out: its APB setup cycle needs no clock edge
+    if (u != U_CFG) begin : g_open
+      `SHN_ASSERT(a_cg_open, !stopped && (unit_busy_i[u] || unit_wake_i[u]) |-> cg_en_o[u], clk_i,
+                  rst_ni)
+    end
+    `SHN_ASSERT(a_cg_idle_32,
+                (((UNIT_FEEDS[u] | (N_UNIT'(1) << u)) & (unit_active | unit_early)) == '0) [* 32]
+                |-> !cg_en_o[u],
+                clk_i, rst_ni)
   end
 
   // Flush client handshake and ordering
@@ -407,6 +484,8 @@ module shn_power_ctrl
     `SHN_ASSERT(a_off_closed, grp_off_o[g] |-> grp_closed_o[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_ram, (ram_pwr_o[RG_DATA0+g] == PWR_OFF) |-> grp_off_o[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_unlocked, grp_off_o[g] |-> !grp_locked[g], clk_i, rst_ni)
+    `SHN_ASSERT(a_off_no_write_back, (grp_state_q[g] == G_OFF) |-> !wbq_grp_pending_i[g], clk_i,
+                rst_ni)
     `SHN_ASSERT(a_off_after_drain,
                 $rose(grp_off_o[g]) |-> $past(!wbq_grp_pending_i[g] && !da_grp_pending_i[g]), clk_i,
                 rst_ni)

@@ -54,3 +54,26 @@ def apply(opcode, aop, size, offset, mem, opnd):
         result = min(m, d)
     mem_bytes[offset:offset + nbytes] = result.to_bytes(nbytes, "little")
     return int.from_bytes(mem_bytes, "little"), ((1 << nbytes) - 1) << offset
+
+
+def is_legal(opcode, aop, size, offset):
+    if opcode == COMPARE:
+        return 1 <= size <= 5 and offset % ((1 << size) // 2) == 0
+    return size <= 3 and offset % (1 << size) == 0 and (opcode == SWAP or aop <= UMIN)
+
+
+def words(byte_mask):
+    """The 64-bit words of a beat that a byte mask touches, as a 4-bit mask."""
+    return sum(1 << w for w in range(4) if (byte_mask >> (8 * w)) & 0xFF)
+
+
+def poison(opcode, size, offset, mem_poison, opnd_poison):
+    """Poison of the new beat: the old poison bits, and every word that holds an operand byte whose
+    write data word is poisoned (for AtomicCompare the whole window of compare and swap data),
+    whether or not the compare matched."""
+    if opcode == COMPARE:
+        half = (1 << size) // 2
+        window = ((1 << (2 * half)) - 1) << (offset & ~half)
+    else:
+        window = ((1 << (1 << size)) - 1) << offset
+    return mem_poison | (opnd_poison & words(window))
