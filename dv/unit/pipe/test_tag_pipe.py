@@ -261,6 +261,28 @@ class Bench:
         await FallingEdge(dut.clk_i)
         return out
 
+    async def issue(self, p):
+        """Issue one pass and return its result, without the model; for setting a set up."""
+        dut = self.dut
+        self.drive_env()
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 1
+        dut.pass_i.value = PASS.pack(p)
+        while True:
+            await ReadOnly()
+            if int(dut.pass_ready_o.value):
+                break
+            await FallingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 0
+        while True:
+            await ReadOnly()
+            if int(dut.res_valid_o.value):
+                res = RES.unpack(dut.res_o.value)
+                await FallingEdge(dut.clk_i)
+                return res
+            await FallingEdge(dut.clk_i)
+
     def retire(self, trk):
         self.busy[trk] = None
         self.locks[trk] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
@@ -706,19 +728,17 @@ async def flush_hands_dirty_lines_to_trackers(dut):
         bench.busy[0] = line
         await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
         bench.retire(0)
-    bench.busy[0] = dirty
-    await bench.run_pass(Bench.make_pass(0, dirty, 2))
-    bench.retire(0)
-    bench.busy[0] = dirty
-    out = await bench.run_pass(Bench.make_pass(0, dirty, 2, opcode=M.REQ_WRITE_BACK_FULL))
-    assert out.res["complete_pass"]
-    await bench.run_pass(Bench.make_pass(0, dirty, 2, opcode=M.REQ_WRITE_BACK_FULL,
-                                         kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1,
-                                         data_dirty=1))
-    bench.retire(0)
-    row = bench.model.slc.row(set_index)
-    ways = {way: (entry["tag"], entry["dirty"]) for way, entry in enumerate(row) if entry["valid"]}
-    assert ways == {0: (20, 0), 1: (21, 0), 2: (40, 1)}, f"set {set_index}: {ways}"
+    # The dirty line is set up without the reference model, so that the test does not depend on
+    # which pass of a copy-back places its line: a read, then the copy-back with its data
+    await bench.issue(Bench.make_pass(0, dirty, 2))
+    res = await bench.issue(Bench.make_pass(0, dirty, 2, opcode=M.REQ_WRITE_BACK_FULL, has_lb=1,
+                                            data_in_lb=1, data_dirty=1))
+    if res["complete_pass"]:
+        res = await bench.issue(Bench.make_pass(0, dirty, 2, opcode=M.REQ_WRITE_BACK_FULL,
+                                                kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1,
+                                                data_dirty=1))
+    assert res["replay"] == M.RPL_NONE and res["fill"] and res["slc_way"] == 2, \
+        f"the copy-back did not place the dirty line in way 2: {res}"
 
     whole, request, dropped = await flush_pass(bench, set_index, 0)
     assert not whole and dropped, "clean way 0 is dropped and the set is not whole"
