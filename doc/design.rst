@@ -130,9 +130,11 @@ Victims and locks
 A victim must never be a line that some tracker is working on. Every tracker records the SLC and
 SF ways its pass used or allocated, and each pass masks the ways of its sets that are recorded.
 A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
-hazard CAM one stage later, and a match replays the pass. Since replays go in age order, the
-oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
-ways in use.
+hazard CAM one stage later, and a match replays the pass. Replays go in age order, but a pass
+that replayed on a busy victim goes after every first pass, so a steady stream of new requests
+holds it back for as long as the stream lasts. The protocol models' fix for this (a victim search
+that matches only older trackers and those that have had their pass) is not built yet. The same
+locks keep the scrubber and the flush walk away from ways in use.
 
 Trackers
 --------
