@@ -185,16 +185,68 @@ not yet valid. An unmarked buffer is overwritten whole, which victim swaps and d
 completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
 
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
-of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it
-gave the write-back queue and sends Comp when the queue releases that buffer, which it does after
-the memory's Comp. A flush tracker drops its line through the same path and retires once the
-write is queued, with no response.
+of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
+(see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
+same path without ``wait_comp`` and retires once the write is queued, with no response.
 
 Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
 that found no way queues its memory write at the deciding pass, so clean data for it is still
 written (memory holds the same bytes), and data in state I is written as a partial write with no
 byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
 write-back queue has no way to drop a held entry, which these cases would need.
+
+Memory interface
+----------------
+
+Each tracker has one memory slot, and the POC queue sends it one command at a time
+(``shn_mem_cmd_t``). Commands are always taken. The interface registers a command before it looks
+at it, and it registers its completion (``shn_mem_done_t``) as well, so the slot is already idle
+in the cycle the tracker sees its done and the next command can follow at once. A read waits in
+its slot until its memory node has a credit, and a write waits in its write-back queue entry.
+
+A request takes three cycles from its slot to the wire, and one request can leave every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - Pick
+     - Reads whose node has a credit and entries ready to send are the candidates. Candidates of
+       partitions under their bandwidth limit go first, then reads and writes take turns, each
+       class round robin. The pick spends its node's credit and moves its slot on in this cycle,
+       so the next pick already sees both.
+   * - Build
+     - The picked slot or entry is multiplexed into the request flit, which is registered.
+   * - Send
+     - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
+       two beats are read from the line buffer after this and follow on ``mem_dat_out``.
+
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
+directly. They are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+tracker waits.
+
+The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
+pick. A partition can therefore send a request or two past its limit near the end of a window.
+The limit only orders requests, so nothing else changes.
+
+Writes
+~~~~~~
+
+A pass takes a write-back queue entry when it decides the write, and the MEM_WRITE or
+MEM_WRITE_PTL command readies it. The line is mapped to its memory node when the command
+arrives. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
+WriteNoSnpPtl with the line buffer's byte enables as they are. Memory answers Comp, and the entry
+retires and frees its line buffer once the Comp and both beats are through.
+
+A write is normally done as soon as the queue holds it, because the queue's search keeps every
+later request for the line waiting until memory has answered. A cache maintenance request must
+wait for memory itself, so its tracker sets ``wait_comp`` in the command. The write is then done
+only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
+unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
+sends its Comp when the MEM_WRITE done comes back.
 
 RAMs
 ----
@@ -255,3 +307,20 @@ Every unit runs on its own gated clock. Its enable is its busy signal or any val
 clock, so credits and flits are never lost and the Q-channel can answer while
 everything else is gated. Way groups are flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.
+
+The scrub interval timer sits in the power controller, on the free-running clock, and the step
+machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
+raises a due flag, which opens the data array's clock. The scrubber then asks the pipeline for
+its set, gets back the valid ways that are neither locked nor in a group that is OFF or waking,
+and reads and rewrites them in the line-buffer engine as one operation. Between steps the
+scrubber is idle and every unit clock falls as usual, which is why the timer cannot live behind
+a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
+is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in
+the cycle the node accepts. A step in flight makes the node deny.
+
+The system power controller sits in another clock domain, so ``qreqn_i`` goes through
+``shn_sync`` (two flops) before the Q-channel state machine looks at it. Every decision uses the
+synchronized copy, which adds two cycles to each answer. ``qactive_o`` stays combinational from
+the flit-pending inputs, because it is how a stopped node gets the controller to raise its
+request again, and a flit that comes anyway lands in a receive buffer on the free-running
+clock.

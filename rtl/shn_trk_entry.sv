@@ -20,7 +20,6 @@ module shn_trk_entry
     input  logic                        res_valid_i,
     input  shn_pass_res_t               res_i,
     input  logic                        wbq_release_i,
-    input  logic           [  LB_W-1:0] wbq_release_lb_i,
     // Command grants
     input  logic                        lb_gnt_i,
     input  logic           [  LB_W-1:0] lb_idx_i,
@@ -131,8 +130,6 @@ module shn_trk_entry
     logic                 rsp_wait;
     logic                 ack_wait;
     logic                 wdata_wait;
-    logic                 wb_wait;
-    logic [LB_W-1:0]      wb_lb;
     // Data held in the line buffer
     logic                 data_in_lb;
     logic                 data_dirty;
@@ -147,7 +144,7 @@ module shn_trk_entry
 
   assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
-      || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.wb_wait || q.place_want
+      || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.place_want
       || q.old_line_want);
 
   // Request kinds
@@ -260,12 +257,6 @@ module shn_trk_entry
     if (wbq_release_i && q.wbq_wait) begin
       d.wbq_wait  = 1'b0;
       d.pass_want = 1'b1;
-    end
-
-    // Memory has completed this tracker's own write
-    if (wbq_release_i && q.wb_wait && (wbq_release_lb_i == q.wb_lb)) begin
-      d.wb_wait = 1'b0;
-      send_comp = 1'b1;
     end
 
     // Pass result
@@ -460,12 +451,7 @@ module shn_trk_entry
           if (mem_done_i.err == ERR_NDERR) begin
             d.resp_err = ERR_NDERR;
           end
-          if (q.comp_written && !(wbq_release_i && (wbq_release_lb_i == q.lb))) begin
-            d.wb_wait = 1'b1;
-            d.wb_lb   = q.lb;
-          end else if (q.comp_written || q.comp_placed) begin
-            send_comp = 1'b1;
-          end
+          send_comp = q.comp_written || q.comp_placed;
         end
       endcase
     end
@@ -750,6 +736,7 @@ module shn_trk_entry
     mem_cmd_o.part_id = q.info.req.part_id;
     mem_cmd_o.exclusive_ok = q.resp_err == ERR_EXOK;
     mem_cmd_o.grant = q.grant;
+    mem_cmd_o.wait_comp = q.comp_written;
 
     da_cmd_o = '0;
     da_cmd_o.trk = TRK_W'(IDX);

@@ -113,7 +113,6 @@ class PocEnv:
         self.lb_owner = {}
         self.wbq_lbs = deque()
         self.wbq_release = 0
-        self.wbq_release_lb = 0
         self.log = []
         self.proto_errs = 0
         self.errors = []
@@ -136,7 +135,7 @@ class PocEnv:
                      "mem_done_i", "da_cmd_ready_i", "da_done_valid_i", "da_done_i",
                      "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
                      "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_gnt_i", "lb_alloc_idx_i",
-                     "wbq_release_i", "wbq_release_lb_i", "cfg_i", "node_id_i"):
+                     "wbq_release_i", "cfg_i", "node_id_i"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
@@ -217,7 +216,6 @@ class PocEnv:
         dut.ev_valid_i.value = ev_valid
         dut.ev_i.value = ev_word
         dut.wbq_release_i.value = self.wbq_release
-        dut.wbq_release_lb_i.value = self.wbq_release_lb
         release = self.wbq_release
         self.wbq_release = 0
 
@@ -318,6 +316,9 @@ class PocEnv:
             if not write:
                 err = self.mem_err(self.requests[trk], cmd)
             delay = 1 if write else {P["MEM_READ_DMT"]: 1, P["MEM_READ_NODE"]: 6}[cmd["kind"]]
+            # A write that waits for memory is done one cycle after its entry retires
+            if write and cmd["wait_comp"]:
+                delay = 11
             self.mem_done.append((now + delay, MEM_DONE.pack(trk=trk, kind=cmd["kind"], err=err)))
             if cmd["kind"] == P["MEM_READ_DMT"] and err == P["ERR_OK"]:
                 self._deliver_later(trk, now + delay, "dmt")
@@ -351,14 +352,12 @@ class PocEnv:
             if cmd["kind"] in (P["RC_COMP_DATA_LB"], P["RC_COMP_DATA_ERR"]):
                 self._deliver_later(trk, now + 2, "lb" if cmd["kind"] == P["RC_COMP_DATA_LB"] else "err")
 
-        # The write-back queue gives its line buffers back after the memory's Comp, one a cycle,
-        # and says which one on its release output
+        # The write-back queue gives its line buffers back after the memory's Comp, one a cycle
         if self.wbq_lbs and self.wbq_lbs[0][0] <= now:
             _, idx = self.wbq_lbs.popleft()
             self.lb_owner.pop(idx, None)
             self.lb_pool.append(idx)
             self.wbq_release = 1
-            self.wbq_release_lb = idx
             self.note("wbq_release", lb=idx)
 
         # Locks and retirement

@@ -564,7 +564,8 @@ async def partial_write_hit_merges_old_line(dut):
 @cocotb.test()
 async def clean_invalid_comp_after_memory(dut):
     """CleanInvalid dropping a dirty SLC line with no holder: the line is copied into the buffer
-    and written to memory, and Comp waits for the write-back queue to release that buffer."""
+    and written to memory with wait_comp set, and Comp follows the done of that write, which comes
+    only after memory has completed it."""
 
     def plan(request, word):
         return dict(slc_set=0x31, slc_way=2, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
@@ -579,6 +580,7 @@ async def clean_invalid_comp_after_memory(dut):
     assert info["cmd"]["op"] == P["DA_READ_LB"]
     _, info = only(env.events_of("mem", 6), "memory command")
     assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 7
+    assert info["cmd"]["wait_comp"] == 1
     release_cycle, _ = only([e for e in env.events_of("wbq_release") if e[1]["lb"] == info["cmd"]["lb"]],
                             "write-back release")
     rsp_cycle, rsp = only(env.events_of("rsp", 6), "response command")
