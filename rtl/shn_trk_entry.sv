@@ -305,10 +305,6 @@ module shn_trk_entry
           place_mem    = res_i.mem_write;
           place_kind   = (is_copy_back && !full_copy_back) ? MEM_WRITE_PTL : MEM_WRITE;
           d.read_merge = is_copy_back && !full_copy_back && res_i.slc_to_lb;
-          if (res_i.fill && !res_i.slc_to_lb) begin
-            d.fill = 1'b1;
-            d.evict_dirty = res_i.evict_dirty;
-          end
           if (is_cmo) begin
             if (res_i.mem_write) begin
               d.comp_written = 1'b1;
