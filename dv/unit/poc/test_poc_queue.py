@@ -650,3 +650,37 @@ async def clean_unique_dirty_slc_line(dut):
     assert request.retired_at is not None
     env.check_clean()
 
+
+
+@cocotb.test()
+async def instruction_fill_memory_error(dut):
+    """Instruction fill whose memory data carries DERR or NDERR: the requester gets the data or the
+    error, nothing is written into the SLC, a completing pass undoes the allocation, and the dirty
+    victim still goes to memory."""
+
+    def plan(request, word):
+        if word["kind"] == P["PASS_COMPLETE"]:
+            return dict(slc_set=0x10, slc_way=15, slc_lock=1, slc_hit=1)
+        return dict(slc_set=0x10, slc_way=15, slc_lock=1, sf_set=1, sf_way=1, sf_lock=1,
+                    dsrc=P["DSRC_MEM_NODE"], grant=resp(ST_SC), fill=1, evict_dirty=1, wbq_idx=3)
+
+    for trk, err, kind in ((23, P["ERR_DERR"], P["RC_COMP_DATA_LB"]),
+                           (24, P["ERR_NDERR"], P["RC_COMP_DATA_ERR"])):
+        env = PocEnv(dut, plan, mem_err=lambda request, cmd, err=err: err)
+        if trk == 23:
+            await env.start()
+        request = env.add(Request(trk=trk, line=LINE + trk, instr=1))
+        await env.run_until_idle()
+        _, info = only(env.events_of("rsp", trk), "response command")
+        assert info["cmd"]["kind"] == kind and info["cmd"]["resp_err"] == err
+        passes = env.events_of("pass", trk)
+        assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+        word = passes[1][1]["word"]
+        assert (word["data_in_lb"], word["prior_hit"]) == (0, 0)
+        ops = [i["cmd"]["op"] for _, i in env.events_of("da", trk)]
+        assert ops == [P["DA_READ_LB"]], "the fill data reached the SLC"
+        mem = env.events_of("mem", trk)
+        assert [i["cmd"]["kind"] for _, i in mem] == [P["MEM_READ_NODE"], P["MEM_WRITE"]]
+        assert mem[1][1]["cmd"]["wbq_idx"] == 3
+        check_read_done(env, request, "lb" if trk == 23 else "err")
+        env.check_clean()
