@@ -185,10 +185,9 @@ not yet valid. An unmarked buffer is overwritten whole, which victim swaps and d
 completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
 
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
-of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it
-gave the write-back queue and sends Comp when the queue releases that buffer, which it does after
-the memory's Comp. A flush tracker drops its line through the same path and retires once the
-write is queued, with no response.
+of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
+(see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
+same path without ``wait_comp`` and retires once the write is queued, with no response.
 
 Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
 that found no way queues its memory write at the deciding pass, so clean data for it is still

@@ -632,7 +632,6 @@ module shn_hnf_top
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
       .wbq_release_i    (wbq_release),
-      .wbq_release_lb_i (lb_free_idx[1]),
       .occupancy_o      (trk_occupancy),
       .proto_err_o      (poc_proto_err),
       .busy_o           (unit_busy[U_POC])

@@ -20,7 +20,6 @@ module shn_trk_entry
     input  logic                        res_valid_i,
     input  shn_pass_res_t               res_i,
     input  logic                        wbq_release_i,
-    input  logic           [  LB_W-1:0] wbq_release_lb_i,
     // Command grants
     input  logic                        lb_gnt_i,
     input  logic           [  LB_W-1:0] lb_idx_i,
@@ -131,8 +130,6 @@ module shn_trk_entry
     logic                 rsp_wait;
     logic                 ack_wait;
     logic                 wdata_wait;
-    logic                 wb_wait;
-    logic [LB_W-1:0]      wb_lb;
     // Data held in the line buffer
     logic                 data_in_lb;
     logic                 data_dirty;
@@ -147,7 +144,7 @@ module shn_trk_entry
 
   assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
-      || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.wb_wait || q.place_want
+      || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.place_want
       || q.old_line_want);
 
   // Request kinds
@@ -262,12 +259,6 @@ module shn_trk_entry
       d.pass_want = 1'b1;
     end
 
-    // Memory has completed this tracker's own write
-    if (wbq_release_i && q.wb_wait && (wbq_release_lb_i == q.wb_lb)) begin
-      d.wb_wait = 1'b0;
-      send_comp = 1'b1;
-    end
-
     // Pass result
     if (res_valid_i) begin
       d.pass_fly = 1'b0;
@@ -314,10 +305,6 @@ module shn_trk_entry
           place_mem    = res_i.mem_write;
           place_kind   = (is_copy_back && !full_copy_back) ? MEM_WRITE_PTL : MEM_WRITE;
           d.read_merge = is_copy_back && !full_copy_back && res_i.slc_to_lb;
-          if (res_i.fill && !res_i.slc_to_lb) begin
-            d.fill = 1'b1;
-            d.evict_dirty = res_i.evict_dirty;
-          end
           if (is_cmo) begin
             if (res_i.mem_write) begin
               d.comp_written = 1'b1;
@@ -460,12 +447,7 @@ module shn_trk_entry
           if (mem_done_i.err == ERR_NDERR) begin
             d.resp_err = ERR_NDERR;
           end
-          if (q.comp_written && !(wbq_release_i && (wbq_release_lb_i == q.lb))) begin
-            d.wb_wait = 1'b1;
-            d.wb_lb   = q.lb;
-          end else if (q.comp_written || q.comp_placed) begin
-            send_comp = 1'b1;
-          end
+          send_comp = q.comp_written || q.comp_placed;
         end
       endcase
     end
@@ -641,12 +623,14 @@ module shn_trk_entry
       d.lb_need   = !d.lb_valid;
     end
 
-    // A line buffer that nothing will use again is freed
+    // A line buffer that nothing will use again is freed. An instruction fill keeps its buffer
+    // until its response is out, because only then does it write the data or just the victim.
     d.lb_free = d.lb_valid && !(d.pass_want || d.pass_fly || d.wbq_wait || d.snp_pend || d.snp_wait
         || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
         || ((d.da_pend || d.da_wait) && d.da_op != DA_READ_OUT)
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
-        || d.wdata_wait || d.place_want || d.old_line_want);
+        || d.wdata_wait || d.place_want || d.old_line_want
+        || (d.fill && (d.info.cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait)));
 
     // Retire, and allocation of the free tracker
     if (retire_o) begin
@@ -750,6 +734,7 @@ module shn_trk_entry
     mem_cmd_o.part_id = q.info.req.part_id;
     mem_cmd_o.exclusive_ok = q.resp_err == ERR_EXOK;
     mem_cmd_o.grant = q.grant;
+    mem_cmd_o.wait_comp = q.comp_written;
 
     da_cmd_o = '0;
     da_cmd_o.trk = TRK_W'(IDX);
