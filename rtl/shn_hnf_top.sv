@@ -626,6 +626,7 @@ module shn_hnf_top
       .atom_cmd_ready_i (atom_cmd_ready),
       .atom_done_valid_i(atom_done_valid),
       .atom_done_trk_i  (atom_done.trk),
+      .atom_illegal_i   (atom_done.illegal),
       .lb_alloc_req_o   (lb_alloc_req),
       .lb_alloc_gnt_i   (lb_alloc_gnt),
       .lb_alloc_idx_i   (lb_alloc_idx),

@@ -95,6 +95,9 @@ module shn_pipe_decide
   logic                         implied_dirty;
   logic                         full_write;
   logic                         stash_write;
+  shn_snp_op_e                  stash_snoop;
+  // The cluster that becomes the only holder: the requester, or a stash target
+  logic         [N_CLUSTER-1:0] owner_bit;
   logic         [N_CLUSTER-1:0] present;
   shn_dsrc_e                    home_node_src;
   shn_dsrc_e                    mem_src;
@@ -120,6 +123,8 @@ module shn_pipe_decide
   assign full_write = pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
   assign implied_dirty = (pass_i.opcode != REQ_WRITE_EVICT_FULL);
   assign stash_write = pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH};
+  assign stash_snoop = (pass_i.opcode == REQ_WRITE_UNIQUE_FULL_STASH) ? SNP_MAKE_INVALID
+                                                                     : SNP_CLEAN_INVALID;
   assign present = sf_hit_i ? sf_entry_i.presence : '0;
   assign home_node_src = slc_hit_i ? DSRC_SLC : DSRC_MEM_NODE;
   assign mem_src = dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE;
@@ -191,6 +196,7 @@ module shn_pipe_decide
     drop            = 1'b0;
     clean           = 1'b0;
     sf_own          = 1'b0;
+    owner_bit       = req_bit;
     sf_clear        = 1'b0;
 
     // A completing pass keeps the locks of the deciding pass
@@ -433,7 +439,28 @@ module shn_pipe_decide
       // WriteUnique and WriteNoSnp: a hit keeps its way and turns dirty, a miss queues the memory
       // write. Only WriteDataCancel takes a completing pass.
       CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP: begin
-        if (!complete && !stash_write) begin
+        if (!complete && stash_write) begin
+          // Stashing write: every copy goes, and the SF names the target alone from now on
+          plan.slc_lock      = slc_hit_i;
+          plan.slc_way       = slc_hit_way_i;
+          plan.snp_valid     = (present != '0);
+          plan.snp_op        = stash_snoop;
+          plan.snp_targets   = present;
+          plan.complete_pass = 1'b1;
+          excl_clear         = 1'b1;
+          sf_own             = 1'b1;
+          owner_bit          = N_CLUSTER'(1) << pass_i.stash_target;
+        end else if (complete && stash_write) begin
+          // The target took the line, or the node keeps it and the target leaves the entry
+          if (pass_i.stash_accepted) begin
+            discard = slc_hit_i;
+          end else begin
+            sf_clear = 1'b1;
+            if (pass_i.data_in_lb) begin
+              keep = KEEP_DIRTY;
+            end
+          end
+        end else if (!complete && !stash_write) begin
           plan.slc_lock = slc_hit_i;
           plan.slc_way  = slc_hit_way_i;
           excl_clear    = 1'b1;
@@ -528,7 +555,10 @@ module shn_pipe_decide
 
       // Atomics: every copy is invalidated, and the result stays with the node as dirty data
       CLS_ATOMIC: begin
-        if (!complete) begin
+        if (!complete && !pass_i.atomic_legal) begin
+          // An illegal atomic changes nothing; its data is taken and answered with NDERR
+          plan.resp_err = ERR_NDERR;
+        end else if (!complete) begin
           plan.snp_valid     = (present != '0);
           plan.snp_op        = SNP_UNIQUE;
           plan.snp_targets   = present;
@@ -561,7 +591,7 @@ module shn_pipe_decide
       need_sf_alloc        = !sf_hit_i;
       sf_entry.valid       = 1'b1;
       sf_entry.tag         = shn_sf_tag(pass_i.line);
-      sf_entry.presence    = req_bit;
+      sf_entry.presence    = owner_bit;
       sf_entry.unique_flag = 1'b1;
       sf_entry.nru         = 1'b1;
     end

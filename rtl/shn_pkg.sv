@@ -325,6 +325,11 @@ package shn_pkg;
     logic              prior_hit;
     logic              prior_dirty;
     logic              data_placed;
+    // Size, alignment and atomic_op of an atomic pass the check
+    logic              atomic_legal;
+    // Stashing write: the target cluster, and its answer for the completing pass
+    logic [CL_W-1:0]   stash_target;
+    logic              stash_accepted;
   } shn_pass_req_t;
 
   // Where the requester's data comes from

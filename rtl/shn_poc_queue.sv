@@ -50,6 +50,7 @@ module shn_poc_queue
     input  logic                                   atom_cmd_ready_i,
     input  logic                                   atom_done_valid_i,
     input  logic           [TRK_W-1:0]             atom_done_trk_i,
+    input  logic                                   atom_illegal_i,
     output logic                                   lb_alloc_req_o,
     input  logic                                   lb_alloc_gnt_i,
     input  logic           [ LB_W-1:0]             lb_alloc_idx_i,
@@ -84,6 +85,7 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             mem_req;
   logic          [N_TRK-1:0]             da_req;
   logic          [N_TRK-1:0]             rsp_req;
+  logic          [N_TRK-1:0]             atom_req;
   logic          [N_TRK-1:0]             pass_gnt;
   logic          [N_TRK-1:0]             lb_gnt;
   logic          [N_TRK-1:0]             lb_free_gnt;
@@ -91,12 +93,15 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             mem_gnt;
   logic          [N_TRK-1:0]             da_gnt;
   logic          [N_TRK-1:0]             rsp_gnt;
+  logic          [N_TRK-1:0]             atom_gnt;
 
   shn_pass_req_t [N_TRK-1:0]             pass_all;
   shn_snp_cmd_t  [N_TRK-1:0]             snp_all;
   shn_mem_cmd_t  [N_TRK-1:0]             mem_all;
   shn_da_cmd_t   [N_TRK-1:0]             da_all;
   shn_rsp_cmd_t  [N_TRK-1:0]             rsp_all;
+  shn_atom_cmd_t [N_TRK-1:0]             atom_all;
+  logic          [N_TRK-1:0][  LB_W-1:0] free_idx;
 
   // Completions each tracker accepts now
   logic          [N_TRK-1:0]             exp_res;
@@ -107,6 +112,7 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             exp_ack;
   logic          [N_TRK-1:0]             exp_wdata;
   logic          [N_TRK-1:0]             exp_rsp;
+  logic          [N_TRK-1:0]             exp_atom;
 
   // Allocation. A request that ingress drops comes marked illegal and gets no tracker.
   assign alloc_illegal = alloc_valid_i && alloc_i.kind == TRK_REQ && alloc_i.cls == CLS_ILLEGAL;
@@ -118,6 +124,8 @@ module shn_poc_queue
   logic snp_ok;
   logic mem_ok;
   logic da_ok;
+  logic atom_ok;
+  shn_atom_done_t atom_done;
   logic [2:0] ev_ok;
   logic [2:0] ev_kind_ok;
 
@@ -126,6 +134,8 @@ module shn_poc_queue
   assign mem_ok = mem_done_valid_i && exp_mem[mem_done_i.trk]
       && exp_mem_kind[mem_done_i.trk] == mem_done_i.kind;
   assign da_ok = da_done_valid_i && exp_da[da_done_i.trk];
+  assign atom_ok = atom_done_valid_i && exp_atom[atom_done_trk_i];
+  assign atom_done = '{trk: atom_done_trk_i, illegal: atom_illegal_i};
   assign ev_kind_ok[0] = ev_i[0].ev == EV_COMP_ACK;
   assign ev_kind_ok[1] = ev_i[1].ev inside {EV_WDATA, EV_WDATA_CANCEL};
   assign ev_kind_ok[2] = ev_i[2].ev == EV_RSP_SENT;
@@ -169,6 +179,9 @@ module shn_poc_queue
         .da_done_i       (da_done_i),
         .ev_valid_i      (ev_here),
         .ev_i            (ev_i),
+        .alu_gnt_i       (atom_gnt[t] && atom_cmd_ready_i),
+        .alu_done_valid_i(atom_ok && atom_done_trk_i == TRK_W'(t)),
+        .alu_done_i      (atom_done),
         .busy_o          (busy[t]),
         .retire_o        (retire[t]),
         .line_o          (line[t]),
@@ -181,6 +194,7 @@ module shn_poc_queue
         .pass_o          (pass_all[t]),
         .lb_req_o        (lb_req[t]),
         .lb_free_req_o   (lb_free_req[t]),
+        .lb_free_idx_o   (free_idx[t]),
         .snp_req_o       (snp_req[t]),
         .snp_cmd_o       (snp_all[t]),
         .mem_req_o       (mem_req[t]),
@@ -189,6 +203,8 @@ module shn_poc_queue
         .da_cmd_o        (da_all[t]),
         .rsp_req_o       (rsp_req[t]),
         .rsp_cmd_o       (rsp_all[t]),
+        .alu_req_o       (atom_req[t]),
+        .alu_cmd_o       (atom_all[t]),
         .exp_res_o       (exp_res[t]),
         .exp_snp_o       (exp_snp[t]),
         .exp_mem_o       (exp_mem[t]),
@@ -196,7 +212,8 @@ module shn_poc_queue
         .exp_da_o        (exp_da[t]),
         .exp_ack_o       (exp_ack[t]),
         .exp_wdata_o     (exp_wdata[t]),
-        .exp_rsp_o       (exp_rsp[t])
+        .exp_rsp_o       (exp_rsp[t]),
+        .exp_alu_o       (exp_atom[t])
     );
   end
 
@@ -365,20 +382,35 @@ module shn_poc_queue
       mem_cmd_o |= mem_gnt[t] ? mem_all[t] : '0;
       da_cmd_o |= da_gnt[t] ? da_all[t] : '0;
       rsp_cmd_o |= rsp_gnt[t] ? rsp_all[t] : '0;
-      lb_free_idx_o |= lb_free_gnt[t] ? trk_lb_o[t] : '0;
+      lb_free_idx_o |= lb_free_gnt[t] ? free_idx[t] : '0;
     end
   end
 
-  // Atomics are not sent yet; a completion from the ALU is unexpected
-  assign atom_cmd_valid_o = 1'b0;
-  assign atom_cmd_o = '0;
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_atom_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (atom_req),
+      .oldest_i('0),
+      .ready_i (atom_cmd_ready_i),
+      .valid_o (atom_cmd_valid_o),
+      .gnt_o   (atom_gnt)
+  );
+
+  always_comb begin
+    atom_cmd_o = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      atom_cmd_o |= atom_gnt[t] ? atom_all[t] : '0;
+    end
+  end
 
   // Status
   logic proto_err_q;
   logic proto_err;
 
   assign proto_err = alloc_illegal || (res_valid_i && !res_ok) || (snp_done_valid_i && !snp_ok)
-      || (mem_done_valid_i && !mem_ok) || (da_done_valid_i && !da_ok) || atom_done_valid_i
+      || (mem_done_valid_i && !mem_ok) || (da_done_valid_i && !da_ok) || (atom_done_valid_i && !atom_ok)
       || ((ev_valid_i & ~ev_ok) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,7 +433,7 @@ module shn_poc_queue
   assign busy_o = (busy != '0) || proto_err_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, node_id_i, atom_cmd_ready_i, atom_done_trk_i};
+  assign unused_inputs = ^{cfg_i, node_id_i};
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_poc_pass_hold, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)
@@ -409,6 +441,8 @@ module shn_poc_queue
   `SHN_ASSERT_HANDSHAKE(a_poc_mem_hold, mem_cmd_valid_o, mem_cmd_ready_i, mem_cmd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_da_hold, da_cmd_valid_o, da_cmd_ready_i, da_cmd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_rsp_hold, rsp_cmd_valid_o, rsp_cmd_ready_i, rsp_cmd_o, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_poc_atom_hold, atom_cmd_valid_o, atom_cmd_ready_i, atom_cmd_o, clk_i,
+                        rst_ni)
   `SHN_ASSERT(a_poc_alloc_free, alloc_take |-> trk_free_o[alloc_trk_i], clk_i, rst_ni)
   `SHN_ASSERT(a_poc_lb_gnt_asked, lb_alloc_gnt_i |-> lb_alloc_req_o, clk_i, rst_ni)
 

@@ -38,6 +38,9 @@ module shn_trk_entry
     input  shn_da_done_t                da_done_i,
     input  logic           [       2:0] ev_valid_i,
     input  shn_trk_ev_t    [       2:0] ev_i,
+    input  logic                        alu_gnt_i,
+    input  logic                        alu_done_valid_i,
+    input  shn_atom_done_t              alu_done_i,
     // State seen by the queue
     output logic                        busy_o,
     output logic                        retire_o,
@@ -52,6 +55,7 @@ module shn_trk_entry
     output shn_pass_req_t               pass_o,
     output logic                        lb_req_o,
     output logic                        lb_free_req_o,
+    output logic           [  LB_W-1:0] lb_free_idx_o,
     output logic                        snp_req_o,
     output shn_snp_cmd_t                snp_cmd_o,
     output logic                        mem_req_o,
@@ -60,6 +64,8 @@ module shn_trk_entry
     output shn_da_cmd_t                 da_cmd_o,
     output logic                        rsp_req_o,
     output shn_rsp_cmd_t                rsp_cmd_o,
+    output logic                        alu_req_o,
+    output shn_atom_cmd_t               alu_cmd_o,
     // Completions this tracker accepts now
     output logic                        exp_res_o,
     output logic                        exp_snp_o,
@@ -68,7 +74,8 @@ module shn_trk_entry
     output logic                        exp_da_o,
     output logic                        exp_ack_o,
     output logic                        exp_wdata_o,
-    output logic                        exp_rsp_o
+    output logic                        exp_rsp_o,
+    output logic                        exp_alu_o
 );
 
   `include "shn_assert.svh"
@@ -133,6 +140,22 @@ module shn_trk_entry
     logic                 wdata_wait;
     logic                 wb_wait;
     logic [LB_W-1:0]      wb_lb;
+    // Atomics: the old line's buffer beside the operand's, and the ALU
+    logic                 alt_need;
+    logic                 alt_valid;
+    logic [LB_W-1:0]      alt;
+    logic                 alt_free;
+    logic                 atom_pend;
+    logic                 atom_wait;
+    logic                 atom_skip;
+    logic                 atom_placing;
+    // Stashing writes: the new line is built, offered to the target, and answered
+    logic                 stash_build;
+    logic                 stash_mem;
+    logic                 stash_data;
+    logic                 stash_sent;
+    logic                 stash_accepted;
+    logic                 stash_to_target;
     // Data held in the line buffer
     logic                 data_in_lb;
     logic                 data_dirty;
@@ -148,7 +171,8 @@ module shn_trk_entry
   assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
       || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.wb_wait || q.place_want
-      || q.old_line_want);
+      || q.old_line_want || q.alt_need || q.alt_valid || q.atom_pend || q.atom_wait
+      || q.stash_build);
 
   // Request kinds
   logic          is_req;
@@ -156,6 +180,9 @@ module shn_trk_entry
   logic          is_write;
   logic          is_cmo;
   logic          is_flush;
+  logic          is_atomic;
+  logic          is_stash;
+  logic          atomic_store;
   logic          partial;
   logic          implied_dirty;
   logic          full_copy_back;
@@ -166,18 +193,22 @@ module shn_trk_entry
 
   assign is_req = q.info.kind == TRK_REQ;
   assign is_copy_back = is_req && q.info.cls == CLS_COPY_BACK;
-  assign is_write = is_req && q.info.cls inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP}
-      && !(q.info.req.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH});
+  assign is_write = is_req && q.info.cls inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP} && !is_stash;
+  // A stashing write without a valid cluster target is a plain WriteUnique
+  assign is_stash = is_req && q.info.req.stash_valid && (q.info.req.stash_nid < NID_W'(N_CLUSTER))
+      && (q.info.req.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH});
   assign is_cmo = is_req && q.info.cls == CLS_CMO;
   assign is_flush = q.info.kind == TRK_FLUSH;
+  assign is_atomic = is_req && q.info.cls == CLS_ATOMIC;
+  assign atomic_store = q.info.req.opcode == REQ_ATOMIC_STORE;
   assign partial = q.info.req.opcode inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_PTL,
-      REQ_WRITE_BACK_PTL};
+      REQ_WRITE_BACK_PTL, REQ_WRITE_UNIQUE_PTL_STASH};
   assign implied_dirty = q.info.req.opcode != REQ_WRITE_EVICT_FULL;
   assign full_copy_back = q.info.req.opcode != REQ_WRITE_BACK_PTL;
 
   // Copy-backs, writes, CMOs and flushes hold a line buffer before their first pass, so the
   // pass can take a write-back queue entry and does not replay for want of one
-  assign lb_first = is_copy_back || is_write || is_cmo || is_flush;
+  assign lb_first = is_copy_back || is_write || is_cmo || is_flush || is_atomic || is_stash;
 
   // CompAck follows every CompData and the Comp of CleanUnique and MakeUnique, nothing else
   assign ack_expected = is_req && (q.info.cls inside {CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP,
@@ -204,6 +235,11 @@ module shn_trk_entry
   logic          want_complete;
   logic          send_comp;
   logic          send_dbid;
+  // Atomic steps: old line fetched, new line placed, answer without the ALU
+  logic          atom_fetch;
+  shn_dsrc_e     atom_fetch_src;
+  logic          atom_placed;
+  logic          atom_refuse;
 
   always_comb begin
     d = q;
@@ -219,6 +255,10 @@ module shn_trk_entry
     want_complete = 1'b0;
     send_comp = 1'b0;
     send_dbid = 1'b0;
+    atom_fetch = 1'b0;
+    atom_fetch_src = DSRC_NONE;
+    atom_placed = 1'b0;
+    atom_refuse = 1'b0;
 
     // Grants
     if (pass_gnt_i) begin
@@ -235,9 +275,20 @@ module shn_trk_entry
       d.lb_valid = 1'b1;
       d.lb = lb_idx_i;
     end
-    if (lb_free_gnt_i) begin
+    if (lb_free_gnt_i && q.alt_free && q.alt_valid) begin
+      d.alt_free  = 1'b0;
+      d.alt_valid = 1'b0;
+    end else if (lb_free_gnt_i) begin
       d.lb_free  = 1'b0;
       d.lb_valid = 1'b0;
+    end
+
+    // An atomic's old line stays in its buffer, and the operand gets a new one
+    if (lb_gnt_i && q.alt_need) begin
+      d.alt_need  = 1'b0;
+      d.alt_valid = 1'b1;
+      d.alt       = q.lb;
+      send_dbid   = 1'b1;
     end
     if (snp_gnt_i) begin
       d.snp_pend = 1'b0;
@@ -325,6 +376,14 @@ module shn_trk_entry
               send_comp = 1'b1;
             end
           end
+          if (is_atomic) begin
+            d.atom_placing = 1'b1;
+          end
+          // A declined stash answers R once the node has placed the line
+          if (is_stash && !q.stash_accepted) begin
+            d.comp_placed = 1'b1;
+            send_comp     = !res_i.fill && !res_i.mem_write;
+          end
           if (is_write) begin
             // WriteDataCancel: only dirty snoop data is placed, Comp follows
             d.comp_placed = 1'b1;
@@ -377,6 +436,37 @@ module shn_trk_entry
             end else begin
               send_comp = 1'b1;
             end
+          end else if (is_stash) begin
+            // The old line of a partial stash goes under its data: dirty snoop data, else the
+            // SLC line, else memory. Memory data cannot merge, so DBIDResp waits for it.
+            d.snp_pend    = res_i.snp_valid;
+            d.stash_build = 1'b1;
+            if (!partial || res_i.slc_hit) begin
+              send_dbid = 1'b1;
+            end
+            if (partial && res_i.slc_hit && res_i.snp_valid) begin
+              d.old_line_want = 1'b1;
+            end else if (partial && res_i.slc_hit) begin
+              d.da_pend    = 1'b1;
+              d.da_op      = DA_READ_LB;
+              d.read_merge = 1'b1;
+            end else if (partial && res_i.snp_valid) begin
+              d.stash_mem = 1'b1;
+            end else if (partial) begin
+              d.mem_pend = 1'b1;
+              d.mem_kind = MEM_READ_NODE;
+            end
+          end else if (is_atomic) begin
+            // An illegal atomic only takes its data; the others fetch the old line first
+            if (res_i.resp_err == ERR_NDERR) begin
+              d.atom_skip = 1'b1;
+              send_dbid   = 1'b1;
+            end else if (res_i.snp_valid) begin
+              d.snp_pend = 1'b1;
+            end else begin
+              atom_fetch     = 1'b1;
+              atom_fetch_src = res_i.dsrc;
+            end
           end else if (res_i.snp_valid) begin
             d.lb_need  = !q.lb_valid;
             d.snp_pend = 1'b1;
@@ -417,6 +507,40 @@ module shn_trk_entry
         if (q.info.cls == CLS_DATALESS || !want_complete) begin
           send_comp = 1'b1;
         end
+      end else if (is_stash && q.stash_sent) begin
+        // The target's answer to SnpStash
+        d.stash_accepted = snp_done_i.stash_accepted;
+        if (snp_done_i.stash_accepted) begin
+          d.stash_to_target = 1'b1;
+          d.rsp_pend        = 1'b1;
+          d.rsp_kind        = RC_COMP_DATA_LB;
+          d.rsp_err         = ERR_OK;
+        end else begin
+          want_complete = 1'b1;
+        end
+      end else if (is_stash) begin
+        d.data_in_lb    = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+        d.data_dirty    = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+        d.old_line_want = 1'b0;
+        d.stash_mem     = 1'b0;
+        if (q.old_line_want && !d.data_dirty) begin
+          d.da_pend    = 1'b1;
+          d.da_op      = DA_READ_LB;
+          d.read_merge = 1'b1;
+        end else if (q.stash_mem && !d.data_dirty) begin
+          d.mem_pend = 1'b1;
+          d.mem_kind = MEM_READ_NODE;
+        end else if (q.stash_mem) begin
+          send_dbid = 1'b1;
+        end
+      end else if (is_atomic) begin
+        if (snp_done_i.data_rcvd) begin
+          d.data_in_lb = 1'b1;
+          d.alt_need   = 1'b1;
+        end else begin
+          atom_fetch     = 1'b1;
+          atom_fetch_src = q.fallback;
+        end
       end else if (snp_done_i.data_rcvd) begin
         d.data_in_lb = 1'b1;
         d.data_dirty = snp_done_i.data_dirty;
@@ -442,15 +566,32 @@ module shn_trk_entry
           end
         end
         MEM_READ_NODE: begin
-          d.rsp_pend   = 1'b1;
-          d.data_in_lb = mem_done_i.err != ERR_NDERR;
-          d.fill_bad   = mem_done_i.err != ERR_OK;
-          if (mem_done_i.err == ERR_NDERR) begin
-            d.rsp_kind = RC_COMP_DATA_ERR;
-            d.rsp_err  = ERR_NDERR;
+          if (is_stash) begin
+            send_dbid = 1'b1;
+          end else if (is_atomic) begin
+            // An old line read with an error is not used, and a DERR line goes back as it came
+            if (mem_done_i.err == ERR_OK) begin
+              d.alt_need = 1'b1;
+            end else if (mem_done_i.err == ERR_DERR) begin
+              d.atom_skip = 1'b1;
+              d.resp_err  = ERR_DERR;
+              d.alt_need  = 1'b1;
+            end else begin
+              d.atom_skip = 1'b1;
+              d.resp_err  = ERR_NDERR;
+              send_dbid   = 1'b1;
+            end
           end else begin
-            d.rsp_kind = RC_COMP_DATA_LB;
-            d.rsp_err  = (mem_done_i.err == ERR_DERR) ? ERR_DERR : q.resp_err;
+            d.rsp_pend   = 1'b1;
+            d.data_in_lb = mem_done_i.err != ERR_NDERR;
+            d.fill_bad   = mem_done_i.err != ERR_OK;
+            if (mem_done_i.err == ERR_NDERR) begin
+              d.rsp_kind = RC_COMP_DATA_ERR;
+              d.rsp_err  = ERR_NDERR;
+            end else begin
+              d.rsp_kind = RC_COMP_DATA_LB;
+              d.rsp_err  = (mem_done_i.err == ERR_DERR) ? ERR_DERR : q.resp_err;
+            end
           end
         end
         default: begin
@@ -466,6 +607,7 @@ module shn_trk_entry
           end else if (q.comp_written || q.comp_placed) begin
             send_comp = 1'b1;
           end
+          atom_placed = q.atom_placing;
         end
       endcase
     end
@@ -474,7 +616,10 @@ module shn_trk_entry
     if (da_done_valid_i) begin
       d.da_wait = 1'b0;
       unique case (q.da_op)
-        DA_WRITE_LB: send_comp = q.comp_placed;
+        DA_WRITE_LB: begin
+          send_comp   = q.comp_placed;
+          atom_placed = q.atom_placing;
+        end
         DA_SWAP_LB: begin
           // The line buffer now holds the dirty victim
           d.mem_pend = 1'b1;
@@ -487,6 +632,9 @@ module shn_trk_entry
           end else if (q.then_mem) begin
             d.mem_pend = 1'b1;
             d.mem_kind = q.then_mem_kind;
+          end else if (is_atomic) begin
+            d.data_in_lb = 1'b1;
+            d.alt_need   = 1'b1;
           end
           d.then_write = 1'b0;
           d.then_mem   = 1'b0;
@@ -529,6 +677,12 @@ module shn_trk_entry
       end else if (is_write) begin
         d.place_want = 1'b1;
         d.cancel = ev_i[1].ev == EV_WDATA_CANCEL;
+      end else if (is_stash) begin
+        d.stash_data = 1'b1;
+        d.cancel     = ev_i[1].ev == EV_WDATA_CANCEL;
+      end else if (is_atomic) begin
+        atom_refuse = q.atom_skip;
+        d.atom_pend = !q.atom_skip;
       end else begin
         d.data_in_lb = ev_i[1].ev == EV_WDATA && ev_i[1].resp.state != ST_I;
         d.data_dirty = ev_i[1].ev == EV_WDATA && (ev_i[1].resp.pass_dirty || ev_i[1].resp.state == ST_UD);
@@ -555,7 +709,14 @@ module shn_trk_entry
     // Response sent
     if (ev_valid_i[2]) begin
       d.rsp_wait = 1'b0;
-      after_data = q.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DATA_ERR};
+      after_data = !is_atomic && !is_stash && q.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DATA_ERR};
+      // The target has the line: it acknowledges, R gets Comp, and the SLC copy goes
+      if (q.stash_to_target) begin
+        d.stash_to_target = 1'b0;
+        d.ack_wait        = 1'b1;
+        send_comp         = 1'b1;
+        want_complete     = 1'b1;
+      end
     end
 
     // A fill whose memory data has an error leaves the SLC, and only its dirty victim is written
@@ -572,6 +733,97 @@ module shn_trk_entry
         d.da_pend = 1'b1;
         d.da_op   = q.evict_dirty ? DA_SWAP_LB : DA_WRITE_LB;
       end
+    end
+
+    // The new line is complete: offer it to the target. A cancelled partial write is not offered,
+    // and the node keeps any dirty snoop data as after a decline.
+    if (q.stash_build && q.stash_data && !q.snp_pend && !q.snp_wait && !q.old_line_want
+        && !q.stash_mem && !q.da_pend && !q.da_wait && !q.mem_pend && !q.mem_wait) begin
+      d.stash_build = 1'b0;
+      d.stash_sent  = 1'b1;
+      if (q.cancel) begin
+        want_complete = 1'b1;
+      end else begin
+        d.data_in_lb  = 1'b1;
+        d.data_dirty  = 1'b1;
+        d.snp_pend    = 1'b1;
+        d.snp_op      = SNP_STASH;
+        d.snp_targets = N_CLUSTER'(1) << q.info.req.stash_nid[CL_W-1:0];
+        d.snp_fwd     = 1'b0;
+      end
+    end
+
+    // Atomics
+    if (alu_gnt_i) begin
+      d.atom_pend = 1'b0;
+      d.atom_wait = 1'b1;
+    end
+
+    // The ALU wrote the new line over the old one and, except for AtomicStore, copied the old line
+    // into the operand's buffer. The new line is placed by a completing pass.
+    if (alu_done_valid_i) begin
+      d.atom_wait = 1'b0;
+      if (alu_done_i.illegal) begin
+        d.resp_err  = ERR_NDERR;
+        d.alt_free  = 1'b1;
+        atom_refuse = 1'b1;
+      end else begin
+        d.lb          = q.alt;
+        d.alt         = q.lb;
+        d.alt_free    = atomic_store;
+        d.data_in_lb  = 1'b1;
+        d.data_dirty  = 1'b1;
+        want_complete = 1'b1;
+      end
+    end
+
+    if (atom_fetch) begin
+      unique case (atom_fetch_src)
+        DSRC_SLC: begin
+          d.da_pend = 1'b1;
+          d.da_op   = DA_READ_LB;
+        end
+        default: begin
+          d.mem_pend = 1'b1;
+          d.mem_kind = MEM_READ_NODE;
+        end
+      endcase
+    end
+
+    // AtomicStore gets Comp; the others get the old line from its buffer, or zero data on an error
+    if (atom_placed) begin
+      d.atom_placing = 1'b0;
+      if (atomic_store) begin
+        send_comp = 1'b1;
+      end else if (d.resp_err == ERR_NDERR) begin
+        d.alt_free  = 1'b1;
+        atom_refuse = 1'b1;
+      end else begin
+        // The new line's buffer is still ours unless the write-back queue took it
+        d.alt_valid = d.lb_valid;
+        d.alt_free  = d.lb_valid;
+        d.alt       = q.lb;
+        d.lb        = q.alt;
+        d.lb_valid  = 1'b1;
+        d.rsp_pend  = 1'b1;
+        d.rsp_kind  = RC_COMP_DATA_LB;
+        d.rsp_err   = ERR_OK;
+      end
+    end
+
+    if (atom_refuse && atomic_store) begin
+      send_comp = 1'b1;
+    end else if (atom_refuse && (d.resp_err == ERR_DERR)) begin
+      d.lb       = q.alt;
+      d.alt      = q.lb;
+      d.alt_free = 1'b1;
+      d.rsp_pend = 1'b1;
+      d.rsp_kind = RC_COMP_DATA_LB;
+      d.rsp_err  = ERR_DERR;
+    end else if (atom_refuse) begin
+      d.rsp_pend = 1'b1;
+      d.rsp_kind = RC_COMP_DATA_ERR;
+      d.rsp_err  = ERR_NDERR;
     end
 
     if (dispatch) begin
@@ -646,7 +898,8 @@ module shn_trk_entry
         || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
         || ((d.da_pend || d.da_wait) && d.da_op != DA_READ_OUT)
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
-        || d.wdata_wait || d.place_want || d.old_line_want);
+        || d.wdata_wait || d.place_want || d.old_line_want || d.alt_need || d.atom_pend
+        || d.atom_wait || d.stash_build);
 
     // Retire, and allocation of the free tracker
     if (retire_o) begin
@@ -665,7 +918,8 @@ module shn_trk_entry
         d.pass_want = 1'b1;
         d.pass_kind = PASS_FIRST;
         d.lb_need = alloc_data_i.kind == TRK_FLUSH || (alloc_data_i.kind == TRK_REQ
-            && alloc_data_i.cls inside {CLS_COPY_BACK, CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP, CLS_CMO});
+            && alloc_data_i.cls inside {CLS_COPY_BACK, CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP, CLS_CMO,
+                                        CLS_ATOMIC});
       end
     end
   end
@@ -690,8 +944,9 @@ module shn_trk_entry
   // A pass that will need a line buffer waits for it
   assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need;
   assign pass_low_o = q.victim_busy;
-  assign lb_req_o = q.busy && head_i && q.lb_need && !q.lb_valid;
-  assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
+  assign lb_req_o = q.busy && head_i && ((q.lb_need && !q.lb_valid) || q.alt_need);
+  assign lb_free_req_o = q.busy && ((q.lb_free && q.lb_valid) || (q.alt_free && q.alt_valid));
+  assign lb_free_idx_o = (q.alt_free && q.alt_valid) ? q.alt : q.lb;
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
   assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid);
   assign da_req_o = q.busy && q.da_pend && (q.da_op == DA_READ_OUT || q.lb_valid);
@@ -705,6 +960,8 @@ module shn_trk_entry
   assign exp_ack_o = q.busy && q.ack_wait;
   assign exp_wdata_o = q.busy && q.wdata_wait;
   assign exp_rsp_o = q.busy && q.rsp_wait;
+  assign exp_alu_o = q.busy && q.atom_wait;
+  assign alu_req_o = q.busy && q.atom_pend;
 
   always_comb begin
     pass_o = '0;
@@ -725,6 +982,15 @@ module shn_trk_entry
     pass_o.prior_hit = q.prior_hit;
     pass_o.prior_dirty = q.prior_dirty;
     pass_o.data_placed = q.data_placed;
+    pass_o.stash_target = q.info.req.stash_nid[CL_W-1:0];
+    pass_o.stash_accepted = q.stash_accepted;
+    if (!is_stash && (q.info.req.opcode == REQ_WRITE_UNIQUE_FULL_STASH)) begin
+      pass_o.opcode = REQ_WRITE_UNIQUE_FULL;
+    end else if (!is_stash && (q.info.req.opcode == REQ_WRITE_UNIQUE_PTL_STASH)) begin
+      pass_o.opcode = REQ_WRITE_UNIQUE_PTL;
+    end
+    pass_o.atomic_legal = shn_atomic_legal(q.info.req.opcode, q.info.req.atomic_op, q.info.req.size,
+                                           q.info.req.addr[LINE_OFS_W-1:0]);
 
     snp_cmd_o = '0;
     snp_cmd_o.trk = TRK_W'(IDX);
@@ -764,6 +1030,16 @@ module shn_trk_entry
     da_cmd_o.resp = q.grant;
     da_cmd_o.resp_err = q.resp_err;
 
+    alu_cmd_o = '{
+        trk: TRK_W'(IDX),
+        opcode: q.info.req.opcode,
+        aop: q.info.req.atomic_op,
+        size: q.info.req.size,
+        offset: q.info.req.addr[LINE_OFS_W-1:0],
+        line_lb: q.alt,
+        operand_lb: q.lb
+    };
+
     rsp_cmd_o = '0;
     rsp_cmd_o.trk = TRK_W'(IDX);
     rsp_cmd_o.kind = q.rsp_kind;
@@ -773,12 +1049,17 @@ module shn_trk_entry
     rsp_cmd_o.resp = q.grant;
     rsp_cmd_o.resp_err = q.rsp_err;
     rsp_cmd_o.lb = rsp_needs_lb ? q.lb : '0;
+    if (q.stash_to_target) begin
+      rsp_cmd_o.tgt_id = NID_W'(q.info.req.stash_nid);
+      rsp_cmd_o.txn_id = TXN_W'(IDX);
+      rsp_cmd_o.resp   = '{pass_dirty: 1'b0, state: ST_UD};
+    end
   end
 
   logic unused_inputs;
   assign unused_inputs = ^{res_i.trk, res_i.kind, res_i.bi_issued, res_i.slc_clean,
                            snp_done_i.trk, snp_done_i.still_holding,
-                           snp_done_i.err, mem_done_i.trk, mem_done_i.kind, da_done_i,
+                           snp_done_i.err, alu_done_i.trk, mem_done_i.trk, mem_done_i.kind, da_done_i,
                            ev_i[0], ev_i[1].trk, ev_i[2]};
 
   // Checks
@@ -798,7 +1079,8 @@ module shn_trk_entry
       a_trk_sleeper_quiet,
       q.busy && !head_i |-> !q.pass_fly && !q.lb_valid && !q.snp_wait && !q.mem_wait && !q.da_wait && !q.rsp_wait,
       clk_i, rst_ni)
-  `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o |-> !lb_in_use, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o && !(q.alt_free && q.alt_valid) |-> !lb_in_use,
+              clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_pass, !(q.pass_want && q.pass_fly), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_first_pass_lb,
               pass_req_o && q.pass_kind == PASS_FIRST && lb_first |-> q.lb_valid, clk_i, rst_ni)
