@@ -1424,16 +1424,18 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    (allocating it if needed), and clears every monitor on the line.
 2. Once the snoops are answered and the data is in, the node builds the new line in a line
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
-   line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
+   line read from memory. The SLC line, if any, is left in place until T answers. Because memory
+   data cannot merge under write data that is already in, a partial write that needs the memory
+   line gets DBIDResp only once that line is in the buffer.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
 4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
    other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
    and the node goes on waiting for T's answer.
 5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
-   which answers CompAck with ``txn_id`` = tracker. The SLC does not keep the line. Decline: the
-   node keeps the new line (keep dirty). It is written into the SLC line on a hit (dirty set, RRIP
-   unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
-6. The node sends Comp to R after T's answer.
+   which answers CompAck with ``txn_id`` = tracker. The SLC line, if any, is then discarded.
+   Decline: the node keeps the new line (keep dirty). It is written into the SLC line on a hit
+   (dirty set, RRIP unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
+6. The node sends Comp to R after T's answer, and after a decline once the line is placed.
 
 After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
 it empty. Keeping T as the unique holder would be allowed by the superset rule alone, but the
