@@ -205,8 +205,21 @@ the last activity of the unit and its feeders, well inside 32.
 
 The clock gate wrapper builds the gate from a latch that is open while the clock is low and an
 AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
-the layout may not touch could not be resized for the load of a unit's clock tree. Way groups are flushed through the pipeline before they go down, which
-reuses the locks and the write-back queue and needs no second path into the data array.
+the layout may not touch could not be resized for the load of a unit's clock tree.
+
+Way groups are flushed through the pipeline before they go down, which reuses the locks and the
+write-back queue and needs no second path into the data array. A group closes to allocation in
+the cycle software asks, but a fill that the pipeline allocated just before can still be on its
+way. The flush walk catches it, because the walk starts after the close and a pass that finds a
+valid or locked way of the group marks its set as not whole. The group then goes OFF only from
+the drain state, once no tracker holds one of its ways, no write-back queue entry still has its
+data there and the data array has no command, fix-up or scrub step that may touch it. The data
+array checks that every fill it accepts goes to a group whose RAMs are ON, and the power
+controller checks that no write-back waits on a group that is OFF. A node reset in the middle of
+a flush returns every group to ON with the RAMs powered, and the pipeline's initialization then
+writes every tag invalid, so no way of a group that was going down is left valid. Note that a group
+that was OFF at the reset is powered at once, without ``PWR_UP_DELAY``, because the power state
+resets to ON with everything else.
 
 The scrub interval timer sits in the power controller, on the free-running clock, and the step
 machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
