@@ -1870,7 +1870,8 @@ scrub timer, the flush walk and way-group transitions wait until it runs again. 
 that the controller can wake the node. A sender must not send to a stopped node and must hold
 ``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
 ``qactive_o`` and is served after the node runs again. The APB port stays usable while the node
-is stopped, and an access neither wakes the node nor raises ``qactive_o``.
+is stopped, partition-table writes included, and an access neither wakes the node nor raises
+``qactive_o``.
 
 **Way-group power-down.** The 16 data ways form four groups (ways 4g to 4g+3). Setting
 ``WAYGRP_CTRL.OFF_REQ[g]`` powers group *g* down:

@@ -407,7 +407,10 @@ module shn_power_ctrl
   assign qdeny_o = (q_state_q == Q_DENIED);
   assign qactive_o = init_done_i && ((rx_pending_i != '0) || (trk_free_i != '1));
 
-  // Registered clock enables
+  // Registered clock enables. The configuration port and the partition table it writes keep
+  // their clocks while stopped, so APB works then.
+  localparam logic [N_UNIT-1:0] APB_UNITS = (N_UNIT'(1) << U_CFG) | (N_UNIT'(1) << U_PART);
+
   logic              stop_next;
   logic [N_UNIT-1:0] unit_own;
   logic [N_UNIT-1:0] unit_early;
@@ -429,14 +432,13 @@ module shn_power_ctrl
     end
   end
 
-  // Every enable resets open, so each unit sees its reset on a running clock, and the
-  // configuration port keeps its clock while stopped, so APB works then
+  // Every enable resets open, so each unit sees its reset on a running clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cg_en_q <= '1;
     end else begin
       for (int unsigned u = 0; u < N_UNIT; u++) begin
-        cg_en_q[u] <= unit_need[u] && (!stop_next || (u == U_CFG));
+        cg_en_q[u] <= unit_need[u] && (!stop_next || APB_UNITS[u]);
       end
     end
   end
@@ -453,7 +455,7 @@ module shn_power_ctrl
   `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
 
   // While stopped every clock is off and every RAM retains or is off
-  `SHN_ASSERT(a_stop_clocks, stopped |-> ((cg_en_o & ~(N_UNIT'(1) << U_CFG)) == '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_stop_clocks, stopped |-> ((cg_en_o & ~APB_UNITS) == '0), clk_i, rst_ni)
   for (genvar r = 0; r < N_RAM_GRP; r++) begin : g_ram_inv
     `SHN_ASSERT(a_stop_ram, stopped |-> (ram_pwr_o[r] != PWR_ON), clk_i, rst_ni)
   end

@@ -192,8 +192,8 @@ class Bench:
             due_early = int(dut.scrub_due_early.value)
             need = 0
             for unit in range(N_UNIT):
-                # The configuration unit keeps its clock while stopped, for APB
-                if stopped and unit != P["U_CFG"] and self.cycle > 1:
+                # The configuration and partition units keep their clocks while stopped, for APB
+                if stopped and unit not in (P["U_CFG"], P["U_PART"]) and self.cycle > 1:
                     expect = 0
                 else:
                     expect = self.expected_enable(unit, flush_active)
@@ -392,6 +392,13 @@ async def q_accept(dut):
     state = await bench.sample()
     assert state["qacceptn"] == 0 and state["qactive"] == 0
     assert state["enables"] == 1 << P["U_CFG"], f"enables {state['enables']:#x} during APB while stopped"
+    # A partition-table write in that access runs the partition unit, and nothing else
+    bench.early = 1 << P["U_PART"]
+    await bench.cycles(2)
+    bench.early = 0
+    state = await bench.sample()
+    assert state["qacceptn"] == 0
+    assert state["enables"] >> P["U_PART"] & 1 and not state["enables"] & ~((1 << P["U_CFG"]) | (1 << P["U_PART"]))
     await bench.cycles(1)
     bench.busy = 0
     bench.qreqn = 1
