@@ -77,7 +77,7 @@ Units
        data routing to the trackers.
    * - Atomics
      - ``shn_atomics``
-     - The far-atomic ALU (two stages) and the 32 exclusive monitors.
+     - The far-atomic ALU (four stages, at most one 32-bit carry chain in each) and the 32 exclusive monitors.
    * - Partitioning
      - ``shn_partition``
      - Way masks, capacity limits, occupancy and bandwidth limits of the 64 partitions.
@@ -108,6 +108,18 @@ at the programmed minimum rate.
 The pass never reads data. A hit sends one read command for the hit way to the data array, and a
 miss sends none, so a hit reads exactly one data way and a miss reads none.
 
+A flush pass works on one way group of one set. It drops one clean, unlocked way of the group in
+place, and it hands the lowest dirty, unlocked way to a flush tracker, which it asks for on the
+same allocation port that back-invalidations use. The flush tracker then takes an ordinary pass
+that moves the line to memory through the write-back queue. Before asking, the pass searches the
+dirty line in the hazard CAM, so a line that already has a tracker (an earlier flush tracker, for
+example) is not asked for twice. A pass that leaves anything of the group valid or locked reports
+the set as not flushed whole, and the walk comes back to it. A set with two clean lines and one
+dirty line in the group therefore takes three passes: the first drops a clean line and asks for
+the flush tracker, the second drops the other clean line, and a later one finds the group empty.
+Only one pass is in P3 at a time, so a back-invalidation and a flush request never meet on the
+port.
+
 Victims and locks
 -----------------
 
@@ -117,6 +129,125 @@ A tracker that has not had its pass has no lock yet, so the victim line is also 
 hazard CAM one stage later, and a match replays the pass. Since replays go in age order, the
 oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
 ways in use.
+
+Trackers
+--------
+
+A tracker is a set of pending commands and of waits, not a sequencer. The deciding pass sets the
+first commands, and every completion sets the next ones, so a tracker can have a snoop, a memory
+write and a response in flight at once. It retires when nothing is pending or awaited. A line
+buffer is freed as soon as no pending command or pass needs it, which saves each flow from
+tracking that itself.
+
+Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
+pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
+never replays for want of a buffer. Other requests ask for one only when they snoop or read
+memory into the node.
+
+Most requests of the throughput mix need one pass. The second, completing pass runs only where the
+outcome depends on data the deciding pass could not see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Completing pass when
+   * - Copy-backs
+     - the data arrives in state I, or its dirtiness is not the one the request implies, and
+       always for WriteBackPtl
+   * - CleanUnique
+     - a snoop returns dirty data, or the SLC line is dirty
+   * - WriteUnique, WriteNoSnp
+     - the requester sends WriteDataCancel
+   * - CleanShared, CleanInvalid
+     - a snoop returns dirty data, or the SLC line is dirty while snoops are out
+   * - ReadShared, ReadClean, ReadUnique
+     - the unique holder passes dirty data, or a dirty SLC line must go to memory
+   * - Instruction fill
+     - the memory read returned an error, and the allocated way is dropped again
+
+The deciding pass of a copy-back already places the line as the request implies, and the data is
+then written into the kept or allocated way with no further pass. When the data disagrees, the
+completing pass sees what the deciding pass found (``prior_hit``, ``prior_dirty``) and whether the
+data was already written (``data_placed``), and puts the dirty bit or the allocation right. A
+dirty victim is swapped out of its way by the write of the new data, so it never needs a second
+buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
+clean data into way 6 and writes the victim from the buffer to memory.
+
+Every write sends DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
+line can reach the line buffer in any order. The write data always overwrites its own bytes, and
+snoop data only fills bytes that are not yet valid. The SLC line of a partial write that hits is
+read in once the snoops are answered, and only if none brought dirty data, because dirty snoop
+data is the newer old line. While that read is out, the tracker marks its buffer (``lb_fill_o`` of
+the POC queue), and the line-buffer pool then lets the data-array port fill only bytes that are
+not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
+completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
+
+Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
+of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it
+gave the write-back queue and sends Comp when the queue releases that buffer, which it does after
+the memory's Comp. A flush tracker drops its line through the same path and retires once the
+write is queued, with no response.
+
+Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
+that found no way queues its memory write at the deciding pass, so clean data for it is still
+written (memory holds the same bytes), and data in state I is written as a partial write with no
+byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
+write-back queue has no way to drop a held entry, which these cases would need.
+
+Memory interface
+----------------
+
+Each tracker has one memory slot, and the POC queue sends it one command at a time
+(``shn_mem_cmd_t``). Commands are always taken. The interface registers a command before it looks
+at it, and it registers its completion (``shn_mem_done_t``) as well, so the slot is already idle
+in the cycle the tracker sees its done and the next command can follow at once. A read waits in
+its slot until its memory node has a credit, and a write waits in its write-back queue entry.
+
+A request takes three cycles from its slot to the wire, and one request can leave every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - Pick
+     - Reads whose node has a credit and entries ready to send are the candidates. Candidates of
+       partitions under their bandwidth limit go first, then reads and writes take turns, each
+       class round robin. The pick spends its node's credit and moves its slot on in this cycle,
+       so the next pick already sees both.
+   * - Build
+     - The picked slot or entry is multiplexed into the request flit, which is registered.
+   * - Send
+     - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
+       two beats are read from the line buffer after this and follow on ``mem_dat_out``.
+
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
+directly. They are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+tracker waits.
+
+The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
+pick. A partition can therefore send a request or two past its limit near the end of a window.
+The limit only orders requests, so nothing else changes.
+
+Writes
+~~~~~~
+
+A pass takes a write-back queue entry when it decides the write, and the MEM_WRITE or
+MEM_WRITE_PTL command readies it. The line is mapped to its memory node when the command
+arrives. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
+WriteNoSnpPtl with the line buffer's byte enables as they are. Memory answers Comp, and the entry
+retires and frees its line buffer once the Comp and both beats are through.
+
+A write is normally done as soon as the queue holds it, because the queue's search keeps every
+later request for the line waiting until memory has answered. A cache maintenance request must
+wait for memory itself, so its tracker sets ``wait_comp`` in the command. The write is then done
+only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
+unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
+sends its Comp when the MEM_WRITE done comes back.
 
 RAMs
 ----

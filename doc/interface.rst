@@ -1426,9 +1426,13 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
    line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
-4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers).
-5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
-   CompAck. The SLC does not keep the line. Decline: the node keeps the new line (keep dirty).
+4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
+   other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
+   and the node goes on waiting for T's answer.
+5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
+   which answers CompAck with ``txn_id`` = tracker. The SLC does not keep the line. Decline: the
+   node keeps the new line (keep dirty). It is written into the SLC line on a hit (dirty set, RRIP
+   unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
 6. The node sends Comp to R after T's answer.
 
 After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
@@ -1479,6 +1483,8 @@ clean snoop data, else from the SLC, else from memory (a read to the node). It c
 line, which is then written into the SLC line if hit (dirty set, RRIP unchanged), else allocated
 as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
 whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
+The response is sent once the new line is in the SLC or its memory write is queued, so an
+unmapped address shows as NDERR in it (see Errors).
 
 .. list-table:: Atomic operands
    :header-rows: 1
@@ -1505,7 +1511,21 @@ bytes 0x30 to 0x3F of the line with the write data at bytes 0x30 to 0x3F, and th
 the write data at bytes 0x20 to 0x2F. Values are little-endian. The write data beats carry every
 operand byte at its own line offset and the byte enables of those bytes. A size or alignment
 outside the table, or an ``atomic_op`` of 8 or more, is a protocol error (code 6). The node still
-takes the data, changes nothing and answers with ``resp_err`` NDERR (CompData with zero data).
+sends DBIDResp and takes the data, but it sends no snoop and changes no SF entry, SLC line, memory
+line or monitor. AtomicStore gets Comp and the others get CompData with zero data, each with
+``resp_err`` NDERR.
+
+The memory read for the old line may be sent before the operand data arrives, once the deciding
+pass has found an SLC miss. Its data is then used only if no snoop returns data.
+
+Poison follows the words. The new line keeps the old line's poison bits and also poisons every
+64-bit word that holds an operand byte whose write data word was poisoned. The data bytes of a
+poisoned word are not defined. CompData carries the old line with its poison bits, and a
+double-bit error found in the SLC on the way sets ``resp_err`` DERR on its beat as for a read.
+When the memory read of the old line returns DERR or NDERR, the atomic is not performed and
+nothing is written. CompData then carries the memory data and ``resp_err`` of each beat (zero
+data on an NDERR beat), and Comp of an AtomicStore carries the first error. The memory-error
+record is made as for any read.
 
 Exclusive monitors
 ------------------
@@ -1577,10 +1597,11 @@ partition's occupancy falls by one. For example, candidates with RRIP values {1,
 
 **SF replacement.** A request that needs a new entry takes the lowest-numbered invalid way of its
 set. In a full set the victim is the lowest-numbered way that no tracker locks and whose NRU bit
-is clear, or the lowest-numbered unlocked way if every NRU bit is set. A deciding pass that finds
-the line in the SF, or allocates an entry for it, sets the entry's NRU bit unless it invalidates
-the entry. When that leaves every valid entry of the set with the bit set, every other entry's
-bit is cleared. A new entry starts with the bit set, and an invalid entry has it clear.
+is clear, or the lowest-numbered unlocked way if every unlocked way has its NRU bit set. A
+deciding pass that finds the line in the SF, or allocates an entry for it, sets the entry's NRU
+bit unless it invalidates the entry. When that leaves every valid entry of the set with the bit
+set, every other entry's bit is cleared. A new entry starts with the bit set, and an invalid
+entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
 retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
@@ -1653,7 +1674,8 @@ Every write to memory goes through the write-back queue (16 entries): SLC victim
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
 is taken by the deciding or completing pass that decides the write, before the data has left the
 data array or line buffer, and it is freed when memory answers Comp. Write data beats follow their
-request on ``mem_dat_out`` with ``txn_id`` = 64 + entry.
+request on ``mem_dat_out`` with ``txn_id`` = 64 + entry. Both beats of a WriteNoSnpFull have every
+byte enable set, and the beats of a WriteNoSnpPtl carry the byte enables of the written bytes.
 
 Ordering
 --------

@@ -304,8 +304,9 @@ module shn_hnf_top
   logic                      dat_out_ready;
   logic                      mem_req_valid;
   shn_req_flit_t             mem_req_flit;
-  logic                      mem_req_ready;
+  logic                      mem_req_pend;
   logic          [N_MEM-1:0] mem_crd_avail;
+  logic          [N_MEM-1:0] mem_crd_take;
   logic                      mem_wdat_valid;
   shn_dat_flit_t             mem_wdat_flit;
   logic                      mem_wdat_ready;
@@ -374,9 +375,10 @@ module shn_hnf_top
   ) u_mem_req_tx (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .take_i     (mem_crd_take),
+      .pend_i     (mem_req_pend),
       .in_valid_i (mem_req_valid),
       .in_flit_i  (mem_req_flit),
-      .in_ready_o (mem_req_ready),
       .crd_avail_o(mem_crd_avail),
       .idle_o     (tx_idle[3]),
       .txact_o    (mem_req_txact_o),
@@ -429,6 +431,7 @@ module shn_hnf_top
   logic           [          1:0][LINE_W-1:0] vcam_line;
   logic           [          1:0]             vcam_hit;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
+  logic           [     N_LB-1:0]             lb_fill;
 
   // POC queue commands and completions
   logic                                       snp_cmd_valid;
@@ -455,7 +458,7 @@ module shn_hnf_top
   shn_atom_cmd_t                              atom_cmd;
   logic                                       atom_cmd_ready;
   logic                                       atom_done_valid;
-  logic           [    TRK_W-1:0]             atom_done_trk;
+  shn_atom_done_t                             atom_done;
   logic                                       lb_alloc_req;
   logic                                       lb_alloc_gnt;
   logic           [     LB_W-1:0]             lb_alloc_idx;
@@ -465,6 +468,8 @@ module shn_hnf_top
   logic                                       poc_proto_err;
   logic                                       snoop_proto_err;
   logic                                       dbuf_proto_err;
+  logic                                       ing_proto_err;
+  logic           [          3:0]             ing_proto_code;
   logic           [          3:0]             proto_code;
   logic           [      TRK_W:0]             trk_occupancy;
 
@@ -570,6 +575,8 @@ module shn_hnf_top
       .evt_retry_o   (evt[EVT_RETRY]),
       .evt_pcrd_o    (evt[EVT_PCRD_GRANT]),
       .evt_alloc_o   (evt[EVT_TRK_ALLOC]),
+      .err_valid_o   (ing_proto_err),
+      .err_code_o    (ing_proto_code),
       .busy_o        (unit_busy[U_INGRESS])
   );
 
@@ -593,6 +600,7 @@ module shn_hnf_top
       .vcam_line_i      (vcam_line),
       .vcam_hit_o       (vcam_hit),
       .trk_lb_o         (trk_lb),
+      .lb_fill_o        (lb_fill),
       .snp_cmd_valid_o  (snp_cmd_valid),
       .snp_cmd_o        (snp_cmd),
       .snp_cmd_ready_i  (snp_cmd_ready),
@@ -617,13 +625,14 @@ module shn_hnf_top
       .atom_cmd_o       (atom_cmd),
       .atom_cmd_ready_i (atom_cmd_ready),
       .atom_done_valid_i(atom_done_valid),
-      .atom_done_trk_i  (atom_done_trk),
+      .atom_done_trk_i  (atom_done.trk),
       .lb_alloc_req_o   (lb_alloc_req),
       .lb_alloc_gnt_i   (lb_alloc_gnt),
       .lb_alloc_idx_i   (lb_alloc_idx),
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
       .wbq_release_i    (wbq_release),
+      .wbq_release_lb_i (lb_free_idx[1]),
       .occupancy_o      (trk_occupancy),
       .proto_err_o      (poc_proto_err),
       .busy_o           (unit_busy[U_POC])
@@ -705,6 +714,7 @@ module shn_hnf_top
       .evt_sf_bi_o       (evt[EVT_SF_BACK_INV]),
       .evt_pass_o        (evt[EVT_PIPE_PASS]),
       .evt_replay_o      (evt[EVT_PIPE_REPLAY]),
+      .evt_complete_o    (evt[EVT_PIPE_COMPLETE]),
       .evt_set_stall_o   (evt[EVT_SET_STALL]),
       .busy_o            (unit_busy[U_PIPE])
   );
@@ -818,8 +828,9 @@ module shn_hnf_top
       .wbq_grp_pending_o(wbq_grp_pending),
       .req_valid_o      (mem_req_valid),
       .req_flit_o       (mem_req_flit),
-      .req_ready_i      (mem_req_ready),
+      .req_pend_o       (mem_req_pend),
       .crd_avail_i      (mem_crd_avail),
+      .crd_take_o       (mem_crd_take),
       .wdat_valid_o     (mem_wdat_valid),
       .wdat_flit_o      (mem_wdat_flit),
       .wdat_ready_i     (mem_wdat_ready),
@@ -873,6 +884,7 @@ module shn_hnf_top
       .rd_ready_o     (lb_rd_ready),
       .rd_data_o      (lb_rd_data),
       .trk_lb_i       (trk_lb),
+      .lb_fill_i      (lb_fill),
       .rsp_in_valid_i (rsp_in_valid_run),
       .rsp_in_flit_i  (rsp_in_flit),
       .rsp_in_ready_o (rsp_in_ready_run),
@@ -912,7 +924,7 @@ module shn_hnf_top
       .cmd_i         (atom_cmd),
       .cmd_ready_o   (atom_cmd_ready),
       .done_valid_o  (atom_done_valid),
-      .done_trk_o    (atom_done_trk),
+      .done_o        (atom_done),
       .lb_wr_valid_o (lb_wr_valid[2]),
       .lb_wr_o       (lb_wr[2]),
       .lb_wr_ready_i (lb_wr_ready[2]),
@@ -966,7 +978,8 @@ module shn_hnf_top
                            | da_dat_valid;
   assign unit_wake[U_ATOM] = atom_cmd_valid | excl_valid;
   assign unit_wake[U_PART] = part_wr_valid | part_inc_valid | part_dec_valid | (|bw_evt_valid);
-  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT]);
+  assign unit_wake[U_CFG] = psel_i | (|err_valid) | (|evt[EVT_CYCLES-1:EVT_SLC_HIT])
+                         | evt[EVT_PIPE_COMPLETE];
 
   // A flit beyond its credits is seen on the free-running clock, with no warning a cycle ahead, so
   // it is held until the configuration unit runs and can record it
@@ -1074,9 +1087,10 @@ module shn_hnf_top
   assign evt[EVT_NONE] = 1'b0;
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
   assign evt[EVT_CYCLES] = 1'b1;
-  assign evt[N_EVT-1:EVT_CYCLES+1] = '0;
-  // Protocol error codes of the specification: 2 unexpected by its tracker, 3 no live tracker,
-  // 5 a flit without a credit
+  assign evt[N_EVT-1:EVT_PIPE_COMPLETE+1] = '0;
+  // Protocol error codes of the specification: 1 illegal opcode, 2 unexpected by its tracker,
+  // 3 no live tracker, 4 a cluster-only request from an I/O requester, 5 a flit without a credit.
+  // A dropped request also pulses the POC queue's error, so the ingress code wins over 2.
   always_comb begin
     proto_code = 4'd0;
     if (dbuf_proto_err) begin
@@ -1085,12 +1099,16 @@ module shn_hnf_top
     if (poc_proto_err || snoop_proto_err) begin
       proto_code = 4'd2;
     end
+    if (ing_proto_err) begin
+      proto_code = ing_proto_code;
+    end
     if (overflow_report) begin
       proto_code = 4'd5;
     end
   end
 
-  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | overflow_report;
+  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | ing_proto_err
+                                  | overflow_report;
   assign err_rec[ERRK_PROTOCOL] = '{addr: '0, info: {4'd0, proto_code}};
 
   shn_cfg_regs u_cfg (

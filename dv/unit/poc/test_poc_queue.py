@@ -2,7 +2,7 @@
 
 import cocotb
 
-from poc_env import P, PocEnv, Request, resp
+from poc_env import EV, P, PocEnv, Request, resp
 
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 LINE = 0x12_3456_789A
@@ -388,14 +388,19 @@ async def back_invalidation(dut):
 
 @cocotb.test()
 async def copy_back_flows(dut):
-    """WriteBackFull: lb, CompDBIDResp, write data, completing pass, fill; data in state I only
-    frees the buffer. Evict: Comp. Neither expects CompAck."""
+    """The line buffer comes before the deciding pass. WriteBackFull with UD data: CompDBIDResp,
+    then the data goes into the way the pass kept, with no second pass. WriteCleanFull whose data
+    comes in state I: the dirty victim of the allocated way still goes to memory, and a completing
+    pass undoes the allocation. Evict: Comp. None expects CompAck."""
 
     def plan(request, word):
         if word["kind"] == P["PASS_COMPLETE"]:
-            if request.trk == 60:
-                return dict(slc_set=0x66, slc_way=6, slc_lock=1, fill=1)
             return dict()
+        if request.trk == 60:
+            return dict(slc_set=0x66, slc_way=6, slc_lock=1, slc_hit=1, fill=1,
+                        sf_set=0x12, sf_way=2, sf_lock=1)
+        if request.trk == 61:
+            return dict(slc_set=0x44, slc_way=3, slc_lock=1, fill=1, evict_dirty=1, wbq_idx=5)
         return dict(sf_set=0x12, sf_way=2, sf_lock=1)
 
     env = PocEnv(dut, plan)
@@ -407,21 +412,29 @@ async def copy_back_flows(dut):
     await env.run_until_idle()
 
     for request in (dirty, lost):
+        lb_cycle, _ = env.events_of("lb_alloc")[[60, 61].index(request.trk)]
         rsp_cycle, info = only(env.events_of("rsp", request.trk), "response command")
         cmd = info["cmd"]
         assert cmd["kind"] == P["RC_COMP_DBID"] and cmd["resp_err"] == P["ERR_OK"]
         assert (cmd["tgt_id"], cmd["txn_id"]) == (request.src_id, request.txn_id)
         passes = env.events_of("pass", request.trk)
-        assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
-        assert passes[1][0] > rsp_cycle + 5, "completed before the write data was in"
-        assert passes[1][1]["word"]["has_lb"] == 1
-    assert env.events_of("pass", 60)[1][1]["word"]["data_in_lb"] == 1
-    assert env.events_of("pass", 60)[1][1]["word"]["data_dirty"] == 1
-    assert env.events_of("pass", 61)[1][1]["word"]["data_in_lb"] == 0
+        assert passes[0][1]["word"]["has_lb"] == 1, "deciding pass without a line buffer"
+        assert passes[0][0] > lb_cycle
+    assert [i["kind"] for _, i in env.events_of("pass", 60)] == [P["PASS_FIRST"]]
     _, info = only(env.events_of("da", 60), "data-array command")
     assert info["cmd"]["op"] == P["DA_WRITE_LB"] and (info["cmd"]["set"], info["cmd"]["way"]) == (0x66, 6)
-    assert not env.events_of("da", 61) and not env.events_of("mem")
-    assert len(env.events_of("lb_free")) == 2
+    assert not env.events_of("mem", 60)
+
+    passes = env.events_of("pass", 61)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+    word = passes[1][1]["word"]
+    assert (word["data_in_lb"], word["prior_hit"], word["prior_dirty"]) == (0, 0, 0)
+    da_cycle, info = only(env.events_of("da", 61), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"] and (info["cmd"]["set"], info["cmd"]["way"]) == (0x44, 3)
+    mem_cycle, info = only(env.events_of("mem", 61), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 5
+    assert mem_cycle > da_cycle, "victim written before it was read out"
+
     _, info = only(env.events_of("rsp", 62), "response command")
     assert info["cmd"]["kind"] == P["RC_COMP"]
     assert not env.events_of("lb_alloc", 62)
@@ -495,3 +508,143 @@ async def hit_stream_throughput(dut):
     cocotb.log.info(f"{count} hits: allocations over {span} cycles, passes over "
                     f"{passes[-1] - passes[0] + 1}, data-array reads over {reads[-1] - reads[0] + 1}")
     env.check_clean()
+
+
+@cocotb.test()
+async def partial_write_hit_merges_old_line(dut):
+    """WriteUniquePtl hitting the SLC: the line buffer comes first, DBIDResp goes with the deciding
+    pass, the SLC line is read in under the write data with the buffer marked for merging, the
+    merged line goes back into the way once the data is in, and Comp follows that write. With a
+    snoop out, the SLC line is read only after the answer, and not at all when it brings dirty
+    data. One pass each."""
+
+    def plan(request, word):
+        fields = dict(slc_set=0x31, slc_way=9, slc_lock=1, slc_hit=1, fill=1)
+        if request.trk != 5:
+            fields.update(snp_valid=1, snp_op=P["SNP_CLEAN_INVALID"], snp_targets=1 << 4)
+        return fields
+
+    def reply(request, cmd):
+        return dict(data_rcvd=1, data_dirty=1) if request.trk == 7 else dict()
+
+    env = PocEnv(dut, plan, snoop_reply=reply)
+    await env.start()
+    merges = []
+    requests = [env.add(Request(trk=trk, line=LINE + trk, opcode=P["REQ_WRITE_UNIQUE_PTL"], src_id=40))
+                for trk in (5, 6, 7)]
+    for _ in range(400):
+        await env.step()
+        merges.append(int(dut.lb_fill_o.value))
+    await env.run_until_idle()
+    for request in requests:
+        trk = request.trk
+        assert [i["kind"] for _, i in env.events_of("pass", trk)] == [P["PASS_FIRST"]]
+        pass_cycle = env.events_of("pass", trk)[0][0]
+        rsps = [(c, i["cmd"]["kind"]) for c, i in env.events_of("rsp", trk)]
+        assert [kind for _, kind in rsps] == [P["RC_DBID"], P["RC_COMP"]]
+        assert rsps[0][0] < pass_cycle + 10, "DBIDResp held back"
+        ops = [(c, i["cmd"]["op"], i["cmd"]["lb"]) for c, i in env.events_of("da", trk)]
+        writes = [c for c, op, _ in ops if op == P["DA_WRITE_LB"]]
+        reads = [(c, lb) for c, op, lb in ops if op == P["DA_READ_LB"]]
+        assert len(writes) == 1 and rsps[1][0] > writes[0], "Comp before the write was placed"
+        if trk == 7:
+            assert not reads, "SLC line read although the snoop brought dirty data"
+        else:
+            cycle, lb = only(reads, "SLC line read")
+            assert cycle < writes[0]
+            assert any((m >> lb) & 1 for m in merges), "buffer not marked for merging"
+        if trk == 6:
+            snp_cycle, _ = only(env.events_of("snp", trk), "snoop")
+            assert reads[0][0] > snp_cycle + 3, "SLC line read before the snoop answer"
+        assert not env.events_of("mem", trk)
+        assert request.retired_at is not None
+    env.check_clean()
+
+
+@cocotb.test()
+async def clean_invalid_comp_after_memory(dut):
+    """CleanInvalid dropping a dirty SLC line with no holder: the line is copied into the buffer
+    and written to memory, and Comp waits for the write-back queue to release that buffer."""
+
+    def plan(request, word):
+        return dict(slc_set=0x31, slc_way=2, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                    mem_write=1, wbq_idx=7)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    request = env.add(Request(trk=6, line=LINE, opcode=P["REQ_CLEAN_INVALID"], src_id=40))
+    await env.run_until_idle()
+    assert [i["kind"] for _, i in env.events_of("pass", 6)] == [P["PASS_FIRST"]]
+    _, info = only(env.events_of("da", 6), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"]
+    _, info = only(env.events_of("mem", 6), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 7
+    release_cycle, _ = only([e for e in env.events_of("wbq_release") if e[1]["lb"] == info["cmd"]["lb"]],
+                            "write-back release")
+    rsp_cycle, rsp = only(env.events_of("rsp", 6), "response command")
+    assert rsp["cmd"]["kind"] == P["RC_COMP"] and rsp["cmd"]["resp_err"] == P["ERR_OK"]
+    assert rsp_cycle > release_cycle, "Comp before memory completed the write"
+    assert request.retired_at is not None
+    env.check_clean()
+
+
+@cocotb.test()
+async def flush_tracker_writes_back_quietly(dut):
+    """A flush tracker takes a line buffer, then one pass of class CLS_FLUSH, copies the dropped
+    line into the buffer, hands it to the write-back queue and retires with no response."""
+
+    def plan(request, word):
+        return dict(slc_set=0x12, slc_way=13, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                    mem_write=1, wbq_idx=4)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    request = env.add(Request(trk=62, line=LINE, kind=P["TRK_FLUSH"]))
+    await env.run_until_idle()
+    passes = env.events_of("pass", 62)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"]]
+    assert passes[0][1]["word"]["cls"] == P["CLS_FLUSH"] and passes[0][1]["word"]["has_lb"] == 1
+    da_cycle, info = only(env.events_of("da", 62), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"] and (info["cmd"]["set"], info["cmd"]["way"]) == (0x12, 13)
+    mem_cycle, info = only(env.events_of("mem", 62), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 4 and mem_cycle > da_cycle
+    assert not env.events_of("rsp", 62) and not env.events_of("snp", 62)
+    assert request.retired_at is not None and request.retired_at < mem_cycle + 10
+    env.check_clean()
+
+
+@cocotb.test()
+async def clean_unique_dirty_slc_line(dut):
+    """CleanUnique with no other holder and a dirty SLC line: Comp UC at once, then a completing
+    pass with a line buffer that drops the line through memory, and CompAck is awaited."""
+
+    def plan(request, word):
+        if word["kind"] == P["PASS_COMPLETE"]:
+            return dict(slc_set=0x40, slc_way=1, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                        mem_write=1, wbq_idx=2)
+        return dict(slc_set=0x40, slc_way=1, slc_lock=1, slc_hit=1, slc_dirty=1,
+                    grant=resp(ST_UC), complete_pass=1)
+
+    env = PocEnv(dut, plan)
+    await env.start()
+    request = env.add(Request(trk=9, line=LINE, opcode=P["REQ_CLEAN_UNIQUE"]))
+    # The stand-ins acknowledge data only, so the requester's CompAck is sent here
+    while not env.events_of("rsp", 9):
+        await env.step()
+    for _ in range(20):
+        await env.step()
+    assert request.retired_at is None, "retired before CompAck"
+    env.inject(env.cycle_no + 1, "ev0", EV.pack(trk=9, ev=P["EV_COMP_ACK"]))
+    await env.run_until_idle()
+    passes = env.events_of("pass", 9)
+    assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+    assert passes[0][1]["word"]["has_lb"] == 0 and passes[1][1]["word"]["has_lb"] == 1
+    _, info = only(env.events_of("rsp", 9), "response command")
+    assert info["cmd"]["kind"] == P["RC_COMP"] and info["cmd"]["resp"] == resp(ST_UC)
+    _, info = only(env.events_of("da", 9), "data-array command")
+    assert info["cmd"]["op"] == P["DA_READ_LB"]
+    _, info = only(env.events_of("mem", 9), "memory command")
+    assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 2
+    assert request.retired_at is not None
+    env.check_clean()
+
