@@ -104,16 +104,16 @@ module shn_mem_if
   } rd_slot_t;
 
   rd_state_e     [N_TRK-1:0]      rd_state_q;
-  rd_slot_t                       rd_slot_q   [N_TRK];
-  shn_resp_err_e                  rd_err_q    [N_TRK];
+  rd_slot_t                       rd_slot_q    [N_TRK];
+  shn_resp_err_e                  rd_err_q     [N_TRK];
   logic          [N_TRK-1:0][1:0] rd_beats_q;
 
-  // Commands are always taken and registered before use. A tracker sends its next command only
-  // after the done of its last, and a done leaves from a slot that is already idle.
+  // Commands are always taken. A command is registered, its line is mapped in the next cycle,
+  // and its slot takes it in the cycle after that. A tracker sends its next command only after
+  // the done of its last, and a done leaves from a slot that is already idle.
   logic                           cmd_valid_q;
   shn_mem_cmd_t                   cmd_q;
-  logic                           cmd_take;
-  logic                           cmd_write;
+  logic                           cmd_is_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,19 +129,19 @@ module shn_mem_if
     end
   end
 
-  assign cmd_ready_o = 1'b1;
-  assign cmd_take    = cmd_valid_q;
-  assign cmd_write   = (cmd_q.kind == MEM_WRITE) || (cmd_q.kind == MEM_WRITE_PTL);
+  assign cmd_ready_o  = 1'b1;
+  assign cmd_is_write = (cmd_q.kind == MEM_WRITE) || (cmd_q.kind == MEM_WRITE_PTL);
 
   // Address maps of a read's line and of a write's line in its queue entry, side by side so that
   // the entry's read does not lead into the compares of the read map
-  logic [LINE_W-1:0] wbq_write_line;
-  logic              read_mapped;
-  logic [ MEM_W-1:0] read_node;
-  logic              write_mapped;
-  logic [ MEM_W-1:0] write_node;
-  logic              cmd_mapped;
-  logic [ MEM_W-1:0] cmd_node;
+  logic [ N_WBQ-1:0][LINE_W-1:0] wbq_line;
+  logic [LINE_W-1:0]             write_line;
+  logic                          read_mapped;
+  logic [ MEM_W-1:0]             read_node;
+  logic                          write_mapped;
+  logic [ MEM_W-1:0]             write_node;
+
+  assign write_line = wbq_line[cmd_q.wbq_idx];
 
   shn_mem_map u_read_map (
       .map_i   (cfg_i.mem_map),
@@ -152,13 +152,37 @@ module shn_mem_if
 
   shn_mem_map u_write_map (
       .map_i   (cfg_i.mem_map),
-      .line_i  (wbq_write_line),
+      .line_i  (write_line),
       .mapped_o(write_mapped),
       .node_o  (write_node)
   );
 
-  assign cmd_mapped = cmd_write ? write_mapped : read_mapped;
-  assign cmd_node   = cmd_write ? write_node : read_node;
+  // Mapped command
+  logic                      cmd_take;
+  logic                      cmd_write;
+  shn_mem_cmd_t              apply_q;
+  logic                      apply_mapped_q;
+  logic         [ MEM_W-1:0] apply_node_q;
+  logic         [LINE_W-1:0] apply_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_take <= 1'b0;
+    end else begin
+      cmd_take <= cmd_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_q) begin
+      apply_q        <= cmd_q;
+      apply_mapped_q <= cmd_is_write ? write_mapped : read_mapped;
+      apply_node_q   <= cmd_is_write ? write_node : read_node;
+      apply_line_q   <= cmd_is_write ? write_line : cmd_q.line;
+    end
+  end
+
+  assign cmd_write = (apply_q.kind == MEM_WRITE) || (apply_q.kind == MEM_WRITE_PTL);
 
   // Write-back queue
   logic                                  wbq_write_ok;
@@ -166,7 +190,6 @@ module shn_mem_if
   logic          [N_WBQ-1:0][ MEM_W-1:0] wbq_node;
   logic          [N_WBQ-1:0][PART_W-1:0] wbq_part;
   logic          [N_WBQ-1:0][ QOS_W-1:0] wbq_qos;
-  logic          [N_WBQ-1:0][LINE_W-1:0] wbq_line;
   logic          [N_WBQ-1:0][  LB_W-1:0] wbq_lb;
   logic          [N_WBQ-1:0]             wbq_ptl;
   logic          [N_WBQ-1:0]             wbq_held;
@@ -192,16 +215,15 @@ module shn_mem_if
       .search_line_i    (wbq_search_line_i),
       .search_hit_o     (wbq_search_hit_o),
       .write_valid_i    (cmd_take && cmd_write),
-      .write_idx_i      (cmd_q.wbq_idx),
-      .write_lb_i       (cmd_q.lb),
-      .write_qos_i      (cmd_q.qos),
-      .write_ptl_i      (cmd_q.kind == MEM_WRITE_PTL),
-      .write_notify_i   (cmd_q.wait_comp),
-      .write_trk_i      (cmd_q.trk),
-      .write_mapped_i   (cmd_mapped),
-      .write_node_i     (cmd_node),
+      .write_idx_i      (apply_q.wbq_idx),
+      .write_lb_i       (apply_q.lb),
+      .write_qos_i      (apply_q.qos),
+      .write_ptl_i      (apply_q.kind == MEM_WRITE_PTL),
+      .write_notify_i   (apply_q.wait_comp),
+      .write_trk_i      (apply_q.trk),
+      .write_mapped_i   (apply_mapped_q),
+      .write_node_i     (apply_node_q),
       .write_ok_o       (wbq_write_ok),
-      .write_line_o     (wbq_write_line),
       .send_req_o       (wbq_send_req),
       .node_o           (wbq_node),
       .part_o           (wbq_part),
@@ -244,7 +266,7 @@ module shn_mem_if
         rd_over_q[t] <= bw_over_i[rd_slot_q[t].part_id];
       end
       if (cmd_take) begin
-        rd_over_q[cmd_q.trk] <= bw_over_i[cmd_q.part_id];
+        rd_over_q[apply_q.trk] <= bw_over_i[apply_q.part_id];
       end
       for (int unsigned e = 0; e < N_WBQ; e++) begin
         wr_over_q[e] <= bw_over_i[wbq_part[e]];
@@ -598,7 +620,7 @@ module shn_mem_if
       unmapped_valid_o <= 1'b0;
     end else begin
       mem_err_valid_o  <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
-      unmapped_valid_o <= cmd_take && !cmd_mapped && (!cmd_write || wbq_write_ok);
+      unmapped_valid_o <= cmd_take && !apply_mapped_q && (!cmd_write || wbq_write_ok);
     end
   end
 
@@ -616,8 +638,8 @@ module shn_mem_if
       mem_err_rec_o.addr <= '0;
       mem_err_rec_o.info <= {MERR_UNEXPECTED_RSP, rsp_flit_i.txn_id[5:0]};
     end
-    unmapped_rec_o.addr <= {cmd_write ? wbq_write_line : cmd_q.line, LINE_OFS_W'(0)};
-    unmapped_rec_o.info <= {2'b00, cmd_q.trk};
+    unmapped_rec_o.addr <= {apply_line_q, LINE_OFS_W'(0)};
+    unmapped_rec_o.info <= {2'b00, apply_q.trk};
   end
 
   // Completions: one a cycle from the slots that are done, registered. The slot is idle from the
@@ -690,12 +712,12 @@ module shn_mem_if
 
         // A write is done once the queue holds it, or once memory has answered Comp if its
         // tracker waits for that. An unmapped read is done at once.
-        if (cmd_take && (cmd_q.trk == TRK_W'(t))) begin
+        if (cmd_take && (apply_q.trk == TRK_W'(t))) begin
           rd_beats_q[t] <= '0;
           if (cmd_write) begin
-            rd_state_q[t] <= cmd_q.wait_comp ? RD_WRITE : RD_DONE;
-            rd_err_q[t]   <= (wbq_write_ok && !cmd_mapped) ? ERR_NDERR : ERR_OK;
-          end else if (!cmd_mapped) begin
+            rd_state_q[t] <= apply_q.wait_comp ? RD_WRITE : RD_DONE;
+            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped_q) ? ERR_NDERR : ERR_OK;
+          end else if (!apply_mapped_q) begin
             rd_state_q[t] <= RD_DONE;
             rd_err_q[t]   <= ERR_NDERR;
           end else begin
@@ -709,20 +731,20 @@ module shn_mem_if
 
   always_ff @(posedge clk_i) begin
     if (cmd_take) begin
-      rd_slot_q[cmd_q.trk].kind <= cmd_q.kind;
-      rd_slot_q[cmd_q.trk].line <= cmd_q.line;
-      rd_slot_q[cmd_q.trk].node <= cmd_node;
-      rd_slot_q[cmd_q.trk].lb <= cmd_q.lb;
-      rd_slot_q[cmd_q.trk].return_nid <= cmd_q.return_nid;
-      rd_slot_q[cmd_q.trk].return_txn_id <= cmd_q.return_txn_id;
-      rd_slot_q[cmd_q.trk].qos <= cmd_q.qos;
-      rd_slot_q[cmd_q.trk].part_id <= cmd_q.part_id;
-      rd_slot_q[cmd_q.trk].excl <= cmd_q.exclusive_ok;
-      rd_slot_q[cmd_q.trk].grant <= cmd_q.grant.state;
+      rd_slot_q[apply_q.trk].kind <= apply_q.kind;
+      rd_slot_q[apply_q.trk].line <= apply_q.line;
+      rd_slot_q[apply_q.trk].node <= apply_node_q;
+      rd_slot_q[apply_q.trk].lb <= apply_q.lb;
+      rd_slot_q[apply_q.trk].return_nid <= apply_q.return_nid;
+      rd_slot_q[apply_q.trk].return_txn_id <= apply_q.return_txn_id;
+      rd_slot_q[apply_q.trk].qos <= apply_q.qos;
+      rd_slot_q[apply_q.trk].part_id <= apply_q.part_id;
+      rd_slot_q[apply_q.trk].excl <= apply_q.exclusive_ok;
+      rd_slot_q[apply_q.trk].grant <= apply_q.grant.state;
     end
   end
 
-  assign busy_o = cmd_valid_q || (rd_state_q != {N_TRK{RD_IDLE}}) || pick_valid_q || req_valid_o
+  assign busy_o = cmd_valid_q || cmd_take || (rd_state_q != {N_TRK{RD_IDLE}}) || pick_valid_q || req_valid_o
                 || done_valid_o || !wbq_empty_o || wd_head_valid || rd_inflight_q || wdat_valid_o
                 || mem_err_valid_o || unmapped_valid_o;
 
@@ -739,9 +761,9 @@ module shn_mem_if
   `SHN_ASSERT(a_mem_pick_flit, send |=> ##1 req_valid_o, clk_i, rst_ni)
 
   // A tracker has one memory command at a time, and a write names a held entry
-  `SHN_ASSERT_NEVER(a_mem_cmd_busy_trk, cmd_valid_q && (rd_state_q[cmd_q.trk] != RD_IDLE), clk_i,
+  `SHN_ASSERT_NEVER(a_mem_cmd_busy_trk, cmd_take && (rd_state_q[apply_q.trk] != RD_IDLE), clk_i,
                     rst_ni)
-  `SHN_ASSERT_NEVER(a_mem_write_not_held, cmd_valid_q && cmd_write && !wbq_write_ok, clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_mem_write_not_held, cmd_take && cmd_write && !wbq_write_ok, clk_i, rst_ni)
   `SHN_ASSERT(a_mem_notify_waits, wbq_notify |-> rd_state_q[wbq_notify_trk] == RD_WRITE, clk_i,
               rst_ni)
 

@@ -29,7 +29,6 @@ module shn_wbq
     input  logic                                    write_mapped_i,
     input  logic           [ MEM_W-1:0]             write_node_i,
     output logic                                    write_ok_o,
-    output logic           [LINE_W-1:0]             write_line_o,
     // Entries waiting to send their request
     output logic           [ N_WBQ-1:0]             send_req_o,
     output logic           [ N_WBQ-1:0][ MEM_W-1:0] node_o,
@@ -120,7 +119,6 @@ module shn_wbq
   assign ptl_o = ptl_q;
 
   assign write_ok_o = (state_q[write_idx_i] == WB_HELD);
-  assign write_line_o = line_q[write_idx_i];
 
   // A Comp is expected once the request has gone
   assign comp_ok_o = ((state_q[comp_idx_i] == WB_SENT) || (state_q[comp_idx_i] == WB_WAIT_COMP))

@@ -455,8 +455,8 @@ class Bench:
             if int(dut.wbq_search_hit_o.value) != int(model_hit):
                 self.error(f"search of {search:#x}: hit {int(dut.wbq_search_hit_o.value)}, expected {int(model_hit)}")
             self.search_results.append(model_hit)
-            # The queue sees a command a cycle after taking it, so the entry stays held that long
-            pending = any(not e.ready or e.ready_cycle >= self.cycle - 1 for e in self.entries.values())
+            # The queue sees a command two cycles after taking it, so the entry stays held that long
+            pending = any(not e.ready or e.ready_cycle >= self.cycle - 2 for e in self.entries.values())
             if int(dut.wbq_grp_pending_o.value) != (0xF if pending else 0):
                 self.error(f"wbq_grp_pending_o = {int(dut.wbq_grp_pending_o.value):#x}")
             if int(dut.wbq_empty_o.value) != int(not self.entries):
