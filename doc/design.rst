@@ -134,10 +134,11 @@ Memory interface
 ----------------
 
 Each tracker has one memory slot, and the POC queue sends it one command at a time
-(``shn_mem_cmd_t``). Commands are always taken. The interface registers a command before it looks
-at it, and it registers its completion (``shn_mem_done_t``) as well, so the slot is already idle
-in the cycle the tracker sees its done and the next command can follow at once. A read waits in
-its slot until its memory node has a credit, and a write waits in its write-back queue entry.
+(``shn_mem_cmd_t``). Commands are always taken. A command is registered, its line is mapped to a
+memory node in the next cycle, and its slot takes it in the cycle after that. The completion
+(``shn_mem_done_t``) is registered too, so the slot is already idle in the cycle the tracker sees
+its done and the next command can follow at once. A read waits in its slot until its memory node
+has a credit, and a write waits in its write-back queue entry.
 
 A request takes three cycles from its slot to the wire, and one request can leave every cycle:
 
@@ -171,8 +172,8 @@ Writes
 ~~~~~~
 
 A pass takes a write-back queue entry when it decides the write, and the MEM_WRITE or
-MEM_WRITE_PTL command readies it. The line is mapped to its memory node when the command
-arrives. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
+MEM_WRITE_PTL command readies it. The entry's line is mapped to its memory node with the command,
+which keeps the map off the allocation's path. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
 WriteNoSnpPtl with the line buffer's byte enables as they are. Memory answers Comp, and the entry
 retires and frees its line buffer once the Comp and both beats are through.
 
