@@ -34,6 +34,7 @@ module shn_fifo #(
   logic             ring_empty;
   logic             to_head;
   logic             to_ring;
+  logic             ring_write;
   logic             from_ring;
 
   assign push_ready_o = (count_q != CNT_W'(DEPTH));
@@ -43,10 +44,14 @@ module shn_fifo #(
   assign pop = pop_valid_o && pop_ready_i;
   assign count_o = count_q;
 
-  // Where the push goes and whether the head refills from the ring
+  // Where the push goes and whether the head refills from the ring. A push into a FIFO that is
+  // not empty is written into the ring whether or not the head leaves, so that pop_ready_i,
+  // which often comes late, reaches only the head and the pointers. When the push goes to the
+  // head instead, the write pointer stays and the ring entry is free again.
   assign ring_empty = (count_q <= CNT_W'(1));
   assign to_head = push && (!pop_valid_o || (pop && ring_empty));
   assign to_ring = push && !to_head;
+  assign ring_write = push && pop_valid_o;
   assign from_ring = pop && !ring_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,7 +89,7 @@ module shn_fifo #(
     end else if (from_ring) begin
       head_q <= ring_head;
     end
-    if (to_ring) begin
+    if (ring_write) begin
       ring_q[wr_ptr_q] <= push_data_i;
     end
   end

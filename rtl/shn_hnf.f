@@ -14,6 +14,7 @@ rtl/shn_link_rx.sv
 rtl/shn_link_tx.sv
 rtl/shn_mem_if.sv
 rtl/shn_mem_map.sv
+rtl/shn_mem_map_pick.sv
 rtl/shn_mem_req_tx.sv
 rtl/shn_partition.sv
 rtl/shn_pipe_decide.sv

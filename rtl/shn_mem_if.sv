@@ -133,37 +133,40 @@ module shn_mem_if
   assign cmd_is_write = (cmd_q.kind == MEM_WRITE) || (cmd_q.kind == MEM_WRITE_PTL);
 
   // Address maps of a read's line and of a write's line in its queue entry, side by side so that
-  // the entry's read does not lead into the compares of the read map
-  logic [ N_WBQ-1:0][LINE_W-1:0] wbq_line;
-  logic [LINE_W-1:0]             write_line;
-  logic                          read_mapped;
-  logic [ MEM_W-1:0]             read_node;
-  logic                          write_mapped;
-  logic [ MEM_W-1:0]             write_node;
+  // the entry's read does not lead into the compares of the read map. The hits and every
+  // region's node are registered, and the winning region is taken in the next cycle.
+  logic [       N_WBQ-1:0][LINE_W-1:0] wbq_line;
+  logic [      LINE_W-1:0]             write_line;
+  logic [N_MEM_REGION-1:0]             read_hit;
+  logic [N_MEM_REGION-1:0][ MEM_W-1:0] read_node;
+  logic [N_MEM_REGION-1:0]             write_hit;
+  logic [N_MEM_REGION-1:0][ MEM_W-1:0] write_node;
 
   assign write_line = wbq_line[cmd_q.wbq_idx];
 
   shn_mem_map u_read_map (
-      .map_i   (cfg_i.mem_map),
-      .line_i  (cmd_q.line),
-      .mapped_o(read_mapped),
-      .node_o  (read_node)
+      .map_i (cfg_i.mem_map),
+      .line_i(cmd_q.line),
+      .hit_o (read_hit),
+      .node_o(read_node)
   );
 
   shn_mem_map u_write_map (
-      .map_i   (cfg_i.mem_map),
-      .line_i  (write_line),
-      .mapped_o(write_mapped),
-      .node_o  (write_node)
+      .map_i (cfg_i.mem_map),
+      .line_i(write_line),
+      .hit_o (write_hit),
+      .node_o(write_node)
   );
 
   // Mapped command
-  logic                      cmd_take;
-  logic                      cmd_write;
-  shn_mem_cmd_t              apply_q;
-  logic                      apply_mapped_q;
-  logic         [ MEM_W-1:0] apply_node_q;
-  logic         [LINE_W-1:0] apply_line_q;
+  logic                                       cmd_take;
+  logic                                       cmd_write;
+  shn_mem_cmd_t                               apply_q;
+  logic         [N_MEM_REGION-1:0]            apply_hit_q;
+  logic         [N_MEM_REGION-1:0][MEM_W-1:0] apply_region_node_q;
+  logic         [      LINE_W-1:0]            apply_line_q;
+  logic                                       apply_mapped;
+  logic         [       MEM_W-1:0]            apply_node;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,12 +178,19 @@ module shn_mem_if
 
   always_ff @(posedge clk_i) begin
     if (cmd_valid_q) begin
-      apply_q        <= cmd_q;
-      apply_mapped_q <= cmd_is_write ? write_mapped : read_mapped;
-      apply_node_q   <= cmd_is_write ? write_node : read_node;
-      apply_line_q   <= cmd_is_write ? write_line : cmd_q.line;
+      apply_q             <= cmd_q;
+      apply_hit_q         <= cmd_is_write ? write_hit : read_hit;
+      apply_region_node_q <= cmd_is_write ? write_node : read_node;
+      apply_line_q        <= cmd_is_write ? write_line : cmd_q.line;
     end
   end
+
+  shn_mem_map_pick u_map_pick (
+      .hit_i   (apply_hit_q),
+      .node_i  (apply_region_node_q),
+      .mapped_o(apply_mapped),
+      .node_o  (apply_node)
+  );
 
   assign cmd_write = (apply_q.kind == MEM_WRITE) || (apply_q.kind == MEM_WRITE_PTL);
 
@@ -221,8 +231,8 @@ module shn_mem_if
       .write_ptl_i      (apply_q.kind == MEM_WRITE_PTL),
       .write_notify_i   (apply_q.wait_comp),
       .write_trk_i      (apply_q.trk),
-      .write_mapped_i   (apply_mapped_q),
-      .write_node_i     (apply_node_q),
+      .write_mapped_i   (apply_mapped),
+      .write_node_i     (apply_node),
       .write_ok_o       (wbq_write_ok),
       .send_req_o       (wbq_send_req),
       .node_o           (wbq_node),
@@ -620,7 +630,7 @@ module shn_mem_if
       unmapped_valid_o <= 1'b0;
     end else begin
       mem_err_valid_o  <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
-      unmapped_valid_o <= cmd_take && !apply_mapped_q && (!cmd_write || wbq_write_ok);
+      unmapped_valid_o <= cmd_take && !apply_mapped && (!cmd_write || wbq_write_ok);
     end
   end
 
@@ -716,8 +726,8 @@ module shn_mem_if
           rd_beats_q[t] <= '0;
           if (cmd_write) begin
             rd_state_q[t] <= apply_q.wait_comp ? RD_WRITE : RD_DONE;
-            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped_q) ? ERR_NDERR : ERR_OK;
-          end else if (!apply_mapped_q) begin
+            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped) ? ERR_NDERR : ERR_OK;
+          end else if (!apply_mapped) begin
             rd_state_q[t] <= RD_DONE;
             rd_err_q[t]   <= ERR_NDERR;
           end else begin
@@ -733,7 +743,7 @@ module shn_mem_if
     if (cmd_take) begin
       rd_slot_q[apply_q.trk].kind <= apply_q.kind;
       rd_slot_q[apply_q.trk].line <= apply_q.line;
-      rd_slot_q[apply_q.trk].node <= apply_node_q;
+      rd_slot_q[apply_q.trk].node <= apply_node;
       rd_slot_q[apply_q.trk].lb <= apply_q.lb;
       rd_slot_q[apply_q.trk].return_nid <= apply_q.return_nid;
       rd_slot_q[apply_q.trk].return_txn_id <= apply_q.return_txn_id;
