@@ -8,19 +8,40 @@ MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_TIMEOUT ?= 300
 
 # Each run is a model file plus the constants it overrides
-MODEL_RUNS := messages_dct messages_stash messages_excl messages_evict tag_pipe
+MODEL_RUNS := messages_dct messages_stash messages_excl messages_evict messages_copyback messages_clean messages_writes messages_cmo messages_inval messages_atomics messages_stash_ptl tag_pipe
 
 messages_dct_src := shn_messages.m
-messages_dct_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+messages_dct_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false STASH_PTL_EN=false
 
 messages_stash_src := shn_messages.m
-messages_stash_set := EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+messages_stash_set := EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false STASH_PTL_EN=false
 
 messages_excl_src := shn_messages.m
-messages_excl_set := DCT_EN=false IO_EN=false READ_SHARED_EN=false READ_CLEAN_EN=false CLEAN_UNIQUE_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false
+messages_excl_set := DCT_EN=false IO_EN=false READ_SHARED_EN=false READ_CLEAN_EN=false CLEAN_UNIQUE_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false STASH_PTL_EN=false
 
 messages_evict_src := shn_messages.m
-messages_evict_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false
+messages_evict_set := EXCL_EN=false IO_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_BACK_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false STASH_PTL_EN=false
+
+messages_copyback_src := shn_messages.m
+messages_copyback_set := EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false STASH_PTL_EN=false
+
+messages_clean_src := shn_messages.m
+messages_clean_set := DCT_EN=false EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false WRITE_BACK_PTL_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false STASH_PTL_EN=false
+
+messages_writes_src := shn_messages.m
+messages_writes_set := DCT_EN=false EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false STASH_PTL_EN=false
+
+messages_cmo_src := shn_messages.m
+messages_cmo_set := CLEAN_INVALID_EN=false DCT_EN=false EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false ATOMIC_EN=false STASH_PTL_EN=false
+
+messages_inval_src := shn_messages.m
+messages_inval_set := CLEAN_SHARED_EN=false DCT_EN=false EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false ATOMIC_EN=false STASH_PTL_EN=false
+
+messages_atomics_src := shn_messages.m
+messages_atomics_set := READ_SHARED_EN=false WRITE_BACK_EN=false DCT_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false STASH_PTL_EN=false
+
+messages_stash_ptl_src := shn_messages.m
+messages_stash_ptl_set := DCT_EN=false WRITE_BACK_EN=false EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false
 
 tag_pipe_src := shn_tag_pipe.m
 tag_pipe_set :=

@@ -14,6 +14,21 @@ const
   IO_EN: true;
   STASH_EN: true;
   STASH_FIX: true;
+  MAKE_UNIQUE_EN: true;
+  WRITE_BACK_PTL_EN: true;
+  WRITE_CLEAN_EN: true;
+  WRITE_UNIQUE_EN: true;
+  WRITE_NO_SNP_EN: true;
+  CLEAN_SHARED_EN: true;
+  CLEAN_INVALID_EN: true;
+  ATOMIC_EN: true;
+  STASH_PTL_EN: true;
+  -- dirty data of a back-invalidation updates an SLC copy of the line
+  BACK_INV_FIX: true;
+  -- dirty data of a CleanShared snoop updates an SLC copy of the line
+  CLEAN_SHARED_FIX: true;
+  -- a ReadShared granted UC clears the other monitors on the line
+  UNIQUE_GRANT_FIX: true;
   QUEUE_DEPTH: 5;
   -- requests in flight at once, clusters and I/O together
   MAX_OUTSTANDING: 2;
@@ -29,11 +44,15 @@ type
   Slot: 0..QUEUE_DEPTH-1;
 
   CState: enum {I, SC, UC, UD};
-  ReqOp: enum {RdShared, RdClean, RdUnique, ClnUnique, Evict, WrBack, WrEvict, WrStash, BackInv};
-  SnpOp: enum {SnpNone, SnpShared, SnpUnique, SnpCleanInv, SnpMakeInv, SnpSharedFwd, SnpUniqueFwd, SnpStash};
+  ReqOp: enum {RdShared, RdClean, RdUnique, ClnUnique, MkUnique, Evict, WrBack, WrBackPtl, WrClean, WrEvict,
+                IoReq, BackInv};
+  IoOp: enum {StashFull, StashPtl, WuFull, WuPtl, WnsFull, WnsPtl, ClnShared, ClnInvalid, MkInvalid,
+              AtomicSt, AtomicLd};
+  SnpOp: enum {SnpNone, SnpShared, SnpUnique, SnpCleanInv, SnpMakeInv, SnpSharedFwd, SnpUniqueFwd, SnpStash,
+               SnpCleanShared};
   SnpRspKind: enum {SrNone, SrResp, SrRespData, SrFwded, SrDataFwded, SrStashAccept, SrStashDecline};
   ToClKind: enum {TcNone, TcCompData, TcComp, TcCompDbid};
-  IoRspKind: enum {IrNone, IrDbid, IrComp};
+  IoRspKind: enum {IrNone, IrDbid, IrComp, IrCompData};
   IoStep: enum {IoInval, IoOffer, IoDone};
 
   -- cluster line, with its one outstanding request
@@ -67,6 +86,11 @@ type
     grant: CState;
     exok: boolean;
     io_step: IoStep;
+    io_ack_wait: boolean;
+    cancel: boolean;
+    -- SLC line as the deciding pass found it, for a completing pass that restores it
+    slc_hit: boolean;
+    slc_was_dirty: boolean;
   end;
 
   SnpRsp: record
@@ -106,8 +130,10 @@ var
 
   -- I/O requester, one write at a time
   io_busy: boolean;
+  io_op: IoOp;
   io_line: Ln;
   io_target: Cl;
+  io_cancel: boolean;
 
   -- channels, one slot a message; delivery order between slots is free
   req_net: array[Cl] of array[Ln] of boolean;
@@ -131,6 +157,8 @@ var
   slc: array[Ln] of SlcLine;
   mem: array[Ln] of Val;
   mon: array[Cl] of Monitor;
+  -- no other agent has written the monitored line since the exclusive read's data arrived
+  mon_clean: array[Cl] of boolean;
 
 -- helpers
 
@@ -174,6 +202,12 @@ end;
 function cl_idle(c: Cl): boolean;
 begin
   return (forall l: Ln do !cl[c][l].busy & !cl[c][l].stash_wait end) & outstanding() < MAX_OUTSTANDING;
+end;
+
+-- software keeps clusters off a line while a WriteNoSnp to it is in flight
+function may_request(c: Cl; l: Ln): boolean;
+begin
+  return cl_idle(c) & !(io_busy & (io_op = WnsFull | io_op = WnsPtl) & io_line = l);
 end;
 
 function head_cl(l: Ln): Cl;
@@ -236,6 +270,18 @@ begin
     if mon[c].valid & mon[c].line = l & !(keep_valid & c = keep) then
       mon[c].valid := false;
       undefine mon[c].line;
+      mon_clean[c] := false;
+    endif;
+  end;
+end;
+
+procedure clear_all_monitors(l: Ln);
+begin
+  for c: Cl do
+    if mon[c].valid & mon[c].line = l then
+      mon[c].valid := false;
+      undefine mon[c].line;
+      mon_clean[c] := false;
     endif;
   end;
 end;
@@ -248,6 +294,32 @@ begin
   undefine slc[l].val;
 end;
 
+procedure slc_discard(l: Ln);
+begin
+  undefine slc[l];
+  slc[l].valid := false;
+  slc[l].dirty := false;
+end;
+
+procedure sf_invalidate(l: Ln);
+begin
+  if sf_hit(l) then
+    sf_valid := false;
+    sf_unique := false;
+    undefine sf_line;
+    for c: Cl do sf_pres[c] := false; end;
+  endif;
+end;
+
+procedure sf_remove(l: Ln; c: Cl);
+begin
+  if present(l, c) then
+    sf_pres[c] := false;
+    sf_unique := false;
+    sf_tidy();
+  endif;
+end;
+
 procedure slc_fill(l: Ln; dirty: boolean; v: Val);
 begin
   if !(slc[l].valid & slc[l].dirty & !dirty) then
@@ -258,7 +330,7 @@ begin
 end;
 
 -- a new write ages every other copy of the line, in caches, home and flight
-procedure new_write(l: Ln);
+procedure age_copies(l: Ln);
 begin
   for c: Cl do
     if cl[c][l].st != I then cl[c][l].val := older(cl[c][l].val); endif;
@@ -279,6 +351,23 @@ begin
   endif;
 end;
 
+procedure new_write(l: Ln);
+begin
+  for c: Cl do
+    if mon[c].valid & mon[c].line = l then mon_clean[c] := false; endif;
+  end;
+  age_copies(l);
+end;
+
+-- a cluster's own store leaves its own monitor as it was
+procedure new_write_by(l: Ln; w: Cl);
+begin
+  for c: Cl do
+    if mon[c].valid & mon[c].line = l & c != w then mon_clean[c] := false; endif;
+  end;
+  age_copies(l);
+end;
+
 -- data source when no snoop supplied it
 function home_val(l: Ln): Val;
 begin
@@ -296,6 +385,8 @@ begin
   trk[l].data_valid := false;
   trk[l].data_dirty := false;
   trk[l].exok := false;
+  trk[l].io_ack_wait := false;
+  trk[l].cancel := false;
 end;
 
 procedure queue_push(l: Ln; op: ReqOp; io: boolean; src: Cl; excl: boolean);
@@ -352,11 +443,96 @@ begin
     else
       slc_drop(l);
     endif;
-  case ClnUnique:
+  case ClnUnique, MkUnique:
     send_to_cl(l, r, TcComp, UC, 0, trk[l].exok);
   else
     error "snoops done for an op that sends none";
   endswitch;
+end;
+
+function io_partial(): boolean;
+begin
+  return io_op = StashPtl | io_op = WuPtl | io_op = WnsPtl;
+end;
+
+function io_stash(): boolean;
+begin
+  return io_op = StashFull | io_op = StashPtl;
+end;
+
+function io_atomic(): boolean;
+begin
+  return io_op = AtomicSt | io_op = AtomicLd;
+end;
+
+function io_cmo(): boolean;
+begin
+  return io_op = ClnShared | io_op = ClnInvalid | io_op = MkInvalid;
+end;
+
+procedure io_send(k: IoRspKind);
+begin
+  assert io_rsp_net = IrNone "I/O response slot busy";
+  io_rsp_net := k;
+end;
+
+-- deciding pass of a write, CMO or atomic from the I/O requester
+procedure io_pass(l: Ln);
+var op: SnpOp;
+begin
+  trk[l].slc_hit := slc[l].valid;
+  trk[l].slc_was_dirty := slc[l].dirty;
+  trk[l].io_step := IoInval;
+
+  switch io_op
+  case StashFull, StashPtl:
+    if io_op = StashFull then op := SnpMakeInv; else op := SnpCleanInv; endif;
+    for c: Cl do
+      if present(l, c) then send_snoop(l, c, op); endif;
+    end;
+    sf_set_unique(l, io_target);
+    clear_all_monitors(l);
+
+  case WuFull, WuPtl, AtomicSt, AtomicLd:
+    if io_op = WuFull then op := SnpMakeInv;
+    elsif io_op = WuPtl then op := SnpCleanInv;
+    else op := SnpUnique;
+    endif;
+    for c: Cl do
+      if present(l, c) then send_snoop(l, c, op); endif;
+    end;
+    sf_invalidate(l);
+    clear_all_monitors(l);
+    if (io_op = WuFull | io_op = WuPtl) & slc[l].valid then slc[l].dirty := true; endif;
+
+  case WnsFull, WnsPtl:
+    clear_all_monitors(l);
+    if slc[l].valid then slc[l].dirty := true; endif;
+
+  case ClnShared:
+    if sf_hit(l) & sf_unique then
+      for c: Cl do
+        if sf_pres[c] then send_snoop(l, c, SnpCleanShared); endif;
+      end;
+    endif;
+    if slc[l].valid & slc[l].dirty then
+      mem[l] := slc[l].val;
+      slc[l].dirty := false;
+    endif;
+
+  case ClnInvalid, MkInvalid:
+    if io_op = ClnInvalid then op := SnpCleanInv; else op := SnpMakeInv; endif;
+    for c: Cl do
+      if present(l, c) then send_snoop(l, c, op); endif;
+    end;
+    sf_invalidate(l);
+    if io_op = ClnInvalid then slc_drop(l); else slc_discard(l); endif;
+  endswitch;
+
+  if !io_cmo() then
+    trk[l].data_wait := true;
+    io_send(IrDbid);
+  endif;
 end;
 
 -- the deciding pass of the request at the head of the chain
@@ -367,16 +543,7 @@ begin
   trk_open(l);
 
   if e.io then
-    -- WriteUniqueFullStash: invalidate every holder, take the data, then offer
-    for c: Cl do
-      if present(l, c) then send_snoop(l, c, SnpMakeInv); endif;
-    end;
-    sf_set_unique(l, io_target);
-    clear_monitors(l, io_target, false);
-    assert io_rsp_net = IrNone "I/O response slot busy";
-    io_rsp_net := IrDbid;
-    trk[l].data_wait := true;
-    trk[l].io_step := IoInval;
+    io_pass(l);
     return;
   endif;
 
@@ -397,6 +564,7 @@ begin
     if e.excl then
       mon[r].valid := true;
       mon[r].line := l;
+      mon_clean[r] := false;
     endif;
     if uniq_other then
       -- forwarded data cannot carry EXOK, so exclusive reads are not forwarded
@@ -414,8 +582,10 @@ begin
       sf_pres[r] := true;
       sf_unique := false;
     elsif e.op = RdShared & !others_present(l, r) then
+      -- R may now write without asking again, so nobody else's exclusive sequence may pass
       send_to_cl(l, r, TcCompData, UC, mem[l], e.excl);
       sf_set_unique(l, r);
+      if UNIQUE_GRANT_FIX then clear_monitors(l, r, true); endif;
     else
       send_to_cl(l, r, TcCompData, SC, mem[l], e.excl);
       sf_install(l);
@@ -451,6 +621,7 @@ begin
     elsif e.excl & !(mon[r].valid & mon[r].line = l) then
       send_to_cl(l, r, TcComp, SC, 0, false);
     else
+      assert !e.excl | mon_clean[r] "exclusive CleanUnique passed after another agent wrote the line";
       trk[l].exok := e.excl;
       any := false;
       for c: Cl do
@@ -465,16 +636,40 @@ begin
       if !any then snoops_done(l); endif;
     endif;
 
+  case MkUnique:
+    trk[l].ack_wait := true;
+    trk[l].ack_from := r;
+    any := false;
+    for c: Cl do
+      if present(l, c) & c != r then
+        send_snoop(l, c, SnpMakeInv);
+        any := true;
+      endif;
+    end;
+    sf_set_unique(l, r);
+    clear_monitors(l, r, true);
+    slc_discard(l);
+    if !any then snoops_done(l); endif;
+
   case Evict:
-    if present(l, r) then
-      sf_pres[r] := false;
-      sf_unique := false;
-      sf_tidy();
-    endif;
+    sf_remove(l, r);
     send_to_cl(l, r, TcComp, I, 0, false);
 
-  case WrBack, WrEvict:
+  case WrBack, WrEvict, WrClean, WrBackPtl:
+    -- the deciding pass places the line as the request implies
     trk[l].data_wait := true;
+    trk[l].slc_hit := slc[l].valid;
+    trk[l].slc_was_dirty := slc[l].dirty;
+    if e.op != WrClean then sf_remove(l, r); endif;
+    if e.op = WrBack | e.op = WrClean then
+      if !slc[l].valid then slc[l].val := 1; endif;
+      slc[l].valid := true;
+      slc[l].dirty := true;
+    elsif e.op = WrEvict & !slc[l].valid then
+      slc[l].valid := true;
+      slc[l].dirty := false;
+      slc[l].val := 1;
+    endif;
     send_to_cl(l, r, TcCompDbid, I, 0, false);
 
   else
@@ -485,7 +680,7 @@ end;
 -- the tracker retires as soon as nothing is outstanding
 procedure retire_if_done(l: Ln);
 begin
-  if queue_len[l] > 0 & trk[l].passed & !snoops_pending(l) & !trk[l].ack_wait & !trk[l].data_wait
+  if queue_len[l] > 0 & trk[l].passed & !snoops_pending(l) & !trk[l].ack_wait & !trk[l].data_wait & !trk[l].io_ack_wait
      & (!queue[l][0].io | trk[l].io_step = IoDone) then
     for i: Slot do
       if i + 1 < queue_len[l] then
@@ -522,8 +717,8 @@ var e: Entry;
 begin
   e := queue[l][0];
   if sf_hit(l) then return false; endif;
-  if e.io then return true; endif;
-  return e.op = RdShared | e.op = RdClean | e.op = RdUnique;
+  if e.io then return io_stash(); endif;
+  return e.op = RdShared | e.op = RdClean | e.op = RdUnique | e.op = MkUnique;
 end;
 
 -- cluster rules
@@ -531,7 +726,7 @@ end;
 ruleset c: Cl; l: Ln do
 
   rule "read shared"
-    READ_SHARED_EN & cl_idle(c) & cl[c][l].st = I
+    READ_SHARED_EN & may_request(c, l) & cl[c][l].st = I
   ==>
   begin
     cl[c][l].busy := true;
@@ -541,7 +736,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "read shared exclusive"
-    EXCL_EN & cl_idle(c) & cl[c][l].st = I
+    EXCL_EN & may_request(c, l) & cl[c][l].st = I
   ==>
   begin
     cl[c][l].busy := true;
@@ -551,7 +746,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "read clean"
-    READ_CLEAN_EN & cl_idle(c) & cl[c][l].st = I
+    READ_CLEAN_EN & may_request(c, l) & cl[c][l].st = I
   ==>
   begin
     cl[c][l].busy := true;
@@ -561,7 +756,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "read unique"
-    READ_UNIQUE_EN & cl_idle(c) & cl[c][l].st = I
+    READ_UNIQUE_EN & may_request(c, l) & cl[c][l].st = I
   ==>
   begin
     cl[c][l].busy := true;
@@ -571,7 +766,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "clean unique"
-    CLEAN_UNIQUE_EN & cl_idle(c) & cl[c][l].st = SC
+    CLEAN_UNIQUE_EN & may_request(c, l) & cl[c][l].st = SC
   ==>
   begin
     cl[c][l].busy := true;
@@ -581,7 +776,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "clean unique exclusive"
-    EXCL_EN & cl_idle(c) & cl[c][l].st = SC
+    EXCL_EN & may_request(c, l) & cl[c][l].st = SC
   ==>
   begin
     cl[c][l].busy := true;
@@ -591,7 +786,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "evict"
-    EVICT_EN & cl_idle(c) & (cl[c][l].st = SC | cl[c][l].st = UC)
+    EVICT_EN & may_request(c, l) & (cl[c][l].st = SC | cl[c][l].st = UC)
   ==>
   begin
     cl[c][l].busy := true;
@@ -603,7 +798,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "write back full"
-    WRITE_BACK_EN & cl_idle(c) & cl[c][l].st = UD
+    WRITE_BACK_EN & may_request(c, l) & cl[c][l].st = UD
   ==>
   begin
     cl[c][l].busy := true;
@@ -613,7 +808,7 @@ ruleset c: Cl; l: Ln do
   end;
 
   rule "write evict full"
-    WRITE_EVICT_EN & cl_idle(c) & cl[c][l].st = UC
+    WRITE_EVICT_EN & may_request(c, l) & cl[c][l].st = UC
   ==>
   begin
     cl[c][l].busy := true;
@@ -622,11 +817,41 @@ ruleset c: Cl; l: Ln do
     req_net[c][l] := true;
   end;
 
+  rule "make unique"
+    MAKE_UNIQUE_EN & may_request(c, l) & (cl[c][l].st = I | cl[c][l].st = SC)
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := MkUnique;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "write back partial"
+    WRITE_BACK_PTL_EN & may_request(c, l) & cl[c][l].st = UD
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := WrBackPtl;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
+  rule "write clean full"
+    WRITE_CLEAN_EN & may_request(c, l) & cl[c][l].st = UD
+  ==>
+  begin
+    cl[c][l].busy := true;
+    cl[c][l].pend := WrClean;
+    cl[c][l].excl := false;
+    req_net[c][l] := true;
+  end;
+
   rule "store"
     !cl[c][l].busy & cl[c][l].st = UC
   ==>
   begin
-    new_write(l);
+    new_write_by(l, c);
     cl[c][l].st := UD;
     cl[c][l].val := 0;
   end;
@@ -713,6 +938,16 @@ ruleset c: Cl; l: Ln do
       cl[c][l].st := I;
       undefine cl[c][l].val;
 
+    case SnpCleanShared:
+      rsp.st := st;
+      if st = UD then
+        rsp.kind := SrRespData;
+        rsp.dirty := true;
+        rsp.val := cl[c][l].val;
+        rsp.st := UC;
+        cl[c][l].st := UC;
+      endif;
+
     case SnpStash:
       rsp.kind := SrStashDecline;
 
@@ -756,6 +991,8 @@ ruleset c: Cl; l: Ln do
         assert cl[c][l].st = I "CompData to a cluster holding the line";
         assert cl[c][l].pend != RdClean | m.st = SC "ReadClean granted more than SC";
         assert cl[c][l].pend != RdUnique | m.st = UC | m.st = UD "ReadUnique granted a shared state";
+        -- the exclusive read has seen every write up to here
+        if cl[c][l].excl & mon[c].valid & mon[c].line = l then mon_clean[c] := true; endif;
         cl[c][l].busy := false;
         undefine cl[c][l].pend;
         cl[c][l].excl := false;
@@ -766,8 +1003,16 @@ ruleset c: Cl; l: Ln do
       send_ack(c, l);
 
     case TcComp:
-      assert cl[c][l].busy & (cl[c][l].pend = ClnUnique | cl[c][l].pend = Evict) "unexpected Comp";
-      if cl[c][l].pend = ClnUnique then
+      assert cl[c][l].busy & (cl[c][l].pend = ClnUnique | cl[c][l].pend = MkUnique | cl[c][l].pend = Evict)
+        "unexpected Comp";
+      if cl[c][l].pend = MkUnique then
+        -- the full-line write that MakeUnique was for
+        assert m.st = UC "MakeUnique granted less than UC";
+        new_write_by(l, c);
+        cl[c][l].st := UD;
+        cl[c][l].val := 0;
+        send_ack(c, l);
+      elsif cl[c][l].pend = ClnUnique then
         if m.st = UC then
           assert cl[c][l].st = SC "CleanUnique granted to a cluster without the line";
           assert !cl[c][l].excl | m.exok "exclusive CleanUnique granted without EXOK";
@@ -782,13 +1027,18 @@ ruleset c: Cl; l: Ln do
       cl[c][l].excl := false;
 
     case TcCompDbid:
-      assert cl[c][l].busy & (cl[c][l].pend = WrBack | cl[c][l].pend = WrEvict) "unexpected CompDBIDResp";
+      assert cl[c][l].busy & (cl[c][l].pend = WrBack | cl[c][l].pend = WrEvict | cl[c][l].pend = WrClean
+        | cl[c][l].pend = WrBackPtl) "unexpected CompDBIDResp";
       assert !cb_net[c][l].valid "copy-back data slot busy";
       cb_net[c][l].valid := true;
       cb_net[c][l].st := cl[c][l].st;
       if cl[c][l].st != I then cb_net[c][l].val := cl[c][l].val; endif;
-      cl[c][l].st := I;
-      undefine cl[c][l].val;
+      if cl[c][l].pend = WrClean then
+        if cl[c][l].st = UD then cl[c][l].st := UC; endif;
+      else
+        cl[c][l].st := I;
+        undefine cl[c][l].val;
+      endif;
       cl[c][l].busy := false;
       undefine cl[c][l].pend;
       cl[c][l].excl := false;
@@ -850,7 +1100,19 @@ ruleset c: Cl; l: Ln do
     endif;
     if m.kind = SrRespData | m.kind = SrDataFwded then
       if queue[l][0].io then
-        error "data returned to a make-invalid snoop";
+        if io_cmo() then
+          -- CMO data goes to memory, and the CMO completes once it is there
+          assert io_op != MkInvalid "data returned to a make-invalid snoop";
+          if m.dirty then
+            mem[l] := m.val;
+            if io_op = ClnShared & CLEAN_SHARED_FIX & slc[l].valid then slc[l].val := m.val; endif;
+          endif;
+        else
+          assert io_op != StashFull & io_op != WuFull "data returned to a make-invalid snoop";
+          trk[l].data_valid := true;
+          trk[l].data_dirty := m.dirty;
+          trk[l].data_val := m.val;
+        endif;
       elsif op = RdShared | op = RdClean then
         -- dirty data passed to the node is kept in the SLC
         if m.dirty then slc_fill(l, true, m.val); endif;
@@ -861,6 +1123,12 @@ ruleset c: Cl; l: Ln do
         trk[l].data_valid := true;
         trk[l].data_dirty := m.dirty;
         trk[l].data_val := m.val;
+      elsif op = BackInv & BACK_INV_FIX & slc[l].valid then
+        -- the SLC may hold an older copy beside the holder (WriteCleanFull)
+        if m.dirty then
+          slc[l].val := m.val;
+          slc[l].dirty := true;
+        endif;
       else
         if m.dirty then mem[l] := m.val; endif;
       endif;
@@ -881,7 +1149,7 @@ ruleset c: Cl; l: Ln do
   rule "copy-back data arrives"
     cb_net[c][l].valid
   ==>
-  var m: CopyBack;
+  var m: CopyBack; op: ReqOp;
   begin
     m := cb_net[c][l];
     undefine cb_net[c][l];
@@ -889,13 +1157,33 @@ ruleset c: Cl; l: Ln do
     assert queue_len[l] > 0 & trk[l].passed & trk[l].data_wait & !queue[l][0].io & head_cl(l) = c
       "unexpected copy-back data";
     trk[l].data_wait := false;
-    if m.st != I then
-      -- valid data: the writer leaves, its data fills the SLC
-      slc_fill(l, m.st = UD, m.val);
-      if present(l, c) then
-        sf_pres[c] := false;
-        sf_unique := false;
-        sf_tidy();
+    op := queue[l][0].op;
+    if op = WrBackPtl then
+      -- merged into a hit line, else written to memory with its byte enables
+      if m.st != I then
+        if slc[l].valid then
+          slc[l].val := m.val;
+          slc[l].dirty := true;
+        else
+          mem[l] := m.val;
+        endif;
+      endif;
+    elsif m.st = I then
+      -- the cluster lost the line: undo the deciding pass
+      if trk[l].slc_hit then
+        slc[l].dirty := trk[l].slc_was_dirty;
+      else
+        slc_discard(l);
+      endif;
+    elsif m.st = UD then
+      slc[l].val := m.val;
+      slc[l].dirty := true;
+    elsif op = WrEvict & trk[l].slc_hit & trk[l].slc_was_dirty then
+      -- the dirty SLC line is as new as the clean data
+    else
+      slc[l].val := m.val;
+      if op != WrEvict then
+        slc[l].dirty := trk[l].slc_hit & trk[l].slc_was_dirty;
       endif;
     endif;
     retire_if_done(l);
@@ -933,23 +1221,86 @@ ruleset l: Ln do
     retire_if_done(l);
   end;
 
-  rule "stash write committed"
+  -- every snoop answered and the data in: the write, CMO or atomic is placed
+  rule "I/O request placed"
     queue_len[l] > 0 & trk[l].passed & queue[l][0].io & trk[l].io_step = IoInval
     & !trk[l].data_wait & !snoops_pending(l)
   ==>
+  var base: Val; snoop_dirty: boolean;
   begin
-    new_write(l);
-    trk[l].data_val := 0;
-    slc_drop(l);
-    if STASH_EN then
-      send_snoop(l, io_target, SnpStash);
-      trk[l].snp_wait[io_target] := false;
-      trk[l].io_step := IoOffer;
+    snoop_dirty := trk[l].data_valid & trk[l].data_dirty;
+    if snoop_dirty | (io_atomic() & trk[l].data_valid) then
+      base := trk[l].data_val;
+    elsif slc[l].valid then
+      base := slc[l].val;
     else
+      base := mem[l];
+    endif;
+    trk[l].io_step := IoDone;
+
+    if io_cmo() then
+      if io_op = MkInvalid then
+        -- discarded dirty data is gone, and memory now defines the line
+        mem[l] := 0;
+      else
+        assert mem[l] = 0 | exists c: Cl do cl[c][l].st = UD end "CMO completed before memory held the line";
+      endif;
+      io_send(IrComp);
+
+    elsif trk[l].cancel then
+      -- nothing written: dirty snoop data is kept and a hit line gets its dirty bit back
+      if slc[l].valid then
+        slc[l].dirty := trk[l].slc_was_dirty;
+      endif;
+      if snoop_dirty then
+        if slc[l].valid then
+          slc[l].val := trk[l].data_val;
+          slc[l].dirty := true;
+        elsif io_stash() then
+          slc_fill(l, true, trk[l].data_val);
+        else
+          mem[l] := trk[l].data_val;
+        endif;
+      endif;
+      if io_stash() then sf_remove(l, io_target); endif;
+      io_send(IrComp);
+
+    elsif io_stash() then
+      if io_op = StashFull then base := 0; endif;
+      new_write(l);
+      trk[l].data_val := base;
+      slc_discard(l);
+      if STASH_EN then
+        send_snoop(l, io_target, SnpStash);
+        trk[l].snp_wait[io_target] := false;
+        trk[l].io_step := IoOffer;
+      else
+        slc_fill(l, true, base);
+        io_send(IrComp);
+      endif;
+
+    elsif io_atomic() then
+      assert base = 0 "atomic read a stale line";
+      new_write(l);
       slc_fill(l, true, 0);
-      trk[l].io_step := IoDone;
-      assert io_rsp_net = IrNone "I/O response slot busy";
-      io_rsp_net := IrComp;
+      if io_op = AtomicLd then
+        trk[l].io_ack_wait := true;
+        io_send(IrCompData);
+      else
+        io_send(IrComp);
+      endif;
+
+    else
+      -- full writes replace the line, partial ones merge into the old line
+      if io_op = WuFull | io_op = WnsFull then base := 0; endif;
+      new_write(l);
+      if slc[l].valid then
+        slc[l].val := base;
+        slc[l].dirty := true;
+      else
+        mem[l] := base;
+      endif;
+      io_send(IrComp);
     endif;
     retire_if_done(l);
   end;
@@ -969,8 +1320,39 @@ ruleset l: Ln do
     ==>
     begin
       io_busy := true;
+      io_op := StashFull;
       io_line := l;
       io_target := t;
+      io_req_net := true;
+    end;
+
+    rule "write unique partial stash"
+      STASH_PTL_EN & !io_busy & outstanding() < MAX_OUTSTANDING
+    ==>
+    begin
+      io_busy := true;
+      io_op := StashPtl;
+      io_line := l;
+      io_target := t;
+      io_req_net := true;
+    end;
+  end;
+
+  ruleset op: IoOp do
+    rule "I/O write, CMO or atomic"
+      !io_busy & outstanding() < MAX_OUTSTANDING
+      & (((op = WuFull | op = WuPtl) & WRITE_UNIQUE_EN)
+         | (op = ClnShared & CLEAN_SHARED_EN)
+         | ((op = ClnInvalid | op = MkInvalid) & CLEAN_INVALID_EN)
+         | ((op = AtomicSt | op = AtomicLd) & ATOMIC_EN)
+         -- WriteNoSnp only to a line that no cluster holds, as software must ensure
+         | ((op = WnsFull | op = WnsPtl) & WRITE_NO_SNP_EN & quiet()
+            & forall c: Cl do cl[c][l].st = I end))
+    ==>
+    begin
+      io_busy := true;
+      io_op := op;
+      io_line := l;
       io_req_net := true;
     end;
   end;
@@ -982,7 +1364,7 @@ rule "I/O request arrives"
 ==>
 begin
   io_req_net := false;
-  queue_push(io_line, WrStash, true, io_target, false);
+  queue_push(io_line, IoReq, true, io_target, false);
 end;
 
 rule "I/O response arrives"
@@ -992,13 +1374,32 @@ begin
   if io_rsp_net = IrDbid then
     assert !io_data_net "I/O data slot busy";
     io_data_net := true;
+    io_cancel := false;
     io_rsp_net := IrNone;
   else
+    if io_rsp_net = IrCompData then
+      -- CompAck reaches the home with the data receipt
+      assert io_op = AtomicLd & trk[io_line].io_ack_wait "unexpected CompData to the I/O requester";
+      trk[io_line].io_ack_wait := false;
+      retire_if_done(io_line);
+    endif;
     io_rsp_net := IrNone;
     io_busy := false;
+    undefine io_op;
     undefine io_line;
     undefine io_target;
+    io_cancel := false;
   endif;
+end;
+
+rule "I/O DBIDResp arrives, partial write cancelled"
+  io_rsp_net = IrDbid & io_partial()
+==>
+begin
+  assert !io_data_net "I/O data slot busy";
+  io_data_net := true;
+  io_cancel := true;
+  io_rsp_net := IrNone;
 end;
 
 rule "I/O data arrives"
@@ -1008,6 +1409,8 @@ begin
   io_data_net := false;
   assert queue_len[io_line] > 0 & queue[io_line][0].io & trk[io_line].data_wait "unexpected I/O data";
   trk[io_line].data_wait := false;
+  trk[io_line].cancel := io_cancel;
+  io_cancel := false;
   retire_if_done(io_line);
 end;
 
@@ -1032,11 +1435,14 @@ begin
     end;
     undefine mon[c];
     mon[c].valid := false;
+    mon_clean[c] := false;
     sf_pres[c] := false;
   end;
   io_busy := false;
+  undefine io_op;
   undefine io_line;
   undefine io_target;
+  io_cancel := false;
   io_req_net := false;
   io_rsp_net := IrNone;
   io_data_net := false;
@@ -1067,20 +1473,26 @@ invariant "every copy holds the last write"
     cl[c][l].st != I -> cl[c][l].val = 0
   end end;
 
+-- a copy-back's deciding pass removes R before its CompDBIDResp arrives
 invariant "SF inclusion"
   forall l: Ln do forall c: Cl do
     cl[c][l].st != I ->
       (present(l, c) | snp_net[c][l] = SnpUnique | snp_net[c][l] = SnpCleanInv
-       | snp_net[c][l] = SnpMakeInv | snp_net[c][l] = SnpUniqueFwd)
+       | snp_net[c][l] = SnpMakeInv | snp_net[c][l] = SnpUniqueFwd | to_cl_net[c][l].kind = TcCompDbid)
   end end;
 
 invariant "unique holder is the unique SF entry"
   forall l: Ln do forall c: Cl do
     (cl[c][l].st = UC | cl[c][l].st = UD) ->
-      ((present(l, c) & sf_unique) | snp_net[c][l] != SnpNone)
+      ((present(l, c) & sf_unique) | snp_net[c][l] != SnpNone | to_cl_net[c][l].kind = TcCompDbid)
   end end;
 
+-- WriteCleanFull leaves an SLC copy beside the UC holder, so this holds for the plain copy-backs only.
+-- A copy-back's deciding pass places the line before its data, which may then come back invalid.
 invariant "no SLC copy beside a unique holder"
+  !WRITE_CLEAN_EN ->
   forall l: Ln do forall c: Cl do
-    (cl[c][l].st = UC | cl[c][l].st = UD) & snp_net[c][l] = SnpNone -> !slc[l].valid
+    (cl[c][l].st = UC | cl[c][l].st = UD) & snp_net[c][l] = SnpNone & to_cl_net[c][l].kind != TcCompDbid
+    & !(queue_len[l] > 0 & trk[l].passed & trk[l].data_wait & !queue[l][0].io)
+    -> !slc[l].valid
   end end;

@@ -4,11 +4,15 @@ from pathlib import Path
 
 import cocotb
 
-from hnf_common import expect, finish, read, start
+from hnf_common import expect, finish, read, sf_set_lines, start
+from hnf_flits import ST_UC, resp_state
+from hnf_model import ERR_EXOK
 
 CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 TRANSLATED = {"murphi_pipe_victim_younger_stream", "murphi_pipe_wbq_lost_wakeup",
-              "murphi_stash_decline_clean_unique", "murphi_pipe_victim_replay_livelock"}
+              "murphi_stash_decline_clean_unique", "murphi_pipe_victim_replay_livelock",
+              "murphi_write_clean_back_invalidation", "murphi_write_clean_clean_shared",
+              "murphi_unique_grant_monitor"}
 
 
 def case_text(name):
@@ -157,4 +161,84 @@ async def murphi_stash_decline_clean_unique(dut):
            "the target did not decline the stash")
     state = env.requesters[1].state(addr >> 6)
     expect(state == 0, f"C1 holds the line in state {state} after losing it")
+    await finish(env)
+
+
+async def write_clean_then_store(env, cluster, addr, first, second):
+    """The cluster writes first, cleans it into the SLC with WriteCleanFull, then writes second."""
+    agent = env.requesters[cluster]
+    await read(env, cluster, "ReadShared", addr)
+    expect(agent.store(addr >> 6, first), f"cluster {cluster} did not get {addr:#x} unique")
+    await env.wait_done([agent.request("WriteCleanFull", addr)], limit=3_000)
+    expect(agent.store(addr >> 6, second), f"cluster {cluster} lost {addr:#x} after WriteCleanFull")
+
+
+async def make_sf_victim(env, sf_set, lines):
+    """Fill the SF set with lines[1:16] from C0 until lines[0] is the predicted victim."""
+    addr = lines[0]
+    for other in lines[1:16]:
+        await read(env, 0, "ReadClean", other)
+    for _ in range(16):
+        env.scoreboard.apply_pending()
+        victim = env.model.sf.line_of(sf_set, env.model.sf.choose_victim(sf_set)) << 6
+        if victim == addr:
+            break
+        # A read of the predicted victim marks it recently used
+        await read(env, 5, "ReadClean", victim)
+    expect(victim == addr, f"the SF victim is {victim:#x}, not A = {addr:#x}")
+
+
+@cocotb.test()
+async def murphi_write_clean_back_invalidation(dut):
+    case_text("murphi_write_clean_back_invalidation")
+    env = await start(dut, dmt=True, dct=True)
+    sf_set = 0x1A5
+    lines = sf_set_lines(env, sf_set, 17, tag_base=0x5100)
+    addr = lines[0]
+    first, second = 0xD1 << 64, 0xD2 << 128
+    await write_clean_then_store(env, 2, addr, first, second)
+    await make_sf_victim(env, sf_set, lines)
+    await read(env, 1, "ReadShared", lines[16])
+    expect(env.requesters[2].state(addr >> 6) == 0, "C2 kept A after the back-invalidation")
+    txn = await read(env, 2, "ReadShared", addr)
+    expect(txn.data == second, f"A read back {txn.data:#x}, C2 had written {second:#x}")
+    await finish(env)
+
+
+@cocotb.test()
+async def murphi_write_clean_clean_shared(dut):
+    case_text("murphi_write_clean_clean_shared")
+    env = await start(dut, dmt=True, dct=True)
+    addr = 0x0000_0075_A000
+    first, second = 0xD1 << 64, 0xD2 << 128
+    await write_clean_then_store(env, 2, addr, first, second)
+    clean = env.requesters[32].request("CleanShared", addr)
+    await env.wait_done([clean], limit=3_000)
+    expect(env.requesters[2].drop_clean(addr >> 6), "C2 does not hold A clean after CleanShared")
+    txn = await read(env, 3, "ReadShared", addr)
+    expect(txn.data == second, f"A read back {txn.data:#x}, C2 had written {second:#x}")
+    await finish(env)
+
+
+@cocotb.test()
+async def murphi_unique_grant_monitor(dut):
+    case_text("murphi_unique_grant_monitor")
+    env = await start(dut, dmt=True, dct=True)
+    sf_set = 0x1B3
+    lines = sf_set_lines(env, sf_set, 17, tag_base=0x5300)
+    addr = lines[0]
+    txn = await read(env, 2, "ReadShared", addr, excl=1)
+    expect(txn.beats[0]["resp_err"] == ERR_EXOK and env.requesters[2].state(addr >> 6) == ST_UC,
+           "C2's exclusive read was not granted UC with EXOK")
+    await make_sf_victim(env, sf_set, lines)
+    await read(env, 1, "ReadShared", lines[16])
+    expect(env.requesters[2].state(addr >> 6) == 0, "C2 kept A after the back-invalidation")
+    await read(env, 3, "ReadShared", addr)
+    expect(env.requesters[3].store(addr >> 6, 0xD1 << 64), "C3 was not granted A unique")
+    await read(env, 2, "ReadShared", addr)
+    clean_unique = env.requesters[2].request("CleanUnique", addr, excl=1)
+    await env.wait_done([clean_unique], limit=3_000)
+    state, _ = resp_state(clean_unique.comp["resp"])
+    expect((state, clean_unique.comp["resp_err"]) == (1, 0),
+           f"C2's exclusive CleanUnique got state {state} resp_err {clean_unique.comp['resp_err']} after C3 wrote A")
     await finish(env)
