@@ -1437,6 +1437,9 @@ message model found that it lets a CleanUnique from T, queued behind the stash, 
 without data for a line T no longer holds (``dv/tests/cases/murphi_stash_decline_clean_unique.yaml``).
 A declined stash never loses data.
 
+A WriteUniquePtlStash whose data is WriteDataCancel is not offered. Dirty snoop data is kept (keep
+dirty), T's presence bit is cleared as after a decline, and R gets Comp.
+
 Cache maintenance
 -----------------
 
@@ -1465,7 +1468,10 @@ Cache maintenance
      - invalidated
      - after every answer
 
-Dirty snoop data returned to a CMO is written to memory. "Complete" means that memory has
+Dirty snoop data returned to a CMO is written to memory. For CleanShared it also replaces the
+data of the SLC line if the SLC holds the line, which stays clean, because a copy left by
+WriteCleanFull is older than the holder's data
+(``dv/tests/cases/murphi_write_clean_clean_shared.yaml``). "Complete" means that memory has
 answered Comp for every write the CMO caused.
 CMOs do not change the exclusive monitors.
 
@@ -1505,7 +1511,21 @@ bytes 0x30 to 0x3F of the line with the write data at bytes 0x30 to 0x3F, and th
 the write data at bytes 0x20 to 0x2F. Values are little-endian. The write data beats carry every
 operand byte at its own line offset and the byte enables of those bytes. A size or alignment
 outside the table, or an ``atomic_op`` of 8 or more, is a protocol error (code 6). The node still
-takes the data, changes nothing and answers with ``resp_err`` NDERR (CompData with zero data).
+sends DBIDResp and takes the data, but it sends no snoop and changes no SF entry, SLC line, memory
+line or monitor. AtomicStore gets Comp and the others get CompData with zero data, each with
+``resp_err`` NDERR.
+
+The memory read for the old line may be sent before the operand data arrives, once the deciding
+pass has found an SLC miss. Its data is then used only if no snoop returns data.
+
+Poison follows the words. The new line keeps the old line's poison bits and also poisons every
+64-bit word that holds an operand byte whose write data word was poisoned. The data bytes of a
+poisoned word are not defined. CompData carries the old line with its poison bits, and a
+double-bit error found in the SLC on the way sets ``resp_err`` DERR on its beat as for a read.
+When the memory read of the old line returns DERR or NDERR, the atomic is not performed and
+nothing is written. CompData then carries the memory data and ``resp_err`` of each beat (zero
+data on an NDERR beat), and Comp of an AtomicStore carries the first error. The memory-error
+record is made as for any read.
 
 Exclusive monitors
 ------------------
@@ -1516,6 +1536,24 @@ only when R is present and its monitor holds the line. The tables above say whic
 monitors. The ``excl`` bit of any other opcode, and of any request from an I/O requester, is
 ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
 
+A ReadShared from a cluster that is granted UC clears every monitor on the line except R's,
+because R can then write the line without asking the node again. Without this, a cluster that
+lost the line to a back-invalidation or an Evict during its exclusive sequence would keep its
+monitor while another cluster read the line as UC and wrote it, and its exclusive CleanUnique
+would still pass (``dv/tests/cases/murphi_unique_grant_monitor.yaml``). Other reads without
+``excl``, Evict, the copy-backs, CMOs, back-invalidations, illegal atomics and a CleanUnique that
+does not pass leave every monitor as it was. A monitor is read and changed at the
+deciding pass of each request, so requests to one line see the monitors in the order of the hazard
+chain. As a result an exclusive CleanUnique passes only if no other requester has written the line
+since R's exclusive read. The requester's own writes (its stores while unique, its ReadUnique,
+MakeUnique, WriteUnique, WriteNoSnp or atomic) keep R's own monitor, so R's next exclusive
+CleanUnique can still pass. The message model checks this property.
+
+For example, clusters 1 and 2 both hold line A in SC after exclusive ReadClean. An I/O requester's
+AtomicStore to A clears both monitors and snoops both clusters out. After plain ReadClean both are
+SC again, and both exclusive CleanUniques get Comp SC with ``resp_err`` OK. Had cluster 1 sent the
+AtomicStore itself, its own CleanUnique would pass with EXOK and cluster 2's would not.
+
 Back-invalidation
 -----------------
 
@@ -1523,8 +1561,13 @@ A request that needs a new SF entry in a full set takes a victim entry (see Repl
 victim's tag, presence vector and unique flag move to a back-invalidation, which takes any free
 tracker (reserved ones included) ahead of any PCrdGrant, and the new entry takes the way in the
 same pass. If no tracker is free the pass replays. The back-invalidation sends SnpCleanInvalid to
-every cluster present in the victim entry and writes returned dirty data to memory. Clean data is
-dropped. A request for the victim line that arrives meanwhile waits behind it.
+every cluster present in the victim entry. Returned dirty data is written into the SLC line if the
+SLC holds the victim line (dirty set, RRIP kept), and to memory otherwise. Clean data is dropped.
+A request for the victim line that arrives meanwhile waits behind it.
+
+The SLC update matters after WriteCleanFull, which leaves an SLC copy beside a unique holder. If
+the holder then writes the line and the back-invalidation sent its data to memory only, the older
+SLC copy would serve the next read (``dv/tests/cases/murphi_write_clean_back_invalidation.yaml``).
 
 Arrays and replacement
 ----------------------
