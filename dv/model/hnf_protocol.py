@@ -1,6 +1,7 @@
 """Requests beyond the read path: ReadOnce, ReadNoSnp, ReadUnique, dataless, copy-backs, writes, CMOs,
 atomics and stashing writes, as the protocol tables give them."""
 
+import hnf_atomics
 from hnf_arrays import lock_subsets
 from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, N_CLUSTER, REQ_CODES,
                        ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation)
@@ -107,7 +108,7 @@ class ProtocolModel(HomeModel):
         if op in CMOS:
             return self.decide_cmo(request)
         if op in ATOMICS:
-            return self.decide_atomic(request)
+            return hnf_atomics.decide_atomic(self, request)
         raise ModelError(f"no rule for {op}")
 
     # Shared steps

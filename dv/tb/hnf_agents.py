@@ -46,6 +46,9 @@ class Transaction:
         self.comp = None
         self.dbid_resp = None
         self.held_ack = None
+        self.size = 6
+        self.atomic_op = 0
+        self.write_poison = 0
 
     @property
     def data(self):
@@ -104,12 +107,16 @@ class Requester:
         self._send_request(txn)
         return txn
 
-    def request(self, opcode, addr, qos=0, excl=0, data=None, be=(1 << 64) - 1, stash_nid=None, part_id=0):
-        """A copy-back, write, dataless request or Evict; data is the line written by writes."""
+    def request(self, opcode, addr, qos=0, excl=0, data=None, be=(1 << 64) - 1, stash_nid=None, part_id=0,
+                size=6, atomic_op=0, poison=0):
+        """A copy-back, write, atomic, dataless request or Evict; data is the line written by writes."""
         txn = Transaction(self, opcode, addr, self._txn_id(), qos, excl, 0, part_id)
         txn.write_data = data
         txn.write_be = be
         txn.stash_nid = stash_nid
+        txn.size = size
+        txn.atomic_op = atomic_op
+        txn.write_poison = poison
         self.outstanding[txn.txn_id] = txn
         txn.issue_cycle = self.env.cycle
         if opcode == "Evict":
@@ -130,15 +137,18 @@ class Requester:
         txn.done_cycle = cycle
         txn.done.set()
 
-    def _send_data(self, txn, dbid, opcode, state, data, be, cycle):
+    def _send_data(self, txn, dbid, opcode, state, data, be, cycle, poison=0):
         for beat in range(2):
             word = DAT.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=dbid,
                             opcode=DAT_OP[opcode], resp=resp(state), data_id=beat,
-                            be=(be >> (32 * beat)) & BE_ALL, data=beat_data(data, beat))
+                            be=(be >> (32 * beat)) & BE_ALL, data=beat_data(data, beat),
+                            poison=beat_poison(poison, beat))
             callback = None
             if beat == 1:
                 def callback(sent_cycle, txn=txn):
                     self.env.scoreboard.write_data_sent(txn, sent_cycle)
+                    if txn.opcode.startswith("Atomic"):
+                        return
                     if not txn.opcode.startswith("Write") or txn.opcode in ("WriteBackFull", "WriteBackPtl",
                                                                              "WriteCleanFull", "WriteEvictFull"):
                         self._finish(txn, sent_cycle)
@@ -161,7 +171,8 @@ class Requester:
         elif name == "DBIDResp" and txn.write_data is not None:
             txn.dbid = flit["dbid"]
             self.env.scoreboard.response(txn, flit, cycle)
-            self._send_data(txn, flit["dbid"], "NonCopyBackWrData", ST_I, txn.write_data, txn.write_be, cycle)
+            self._send_data(txn, flit["dbid"], "NonCopyBackWrData", ST_I, txn.write_data, txn.write_be, cycle,
+                            txn.write_poison)
         elif name == "Comp":
             self.env.scoreboard.response(txn, flit, cycle)
             txn.comp = flit
@@ -182,9 +193,11 @@ class Requester:
             raise AgentError(f"{cycle}: requester {self.nid} got {flit} for {txn}")
 
     def _send_request(self, txn):
-        expect_ack = 1 if (txn.opcode.startswith("Read") or txn.opcode in ("CleanUnique", "MakeUnique")) else 0
+        expect_ack = 1 if (txn.opcode.startswith("Read") or txn.opcode in ("CleanUnique", "MakeUnique")
+                           or txn.opcode in ("AtomicLoad", "AtomicSwap", "AtomicCompare")) else 0
         word = REQ.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=txn.txn_id,
-                        opcode=REQ_OP[txn.opcode], size=6, addr=txn.addr, allow_retry=txn.allow_retry,
+                        opcode=REQ_OP[txn.opcode], size=txn.size, addr=txn.addr, allow_retry=txn.allow_retry,
+                        atomic_op=txn.atomic_op,
                         pcrd_type=txn.pcrd_type, excl=txn.excl, instr=txn.instr, part_id=txn.part_id,
                         exp_comp_ack=expect_ack, stash_valid=1 if txn.stash_nid is not None else 0,
                         stash_nid=txn.stash_nid or 0)

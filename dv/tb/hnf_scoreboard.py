@@ -2,6 +2,7 @@
 
 import collections
 
+import hnf_atomics
 from hnf_flits import BE_ALL, P, ST_SC, ST_UC, beat_data, beat_poison, resp_state
 
 
@@ -237,6 +238,8 @@ class Scoreboard:
             locked = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
             request.stash_valid = 1 if txn.stash_nid is not None else 0
             request.stash_nid = txn.stash_nid or 0
+            request.size = getattr(txn, "size", 6)
+            request.atomic_op = getattr(txn, "atomic_op", 0)
             plan = self._decide(txn, request, locked, evidence)
             plan.txn = txn
             plan.trk = None
@@ -485,6 +488,9 @@ class Scoreboard:
         owner = self._owner_of(line, cycle, f"memory read {flit}")
         if hasattr(owner, "presence"):
             self.fail(f"memory read {flit} for a line under back-invalidation")
+        if owner.opcode in hnf_atomics.ATOMICS:
+            self._atomic_memory_read(owner, node, flit)
+            return
         plan = self.plan_for(owner, lambda plan: plan.expected_data_source() in ("dmt", "mem_node", None))
         self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
         source = plan.expected_data_source()
@@ -515,6 +521,24 @@ class Scoreboard:
                           f"tracker, excl 0")
         if flit["part_id"] != owner.part_id:
             self.fail(f"{owner}: memory read {flit} part_id {flit['part_id']}, expected {owner.part_id}")
+
+    def _atomic_memory_read(self, txn, node, flit):
+        plan = self.plan_for(txn)
+        source = getattr(plan, "atomic_source", None)
+        if source is None:
+            # Read ahead of the operand: allowed while neither the SLC nor a snoop has the line
+            self.apply_pending(self.model.geo.slc_set(txn.line))
+            held = self.model.slc.lookup(txn.line)[1] is not None
+            snooped = any(outcome.data is not None for outcome in plan.outcomes.values())
+            source = "memory" if not held and not snooped and not plan.atomic_illegal else "the SLC or a snoop"
+        if source != "memory" or plan.mem_reads:
+            self.fail(f"{txn}: memory read {flit}, but the old line comes from {source}")
+        plan.mem_reads += 1
+        self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
+        if flit.opname() != "ReadNoSnp" or flit["return_nid"] != flit["src_id"] or flit["excl"]:
+            self.fail(f"{txn}: memory read {flit} must be ReadNoSnp to the node")
+        if node.number != self.model.cfg.mem_node(txn.addr) or flit["qos"] != txn.qos:
+            self.fail(f"{txn}: memory read {flit} to node {node.number} or QoS wrong")
 
     def memory_write(self, node, flit, data, poison, cycle):
         line = flit["addr"] >> 6
@@ -611,6 +635,9 @@ class Scoreboard:
                 return source is None or (origin == "node") == (source not in ("dmt", "owner"))
 
             plan = self.plan_for(txn, evidence)
+        if txn.opcode in hnf_atomics.ATOMICS:
+            self._atomic_comp_data(txn, plan)
+            return
         if plan.comp_data_seen:
             self.fail(f"{txn}: second CompData")
         plan.comp_data_seen = True
@@ -670,6 +697,31 @@ class Scoreboard:
             self.defer(plan, lambda extra: self.model.complete(plan, base_locked=extra))
         if txn.first_beat_cycle is not None and txn.sent_cycle is not None:
             self.latencies.append((txn, plan.source, txn.first_beat_cycle - txn.sent_cycle))
+        self.checked_responses += 1
+
+    def _atomic_comp_data(self, txn, plan):
+        if plan.comp_data_seen or txn.opcode == "AtomicStore":
+            self.fail(f"{txn}: unexpected CompData")
+        plan.comp_data_seen = True
+        if not getattr(plan, "placed", False):
+            self.fail(f"{txn}: CompData before the operand and every snoop answer were in")
+        first = txn.beats[0]
+        if txn.data_origin != "node" or first["src_id"] != self.node_id or first["home_nid"] != self.node_id:
+            self.fail(f"{txn}: CompData {first} from {txn.data_origin}, expected from the node")
+        self._bind_tracker(plan, first["dbid"], f"CompData {first}")
+        for beat in range(2):
+            flit = txn.beats[beat]
+            state, pass_dirty = resp_state(flit["resp"])
+            if state or pass_dirty or flit["resp_err"] != plan.beat_err[beat] or flit["be"] != BE_ALL:
+                self.fail(f"{txn}: beat {beat} {flit}, expected state I, resp_err {plan.beat_err[beat]} and "
+                          f"every byte enabled")
+            if flit["tgt_id"] != txn.src or flit["txn_id"] != txn.txn_id or flit["qos"] != txn.qos:
+                self.fail(f"{txn}: beat {beat} addressed to {flit['tgt_id']}/{flit['txn_id']} QoS {flit['qos']}")
+            want_poison = beat_poison(plan.poison, beat)
+            if flit["poison"] != want_poison:
+                self.fail(f"{txn}: beat {beat} poison {flit['poison']:#x}, expected {want_poison:#x}")
+        if not hnf_atomics.masked_equal(txn.data, plan.data, plan.poison):
+            self.fail(f"{txn}: old line {txn.data:#x}, expected {plan.data:#x}")
         self.checked_responses += 1
 
     def comp_ack(self, txn, cycle):
@@ -733,6 +785,8 @@ class Scoreboard:
             plan.dbid_seen = True
             return
         # Comp
+        if txn.opcode in hnf_atomics.ATOMICS and txn.opcode != "AtomicStore":
+            self.fail(f"{txn}: got Comp, expected CompData")
         if plan.response == "Comp":
             if set(plan.outcomes) != set(plan.snoop_targets):
                 self.fail(f"{txn}: Comp before every snoop was answered")
@@ -774,6 +828,13 @@ class Scoreboard:
                 plan.placed = True
                 if op == "CleanUnique":
                     self.model.dirty_answers_to_memory(plan)
+        elif op in hnf_atomics.ATOMICS:
+            if answered and getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
+                plan.placed = True
+                slc_set = self.model.geo.slc_set(txn.line)
+                self.apply_pending(slc_set)
+                sure, _ = self.slc_locks(slc_set, txn)
+                hnf_atomics.atomic_data(self.model, plan, txn.write_data or 0, txn.write_poison, base_locked=sure)
         elif op.startswith("Write"):
             if answered and getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
                 plan.placed = True

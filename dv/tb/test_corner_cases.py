@@ -3,10 +3,9 @@ starvation under retry, and full write-back queue with every line buffer held.""
 
 import cocotb
 
-from hnf_accept import RawPort, line_from_beats, model_flush_group, set_off_req, slc_set_lines, wait_group_state
+from hnf_accept import model_flush_group, set_off_req, slc_set_lines, wait_group_state
 from hnf_common import ST_I, ST_UC, expect, finish, read, read_rows, sf_set_lines, start
-from hnf_flits import SNP_NAME
-from hnf_protocol import atomic_result
+from hnf_atomics import atomic_line, operand_enables
 
 
 @cocotb.test()
@@ -72,89 +71,46 @@ async def dirty_write_back_crossing_snoop(dut):
     await finish(env)
 
 
-def snoops_left_out(env, line):
-    """Keep the snoops of an atomic's line away from the scoreboard, which has no atomics yet."""
-    scoreboard = env.scoreboard
-    sent, answered = scoreboard.snoop_sent, scoreboard.snoop_answer
-    seen = []
-
-    def snoop_sent(flit, cycle):
-        if flit["addr"] == line:
-            seen.append(flit)
-            return
-        sent(flit, cycle)
-
-    def snoop_answer(agent, flit, *args):
-        if flit["addr"] == line:
-            return
-        answered(agent, flit, *args)
-
-    scoreboard.snoop_sent = snoop_sent
-    scoreboard.snoop_answer = snoop_answer
-    return seen
-
-
-async def atomic_compare(port, addr, txn_id, operand, be):
-    port.send_request("AtomicCompare", addr, txn_id, size=5)
-    dbid_resp = (await port.wait_for("DBIDResp", txn_id))[0][2]
-    expect(dbid_resp["resp"] == 0 and dbid_resp["resp_err"] == 0, f"DBIDResp {dbid_resp}")
-    port.send_data(dbid_resp["dbid"], operand, be)
-    beats = await port.wait_for("CompData", txn_id, count=2)
-    for _, origin, flit in beats:
-        expect(origin == "node" and flit["resp"] == 0 and flit["resp_err"] == 0 and flit["be"] == (1 << 32) - 1,
-               f"atomic CompData {flit} from {origin}: expected state I, OK, every byte enabled, from the node")
-    port.send_ack(beats[0][2]["dbid"])
-    port.flits.clear()
-    return line_from_beats(beats)
-
-
-async def read_once(port, addr, txn_id):
-    port.send_request("ReadOnce", addr, txn_id, exp_comp_ack=1)
-    beats = await port.wait_for("CompData", txn_id, count=2)
-    port.send_ack(beats[0][2]["dbid"])
-    port.flits.clear()
-    return line_from_beats(beats)
-
-
 @cocotb.test()
 async def compare_and_swap_on_owned_line(dut):
-    """A 16-byte compare-and-swap from an I/O requester on a line a cluster holds dirty.
-
-    The scoreboard has no atomics, so this test checks the atomic's messages itself against the
-    Atomics section, with the result from the model's atomic rule, and ends without the array check."""
+    """A 16-byte compare-and-swap from an I/O requester on a line a cluster holds dirty, once matching
+    and once not, and then one from a cluster on a line another cluster owns."""
     env = await start(dut)
     addr = 0x5D_0000 << 6
     line = addr >> 6
     owner = env.requesters[3]
+    io = env.requesters[34]
     await read(env, owner.nid, "ReadShared", addr)
     dirty = int.from_bytes(bytes((7 * byte + 1) & 0xFF for byte in range(64)), "little")
     owner.store(line, dirty)
-    seen = snoops_left_out(env, line)
-    port = RawPort(env, 34)
     offset = 0x30
-    window = ((1 << 256) - 1) << (8 * 0x20)
+    be = operand_enables("AtomicCompare", 5, addr | offset)
+    compare_mask = ((1 << 128) - 1) << (8 * offset)
+    swap = int.from_bytes(bytes(0xA0 + byte for byte in range(16)), "little") << (8 * 0x20)
 
-    # Compare equal: bytes 0x30..0x3F match the owner's data, swap in bytes 0x20..0x2F
-    swap = int.from_bytes(bytes(0xA0 + byte for byte in range(16)), "little")
-    operand = (dirty & (((1 << 128) - 1) << (8 * offset))) | (swap << (8 * 0x20))
-    be = ((1 << 32) - 1) << 0x20
-    old = await atomic_compare(port, addr | offset, 1, operand & window, be)
-    expect(seen and all(SNP_NAME.get(snoop["opcode"]) == "SnpUnique" and snoop["tgt_id"] == owner.nid
-                        for snoop in seen), f"the owner was not sent SnpUnique alone (snoops {seen})")
+    # Compare equal: bytes 0x30..0x3F match the owner's data, bytes 0x20..0x2F are swapped in
+    txn = io.request("AtomicCompare", addr | offset, data=(dirty & compare_mask) | swap, be=be, size=5)
+    await env.wait_done([txn], limit=5_000)
+    expect(txn.data == dirty, f"CAS returned {txn.data:#x}, the owner's dirty line is {dirty:#x}")
     expect(owner.state(line) == ST_I, f"the owner keeps the line in state {owner.state(line)} after SnpUnique")
-    expect(old == dirty, f"CAS returned {old:#x}, the owner's dirty line is {dirty:#x}")
-    new = atomic_result("AtomicCompare", 0, 5, addr | offset, dirty, operand)
-    expect(new != dirty, "the compare should have matched")
-    after = await read_once(port, addr, 2)
-    expect(after == new, f"line after the CAS {after:#x}, expected {new:#x}")
+    swapped = atomic_line("AtomicCompare", 0, 5, addr | offset, dirty, (dirty & compare_mask) | swap)
+    expect(swapped != dirty, "the compare should have matched")
 
-    # Compare unequal: nothing changes
-    operand = (((1 << 128) - 1) << (8 * offset)) | (swap << (8 * 0x20))
-    old = await atomic_compare(port, addr | offset, 3, operand, be)
-    expect(old == new, f"second CAS returned {old:#x}, expected {new:#x}")
-    after = await read_once(port, addr, 4)
-    expect(after == new, f"a failed compare changed the line to {after:#x}")
-    await env.wait_cycles(200)
+    # Compare unequal: the line stays as it is
+    txn = io.request("AtomicCompare", addr | offset, data=compare_mask | swap, be=be, size=5)
+    await env.wait_done([txn], limit=5_000)
+    expect(txn.data == swapped, f"second CAS returned {txn.data:#x}, expected {swapped:#x}")
+
+    # A cluster's CAS on a line that another cluster holds dirty
+    await read(env, 5, "ReadUnique", addr)
+    env.requesters[5].store(line, dirty ^ swapped)
+    txn = env.requesters[6].request("AtomicCompare", addr | 0x10, data=((dirty ^ swapped) & (((1 << 128) - 1) << 128)),
+                                    be=operand_enables("AtomicCompare", 5, addr | 0x10), size=5)
+    await env.wait_done([txn], limit=5_000)
+    expect(txn.data == dirty ^ swapped, "the cluster's CAS did not see the owner's data")
+    after = await read(env, 35, "ReadOnce", addr)
+    expect(after.data == txn.plan.new_line, f"line after the CAS {after.data:#x}, expected {txn.plan.new_line:#x}")
+    await finish(env)
 
 
 @cocotb.test()
