@@ -174,7 +174,7 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``qreqn_i``
      - in
      - 1
-     - Q-channel quiescence request, active low.
+     - Q-channel quiescence request, active low. Asynchronous to ``clk_i``.
    * - ``qacceptn_o``
      - out
      - 1
@@ -1426,9 +1426,13 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
    line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
-4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers).
-5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
-   CompAck. The SLC does not keep the line. Decline: the node keeps the new line (keep dirty).
+4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
+   other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
+   and the node goes on waiting for T's answer.
+5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
+   which answers CompAck with ``txn_id`` = tracker. The SLC does not keep the line. Decline: the
+   node keeps the new line (keep dirty). It is written into the SLC line on a hit (dirty set, RRIP
+   unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
 6. The node sends Comp to R after T's answer.
 
 After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
@@ -1485,6 +1489,8 @@ clean snoop data, else from the SLC, else from memory (a read to the node). It c
 line, which is then written into the SLC line if hit (dirty set, RRIP unchanged), else allocated
 as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
 whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
+The response is sent once the new line is in the SLC or its memory write is queued, so an
+unmapped address shows as NDERR in it (see Errors).
 
 .. list-table:: Atomic operands
    :header-rows: 1
@@ -1620,10 +1626,11 @@ partition's occupancy falls by one. For example, candidates with RRIP values {1,
 
 **SF replacement.** A request that needs a new entry takes the lowest-numbered invalid way of its
 set. In a full set the victim is the lowest-numbered way that no tracker locks and whose NRU bit
-is clear, or the lowest-numbered unlocked way if every NRU bit is set. A deciding pass that finds
-the line in the SF, or allocates an entry for it, sets the entry's NRU bit unless it invalidates
-the entry. When that leaves every valid entry of the set with the bit set, every other entry's
-bit is cleared. A new entry starts with the bit set, and an invalid entry has it clear.
+is clear, or the lowest-numbered unlocked way if every unlocked way has its NRU bit set. A
+deciding pass that finds the line in the SF, or allocates an entry for it, sets the entry's NRU
+bit unless it invalidates the entry. When that leaves every valid entry of the set with the bit
+set, every other entry's bit is cleared. A new entry starts with the bit set, and an invalid
+entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
 retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
@@ -1696,7 +1703,8 @@ Every write to memory goes through the write-back queue (16 entries): SLC victim
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
 is taken by the deciding or completing pass that decides the write, before the data has left the
 data array or line buffer, and it is freed when memory answers Comp. Write data beats follow their
-request on ``mem_dat_out`` with ``txn_id`` = 64 + entry.
+request on ``mem_dat_out`` with ``txn_id`` = 64 + entry. Both beats of a WriteNoSnpFull have every
+byte enable set, and the beats of a WriteNoSnpPtl carry the byte enables of the written bytes.
 
 Ordering
 --------
@@ -1869,22 +1877,30 @@ in-flight flits, and must not expect answers to requests sent before. Memory kee
 Power
 -----
 
-**Clock enables.** Each unit has its own clock gate. Its enable is high while the unit is busy or
-has a valid input and stays high for ``CTRL.CG_HOLD`` more cycles (0 to 15). Every enable is low
-within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
+**Clock enables.** Each unit has its own clock gate, whose enable comes from a register. The
+enable is high in every cycle in which the unit is busy or has a valid input, it may open one
+cycle early or while a unit that feeds it is working, and it stays high for ``CTRL.CG_HOLD`` more
+cycles (0 to 15). The configuration unit's clock may stay off in the setup cycle of an APB
+transfer, which needs no clock edge. Every enable is low within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
 in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration unit's clock on.
 The link buffers, credit counters, power controller and scrub timer run on the free-running
 clock.
 
-**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber takes one step every
-``SCRUB_INTERVAL`` cycles (0 acts as 1), walking the SLC sets in order and wrapping. A step reads
-and rewrites every valid, unlocked way of its set in the powered-up groups, corrects single-bit
-errors and poisons double-bit ones, with records as above. Flush and scrub passes yield to
+**Patrol scrub.** With ``CTRL.SCRUB_EN`` set the scrubber starts a step once ``SCRUB_INTERVAL``
+cycles (0 acts as 1) have passed since the previous step ended, counting only cycles in which the
+node is not stopped. The steps walk the SLC sets in order and wrap. A step reads and rewrites every
+valid, unlocked way of its set in the groups that are ON and open or closing (a group that is OFF
+or powering up is skipped), corrects single-bit errors and poisons double-bit ones, with records
+as above. A step counts as activity, so the clock enables fall between steps as after any other
+work. Flush and scrub passes yield to
 tracker passes, except that one that has waited ``FLUSH_RATE`` cycles takes the next slot. A value
 of 0 turns this guarantee off.
 
 **Q-channel.** The node follows the usual four-phase handshake, and it starts in the run state
-with ``qacceptn_o`` high.
+with ``qacceptn_o`` high. ``qreqn_i`` may change at any time, because it passes through a
+two-stage synchronizer. The node sees a change at the second rising edge of ``clk_i`` after it and
+answers at the next edge, so ``qacceptn_o`` or ``qdeny_o`` changes two or three cycles after
+``qreqn_i``. Both come straight from registers.
 
 1. The controller lowers ``qreqn_i``.
 2. The node denies (raises ``qdeny_o``) if any deny condition holds in the cycle it sees the
