@@ -1,6 +1,6 @@
 """Far atomics, exclusive monitors and stashing writes of the reference model."""
 
-from hnf_model import ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, N_CLUSTER, ST_I, ST_SC, ST_UC, Plan
+from hnf_model import ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_MEM_ERR, ERRK_PROTOCOL, ERRK_UNMAPPED, N_CLUSTER, ST_I, ST_SC, ST_UC, Plan
 
 ATOMICS = ("AtomicStore", "AtomicLoad", "AtomicSwap", "AtomicCompare")
 OPERATIONS = ("ADD", "CLR", "EOR", "SET", "SMAX", "SMIN", "UMAX", "UMIN")
@@ -172,9 +172,15 @@ def atomic_data(model, plan, write_line, write_poison=0, slc_locked=0, observed_
         old, old_poison = model.mem_read(line)
         model.events["MEM_READ"] += 1
         plan.beat_err = [ERR_OK, ERR_OK]
-        memory_err = getattr(plan, "memory_beat_err", None)
+        # A test that makes memory answer with errors lists them in memory_read_errors
+        memory_err = getattr(model, "memory_read_errors", {}).get(line)
         if memory_err and any(memory_err):
-            return _atomic_failed(plan, list(memory_err), old, old_poison)
+            model.record_error(ERRK_MEM_ERR, line << 6, None)
+            data = old
+            for beat, err in enumerate(memory_err):
+                if err == ERR_NDERR:
+                    data &= ~(((1 << 256) - 1) << (256 * beat))
+            return _atomic_failed(plan, list(memory_err), data, old_poison)
 
     new = atomic_line(request.opcode, request.atomic_op, request.size, request.addr, old, write_line)
     enables = operand_enables(request.opcode, request.size, request.addr)
@@ -199,7 +205,7 @@ def _atomic_failed(plan, beat_err, data=0, poison=0):
     """The old line could not be read: nothing is written, the errors go back to the requester."""
     plan.beat_err = beat_err
     plan.resp_err = next(err for err in beat_err if err != ERR_OK)
-    plan.data = data if ERR_NDERR not in beat_err else 0
+    plan.data = data
     plan.poison = poison
     plan.new_line = None
     return None

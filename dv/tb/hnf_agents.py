@@ -412,6 +412,7 @@ class MemoryNode:
         self.write_latency = None
         self.write_error_rate = 0.0
         self.write_errors = 0
+        self.read_errors = {}
         self.writes = {}
         self.reads = 0
         self.write_count = 0
@@ -498,10 +499,12 @@ class MemoryNode:
             raise AgentError(f"{cycle}: memory node {self.number} cannot serve {flit}")
         direct = flit["return_nid"] != flit["src_id"]
         resp_err = 1 if (direct and flit["excl"]) else 0
+        # read_errors[line] gives resp_err for each beat of that line's reads
+        errors = self.read_errors.get(line, (resp_err, resp_err))
         for beat in range(2):
             word = DAT.pack(qos=flit["qos"], tgt_id=flit["return_nid"], src_id=self.number,
                             txn_id=flit["return_txn_id"], home_nid=flit["src_id"], opcode=DAT_OP["CompData"],
-                            resp=resp(grant if direct else ST_I), resp_err=resp_err, dbid=flit["txn_id"],
+                            resp=resp(grant if direct else ST_I), resp_err=errors[beat], dbid=flit["txn_id"],
                             data_id=beat, be=BE_ALL, data=beat_data(data, beat), poison=beat_poison(poison, beat))
             if direct:
                 env.route_direct(word, f"memory {self.number}", cycle + beat)

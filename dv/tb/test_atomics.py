@@ -295,3 +295,28 @@ async def random_mix(dut):
         await env.wait_cycles(rng.randrange(4))
     await env.wait_done(issued, limit=40_000)
     await finish(env)
+
+
+@cocotb.test()
+async def memory_error_on_old_line(dut):
+    """The memory read of the old line answers DERR or NDERR: nothing is written, the errors come back."""
+    from hnf_model import ERR_DERR
+
+    env = await start(dut)
+    env.model.memory_read_errors = {}
+    cases = [("AtomicLoad", (ERR_DERR, 0)), ("AtomicStore", (0, ERR_NDERR)), ("AtomicCompare", (ERR_NDERR, ERR_NDERR)),
+             ("AtomicSwap", (ERR_DERR, ERR_DERR))]
+    for index, (opcode, errors) in enumerate(cases):
+        addr = line_addr(800 + index)
+        line = addr >> 6
+        node = env.memory[env.model.cfg.mem_node(addr)]
+        node.read_errors[line] = errors
+        env.model.memory_read_errors[line] = errors
+        size = 4 if opcode == "AtomicCompare" else 3
+        txn = await atomic(env, IO, opcode, addr | 0x10, size, 0, operand(env, opcode, size, addr | 0x10))
+        expect(txn.plan.new_line is None, f"{opcode}: the model performed the atomic")
+        del node.read_errors[line]
+        del env.model.memory_read_errors[line]
+        again = await get(env, IO, "ReadOnce", addr)
+        expect(again.data == env.model.mem_read(line)[0], f"{opcode}: the line changed after a failed read")
+    await finish(env)
