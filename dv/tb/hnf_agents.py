@@ -48,6 +48,8 @@ class Transaction:
         self.comp = None
         self.dbid_resp = None
         self.held_ack = None
+        self.size = 6
+        self.atomic_op = 0
 
     @property
     def data(self):
@@ -107,8 +109,8 @@ class Requester:
         return txn
 
     def request(self, opcode, addr, qos=0, excl=0, data=None, be=(1 << 64) - 1, stash_nid=None, part_id=0,
-                cancel=False, poison=0):
-        """A copy-back, write, dataless request or Evict; data is the line written by writes.
+                cancel=False, poison=0, size=6, atomic_op=0):
+        """A copy-back, write, atomic, dataless request or Evict; data is the line written by writes.
 
         be is also the byte enables of WriteBackPtl data. cancel sends WriteDataCancel for a partial write."""
         txn = Transaction(self, opcode, addr, self._txn_id(), qos, excl, 0, part_id)
@@ -117,6 +119,8 @@ class Requester:
         txn.cancel = cancel
         txn.write_poison = poison
         txn.stash_nid = stash_nid
+        txn.size = size
+        txn.atomic_op = atomic_op
         self.outstanding[txn.txn_id] = txn
         txn.issue_cycle = self.env.cycle
         if opcode == "Evict":
@@ -147,6 +151,8 @@ class Requester:
             if beat == 1:
                 def callback(sent_cycle, txn=txn):
                     self.env.scoreboard.write_data_sent(txn, sent_cycle)
+                    if txn.opcode.startswith("Atomic"):
+                        return
                     if not txn.opcode.startswith("Write") or txn.opcode in ("WriteBackFull", "WriteBackPtl",
                                                                              "WriteCleanFull", "WriteEvictFull"):
                         self._finish(txn, sent_cycle)
@@ -195,9 +201,11 @@ class Requester:
             raise AgentError(f"{cycle}: requester {self.nid} got {flit} for {txn}")
 
     def _send_request(self, txn):
-        expect_ack = 1 if (txn.opcode.startswith("Read") or txn.opcode in ("CleanUnique", "MakeUnique")) else 0
+        expect_ack = 1 if (txn.opcode.startswith("Read") or txn.opcode in ("CleanUnique", "MakeUnique")
+                           or txn.opcode in ("AtomicLoad", "AtomicSwap", "AtomicCompare")) else 0
         word = REQ.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=txn.txn_id,
-                        opcode=REQ_OP[txn.opcode], size=6, addr=txn.addr, allow_retry=txn.allow_retry,
+                        opcode=REQ_OP[txn.opcode], size=txn.size, addr=txn.addr, allow_retry=txn.allow_retry,
+                        atomic_op=txn.atomic_op,
                         pcrd_type=txn.pcrd_type, excl=txn.excl, instr=txn.instr, part_id=txn.part_id,
                         exp_comp_ack=expect_ack, stash_valid=1 if txn.stash_nid is not None else 0,
                         stash_nid=txn.stash_nid or 0)
@@ -404,6 +412,7 @@ class MemoryNode:
         self.write_latency = None
         self.write_error_rate = 0.0
         self.write_errors = 0
+        self.read_errors = {}
         self.writes = {}
         self.reads = 0
         self.write_count = 0
@@ -490,10 +499,12 @@ class MemoryNode:
             raise AgentError(f"{cycle}: memory node {self.number} cannot serve {flit}")
         direct = flit["return_nid"] != flit["src_id"]
         resp_err = 1 if (direct and flit["excl"]) else 0
+        # read_errors[line] gives resp_err for each beat of that line's reads
+        errors = self.read_errors.get(line, (resp_err, resp_err))
         for beat in range(2):
             word = DAT.pack(qos=flit["qos"], tgt_id=flit["return_nid"], src_id=self.number,
                             txn_id=flit["return_txn_id"], home_nid=flit["src_id"], opcode=DAT_OP["CompData"],
-                            resp=resp(grant if direct else ST_I), resp_err=resp_err, dbid=flit["txn_id"],
+                            resp=resp(grant if direct else ST_I), resp_err=errors[beat], dbid=flit["txn_id"],
                             data_id=beat, be=BE_ALL, data=beat_data(data, beat), poison=beat_poison(poison, beat))
             if direct:
                 env.route_direct(word, f"memory {self.number}", cycle + beat)
