@@ -130,6 +130,72 @@ hazard CAM one stage later, and a match replays the pass. Since replays go in ag
 oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
 ways in use.
 
+Trackers
+--------
+
+A tracker is a set of pending commands and of waits, not a sequencer. The deciding pass sets the
+first commands, and every completion sets the next ones, so a tracker can have a snoop, a memory
+write and a response in flight at once. It retires when nothing is pending or awaited. A line
+buffer is freed as soon as no pending command or pass needs it, which saves each flow from
+tracking that itself.
+
+Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
+pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
+never replays for want of a buffer. Other requests ask for one only when they snoop or read
+memory into the node.
+
+Most requests of the throughput mix need one pass. The second, completing pass runs only where the
+outcome depends on data the deciding pass could not see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Completing pass when
+   * - Copy-backs
+     - the data arrives in state I, or its dirtiness is not the one the request implies, and
+       always for WriteBackPtl
+   * - CleanUnique
+     - a snoop returns dirty data, or the SLC line is dirty
+   * - WriteUnique, WriteNoSnp
+     - the requester sends WriteDataCancel
+   * - CleanShared, CleanInvalid
+     - a snoop returns dirty data, or the SLC line is dirty while snoops are out
+   * - ReadShared, ReadClean, ReadUnique
+     - the unique holder passes dirty data, or a dirty SLC line must go to memory
+   * - Instruction fill
+     - the memory read returned an error, and the allocated way is dropped again
+
+The deciding pass of a copy-back already places the line as the request implies, and the data is
+then written into the kept or allocated way with no further pass. When the data disagrees, the
+completing pass sees what the deciding pass found (``prior_hit``, ``prior_dirty``) and whether the
+data was already written (``data_placed``), and puts the dirty bit or the allocation right. A
+dirty victim is swapped out of its way by the write of the new data, so it never needs a second
+buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
+clean data into way 6 and writes the victim from the buffer to memory.
+
+Every write sends DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
+line can reach the line buffer in any order. The write data always overwrites its own bytes, and
+snoop data only fills bytes that are not yet valid. The SLC line of a partial write that hits is
+read in once the snoops are answered, and only if none brought dirty data, because dirty snoop
+data is the newer old line. While that read is out, the tracker marks its buffer (``lb_fill_o`` of
+the POC queue), and the line-buffer pool then lets the data-array port fill only bytes that are
+not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
+completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
+
+Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
+of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it
+gave the write-back queue and sends Comp when the queue releases that buffer, which it does after
+the memory's Comp. A flush tracker drops its line through the same path and retires once the
+write is queued, with no response.
+
+Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
+that found no way queues its memory write at the deciding pass, so clean data for it is still
+written (memory holds the same bytes), and data in state I is written as a partial write with no
+byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
+write-back queue has no way to drop a held entry, which these cases would need.
+
 Memory interface
 ----------------
 
@@ -227,7 +293,8 @@ Budgets
    * - Streaming hit reads keep DAT out 85% busy
      - two data-array engines and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
-     - hold of at most 15 cycles after a unit's last activity
+     - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
+       for the enable register
 
 The throughput figure assumes the mix of the acceptance test: 50% reads, 30% evictions, 10%
 upgrades and 10% I/O writes, with 80% of reads hitting. At 0.9 requests a cycle that needs about
@@ -237,10 +304,39 @@ line buffers have one RAM per beat.
 Power
 -----
 
-Every unit runs on its own gated clock. Its enable is its busy signal or any valid input, held for
-``CTRL.CG_HOLD`` idle cycles. The link ends and the power controller stay on the free-running
-clock, so credits and flits are never lost and the Q-channel can answer while
-everything else is gated. Way groups are flushed through the pipeline before they go down, which
+Every unit runs on its own gated clock. The link ends and the power controller stay on the
+free-running clock, so credits and flits are never lost and the Q-channel can answer while
+everything else is gated.
+
+Each enable comes straight from a flop in the power controller, because the wake sources are
+spread over the whole node and a path from all of them into the gate's latch does not close at
+400 MHz. So the enable for a cycle has to be known one cycle earlier. We open a unit's clock in
+the next cycle when any of these holds in this one:
+
+* the unit is busy, has a valid input, or was active within the last ``CTRL.CG_HOLD`` cycles;
+* a unit that feeds it (``UNIT_FEEDS`` in ``shn_hnf_top``) is in that state, because a unit can
+  only raise a new valid after a clock edge of its own;
+* an early wake-up says work arrives next cycle: ``flitv`` on an inbound channel (the flit is in
+  the receive buffer one cycle later), ``psel_i`` (the APB setup cycle comes before the access),
+  the start of a flush walk, and the scrub timer one cycle before its due flag.
+
+For example, a read request that arrives with ``req_flitv_i`` in cycle 0 opens ingress and the
+units it feeds for cycle 1, when the request leaves the buffer, so the hit latency is the same as
+with a combinational enable. The tag pipeline passes a lookup to the snoop filter in its first
+stage, so the snoop filter also counts the pipeline's own sources as its feeders. The
+configuration unit is fed by every unit (events and error records), but it feeds no one in this
+sense, since an event counter on ``EVT_CYCLES`` keeps it busy for good.
+
+A receive buffer hands a flit to its unit only in a cycle in which the unit's clock runs (the
+valid and ready are both ANDed with the enable). A flit that lands while its unit sleeps, for
+example one that a sender pushes into a stopped node, waits one cycle and is not lost. A flit
+beyond its credits raises an error with no warning a cycle ahead, so it is held in a flag until
+the configuration unit runs and records it. Every enable is low within ``CG_HOLD`` + 2 cycles of
+the last activity of the unit and its feeders, well inside 32.
+
+The clock gate wrapper builds the gate from a latch that is open while the clock is low and an
+AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
+the layout may not touch could not be resized for the load of a unit's clock tree. Way groups are flushed through the pipeline before they go down, which
 reuses the locks and the write-back queue and needs no second path into the data array.
 
 The scrub interval timer sits in the power controller, on the free-running clock, and the step
