@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Merge the coverage of every test run and report line and branch coverage of the RTL."""
+"""Merge the coverage of every test run and report line and branch coverage of the RTL, counting
+each source point once over every instance of its module."""
 
 import argparse
 import collections
@@ -49,46 +50,70 @@ def read_exclusions(path):
     return exclusions, problems
 
 
-def parse_info(info, exclusions):
-    """Line and branch points of RTL sources from an lcov file, as lcov counts them."""
-    points = collections.defaultdict(lambda: {"lines": {}, "branches": collections.defaultdict(list)})
-    path = None
-    for text in info.read_text().splitlines():
-        key, _, value = text.partition(":")
-        if key == "SF":
-            source = Path(value).resolve()
-            path = str(source.relative_to(ROOT)) if source.is_relative_to(ROOT / "rtl") else None
-        elif path is None:
-            continue
-        elif key == "DA":
-            line, hits = (int(field) for field in value.split(",")[:2])
-            if not any(exclusion.covers(path, line) for exclusion in exclusions):
-                points[path]["lines"][line] = max(points[path]["lines"].get(line, 0), hits)
-        elif key == "BRDA":
-            line, _, _, taken = value.split(",")
-            line = int(line)
-            if not any(exclusion.covers(path, line) for exclusion in exclusions):
-                points[path]["branches"][line].append(taken not in ("-", "0"))
+def span_lines(span, line):
+    """Source lines of a point's span ("100", "101-102" or "678-681,684"), or its own line."""
+    lines = set()
+    for part in filter(None, span.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines or {line}
+
+
+def read_points(data, exclusions):
+    """Line and branch coverage of RTL sources from the runs' coverage data.
+
+    A point is one source point (file, line and point number), merged over every instance of its
+    module and every run, and hit when any of them hit it. A line counts once, hit when a point
+    whose span holds it was hit. A branch is a point of the branch kind (an if, else or case arm)."""
+    hits = {}
+    spans = {}
+    for path in data:
+        for text in path.read_text(errors="replace").splitlines():
+            if not text.startswith("C '"):
+                continue
+            key, _, count = text[3:].rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") not in ("line", "branch"):
+                continue
+            source = Path(fields["f"]).resolve()
+            if not source.is_relative_to(ROOT / "rtl"):
+                continue
+            point = (str(source.relative_to(ROOT)), int(fields["l"]), fields["n"], fields["t"])
+            hits[point] = hits.get(point, 0) + int(count)
+            spans[point] = span_lines(fields.get("S", ""), int(fields["l"]))
+    points = collections.defaultdict(lambda: {"lines": collections.defaultdict(list),
+                                              "branches": collections.defaultdict(list)})
+    line_hits = collections.defaultdict(bool)
+    for point, count in hits.items():
+        file, line, _, kind = point
+        for covered in spans[point]:
+            line_hits[(file, covered)] |= count > 0
+        if kind == "branch" and not any(exclusion.covers(file, line) for exclusion in exclusions):
+            points[file]["branches"][line].append(count > 0)
+    for (file, line), hit in line_hits.items():
+        if not any(exclusion.covers(file, line) for exclusion in exclusions):
+            points[file]["lines"][line].append(hit)
     for exclusion in exclusions:
-        exclusion.used = sum(1 for path in points for line in points[path]["lines"] if exclusion.covers(path, line))
+        exclusion.used = sum(1 for (file, line) in line_hits if exclusion.covers(file, line))
     return points
 
 
 def write_report(points, out):
-    """Per file: lines and branches hit, and the line numbers still missed."""
+    """Per file: line and branch points hit, and the lines that still have a point missed."""
     rows = []
     with out.open("w") as report:
         for path in sorted(points):
-            lines = points[path]["lines"]
-            branches = [hit for hits in points[path]["branches"].values() for hit in hits]
-            missed_lines = sorted(line for line, hits in lines.items() if hits == 0)
-            missed_branches = sorted(line for line, hits in points[path]["branches"].items() if not all(hits))
-            rows.append((len(missed_lines) + branches.count(False), path, len(lines), len(lines) - len(missed_lines),
-                         len(branches), branches.count(True)))
-            report.write(f"{path}: lines {len(lines) - len(missed_lines)}/{len(lines)}, "
-                         f"branches {branches.count(True)}/{len(branches)}\n")
+            counts = {}
+            for kind in ("lines", "branches"):
+                flags = [hit for hits in points[path][kind].values() for hit in hits]
+                missed = sorted(line for line, hits in points[path][kind].items() if not all(hits))
+                counts[kind] = (len(flags), flags.count(True), missed)
+            lines, lines_hit, missed_lines = counts["lines"]
+            branches, branches_hit, missed_branches = counts["branches"]
+            rows.append((lines - lines_hit + branches - branches_hit, path, lines, lines_hit, branches, branches_hit))
+            report.write(f"{path}: lines {lines_hit}/{lines}, branch points {branches_hit}/{branches}\n")
             report.write(f"  lines missed: {' '.join(map(str, missed_lines)) or '-'}\n")
-            report.write(f"  lines with a branch missed: {' '.join(map(str, missed_branches)) or '-'}\n")
+            report.write(f"  lines with a branch point missed: {' '.join(map(str, missed_branches)) or '-'}\n")
     return sorted(rows, reverse=True)
 
 
@@ -116,17 +141,17 @@ def main() -> int:
     for problem in problems:
         print(f"error: {problem}")
         failed = True
-    points = parse_info(info, exclusions)
+    points = read_points(data, exclusions)
     for exclusion in exclusions:
         if not exclusion.used:
-            print(f"error: {EXCLUSIONS.name}:{exclusion.number} excludes no line of {exclusion.pattern}")
+            print(f"error: {EXCLUSIONS.name}:{exclusion.number} excludes no point of {exclusion.pattern}")
             failed = True
 
     report = args.out / "uncovered.txt"
     rows = write_report(points, report)
     print("most missed points (lines and branches), by file:")
     for missed, path, lines, lines_hit, branches, branches_hit in rows[:12]:
-        print(f"  {missed:6d}  {path}: lines {lines_hit}/{lines}, branches {branches_hit}/{branches}")
+        print(f"  {missed:6d}  {path}: lines {lines_hit}/{lines}, branch points {branches_hit}/{branches}")
 
     totals = {"line": [0, 0], "branch": [0, 0]}
     for _, _, lines, lines_hit, branches, branches_hit in rows:
