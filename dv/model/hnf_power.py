@@ -55,17 +55,21 @@ def scrub_address(set_index, way, word):
     return (((set_index << 4 | way) << 1 | beat) << 2 | word_in_beat) << 3
 
 
-def scrub_step(model, set_index, locked=0):
-    """One scrub step over a set: every valid, unlocked way of a powered-up group is read and
+def scrub_step(model, set_index, locked=0, groups=None):
+    """One scrub step over a set: every valid, unlocked way of the scrubbed groups is read and
     rewritten. A single-bit error is corrected and a double-bit error poisons its word, each with a
-    record of the lowest failing word of the way. Returns the reports as (kind, address)."""
+    record of the lowest failing word of the way. Returns the reports as (kind, address).
+
+    A closing group is still scrubbed, but the model has already taken it out of group_on, so a
+    caller stepping during a power-down passes the groups itself."""
+    groups = model.cfg.group_on if groups is None else groups
     slc = model.slc
     row = slc.sets.get(set_index)
     reports = []
     if row is None:
         return reports
     for way in range(len(row)):
-        if not row[way].valid or (locked >> way) & 1 or not (model.cfg.group_on >> (way // WAYS_PER_GROUP)) & 1:
+        if not row[way].valid or (locked >> way) & 1 or not (groups >> (way // WAYS_PER_GROUP)) & 1:
             continue
         corrupt = model.corrupt.pop((set_index, way), {})
         single = sorted(word for word, bits in corrupt.items() if bits == 1)

@@ -1,4 +1,4 @@
-"""Q-channel handshake: accept when idle, deny when busy, wake-up by flit-pending."""
+"""Q-channel handshake and wake-up."""
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer

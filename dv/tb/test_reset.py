@@ -1,4 +1,4 @@
-"""Resets in mid-traffic, while stopped and during a register write, and what the first cycle after reset allows."""
+"""Node reset and the first cycle after it."""
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer

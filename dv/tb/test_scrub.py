@@ -1,4 +1,4 @@
-"""Patrol scrubbing on an idle node: errors found within one walk, clock enables and the Q-channel."""
+"""Patrol scrubbing on an idle node."""
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
