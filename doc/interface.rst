@@ -1424,22 +1424,27 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    (allocating it if needed), and clears every monitor on the line.
 2. Once the snoops are answered and the data is in, the node builds the new line in a line
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
-   line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
+   line read from memory. The SLC line, if any, is left in place until T answers. Because memory
+   data cannot merge under write data that is already in, a partial write that needs the memory
+   line gets DBIDResp only once that line is in the buffer.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
 4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
    other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
    and the node goes on waiting for T's answer.
 5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
-   which answers CompAck with ``txn_id`` = tracker. The SLC does not keep the line. Decline: the
-   node keeps the new line (keep dirty). It is written into the SLC line on a hit (dirty set, RRIP
-   unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
-6. The node sends Comp to R after T's answer.
+   which answers CompAck with ``txn_id`` = tracker. The SLC line, if any, is then discarded.
+   Decline: the node keeps the new line (keep dirty). It is written into the SLC line on a hit
+   (dirty set, RRIP unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
+6. The node sends Comp to R after T's answer, and after a decline once the line is placed.
 
 After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
 it empty. Keeping T as the unique holder would be allowed by the superset rule alone, but the
 message model found that it lets a CleanUnique from T, queued behind the stash, be granted UC
 without data for a line T no longer holds (``dv/tests/cases/murphi_stash_decline_clean_unique.yaml``).
 A declined stash never loses data.
+
+A WriteUniquePtlStash whose data is WriteDataCancel is not offered. Dirty snoop data is kept (keep
+dirty), T's presence bit is cleared as after a decline, and R gets Comp.
 
 Cache maintenance
 -----------------
@@ -1469,7 +1474,10 @@ Cache maintenance
      - invalidated
      - after every answer
 
-Dirty snoop data returned to a CMO is written to memory. "Complete" means that memory has
+Dirty snoop data returned to a CMO is written to memory. For CleanShared it also replaces the
+data of the SLC line if the SLC holds the line, which stays clean, because a copy left by
+WriteCleanFull is older than the holder's data
+(``dv/tests/cases/murphi_write_clean_clean_shared.yaml``). "Complete" means that memory has
 answered Comp for every write the CMO caused.
 CMOs do not change the exclusive monitors.
 
@@ -1536,6 +1544,24 @@ only when R is present and its monitor holds the line. The tables above say whic
 monitors. The ``excl`` bit of any other opcode, and of any request from an I/O requester, is
 ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
 
+A ReadShared from a cluster that is granted UC clears every monitor on the line except R's,
+because R can then write the line without asking the node again. Without this, a cluster that
+lost the line to a back-invalidation or an Evict during its exclusive sequence would keep its
+monitor while another cluster read the line as UC and wrote it, and its exclusive CleanUnique
+would still pass (``dv/tests/cases/murphi_unique_grant_monitor.yaml``). Other reads without
+``excl``, Evict, the copy-backs, CMOs, back-invalidations, illegal atomics and a CleanUnique that
+does not pass leave every monitor as it was. A monitor is read and changed at the
+deciding pass of each request, so requests to one line see the monitors in the order of the hazard
+chain. As a result an exclusive CleanUnique passes only if no other requester has written the line
+since R's exclusive read. The requester's own writes (its stores while unique, its ReadUnique,
+MakeUnique, WriteUnique, WriteNoSnp or atomic) keep R's own monitor, so R's next exclusive
+CleanUnique can still pass. The message model checks this property.
+
+For example, clusters 1 and 2 both hold line A in SC after exclusive ReadClean. An I/O requester's
+AtomicStore to A clears both monitors and snoops both clusters out. After plain ReadClean both are
+SC again, and both exclusive CleanUniques get Comp SC with ``resp_err`` OK. Had cluster 1 sent the
+AtomicStore itself, its own CleanUnique would pass with EXOK and cluster 2's would not.
+
 Back-invalidation
 -----------------
 
@@ -1543,8 +1569,13 @@ A request that needs a new SF entry in a full set takes a victim entry (see Repl
 victim's tag, presence vector and unique flag move to a back-invalidation, which takes any free
 tracker (reserved ones included) ahead of any PCrdGrant, and the new entry takes the way in the
 same pass. If no tracker is free the pass replays. The back-invalidation sends SnpCleanInvalid to
-every cluster present in the victim entry and writes returned dirty data to memory. Clean data is
-dropped. A request for the victim line that arrives meanwhile waits behind it.
+every cluster present in the victim entry. Returned dirty data is written into the SLC line if the
+SLC holds the victim line (dirty set, RRIP kept), and to memory otherwise. Clean data is dropped.
+A request for the victim line that arrives meanwhile waits behind it.
+
+The SLC update matters after WriteCleanFull, which leaves an SLC copy beside a unique holder. If
+the holder then writes the line and the back-invalidation sent its data to memory only, the older
+SLC copy would serve the next read (``dv/tests/cases/murphi_write_clean_back_invalidation.yaml``).
 
 Arrays and replacement
 ----------------------
@@ -1892,7 +1923,8 @@ scrub timer, the flush walk and way-group transitions wait until it runs again. 
 that the controller can wake the node. A sender must not send to a stopped node and must hold
 ``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
 ``qactive_o`` and is served after the node runs again. The APB port stays usable while the node
-is stopped, and an access neither wakes the node nor raises ``qactive_o``.
+is stopped, partition-table writes included, and an access neither wakes the node nor raises
+``qactive_o``.
 
 **Way-group power-down.** The 16 data ways form four groups (ways 4g to 4g+3). Setting
 ``WAYGRP_CTRL.OFF_REQ[g]`` powers group *g* down:
