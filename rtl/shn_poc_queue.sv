@@ -100,7 +100,11 @@ module shn_poc_queue
   shn_da_cmd_t   [N_TRK-1:0]             da_all;
   shn_rsp_cmd_t  [N_TRK-1:0]             rsp_all;
   shn_atom_cmd_t [N_TRK-1:0]             atom_all;
-  logic          [N_TRK-1:0][  LB_W-1:0] free_idx;
+  logic          [N_TRK-1:0][  LB_W-1:0] alt_lb;
+  logic          [N_TRK-1:0]             alt_free_req;
+  logic          [N_TRK-1:0]             alt_free_gnt;
+  logic                                  alt_free_valid;
+  logic                                  main_free_valid;
 
   // Completions each tracker accepts now
   logic          [N_TRK-1:0]             exp_res;
@@ -165,6 +169,7 @@ module shn_poc_queue
         .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt_i),
         .lb_idx_i        (lb_alloc_idx_i),
         .lb_free_gnt_i   (lb_free_gnt[t]),
+        .alt_free_gnt_i  (alt_free_gnt[t] && !main_free_valid),
         .snp_gnt_i       (snp_gnt[t] && snp_cmd_ready_i),
         .mem_gnt_i       (mem_gnt[t] && mem_cmd_ready_i),
         .da_gnt_i        (da_gnt[t] && da_cmd_ready_i),
@@ -192,7 +197,8 @@ module shn_poc_queue
         .pass_o          (pass_all[t]),
         .lb_req_o        (lb_req[t]),
         .lb_free_req_o   (lb_free_req[t]),
-        .lb_free_idx_o   (free_idx[t]),
+        .alt_free_req_o  (alt_free_req[t]),
+        .alt_lb_o        (alt_lb[t]),
         .snp_req_o       (snp_req[t]),
         .snp_cmd_o       (snp_all[t]),
         .mem_req_o       (mem_req[t]),
@@ -362,9 +368,24 @@ module shn_poc_queue
       .req_i   (lb_free_req),
       .oldest_i('0),
       .ready_i (1'b1),
-      .valid_o (lb_free_valid_o),
+      .valid_o (main_free_valid),
       .gnt_o   (lb_free_gnt)
   );
+
+  // An atomic's second buffer is freed in a cycle that frees no other buffer
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_alt_free_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (alt_free_req),
+      .oldest_i('0),
+      .ready_i (!main_free_valid),
+      .valid_o (alt_free_valid),
+      .gnt_o   (alt_free_gnt)
+  );
+
+  assign lb_free_valid_o = main_free_valid || alt_free_valid;
 
   // Payload selection
   always_comb begin
@@ -380,7 +401,8 @@ module shn_poc_queue
       mem_cmd_o |= mem_gnt[t] ? mem_all[t] : '0;
       da_cmd_o |= da_gnt[t] ? da_all[t] : '0;
       rsp_cmd_o |= rsp_gnt[t] ? rsp_all[t] : '0;
-      lb_free_idx_o |= lb_free_gnt[t] ? free_idx[t] : '0;
+      lb_free_idx_o |= lb_free_gnt[t] ? trk_lb_o[t] : '0;
+      lb_free_idx_o |= (alt_free_gnt[t] && !main_free_valid) ? alt_lb[t] : '0;
     end
   end
 

@@ -24,6 +24,7 @@ module shn_trk_entry
     input  logic                        lb_gnt_i,
     input  logic           [  LB_W-1:0] lb_idx_i,
     input  logic                        lb_free_gnt_i,
+    input  logic                        alt_free_gnt_i,
     input  logic                        snp_gnt_i,
     input  logic                        mem_gnt_i,
     input  logic                        da_gnt_i,
@@ -54,7 +55,8 @@ module shn_trk_entry
     output shn_pass_req_t               pass_o,
     output logic                        lb_req_o,
     output logic                        lb_free_req_o,
-    output logic           [  LB_W-1:0] lb_free_idx_o,
+    output logic                        alt_free_req_o,
+    output logic           [  LB_W-1:0] alt_lb_o,
     output logic                        snp_req_o,
     output shn_snp_cmd_t                snp_cmd_o,
     output logic                        mem_req_o,
@@ -272,10 +274,11 @@ module shn_trk_entry
       d.lb_valid = 1'b1;
       d.lb = lb_idx_i;
     end
-    if (lb_free_gnt_i && q.alt_free && q.alt_valid) begin
+    if (alt_free_gnt_i) begin
       d.alt_free  = 1'b0;
       d.alt_valid = 1'b0;
-    end else if (lb_free_gnt_i) begin
+    end
+    if (lb_free_gnt_i) begin
       d.lb_free  = 1'b0;
       d.lb_valid = 1'b0;
     end
@@ -929,8 +932,9 @@ module shn_trk_entry
   assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need;
   assign pass_low_o = q.victim_busy;
   assign lb_req_o = q.busy && head_i && ((q.lb_need && !q.lb_valid) || q.alt_need);
-  assign lb_free_req_o = q.busy && ((q.lb_free && q.lb_valid) || (q.alt_free && q.alt_valid));
-  assign lb_free_idx_o = (q.alt_free && q.alt_valid) ? q.alt : q.lb;
+  assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
+  assign alt_free_req_o = q.busy && q.alt_free && q.alt_valid;
+  assign alt_lb_o = q.alt;
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
   assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid);
   assign da_req_o = q.busy && q.da_pend && (q.da_op == DA_READ_OUT || q.lb_valid);
@@ -1064,8 +1068,7 @@ module shn_trk_entry
       a_trk_sleeper_quiet,
       q.busy && !head_i |-> !q.pass_fly && !q.lb_valid && !q.snp_wait && !q.mem_wait && !q.da_wait && !q.rsp_wait,
       clk_i, rst_ni)
-  `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o && !(q.alt_free && q.alt_valid) |-> !lb_in_use,
-              clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o |-> !lb_in_use, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_pass, !(q.pass_want && q.pass_fly), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_first_pass_lb,
               pass_req_o && q.pass_kind == PASS_FIRST && lb_first |-> q.lb_valid, clk_i, rst_ni)
