@@ -247,7 +247,7 @@ module shn_atomics
   // Clears spare the requester's own monitor except for CleanUnique
   always_comb begin
     mon_cleared = mon_match;
-    if (excl_op_i == EXCL_CLEAR_OTHERS) begin
+    if (excl_op_i inside {EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE}) begin
       mon_cleared[excl_cluster_i] = 1'b0;
     end
   end
@@ -263,6 +263,10 @@ module shn_atomics
           mon_line_q[excl_cluster_i]  <= excl_line_i;
         end
         EXCL_CLEAR, EXCL_CLEAR_OTHERS: mon_valid_q <= mon_valid_q & ~mon_cleared;
+        EXCL_SET_UNIQUE: begin
+          mon_valid_q <= (mon_valid_q & ~mon_cleared) | (N_CLUSTER'(1) << excl_cluster_i);
+          mon_line_q[excl_cluster_i] <= excl_line_i;
+        end
         default: ;
       endcase
     end
@@ -286,13 +290,15 @@ module shn_atomics
   `SHN_ASSERT(a_alu_in_place, alu_out_valid |-> ((alu_data ^ line_q.data) & ~alu_written) == '0,
               clk_i, rst_ni)
   `SHN_ASSERT(a_alu_on_time, alu_out_valid |-> state_q == AT_ALU, clk_i, rst_ni)
-  `SHN_ASSERT(a_excl_set, excl_valid_i && excl_op_i == EXCL_SET |=> mon_valid_q[$past
-                          (excl_cluster_i)], clk_i, rst_ni)
+  `SHN_ASSERT(a_excl_set,
+              excl_valid_i && excl_op_i inside {EXCL_SET, EXCL_SET_UNIQUE} |=> mon_valid_q[$past
+              (excl_cluster_i)], clk_i, rst_ni)
   `SHN_ASSERT(a_excl_cleared, excl_valid_i && excl_op_i == EXCL_CLEAR |=> !(|mon_match) || $past
                               (excl_line_i) != excl_line_i, clk_i, rst_ni)
   `SHN_ASSERT(
       a_excl_spared,
       excl_valid_i && excl_op_i == EXCL_CLEAR_OTHERS && mon_match[excl_cluster_i] |=> mon_valid_q[$past
       (excl_cluster_i)], clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_excl_op_known, excl_valid_i && (excl_op_i > EXCL_SET_UNIQUE), clk_i, rst_ni)
 
 endmodule

@@ -565,12 +565,15 @@ package shn_pkg;
 
   // EXCL_CLEAR empties every monitor that holds the line (CleanUnique). EXCL_CLEAR_OTHERS spares
   // the monitor of the cluster given with it (ReadUnique, MakeUnique, writes, atomics), so the
-  // pipeline must send EXCL_CLEAR for a requester that is not a cluster.
-  typedef enum logic [1:0] {
-    EXCL_SET          = 2'd0,
-    EXCL_CHECK        = 2'd1,
-    EXCL_CLEAR        = 2'd2,
-    EXCL_CLEAR_OTHERS = 2'd3
+  // pipeline must send EXCL_CLEAR for a requester that is not a cluster. EXCL_SET_UNIQUE is an
+  // exclusive read granted UC: the cluster's monitor takes the line and every other one on it is
+  // cleared.
+  typedef enum logic [2:0] {
+    EXCL_SET          = 3'd0,
+    EXCL_CHECK        = 3'd1,
+    EXCL_CLEAR        = 3'd2,
+    EXCL_CLEAR_OTHERS = 3'd3,
+    EXCL_SET_UNIQUE   = 3'd4
   } shn_excl_op_e;
 
   // Partition lookup

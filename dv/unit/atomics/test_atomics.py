@@ -19,6 +19,7 @@ DONE = PKG.structs["shn_atom_done_t"]
 ALL_BE = (1 << 32) - 1
 EXCL_SET, EXCL_CHECK = P["EXCL_SET"], P["EXCL_CHECK"]
 EXCL_CLEAR, EXCL_CLEAR_OTHERS = P["EXCL_CLEAR"], P["EXCL_CLEAR_OTHERS"]
+EXCL_SET_UNIQUE = P["EXCL_SET_UNIQUE"]
 
 
 class Bench:
@@ -203,15 +204,17 @@ async def test_poisoned_operands(dut):
 
 @cocotb.test()
 async def test_exclusive_monitors(dut):
-    """Set, check and both clears against a model of 32 monitors, with few lines so they collide."""
+    """Every monitor operation against a model of 32 monitors, with few lines so they collide."""
     bench = Bench(dut)
     await bench.start()
     lines = [random.getrandbits(P["LINE_W"]) for _ in range(5)]
     model = {}
     expected = []
     spared = 0
-    for _ in range(3000):
-        op = random.choice([EXCL_SET, EXCL_CHECK, EXCL_CHECK, EXCL_CLEAR, EXCL_CLEAR_OTHERS])
+    cleared = 0
+    for _ in range(4000):
+        op = random.choice([EXCL_SET, EXCL_CHECK, EXCL_CHECK, EXCL_CLEAR, EXCL_CLEAR_OTHERS,
+                            EXCL_SET_UNIQUE])
         cluster = random.randrange(32)
         line = random.choice(lines)
         expected.append(int(model.get(cluster) == line) if op == EXCL_CHECK else None)
@@ -222,6 +225,10 @@ async def test_exclusive_monitors(dut):
         elif op == EXCL_CLEAR_OTHERS:
             spared += int(model.get(cluster) == line)
             model = {c: l for c, l in model.items() if l != line or c == cluster}
+        elif op == EXCL_SET_UNIQUE:
+            cleared += sum(1 for c, l in model.items() if l == line and c != cluster)
+            model = {c: l for c, l in model.items() if l != line}
+            model[cluster] = line
         bench.excl.append((op, cluster, line))
     await bench.wait(lambda: len(bench.excl_seen) == len(expected))
     checks = 0
@@ -230,4 +237,4 @@ async def test_exclusive_monitors(dut):
             assert seen == expect, op
             checks += 1
     assert checks > 1000 and any(e == 1 for e in expected) and any(e == 0 for e in expected)
-    assert spared > 10
+    assert spared > 10 and cleared > 10
