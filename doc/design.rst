@@ -199,6 +199,31 @@ written (memory holds the same bytes), and data in state I is written as a parti
 byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
 write-back queue has no way to drop a held entry, which these cases would need.
 
+Atomics and stashing writes
+---------------------------
+
+An atomic needs its old line and its operand side by side, so its tracker holds two line buffers.
+The old line comes into the first one, from snoop data, else from the SLC, else from memory. Only
+then does the tracker take a second buffer and send DBIDResp, so the write data lands in a buffer
+of its own and never merges into the old line. The atomics unit reads the beat that holds the
+operand from both buffers, runs the four-stage ALU, writes the new beat over the old line and,
+except for AtomicStore, copies the old line into the operand's buffer. The tracker then swaps the
+two, places the new line through a completing pass (kept dirty, as for copy-backs) and answers
+from the other buffer once the line is placed. The second buffer is freed through its own arbiter
+in the POC queue, in cycles in which no other buffer is freed. An illegal atomic is decided from
+the request alone, so its deciding pass sends only DBIDResp and the tracker answers with NDERR
+once the data is in.
+
+A stashing write builds its new line in one buffer like a WriteUnique, but it places nothing at
+its deciding pass. When the write data, every snoop answer and any old line are in, the tracker
+sends SnpStash to the target. An accept is answered with CompData UD to the target and Comp to
+the requester, and a completing pass drops the SLC copy. A decline takes a completing pass that
+keeps the line dirty and removes the target from the SF entry, and Comp follows the placement.
+The memory line of a partial stash cannot merge under write data that is already in the buffer,
+so a partial stash that misses the SLC and gets no dirty snoop data sends DBIDResp only after
+that read. For example, a WriteUniquePtlStash to a line held by no cluster and absent from the SLC
+reads memory into its buffer, sends DBIDResp, merges the write data, and offers the line.
+
 Memory interface
 ----------------
 
