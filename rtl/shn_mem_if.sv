@@ -159,6 +159,7 @@ module shn_mem_if
   );
 
   // Mapped command
+  logic                                       apply_valid_q;
   logic                                       cmd_take;
   logic                                       cmd_write;
   shn_mem_cmd_t                               apply_q;
@@ -170,9 +171,9 @@ module shn_mem_if
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_take <= 1'b0;
+      apply_valid_q <= 1'b0;
     end else begin
-      cmd_take <= cmd_valid_q;
+      apply_valid_q <= cmd_valid_q;
     end
   end
 
@@ -192,6 +193,7 @@ module shn_mem_if
       .node_o  (apply_node)
   );
 
+  assign cmd_take  = apply_valid_q;
   assign cmd_write = (apply_q.kind == MEM_WRITE) || (apply_q.kind == MEM_WRITE_PTL);
 
   // Write-back queue
@@ -203,8 +205,7 @@ module shn_mem_if
   logic          [N_WBQ-1:0][  LB_W-1:0] wbq_lb;
   logic          [N_WBQ-1:0]             wbq_ptl;
   logic          [N_WBQ-1:0]             wbq_held;
-  logic                                  wbq_sent;
-  logic          [WBQ_W-1:0]             wbq_sent_idx;
+  logic          [N_WBQ-1:0]             wbq_sent;
   logic                                  wbq_data_done;
   logic          [WBQ_W-1:0]             wbq_data_done_idx;
   logic                                  wbq_comp;
@@ -241,8 +242,7 @@ module shn_mem_if
       .line_o           (wbq_line),
       .lb_o             (wbq_lb),
       .ptl_o            (wbq_ptl),
-      .sent_valid_i     (wbq_sent),
-      .sent_idx_i       (wbq_sent_idx),
+      .sent_i           (wbq_sent),
       .data_done_valid_i(wbq_data_done),
       .data_done_idx_i  (wbq_data_done_idx),
       .comp_valid_i     (wbq_comp),
@@ -339,53 +339,58 @@ module shn_mem_if
   assign send_write = send && pick_write;
   assign send_read = send && !pick_write;
 
+  // The pick spends its node's credit in the same cycle. Each arbiter hands out its winner's
+  // node, decoded, beside its grant, so only the choice of class follows the search.
+  logic [N_TRK-1:0][N_MEM-1:0] rd_node_bit;
+  logic [N_WBQ-1:0][N_MEM-1:0] wr_node_bit;
+  logic [N_MEM-1:0]            take_read;
+  logic [N_MEM-1:0]            take_write;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      rd_node_bit[t] = N_MEM'(1) << rd_slot_q[t].node;
+    end
+    for (int unsigned e = 0; e < N_WBQ; e++) begin
+      wr_node_bit[e] = N_MEM'(1) << wbq_node[e];
+    end
+  end
+
   /* verilator lint_off PINCONNECTEMPTY */
   shn_rr_arb_yield #(
-      .N(N_TRK)
+      .N(N_TRK),
+      .W(N_MEM)
   ) u_rd_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (rd_under),
       .yield_i    (rd_over),
+      .data_i     (rd_node_bit),
       .advance_i  (send_read),
       .gnt_o      (rd_gnt),
       .gnt_idx_o  (rd_idx),
+      .gnt_data_o (take_read),
       .gnt_valid_o()
   );
 
   shn_rr_arb_yield #(
-      .N(N_WBQ)
+      .N(N_WBQ),
+      .W(N_MEM)
   ) u_wr_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (wr_under),
       .yield_i    (wr_over),
+      .data_i     (wr_node_bit),
       .advance_i  (send_write),
       .gnt_o      (wr_gnt),
       .gnt_idx_o  (wr_idx),
+      .gnt_data_o (take_write),
       .gnt_valid_o()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The pick spends its node's credit in the same cycle. Both classes' nodes are decoded beside
-  // the search, so only the choice of class follows it.
-  logic [N_MEM-1:0] take_read;
-  logic [N_MEM-1:0] take_write;
-
-  always_comb begin
-    take_read  = '0;
-    take_write = '0;
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      take_read |= rd_gnt[t] ? (N_MEM'(1) << rd_slot_q[t].node) : '0;
-    end
-    for (int unsigned e = 0; e < N_WBQ; e++) begin
-      take_write |= wr_gnt[e] ? (N_MEM'(1) << wbq_node[e]) : '0;
-    end
-  end
-
   assign crd_take_o = !send ? '0 : pick_write ? take_write : take_read;
-  assign wbq_sent = send_write;
-  assign wbq_sent_idx = wr_idx;
+  assign wbq_sent   = send_write ? wr_gnt : '0;
 
   // Pick register
   logic             pick_valid_q;

@@ -2,8 +2,7 @@
 //
 // The memory interface spends a credit when it picks a request and sends the flit from its own
 // register two cycles later, so the counters here take the pick (take_i) and the flit passes
-// through. crd_avail_o is a register kept beside the counters, which link-up low clears, so no
-// port input reaches the pick.
+// through. Link-up low clears the counters, so no port input reaches the pick.
 module shn_mem_req_tx
   import shn_pkg::*;
 #(
@@ -30,7 +29,7 @@ module shn_mem_req_tx
   `include "shn_assert.svh"
 
   logic [N_MEM-1:0][CRD_W-1:0] crd_q;
-  logic [N_MEM-1:0]            avail_q;
+  logic [N_MEM-1:0]            take_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -40,28 +39,20 @@ module shn_mem_req_tx
     end
   end
 
-  // Credit counters. The count with and without this cycle's take is formed first and the take
-  // only selects, because it comes late from the pick.
+  // Credit counters. A take is registered and subtracted a cycle later, and a node counts as
+  // available while its count exceeds the take in flight. The pick then reads registers alone,
+  // and the loop from one pick to the next ends at take_q.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crd_q   <= '0;
-      avail_q <= '0;
+      crd_q  <= '0;
+      take_q <= '0;
+    end else if (!lnkup_i) begin
+      crd_q  <= '0;
+      take_q <= '0;
     end else begin
+      take_q <= take_i;
       for (int unsigned n = 0; n < N_MEM; n++) begin
-        logic [CRD_W-1:0] keep;
-        logic [CRD_W-1:0] spent;
-        keep  = crd_q[n] + CRD_W'(lcrdv_i[n]);
-        spent = keep - 1'b1;
-        if (!lnkup_i) begin
-          crd_q[n]   <= '0;
-          avail_q[n] <= 1'b0;
-        end else if (take_i[n]) begin
-          crd_q[n]   <= spent;
-          avail_q[n] <= (spent != '0);
-        end else begin
-          crd_q[n]   <= keep;
-          avail_q[n] <= (keep != '0);
-        end
+        crd_q[n] <= crd_q[n] + CRD_W'(lcrdv_i[n]) - CRD_W'(take_q[n]);
       end
     end
   end
@@ -72,19 +63,16 @@ module shn_mem_req_tx
   assign flit_o  = in_flit_i;
 
   always_comb begin
-    idle_o = !in_valid_i && !pend_i;
+    idle_o = !in_valid_i && !pend_i && (take_q == '0);
     for (int unsigned n = 0; n < N_MEM; n++) begin
+      crd_avail_o[n] = (crd_q[n] > CRD_W'(take_q[n]));
       idle_o = idle_o && (crd_q[n] == CRD_W'(CRD_FULL));
     end
   end
 
-  assign flitpend_o  = pend_i || in_valid_i;
-  assign crd_avail_o = avail_q;
+  assign flitpend_o = pend_i || in_valid_i;
 
   `SHN_ASSERT_NEVER(a_mem_take_no_credit, (take_i & ~crd_avail_o) != '0, clk_i, rst_ni)
-  for (genvar n = 0; n < N_MEM; n++) begin : g_avail
-    `SHN_ASSERT(a_mem_avail_count, avail_q[n] == (crd_q[n] != '0), clk_i, rst_ni)
-  end
   `SHN_ASSERT(a_mem_take_onehot, $onehot0(take_i), clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_mem_tgt_range, in_valid_i && (in_flit_i.tgt_id >= NID_W'(N_MEM)), clk_i,
                     rst_ni)

@@ -37,8 +37,7 @@ module shn_wbq
     output logic           [ N_WBQ-1:0][LINE_W-1:0] line_o,
     output logic           [ N_WBQ-1:0][  LB_W-1:0] lb_o,
     output logic           [ N_WBQ-1:0]             ptl_o,
-    input  logic                                    sent_valid_i,
-    input  logic           [ WBQ_W-1:0]             sent_idx_i,
+    input  logic           [ N_WBQ-1:0]             sent_i,
     // Both data beats handed to the link
     input  logic                                    data_done_valid_i,
     input  logic           [ WBQ_W-1:0]             data_done_idx_i,
@@ -150,8 +149,11 @@ module shn_wbq
         state_q[write_idx_i] <= write_mapped_i ? WB_READY : WB_RELEASE;
       end
 
-      if (sent_valid_i) begin
-        state_q[sent_idx_i] <= WB_SENT;
+      // The request's grant comes one-hot from the pick, which is late in its cycle
+      for (int unsigned e = 0; e < N_WBQ; e++) begin
+        if (sent_i[e]) begin
+          state_q[e] <= WB_SENT;
+        end
       end
 
       // A Comp that overtakes the data waits for the last beat
@@ -208,7 +210,8 @@ module shn_wbq
   // Handshake and state invariants
   `SHN_ASSERT_NEVER(a_wbq_alloc_full, alloc_valid_i && full_o, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_wbq_write_not_held, write_valid_i && !write_ok_o, clk_i, rst_ni)
-  `SHN_ASSERT(a_wbq_sent_ready, sent_valid_i |-> state_q[sent_idx_i] == WB_READY, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_sent_onehot, $onehot0(sent_i), clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_sent_ready, (sent_i & ~send_req_o) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_data_sent, data_done_valid_i |-> state_q[data_done_idx_i] == WB_SENT, clk_i,
               rst_ni)
   for (genvar e = 0; e < N_WBQ; e++) begin : g_inv
