@@ -96,6 +96,10 @@ Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
 buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
 the victim choice take P2, and the decision is made in P3, after which the rows are written back.
+The result goes to the trackers one cycle later (P4), from a register, because the decision and
+the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
+The lock that a result records is still in place before any younger pass of the same set compares
+locks in P1, because the interlock holds that pass in P0 until the older one has left P3.
 A younger pass to a set that an older pass still in the pipeline will write waits until the write
 is done. This interlock costs well under
 1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
@@ -129,6 +133,71 @@ A tracker that has not had its pass has no lock yet, so the victim line is also 
 hazard CAM one stage later, and a match replays the pass. Since replays go in age order, the
 oldest tracker always gets through. The same locks keep the scrubber and the flush walk away from
 ways in use.
+
+Trackers
+--------
+
+A tracker is a set of pending commands and of waits, not a sequencer. The deciding pass sets the
+first commands, and every completion sets the next ones, so a tracker can have a snoop, a memory
+write and a response in flight at once. It retires when nothing is pending or awaited. A line
+buffer is freed as soon as no pending command or pass needs it, which saves each flow from
+tracking that itself.
+
+Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
+pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
+never replays for want of a buffer. Other requests ask for one only when they snoop or read
+memory into the node.
+
+Most requests of the throughput mix need one pass. The second, completing pass runs only where the
+outcome depends on data the deciding pass could not see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Completing pass when
+   * - Copy-backs
+     - the data arrives in state I, or its dirtiness is not the one the request implies, and
+       always for WriteBackPtl
+   * - CleanUnique
+     - a snoop returns dirty data, or the SLC line is dirty
+   * - WriteUnique, WriteNoSnp
+     - the requester sends WriteDataCancel
+   * - CleanShared, CleanInvalid
+     - a snoop returns dirty data, or the SLC line is dirty while snoops are out
+   * - ReadShared, ReadClean, ReadUnique
+     - the unique holder passes dirty data, or a dirty SLC line must go to memory
+   * - Instruction fill
+     - the memory read returned an error, and the allocated way is dropped again
+
+The deciding pass of a copy-back already places the line as the request implies, and the data is
+then written into the kept or allocated way with no further pass. When the data disagrees, the
+completing pass sees what the deciding pass found (``prior_hit``, ``prior_dirty``) and whether the
+data was already written (``data_placed``), and puts the dirty bit or the allocation right. A
+dirty victim is swapped out of its way by the write of the new data, so it never needs a second
+buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
+clean data into way 6 and writes the victim from the buffer to memory.
+
+Every write sends DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
+line can reach the line buffer in any order. The write data always overwrites its own bytes, and
+snoop data only fills bytes that are not yet valid. The SLC line of a partial write that hits is
+read in once the snoops are answered, and only if none brought dirty data, because dirty snoop
+data is the newer old line. While that read is out, the tracker marks its buffer (``lb_fill_o`` of
+the POC queue), and the line-buffer pool then lets the data-array port fill only bytes that are
+not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
+completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
+
+Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
+of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
+(see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
+same path without ``wait_comp`` and retires once the write is queued, with no response.
+
+Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
+that found no way queues its memory write at the deciding pass, so clean data for it is still
+written (memory holds the same bytes), and data in state I is written as a partial write with no
+byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
+write-back queue has no way to drop a held entry, which these cases would need.
 
 Memory interface
 ----------------
@@ -221,14 +290,15 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 4, data read and ECC 3, DAT out 1: 11 cycles
+     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
    * - Streaming hit reads keep DAT out 85% busy
      - two data-array engines and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
-     - hold of at most 15 cycles after a unit's last activity
+     - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
+       for the enable register
 
 The throughput figure assumes the mix of the acceptance test: 50% reads, 30% evictions, 10%
 upgrades and 10% I/O writes, with 80% of reads hitting. At 0.9 requests a cycle that needs about
@@ -238,11 +308,61 @@ line buffers have one RAM per beat.
 Power
 -----
 
-Every unit runs on its own gated clock. Its enable is its busy signal or any valid input, held for
-``CTRL.CG_HOLD`` idle cycles. The link ends and the power controller stay on the free-running
-clock, so credits and flits are never lost and the Q-channel can answer while
-everything else is gated. Way groups are flushed through the pipeline before they go down, which
-reuses the locks and the write-back queue and needs no second path into the data array.
+Every unit runs on its own gated clock. The link ends and the power controller stay on the
+free-running clock, so credits and flits are never lost and the Q-channel can answer while
+everything else is gated.
+
+Each enable comes straight from a flop in the power controller, because the wake sources are
+spread over the whole node and a path from all of them into the gate's latch does not close at
+400 MHz. So the enable for a cycle has to be known one cycle earlier. We open a unit's clock in
+the next cycle when any of these holds in this one:
+
+* the unit is busy, has a valid input, or was active within the last ``CTRL.CG_HOLD`` cycles;
+* a unit that feeds it (``UNIT_FEEDS`` in ``shn_hnf_top``) is in that state, because a unit can
+  only raise a new valid after a clock edge of its own;
+* an early wake-up says work arrives next cycle: ``flitv`` on an inbound channel (the flit is in
+  the receive buffer one cycle later), ``psel_i`` (the APB setup cycle comes before the access),
+  the start of a flush walk, and the scrub timer one cycle before its due flag.
+
+For example, a read request that arrives with ``req_flitv_i`` in cycle 0 opens ingress and the
+units it feeds for cycle 1, when the request leaves the buffer, so the hit latency is the same as
+with a combinational enable. The tag pipeline passes a lookup to the snoop filter in its first
+stage, so the snoop filter also counts the pipeline's own sources as its feeders. The
+configuration unit is fed by every unit (events and error records), but it feeds no one in this
+sense, since an event counter on ``EVT_CYCLES`` keeps it busy for good.
+
+While the node is stopped only the configuration unit and the partition unit may run, both for
+APB (a partition-table write is a pulse from the configuration unit into the partition unit).
+
+A receive buffer hands a flit to its unit only in a cycle in which the unit's clock runs (the
+valid and ready are both ANDed with the enable). A flit that lands while its unit sleeps, for
+example one that a sender pushes into a stopped node, waits one cycle and is not lost. A flit
+beyond its credits raises an error with no warning a cycle ahead, so it is held in a flag until
+the configuration unit runs and records it. Every enable is low within ``CG_HOLD`` + 2 cycles of
+the last activity of the unit and its feeders, well inside 32.
+
+The pipeline's side requests (SF and tag writes, write-back queue entries, tracker requests,
+monitor and partition updates) come late in the cycle from the decision, so in the wake-ups a
+pass in P3 stands for them, from a register. The pipeline's event outputs are registered for the
+same reason.
+
+The clock gate wrapper builds the gate from a latch that is open while the clock is low and an
+AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
+the layout may not touch could not be resized for the load of a unit's clock tree.
+
+Way groups are flushed through the pipeline before they go down, which reuses the locks and the
+write-back queue and needs no second path into the data array. A group closes to allocation in
+the cycle software asks, but a fill that the pipeline allocated just before can still be on its
+way. The flush walk catches it, because the walk starts after the close and a pass that finds a
+valid or locked way of the group marks its set as not whole. The group then goes OFF only from
+the drain state, once no tracker holds one of its ways, no write-back queue entry still has its
+data there and the data array has no command, fix-up or scrub step that may touch it. The data
+array checks that every fill it accepts goes to a group whose RAMs are ON, and the power
+controller checks that no write-back waits on a group that is OFF. A node reset in the middle of
+a flush returns every group to ON with the RAMs powered, and the pipeline's initialization then
+writes every tag invalid, so no way of a group that was going down is left valid. Note that a group
+that was OFF at the reset is powered at once, without ``PWR_UP_DELAY``, because the power state
+resets to ON with everything else.
 
 The scrub interval timer sits in the power controller, on the free-running clock, and the step
 machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it

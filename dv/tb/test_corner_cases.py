@@ -3,10 +3,9 @@ starvation under retry, and full write-back queue with every line buffer held.""
 
 import cocotb
 
-from hnf_accept import RawPort, line_from_beats, model_flush_group, set_off_req, slc_set_lines, wait_group_state
-from hnf_common import ST_I, ST_UC, expect, finish, read, read_rows, sf_set_lines, start
-from hnf_flits import SNP_NAME
-from hnf_protocol import atomic_result
+from hnf_accept import model_flush_group, set_off_req, slc_set_lines, wait_group_state
+from hnf_atomics import atomic_line, operand_enables
+from hnf_common import ST_I, ST_UC, ST_UD, arrays_status, expect, finish, read, read_rows, sf_set_lines, start, step
 
 
 @cocotb.test()
@@ -72,89 +71,46 @@ async def dirty_write_back_crossing_snoop(dut):
     await finish(env)
 
 
-def snoops_left_out(env, line):
-    """Keep the snoops of an atomic's line away from the scoreboard, which has no atomics yet."""
-    scoreboard = env.scoreboard
-    sent, answered = scoreboard.snoop_sent, scoreboard.snoop_answer
-    seen = []
-
-    def snoop_sent(flit, cycle):
-        if flit["addr"] == line:
-            seen.append(flit)
-            return
-        sent(flit, cycle)
-
-    def snoop_answer(agent, flit, *args):
-        if flit["addr"] == line:
-            return
-        answered(agent, flit, *args)
-
-    scoreboard.snoop_sent = snoop_sent
-    scoreboard.snoop_answer = snoop_answer
-    return seen
-
-
-async def atomic_compare(port, addr, txn_id, operand, be):
-    port.send_request("AtomicCompare", addr, txn_id, size=5)
-    dbid_resp = (await port.wait_for("DBIDResp", txn_id))[0][2]
-    expect(dbid_resp["resp"] == 0 and dbid_resp["resp_err"] == 0, f"DBIDResp {dbid_resp}")
-    port.send_data(dbid_resp["dbid"], operand, be)
-    beats = await port.wait_for("CompData", txn_id, count=2)
-    for _, origin, flit in beats:
-        expect(origin == "node" and flit["resp"] == 0 and flit["resp_err"] == 0 and flit["be"] == (1 << 32) - 1,
-               f"atomic CompData {flit} from {origin}: expected state I, OK, every byte enabled, from the node")
-    port.send_ack(beats[0][2]["dbid"])
-    port.flits.clear()
-    return line_from_beats(beats)
-
-
-async def read_once(port, addr, txn_id):
-    port.send_request("ReadOnce", addr, txn_id, exp_comp_ack=1)
-    beats = await port.wait_for("CompData", txn_id, count=2)
-    port.send_ack(beats[0][2]["dbid"])
-    port.flits.clear()
-    return line_from_beats(beats)
-
-
 @cocotb.test()
 async def compare_and_swap_on_owned_line(dut):
-    """A 16-byte compare-and-swap from an I/O requester on a line a cluster holds dirty.
-
-    The scoreboard has no atomics, so this test checks the atomic's messages itself against the
-    Atomics section, with the result from the model's atomic rule, and ends without the array check."""
+    """A 16-byte compare-and-swap from an I/O requester on a line a cluster holds dirty, once matching
+    and once not, and then one from a cluster on a line another cluster owns."""
     env = await start(dut)
     addr = 0x5D_0000 << 6
     line = addr >> 6
     owner = env.requesters[3]
+    io = env.requesters[34]
     await read(env, owner.nid, "ReadShared", addr)
     dirty = int.from_bytes(bytes((7 * byte + 1) & 0xFF for byte in range(64)), "little")
     owner.store(line, dirty)
-    seen = snoops_left_out(env, line)
-    port = RawPort(env, 34)
     offset = 0x30
-    window = ((1 << 256) - 1) << (8 * 0x20)
+    be = operand_enables("AtomicCompare", 5, addr | offset)
+    compare_mask = ((1 << 128) - 1) << (8 * offset)
+    swap = int.from_bytes(bytes(0xA0 + byte for byte in range(16)), "little") << (8 * 0x20)
 
-    # Compare equal: bytes 0x30..0x3F match the owner's data, swap in bytes 0x20..0x2F
-    swap = int.from_bytes(bytes(0xA0 + byte for byte in range(16)), "little")
-    operand = (dirty & (((1 << 128) - 1) << (8 * offset))) | (swap << (8 * 0x20))
-    be = ((1 << 32) - 1) << 0x20
-    old = await atomic_compare(port, addr | offset, 1, operand & window, be)
-    expect(seen and all(SNP_NAME.get(snoop["opcode"]) == "SnpUnique" and snoop["tgt_id"] == owner.nid
-                        for snoop in seen), f"the owner was not sent SnpUnique alone (snoops {seen})")
+    # Compare equal: bytes 0x30..0x3F match the owner's data, bytes 0x20..0x2F are swapped in
+    txn = io.request("AtomicCompare", addr | offset, data=(dirty & compare_mask) | swap, be=be, size=5)
+    await env.wait_done([txn], limit=5_000)
+    expect(txn.data == dirty, f"CAS returned {txn.data:#x}, the owner's dirty line is {dirty:#x}")
     expect(owner.state(line) == ST_I, f"the owner keeps the line in state {owner.state(line)} after SnpUnique")
-    expect(old == dirty, f"CAS returned {old:#x}, the owner's dirty line is {dirty:#x}")
-    new = atomic_result("AtomicCompare", 0, 5, addr | offset, dirty, operand)
-    expect(new != dirty, "the compare should have matched")
-    after = await read_once(port, addr, 2)
-    expect(after == new, f"line after the CAS {after:#x}, expected {new:#x}")
+    swapped = atomic_line("AtomicCompare", 0, 5, addr | offset, dirty, (dirty & compare_mask) | swap)
+    expect(swapped != dirty, "the compare should have matched")
 
-    # Compare unequal: nothing changes
-    operand = (((1 << 128) - 1) << (8 * offset)) | (swap << (8 * 0x20))
-    old = await atomic_compare(port, addr | offset, 3, operand, be)
-    expect(old == new, f"second CAS returned {old:#x}, expected {new:#x}")
-    after = await read_once(port, addr, 4)
-    expect(after == new, f"a failed compare changed the line to {after:#x}")
-    await env.wait_cycles(200)
+    # Compare unequal: the line stays as it is
+    txn = io.request("AtomicCompare", addr | offset, data=compare_mask | swap, be=be, size=5)
+    await env.wait_done([txn], limit=5_000)
+    expect(txn.data == swapped, f"second CAS returned {txn.data:#x}, expected {swapped:#x}")
+
+    # A cluster's CAS on a line that another cluster holds dirty
+    await read(env, 5, "ReadUnique", addr)
+    env.requesters[5].store(line, dirty ^ swapped)
+    txn = env.requesters[6].request("AtomicCompare", addr | 0x10, data=((dirty ^ swapped) & (((1 << 128) - 1) << 128)),
+                                    be=operand_enables("AtomicCompare", 5, addr | 0x10), size=5)
+    await env.wait_done([txn], limit=5_000)
+    expect(txn.data == dirty ^ swapped, "the cluster's CAS did not see the owner's data")
+    after = await read(env, 35, "ReadOnce", addr)
+    expect(after.data == txn.plan.new_line, f"line after the CAS {after.data:#x}, expected {txn.plan.new_line:#x}")
+    await finish(env)
 
 
 @cocotb.test()
@@ -256,3 +212,90 @@ async def write_back_queue_and_line_buffers_full(dut):
     await env.wait_done(burst, limit=30_000)
     env.log.info(f"48 requests done by cycle {env.cycle}; {env.scoreboard.memory_writes_seen} memory writes")
     await finish(env, limit=60_000)
+
+
+async def crossing_round(env, addr, copy_back, crossing, offset, owner, other):
+    """The owner sends its copy-back offset cycles after the other requester's request for the line."""
+    line = addr >> 6
+    owner_agent = env.requesters[owner]
+    await step(env, owner, "ReadShared", addr)
+    expect(owner_agent.state(line) == ST_UC, f"owner of {addr:#x} not UC")
+    if copy_back != "WriteEvictFull":
+        owner_agent.store(line, env.rng.getrandbits(512))
+    txns = []
+    for cycle in range(-3, 4):
+        if cycle == 0:
+            agent = env.requesters[other]
+            if crossing.startswith("Read"):
+                txns.append(agent.read(crossing, addr))
+            else:
+                enables = (1 << 64) - 1 if crossing != "WriteUniquePtl" else 0x0F0F_0F0F_0F0F_0F0F
+                txns.append(agent.request(crossing, addr, data=env.rng.getrandbits(512), be=enables))
+        if cycle == offset:
+            txns.append(owner_agent.request(copy_back, addr))
+        await env.wait_cycles(1)
+    await env.wait_done(txns, limit=5_000)
+    await env.drain()
+    arrays_status(env)
+    if copy_back == "WriteCleanFull" and owner_agent.state(line) != ST_I:
+        await step(env, owner, "Evict", addr)
+    for agent in (env.requesters[other],):
+        if agent.cache and agent.state(line) != ST_I:
+            await step(env, other, "WriteBackFull" if agent.state(line) == ST_UD else "Evict", addr)
+    await step(env, 34, "ReadOnce", addr)
+
+
+@cocotb.test()
+async def copy_back_crossing_snoop(dut):
+    """WriteBackFull, WriteCleanFull and WriteEvictFull from the owner, sent around a ReadUnique,
+    ReadShared, MakeUnique, WriteUniqueFull or WriteUniquePtl of the line from elsewhere."""
+    env = await start(dut)
+    index = 0
+    for copy_back in ("WriteBackFull", "WriteCleanFull", "WriteEvictFull"):
+        for crossing, other in (("ReadUnique", 17), ("ReadShared", 18), ("MakeUnique", 19),
+                                ("WriteUniqueFull", 33), ("WriteUniquePtl", 34)):
+            for offset in (-2, 0, 2):
+                addr = (0x5E_0000 + index) << 6
+                index += 1
+                await crossing_round(env, addr, copy_back, crossing, offset, 1 + index % 8, other)
+    await finish(env)
+
+
+@cocotb.test()
+async def copy_back_crossing_clean_unique(dut):
+    """Two sharers send CleanUnique around each other; the winner writes and sends WriteBackFull around
+    the loser's next request, a ReadUnique."""
+    env = await start(dut)
+    for index, offset in enumerate((-2, -1, 0, 1, 2)):
+        addr = (0x5F_0000 + index) << 6
+        line = addr >> 6
+        first, second = env.requesters[2], env.requesters[5]
+        for agent in (first, second):
+            await step(env, agent.nid, "ReadClean", addr)
+        txns = []
+        for cycle in range(-3, 4):
+            if cycle == 0:
+                txns.append(first.request("CleanUnique", addr))
+            if cycle == offset:
+                txns.append(second.request("CleanUnique", addr))
+            await env.wait_cycles(1)
+        await env.wait_done(txns, limit=5_000)
+        await env.drain()
+        arrays_status(env)
+        granted = [txn for txn in txns if txn.comp["resp"] & 3 == ST_UC]
+        expect(len(granted) == 1, f"CleanUnique {offset} cycles apart: {len(granted)} granted UC")
+        winner = granted[0].agent
+        loser = second if winner is first else first
+        winner.store(line, env.rng.getrandbits(512))
+        txns = []
+        for cycle in range(-3, 4):
+            if cycle == 0:
+                loser.lines.pop(line, None)
+                txns.append(loser.read("ReadUnique", addr))
+            if cycle == offset:
+                txns.append(winner.request("WriteBackFull", addr))
+            await env.wait_cycles(1)
+        await env.wait_done(txns, limit=5_000)
+        await env.drain()
+        arrays_status(env)
+    await finish(env)
