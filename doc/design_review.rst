@@ -133,9 +133,8 @@ fix. A row that names no passing test says so.
      - deadlock
      - A pass, a flush pass included, takes a write-back queue entry only when a line buffer for
        that data is already allocated.
-     - ``dv/tb/test_corner_cases.py::write_back_queue_and_line_buffers_full``, which fails today
-       on SLC contents (see the known issues), ``dv/unit/pipe/test_tag_pipe.py`` (no queue entry
-       without a line buffer)
+     - ``dv/tb/test_corner_cases.py::write_back_queue_and_line_buffers_full``,
+       ``dv/unit/pipe/test_tag_pipe.py`` (no queue entry without a line buffer)
    * - 14
      - Quiescence is accepted while outbound credits are still due, so a credit returns to a
        stopped node and the counts of the two link ends no longer agree.

@@ -26,6 +26,11 @@ LINE_ENABLES = (1 << LINE_BYTES) - 1
 WORDS = 8
 
 
+# Requests whose completing passes the Copy-backs and Writes sections name
+PASSES_GIVEN = ("WriteBackFull", "WriteBackPtl", "WriteCleanFull", "WriteEvictFull", "WriteUniqueFull",
+                "WriteUniquePtl", "WriteNoSnpFull", "WriteNoSnpPtl", "Evict")
+
+
 class ModelError(AssertionError):
     """The node did something the specification does not allow."""
 
@@ -155,6 +160,9 @@ class Plan:
         self.done = False
         self.response = "CompData"
         self.stash_target = None
+        # Whether the specification gives this request's completing passes, so EVT_PIPE_COMPLETE
+        # can be predicted for it
+        self.passes_given = request.opcode in PASSES_GIVEN
 
     def expected_data_source(self):
         """Where the requester's CompData comes from once the snoops are in."""
@@ -203,6 +211,37 @@ class HomeModel:
         state = copy.deepcopy({k: v for k, v in self.__dict__.items() if k not in ("cfg", "geo")})
         self.on_mem_write = hook
         return state
+
+    def snapshot_sets(self, slc_sets, sf_sets):
+        """A cheaper snapshot for trials that touch only the given SLC and SF sets."""
+        return {
+            "slc_rows": {index: self.slc.snapshot(index) for index in slc_sets},
+            "sf_rows": {index: self.sf.snapshot(index) for index in sf_sets},
+            "slc_data": dict(self.slc.data), "slc_poison": dict(self.slc_poison),
+            "corrupt": copy.deepcopy(self.corrupt), "memory": dict(self.memory), "monitors": dict(self.monitors),
+            "errors": {kind: list(items) for kind, items in self.errors.items()},
+            "records": copy.deepcopy(self.records), "irq_status": self.irq_status, "events": self.events.copy(),
+            "occupancy": self.occupancy.copy(), "fill_seq": self.fill_seq.copy(),
+            "write_enables": self.write_enables,
+        }
+
+    def restore_sets(self, state):
+        for index, row in state["slc_rows"].items():
+            self.slc.sets[index] = [entry.copy() for entry in row]
+        for index, row in state["sf_rows"].items():
+            self.sf.sets[index] = [entry.copy() for entry in row]
+        self.slc.data = dict(state["slc_data"])
+        self.slc_poison = dict(state["slc_poison"])
+        self.corrupt = copy.deepcopy(state["corrupt"])
+        self.memory = dict(state["memory"])
+        self.monitors = dict(state["monitors"])
+        self.errors = collections.defaultdict(list, {kind: list(items) for kind, items in state["errors"].items()})
+        self.records = copy.deepcopy(state["records"])
+        self.irq_status = state["irq_status"]
+        self.events = state["events"].copy()
+        self.occupancy = state["occupancy"].copy()
+        self.fill_seq = state["fill_seq"].copy()
+        self.write_enables = state["write_enables"]
 
     def restore(self, state):
         hook = self.on_mem_write

@@ -325,6 +325,7 @@ class ProtocolModel(HomeModel):
         _, _, entry, requester_bit, others, _ = self._sf(request)
         present = bool(entry and entry.presence & requester_bit)
         plan = self._plan(request, "Comp", ST_I)
+        plan.passes_given = op == "Evict"
         plan.slc_set, plan.slc_way = self.slc.lookup(line)
         plan.slc_hit = plan.slc_way is not None
         self._slc_hit_event(plan, False)
@@ -528,6 +529,9 @@ class ProtocolModel(HomeModel):
                     self.slc.row(slc_set)[way].dirty = 1
                 else:
                     self._write_memory(plan, line, dirty_snoop[0].data, dirty_snoop[0].poison)
+            elif way is None:
+                # The deciding pass queued a memory write for the miss, which now carries no byte
+                self._write_memory(plan, line, 0, 0, 0)
             return None
 
         if dirty_snoop:
@@ -572,6 +576,7 @@ class ProtocolModel(HomeModel):
     def decide_cmo(self, request):
         op = request.opcode
         plan = self._plan(request, "Comp", ST_I)
+        plan.passes_given = False
         line = request.line
         _, _, entry, _, _, _ = self._sf(request)
         presence = entry.presence if entry else 0

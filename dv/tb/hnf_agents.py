@@ -72,6 +72,8 @@ class Requester:
         self.nid = nid
         self.cache = cache
         self.lines = {}
+        # Poison bits of held lines, which go back with copy-back and snoop data
+        self.poison = {}
         self.outstanding = {}
         self.retried = collections.deque()
         self.next_txn = 0
@@ -85,6 +87,7 @@ class Requester:
 
     def reset(self):
         self.lines.clear()
+        self.poison.clear()
         self.outstanding.clear()
         self.retried.clear()
 
@@ -160,11 +163,13 @@ class Requester:
             state, data = self.lines.get(txn.line, (ST_I, 0))
             txn.sent_state = state
             txn.write_data = data
+            txn.write_poison = self.poison.get(txn.line, 0) if state != ST_I else 0
             if txn.opcode == "WriteCleanFull":
                 if state == ST_UD:
                     self.lines[txn.line] = (ST_UC, data)
             else:
                 self.lines.pop(txn.line, None)
+                self.poison.pop(txn.line, None)
             enables = txn.write_be if txn.opcode == "WriteBackPtl" else (1 << 64) - 1
             self._send_data(txn, flit["dbid"], "CopyBackWrData", state, data or 0, enables, cycle, txn.write_poison)
         elif name == "DBIDResp" and txn.write_data is not None:
@@ -183,6 +188,7 @@ class Requester:
                 current = self.lines.get(txn.line)
                 if state in (ST_UC, ST_UD) and txn.opcode == "MakeUnique":
                     self.lines[txn.line] = (ST_UD, txn.write_data or 0)
+                    self.poison.pop(txn.line, None)
                 elif state in (ST_UC, ST_UD) and current is not None:
                     self.lines[txn.line] = (ST_UC, current[1])
                 ack = RSP.pack(qos=txn.qos, tgt_id=flit["src_id"], src_id=self.nid, txn_id=flit["dbid"],
@@ -256,6 +262,7 @@ class Requester:
         txn.beats[beat] = flit
         txn.data_origin = origin
         if len(txn.beats) < 2:
+            self.env.scoreboard.data_started(txn, cycle)
             return
         first = txn.beats[0]
         for key in ("resp", "dbid", "home_nid", "src_id"):
@@ -267,6 +274,7 @@ class Requester:
         state, _ = resp_state(txn.resp)
         if self.cache and state != ST_I:
             self.lines[txn.line] = (state, txn.data)
+            self.poison[txn.line] = sum(flit["poison"] << (P["WORDS_PER_BEAT"] * beat) for beat, flit in txn.beats.items())
         self.env.scoreboard.comp_data(txn, cycle)
         ack = RSP.pack(qos=txn.qos, tgt_id=txn.home_nid, src_id=self.nid, txn_id=txn.dbid,
                        opcode=RSP_OP["CompAck"])
@@ -297,6 +305,7 @@ class Requester:
         if state != ST_UD or flit["dbid"] != trk:
             raise AgentError(f"{cycle}: stash data {flit} for cluster {self.nid} is not UD with dbid = txn_id")
         self.lines[line] = (ST_UD, beat_data_join(beats))
+        self.poison[line] = sum(flit["poison"] << (P["WORDS_PER_BEAT"] * beat) for beat, flit in beats.items())
         self.env.scoreboard.stash_data(self, line, beats, cycle)
         ack = RSP.pack(qos=flit["qos"], tgt_id=flit["home_nid"], src_id=self.nid, txn_id=trk,
                        opcode=RSP_OP["CompAck"])
@@ -354,22 +363,25 @@ class Requester:
         if forward:
             fwd_state = ST_SC if op == "SnpSharedFwd" else state
             self.env.forward_comp_data(self, flit, data, fwd_state, cycle)
+        poison = self.poison.get(line, 0) if state != ST_I else 0
         if op == "SnpStash":
             pass
         elif final == ST_I:
             self.lines.pop(line, None)
+            self.poison.pop(line, None)
         else:
             self.lines[line] = (final, data)
 
         fwd_state = (ST_SC if op == "SnpSharedFwd" else state) if forward else 0
         self.env.scoreboard.snoop_answer(self, flit, state, final, pass_dirty, data if send_data else None,
-                                         forward, cycle)
+                                         forward, cycle, poison if send_data else 0)
         if send_data:
             opcode = DAT_OP["SnpRespDataFwded" if forward else "SnpRespData"]
             for beat in range(2):
                 word = DAT.pack(qos=flit["qos"], tgt_id=home, src_id=self.nid, txn_id=trk, home_nid=home,
                                 opcode=opcode, resp=resp(final, pass_dirty), fwd_state=fwd_state, dbid=0,
-                                data_id=beat, be=BE_ALL, data=beat_data(data, beat), poison=0)
+                                data_id=beat, be=BE_ALL, data=beat_data(data, beat),
+                                poison=beat_poison(poison, beat))
                 self.env.dat_link.send(word)
         else:
             opcode = RSP_OP["SnpRespFwded" if forward else "SnpResp"]
@@ -382,13 +394,16 @@ class Requester:
         state, _ = self.lines.get(line, (ST_I, None))
         if state in (ST_SC, ST_UC):
             del self.lines[line]
+            self.poison.pop(line, None)
             return True
         return False
 
     def store(self, line, data):
+        """Write the whole line, which also clears its poison."""
         state, _ = self.lines.get(line, (ST_I, None))
         if state in (ST_UC, ST_UD):
             self.lines[line] = (ST_UD, data)
+            self.poison.pop(line, None)
             return True
         return False
 

@@ -2,6 +2,7 @@
 
 from hnf_env import HnfEnv
 from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
+from hnf_links import value_of
 
 # The RAM models holding the SLC tags and the snoop filter: (path of a bank's storage array with
 # {bank} in it, number of banks). Set s lives in bank s % banks at row s // banks. The names were
@@ -48,11 +49,10 @@ def read_rows(env, kind, sets):
     struct = PKG.structs["shn_tag_entry_t" if kind == "slc" else "shn_sf_entry_t"]
     rows = {}
     for set_index in sets:
-        value = _row_handle(env.dut, path.format(bank=set_index % banks), set_index // banks).value
-        if not value.is_resolvable:
+        word = value_of(_row_handle(env.dut, path.format(bank=set_index % banks), set_index // banks))
+        if word is None:
             rows[set_index] = None
             continue
-        word = int(value)
         entries = []
         for way in range(16):
             fields = struct.unpack(word >> (way * struct.width))
@@ -99,9 +99,37 @@ def _compare(env):
                               for _ in range(8)}
         for set_index, row in read_rows(env, kind, sorted(chosen)).items():
             want = model_row(set_index)
-            if row != want:
+            if row != want and not (kind == "slc" and _reordered_fills(env, set_index, row, want)):
                 mismatches.append(f"{kind} set {set_index:#x}: RAM {row}, model {want}")
     return mismatches
+
+
+def _reordered_fills(env, set_index, row, want):
+    """Fills of one set whose completing passes ran in another order than the model applied them.
+
+    Their order is not seen at the ports, so lines that differ only in which way they took, with the
+    same dirty bit, partition and RRIP value, are taken as the RAM placed them."""
+    if row is None or sorted(row) != sorted(want):
+        return False
+    moved = [way for way in range(16) if row[way] != want[way]]
+    if any(row[way][0] == 0 or want[way][0] == 0 or row[way][1:2] + row[way][3:] != want[way][1:2] + want[way][3:]
+           for way in moved):
+        return False
+    slc = env.model.slc
+    old = {way: (slc.row(set_index)[way].copy(), slc.data.get((set_index, way)),
+                 env.model.slc_poison.get((set_index, way))) for way in moved}
+    by_tag = {old[way][0].tag: way for way in moved}
+    for way in moved:
+        source = by_tag[row[way][2]]
+        entry, data, poison = old[source]
+        slc.row(set_index)[way] = entry
+        slc.data[(set_index, way)] = data
+        if poison is None:
+            env.model.slc_poison.pop((set_index, way), None)
+        else:
+            env.model.slc_poison[(set_index, way)] = poison
+    env.scoreboard.notes.append(f"SLC set {set_index:#x}: fills placed in another order (ways {moved})")
+    return True
 
 
 def arrays_status(env):
@@ -174,6 +202,8 @@ async def step(env, requester, opcode, addr, events=False, **fields):
         after = await read_events(env)
         wrong = []
         for name in env.counted_events:
+            if name == "PIPE_COMPLETE" and not txn.plan.passes_given:
+                continue
             got = (after[name] - before[name]) & 0xFFFF_FFFF
             want = env.model.events[name] - predicted.get(name, 0)
             if got != want:

@@ -7,10 +7,18 @@ from hnf_flits import unpack
 
 
 def value_of(signal):
-    value = signal.value
-    if not value.is_resolvable:
+    """The signal as an integer, or None if any bit is not 0 or 1.
+
+    We read the simulator's bit string directly, because building a LogicArray makes one object per
+    bit, and for the 345-bit DAT flits that took most of the testbench's time."""
+    handle = getattr(signal, "_handle", None)
+    if handle is None:
+        value = signal.value
+        return int(value) if value.is_resolvable else None
+    text = handle.get_signal_val_binstr()
+    if text.strip("01"):
         return None
-    return int(value)
+    return int(text, 2)
 
 
 class Inbound:
@@ -156,10 +164,11 @@ class Outbound:
         elif not self.up and active and self.enabled:
             self.set_up(True)
         valid = value_of(self.flitv)
-        pending = value_of(self.flitpend)
         if valid is None:
             self.errors.append(f"{cycle}: {self.name}_flitv_o unknown")
             return
+        # Flit-pending matters only beside a flit, and each read through the simulator costs time
+        pending = value_of(self.flitpend) if valid else 0
         if valid:
             word = value_of(self.flit)
             if word is None:

@@ -35,6 +35,8 @@ class Scoreboard:
         self.node_id = env.node_id
         self.queues = collections.defaultdict(collections.deque)
         self.plans = {}
+        self.by_slc_set = {}
+        self.by_sf_set = {}
         self.trackers = {}
         self.back_invs = collections.defaultdict(list)
         self.write_log = []
@@ -53,6 +55,7 @@ class Scoreboard:
         self.writes_in_memory = collections.Counter()
         self.pending = collections.defaultdict(list)
         self.memory_writes_seen = 0
+        self.writes_matched = collections.Counter()
         self.model.on_mem_write = self._model_wrote
 
     def _model_wrote(self, line, data, poison):
@@ -66,6 +69,8 @@ class Scoreboard:
     def reset(self):
         self.queues.clear()
         self.plans.clear()
+        self.by_slc_set.clear()
+        self.by_sf_set.clear()
         self.trackers.clear()
         self.back_invs.clear()
         self.waiting_retry.clear()
@@ -197,7 +202,15 @@ class Scoreboard:
 
     def _decide(self, txn, request, locked, evidence):
         slc_set = self.model.geo.slc_set(txn.line)
+        # Ways of trackers still live when the decision is seen are taken as locked at its pass, the
+        # likelier case; another victim is still accepted when its write-back shows it
         slc_locked, _ = self.slc_locks(slc_set, txn)
+        for other, plan in self._near(self.by_slc_set, slc_set):
+            if other is not txn and not plan.retired:
+                if plan.slc_way is not None and plan.slc_hit:
+                    slc_locked |= 1 << plan.slc_way
+                if plan.fill and plan.fill[2] is not None:
+                    slc_locked |= 1 << plan.fill[2]
         waiting = self.pending.get(slc_set)
         same_line = [entry[0] for entry in waiting or [] if entry[0].request.line == txn.line]
         if same_line:
@@ -208,21 +221,21 @@ class Scoreboard:
         if evidence is None:
             self.apply_pending(slc_set)
             return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
-        before = self.model.snapshot()
+        before = self.model.snapshot_sets({slc_set}, {self.model.geo.sf_set(txn.line)})
         log_length = len(self.write_log)
         saved = list(waiting)
         self.apply_pending(slc_set)
         plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if evidence(plan):
             return plan
-        self.model.restore(before)
+        self.model.restore_sets(before)
         del self.write_log[log_length:]
         self.pending[slc_set] = saved
         plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if evidence(plan):
             self.notes.append(f"{txn} decided before {len(saved)} pending pass(es) of its set")
             return plan
-        self.model.restore(before)
+        self.model.restore_sets(before)
         del self.write_log[log_length:]
         self.pending[slc_set] = list(saved)
         self.apply_pending(slc_set, all_locked=True)
@@ -230,7 +243,7 @@ class Scoreboard:
         if evidence(plan):
             self.notes.append(f"{txn} decided after {len(saved)} pending pass(es) that found their ways locked")
             return plan
-        self.model.restore(before)
+        self.model.restore_sets(before)
         del self.write_log[log_length:]
         self.pending[slc_set] = saved
         self.apply_pending(slc_set)
@@ -258,6 +271,8 @@ class Scoreboard:
             plan.decided_seq = self.order
             self.order += 1
             self.plans[txn] = plan
+            self.by_slc_set.setdefault(plan.slc_set, {})[txn] = plan
+            self.by_sf_set.setdefault(plan.sf_set, {})[txn] = plan
             txn.plan = plan
             if plan.back_inv is not None:
                 plan.back_inv.retired = False
@@ -267,16 +282,24 @@ class Scoreboard:
                 self.back_invs[plan.back_inv.line].append(plan.back_inv)
         return plan
 
+    def _near(self, index, key):
+        """Plans of one set that are live or retired less than RETIRE_GRACE cycles ago. The per-set
+        index keeps the lock searches short on long runs."""
+        now = self.env.cycle
+        return [(txn, plan) for txn, plan in index.get(key, {}).items()
+                if not plan.retired or now - (txn.done_cycle or 0) < RETIRE_GRACE]
+
     def _sf_locks(self, sf_set, txn, recent=False):
         """SF ways of other live trackers, and of lines that a live request waits for (never victims)."""
         locked = 0
         row = self.model.sf.row(sf_set)
-        waiting = {other.line for queue in self.queues.values() for other in queue
-                   if other is not txn and other.accepted is not False}
         for way, entry in enumerate(row):
-            if entry.valid and self.model.geo.sf_line(sf_set, entry.tag) in waiting:
+            if not entry.valid:
+                continue
+            queue = self.queues.get(self.model.geo.sf_line(sf_set, entry.tag))
+            if queue and any(other is not txn and other.accepted is not False for other in queue):
                 locked |= 1 << way
-        for other, plan in self.plans.items():
+        for other, plan in self._near(self.by_sf_set, sf_set):
             if other is txn or plan.sf_set != sf_set or plan.sf_way is None:
                 continue
             live = not plan.retired
@@ -367,11 +390,12 @@ class Scoreboard:
     def _repair_victim(self, line):
         """A back-invalidation of another victim than predicted, which a different set of locks allows."""
         sf_set = self.model.geo.sf_set(line)
-        for txn, plan in self.plans.items():
+        every = self.by_sf_set.get(sf_set, {})
+        for txn, plan in self._near(self.by_sf_set, sf_set):
             back_inv = plan.back_inv
             if back_inv is None or back_inv.snooped or back_inv.sf_set != sf_set:
                 continue
-            later = [p for p in self.plans.values() if p.sf_set == sf_set and p.decided_seq > plan.decided_seq]
+            later = [p for p in every.values() if p.sf_set == sf_set and p.decided_seq > plan.decided_seq]
             if later:
                 continue
             possibly = self._sf_locks(sf_set, txn, recent=True)
@@ -437,12 +461,12 @@ class Scoreboard:
             self.fail(f"{txn}: snoop {flit} QoS differs from the request's {txn.qos}")
         plan.snooped.add(target)
 
-    def snoop_answer(self, agent, flit, old_state, final_state, pass_dirty, data, forwarded, cycle):
+    def snoop_answer(self, agent, flit, old_state, final_state, pass_dirty, data, forwarded, cycle, poison=0):
         line = flit["addr"]
         fwd_state = None
         if forwarded:
             fwd_state = ST_SC if flit.opname() == "SnpSharedFwd" else old_state
-        outcome = SnoopOutcome(agent.nid, final_state, pass_dirty, data, 0, forwarded, fwd_state)
+        outcome = SnoopOutcome(agent.nid, final_state, pass_dirty, data, poison, forwarded, fwd_state)
         for back_inv in self.back_invs.get(line, []):
             if not back_inv.retired and agent.nid in back_inv.snooped and agent.nid not in back_inv.outcomes:
                 self.model.back_inv_response(back_inv, outcome)
@@ -559,26 +583,38 @@ class Scoreboard:
                 want_line, want_data, want_poison = entry
                 if want_line == line:
                     if want_data != data or want_poison != poison:
-                        self.fail(f"memory write of {line:#x}: data {data:#x} poison {poison:#x}, expected "
-                                  f"{want_data:#x} poison {want_poison:#x}")
+                        # Two queued writes of one line may leave in either order; the final memory
+                        # check still sees which one memory kept
+                        later = [i for i, e in enumerate(self.write_log) if e[0] == line and e[1:] == (data, poison)]
+                        if not later:
+                            self.fail(f"memory write of {line:#x}: data {data:#x} poison {poison:#x}, expected "
+                                      f"{want_data:#x} poison {want_poison:#x} ({self.writes_matched[line]} "
+                                      f"writes of the line seen before)")
+                        index = later[0]
+                        entry = self.write_log[index]
+                        self.notes.append(f"memory writes of {line:#x} out of the model's order")
                     want_name = "WriteNoSnpFull" if entry.enables == LINE_ENABLES else "WriteNoSnpPtl"
                     if flit.opname() != want_name or (enables is not None and enables != entry.enables):
                         self.fail(f"memory write of {line:#x}: {flit.opname()} with byte enables "
                                   f"{enables if enables is None else hex(enables)}, expected {want_name} with "
                                   f"{entry.enables:#x}")
                     del self.write_log[index]
+                    self.writes_matched[line] += 1
                     return
             if attempt == 0 and not self._repair_fill(line):
                 break
-        self.fail(f"memory write of {line:#x} that the model does not expect")
+        self.fail(f"memory write of {line:#x} that the model does not expect ({flit.opname()}, byte enables "
+                  f"{enables if enables is None else hex(enables)}, {self.writes_matched[line]} writes of the line "
+                  f"seen before)")
 
     def _decide_placing_passes(self, line, cycle):
-        """A victim's write-back can reach memory before the response of the copy-back or write whose
-        deciding pass chose it has left the node, so decide the open ones of the victim's SLC set."""
+        """A write-back decided at a deciding pass (a copy-back's victim, a dropped SLC line) can reach
+        memory before the response that shows the pass, so decide the open requests that may have made it."""
         slc_set = self.model.geo.slc_set(line)
         waiting = sorted((txn for queue in self.queues.values() for txn in queue
                           if txn.accepted is not False and txn not in self.plans
-                          and txn.opcode in PLACING_OPS and self.model.geo.slc_set(txn.line) == slc_set),
+                          and (txn.line == line or txn.opcode in PLACING_OPS)
+                          and self.model.geo.slc_set(txn.line) == slc_set),
                          key=lambda txn: txn.order)
         for txn in waiting:
             if self.head(txn.line, cycle) is not txn:
@@ -590,7 +626,7 @@ class Scoreboard:
     def slc_locks(self, slc_set, txn):
         """SLC ways held by live trackers other than txn: (surely held, possibly held)."""
         sure = possible = 0
-        for other, plan in self.plans.items():
+        for other, plan in self._near(self.by_slc_set, slc_set):
             if other is txn or plan.slc_set != slc_set:
                 continue
             ways = 0
@@ -641,25 +677,34 @@ class Scoreboard:
         self.writes_in_memory[line] -= 1
 
     # Data to the requester
+    def data_started(self, txn, cycle):
+        """The first beat of a CompData: the read's deciding pass is over, so it is decided now, ahead of
+        any flit seen in the same cycle or after it."""
+        if txn not in self.plans:
+            self._plan_for_data(txn, cycle)
+
+    def _plan_for_data(self, txn, cycle):
+        head = self.head(txn.line, cycle)
+        while head is not txn and head is not None and head not in self.plans and head.allow_retry:
+            # Its RetryAck may still be held up on RSP out; confirmed or refuted when it comes
+            head.accepted = False
+            head.presumed_retry = True
+            self.presumed.append(head)
+            head = self.head(txn.line, cycle)
+        if head is not txn:
+            self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
+        origin = txn.data_origin
+
+        def evidence(plan):
+            source = plan.expected_data_source()
+            return source is None or (origin == "node") == (source not in ("dmt", "owner"))
+
+        return self.plan_for(txn, evidence)
+
     def comp_data(self, txn, cycle):
         plan = self.plans.get(txn)
         if plan is None:
-            head = self.head(txn.line, cycle)
-            while head is not txn and head is not None and head not in self.plans and head.allow_retry:
-                # Its RetryAck may still be held up on RSP out; confirmed or refuted when it comes
-                head.accepted = False
-                head.presumed_retry = True
-                self.presumed.append(head)
-                head = self.head(txn.line, cycle)
-            if head is not txn:
-                self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
-            origin = txn.data_origin
-
-            def evidence(plan):
-                source = plan.expected_data_source()
-                return source is None or (origin == "node") == (source not in ("dmt", "owner"))
-
-            plan = self.plan_for(txn, evidence)
+            plan = self._plan_for_data(txn, cycle)
         if plan.comp_data_seen:
             self.fail(f"{txn}: second CompData")
         plan.comp_data_seen = True

@@ -1,0 +1,179 @@
+"""Every request kind at random on fixed seeds, with backpressure, errors and a reset in mid-traffic."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import hnf_common
+from hnf_common import ST_I, ST_SC, ST_UC, ST_UD, expect, finish, start
+from hnf_model import ERRK_MEM_ERR, ERRK_UNMAPPED, Region
+
+# Requests in percent; the local actions of the clusters (a store, a silent drop) come on top
+WEIGHTS = {
+    "ReadShared": 14, "ReadClean": 5, "ReadOnce": 5, "ReadNoSnp": 3, "ReadUnique": 7,
+    "CleanUnique": 6, "MakeUnique": 4, "Evict": 4,
+    "WriteBackFull": 9, "WriteBackPtl": 3, "WriteCleanFull": 4, "WriteEvictFull": 5,
+    "WriteUniqueFull": 6, "WriteUniquePtl": 6, "WriteNoSnpFull": 3, "WriteNoSnpPtl": 3,
+    "CleanShared": 3, "CleanInvalid": 3, "MakeInvalid": 2,
+}
+IO = range(32, 36)
+# Lines at and above this address match no region
+UNMAPPED_BASE = 0x40_0000_0000
+REGIONS = [Region(0, UNMAPPED_BASE - 0x1000, first_node=0, node_cnt_log2=3, granule_log2=0),
+           Region(0x80_0000_0000, (1 << 48) - 0x1000, first_node=4, node_cnt_log2=2, granule_log2=2)]
+
+
+class MixSource:
+    def __init__(self, env, unmapped=0.0, poison=0.0, cancel=0.2):
+        self.env = env
+        self.rng = env.rng
+        self.names = list(WEIGHTS)
+        self.weights = [WEIGHTS[name] for name in self.names]
+        self.unmapped = unmapped
+        self.poison = poison
+        self.cancel = cancel
+        self.counts = {name: 0 for name in WEIGHTS}
+        geo = env.model.geo
+        rng = self.rng
+        # Two SLC sets with more lines than ways, so that copy-backs evict, and lines spread elsewhere
+        self.pool = []
+        for _ in range(2):
+            slc_set = rng.randrange(geo.slc_sets)
+            self.pool += [geo.slc_line(slc_set, 0x100 + rng.getrandbits(12)) << 6 for _ in range(24)]
+        self.pool += [rng.getrandbits(30) << 6 for _ in range(48)]
+        self.pool += [(0x80_0000_0000 >> 6 | rng.getrandbits(20)) << 6 for _ in range(8)]
+        self.holes = [(UNMAPPED_BASE >> 6 | rng.getrandbits(20)) << 6 for _ in range(4)]
+
+    def line(self):
+        if self.unmapped and self.rng.random() < self.unmapped:
+            return self.rng.choice(self.holes)
+        return self.rng.choice(self.pool)
+
+    def issue(self):
+        """One request, or a local action of a cluster; returns the request or None."""
+        rng = self.rng
+        env = self.env
+        cluster = env.requesters[rng.randrange(32)]
+        addr = self.line()
+        line = addr >> 6
+        if any(txn.line == line for txn in cluster.outstanding.values()):
+            return None
+        state = cluster.state(line)
+        roll = rng.random()
+        if roll < 0.05:
+            cluster.store(line, rng.getrandbits(512))
+            return None
+        if roll < 0.08:
+            cluster.drop_clean(line)
+            return None
+        name = rng.choices(self.names, self.weights)[0]
+        txn = self._issue(name, cluster, state, addr)
+        if txn is not None:
+            self.counts[name] += 1
+        return txn
+
+    def _issue(self, name, cluster, state, addr):
+        rng = self.rng
+        env = self.env
+        io = env.requesters[rng.choice(IO)]
+        io_free = not any(txn.line == addr >> 6 for txn in io.outstanding.values())
+        offset = rng.randrange(64)
+        qos = rng.randrange(16)
+        if name in ("ReadShared", "ReadClean", "ReadUnique"):
+            return cluster.read(name, addr | offset, qos=qos) if state == ST_I else None
+        if name in ("ReadOnce", "ReadNoSnp"):
+            return io.read(name, addr | offset, qos=qos) if io_free else None
+        wanted = {"CleanUnique": (ST_SC,), "Evict": (ST_SC, ST_UC), "WriteBackFull": (ST_UC, ST_UD),
+                  "WriteBackPtl": (ST_UD,), "WriteCleanFull": (ST_UD,), "WriteEvictFull": (ST_UC,),
+                  "MakeUnique": (ST_I, ST_SC)}
+        if name in wanted:
+            if state not in wanted[name]:
+                return None
+            data = rng.getrandbits(512) if name == "MakeUnique" else None
+            enables = rng.getrandbits(64) | 1 if name == "WriteBackPtl" else (1 << 64) - 1
+            return cluster.request(name, addr, qos=qos, data=data, be=enables)
+        if not io_free:
+            return None
+        if name.startswith("Write"):
+            partial = name.endswith("Ptl")
+            enables = rng.getrandbits(64) | 1 if partial else (1 << 64) - 1
+            cancel = partial and rng.random() < self.cancel
+            poison = rng.getrandbits(8) if not partial and rng.random() < self.poison else 0
+            return io.request(name, addr, qos=qos, data=rng.getrandbits(512), be=enables, cancel=cancel,
+                              poison=poison)
+        return io.request(name, addr, qos=qos)
+
+
+async def error_counts(env):
+    regs = env.regs
+    return {kind: await env.apb.read(regs.SHN_ERR_COUNT(kind)) for kind in (ERRK_UNMAPPED, ERRK_MEM_ERR)}
+
+
+async def mix(dut, seed, requests, dmt=True, dct=True, withhold=0.0, gap=0.0, unmapped=0.0, poison=0.0,
+              memory_errors=0.0, reset_at=None, check_every=0):
+    env = await start(dut, watchdog=1_500_000, dmt=dmt, dct=dct, regions=REGIONS)
+    env.rng.seed(seed)
+    env.memory_errors_before = 0
+    env.set_backpressure(withhold=withhold, gap=gap)
+    for node in env.memory:
+        node.latency = (10, 80)
+        node.write_error_rate = memory_errors
+    source = MixSource(env, unmapped=unmapped, poison=poison)
+    issued = 0
+    cap = 40
+    last_progress = env.cycle
+    while issued < requests:
+        if sum(len(agent.outstanding) for agent in env.requesters.values()) >= cap:
+            await RisingEdge(env.clock)
+            expect(env.cycle - last_progress < 20_000,
+                   f"no request finished for 20,000 cycles; {env.outstanding_summary()}")
+            continue
+        last_progress = env.cycle
+        if source.issue() is not None:
+            issued += 1
+            if reset_at is not None and issued == reset_at:
+                await node_reset(env, dmt, dct)
+            if check_every and issued % check_every == 0:
+                await env.drain(limit=100_000)
+                mismatches = hnf_common.compare_arrays(env)
+                expect(not mismatches, f"after {issued} requests: " + "; ".join(mismatches[:3]))
+        await env.wait_cycles(env.rng.randrange(0, 3))
+
+    await finish(env, limit=200_000)
+    counts = await error_counts(env)
+    memory_errors_seen = sum(node.write_errors for node in env.memory) - env.memory_errors_before
+    unmapped_model = env.model.records.get(ERRK_UNMAPPED, {}).get("count", 0)
+    env.log.info(f"seed {seed}: {issued} requests ({', '.join(f'{k} {v}' for k, v in source.counts.items())}), "
+                 f"{env.scoreboard.checked_responses} responses checked, {counts[ERRK_UNMAPPED]} unmapped and "
+                 f"{counts[ERRK_MEM_ERR]} memory-error reports")
+    expect(counts[ERRK_UNMAPPED] == unmapped_model, f"ERR_COUNT of unmapped addresses is "
+           f"{counts[ERRK_UNMAPPED]}, the model reported {unmapped_model}")
+    expect(counts[ERRK_MEM_ERR] == memory_errors_seen, f"ERR_COUNT of memory errors is {counts[ERRK_MEM_ERR]}, "
+           f"the memory nodes answered {memory_errors_seen} writes with NDERR")
+    expect(all(count for count in source.counts.values()), f"a request kind was never sent: {source.counts}")
+
+
+async def node_reset(env, dmt, dct):
+    """Reset the node under traffic. Memory keeps what reached it, and which in-flight writes did is a
+    matter of timing, so the model takes memory as the memory nodes hold it."""
+    await env.reset(cycles=5)
+    await env.wait_link_up()
+    await env.configure(dmt=dmt, dct=dct, regions=REGIONS)
+    env.model.memory = dict(env.store.lines)
+    env.memory_errors_before = sum(node.write_errors for node in env.memory)
+
+
+@cocotb.test()
+async def seed_11_backpressure(dut):
+    await mix(dut, 11, 1200, withhold=0.3, gap=0.2, check_every=150)
+
+
+@cocotb.test()
+async def seed_12_no_dmt_no_dct_errors(dut):
+    await mix(dut, 12, 1200, dmt=False, dct=False, withhold=0.2, gap=0.1, unmapped=0.03, poison=0.1,
+              memory_errors=0.05)
+
+
+@cocotb.test()
+async def seed_13_reset_in_mid_traffic(dut):
+    await mix(dut, 13, 1200, withhold=0.2, gap=0.2, unmapped=0.02, poison=0.05, memory_errors=0.03,
+              reset_at=500)
