@@ -564,7 +564,8 @@ async def partial_write_hit_merges_old_line(dut):
 @cocotb.test()
 async def clean_invalid_comp_after_memory(dut):
     """CleanInvalid dropping a dirty SLC line with no holder: the line is copied into the buffer
-    and written to memory, and Comp waits for the write-back queue to release that buffer."""
+    and written to memory with wait_comp set, and Comp follows the done of that write, which comes
+    only after memory has completed it."""
 
     def plan(request, word):
         return dict(slc_set=0x31, slc_way=2, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
@@ -579,6 +580,7 @@ async def clean_invalid_comp_after_memory(dut):
     assert info["cmd"]["op"] == P["DA_READ_LB"]
     _, info = only(env.events_of("mem", 6), "memory command")
     assert info["cmd"]["kind"] == P["MEM_WRITE"] and info["cmd"]["wbq_idx"] == 7
+    assert info["cmd"]["wait_comp"] == 1
     release_cycle, _ = only([e for e in env.events_of("wbq_release") if e[1]["lb"] == info["cmd"]["lb"]],
                             "write-back release")
     rsp_cycle, rsp = only(env.events_of("rsp", 6), "response command")
@@ -648,3 +650,37 @@ async def clean_unique_dirty_slc_line(dut):
     assert request.retired_at is not None
     env.check_clean()
 
+
+
+@cocotb.test()
+async def instruction_fill_memory_error(dut):
+    """Instruction fill whose memory data carries DERR or NDERR: the requester gets the data or the
+    error, nothing is written into the SLC, a completing pass undoes the allocation, and the dirty
+    victim still goes to memory."""
+
+    def plan(request, word):
+        if word["kind"] == P["PASS_COMPLETE"]:
+            return dict(slc_set=0x10, slc_way=15, slc_lock=1, slc_hit=1)
+        return dict(slc_set=0x10, slc_way=15, slc_lock=1, sf_set=1, sf_way=1, sf_lock=1,
+                    dsrc=P["DSRC_MEM_NODE"], grant=resp(ST_SC), fill=1, evict_dirty=1, wbq_idx=3)
+
+    for trk, err, kind in ((23, P["ERR_DERR"], P["RC_COMP_DATA_LB"]),
+                           (24, P["ERR_NDERR"], P["RC_COMP_DATA_ERR"])):
+        env = PocEnv(dut, plan, mem_err=lambda request, cmd, err=err: err)
+        if trk == 23:
+            await env.start()
+        request = env.add(Request(trk=trk, line=LINE + trk, instr=1))
+        await env.run_until_idle()
+        _, info = only(env.events_of("rsp", trk), "response command")
+        assert info["cmd"]["kind"] == kind and info["cmd"]["resp_err"] == err
+        passes = env.events_of("pass", trk)
+        assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_COMPLETE"]]
+        word = passes[1][1]["word"]
+        assert (word["data_in_lb"], word["prior_hit"]) == (0, 0)
+        ops = [i["cmd"]["op"] for _, i in env.events_of("da", trk)]
+        assert ops == [P["DA_READ_LB"]], "the fill data reached the SLC"
+        mem = env.events_of("mem", trk)
+        assert [i["cmd"]["kind"] for _, i in mem] == [P["MEM_READ_NODE"], P["MEM_WRITE"]]
+        assert mem[1][1]["cmd"]["wbq_idx"] == 3
+        check_read_done(env, request, "lb" if trk == 23 else "err")
+        env.check_clean()
