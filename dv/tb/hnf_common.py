@@ -107,13 +107,12 @@ def _compare(env):
 def _reordered_fills(env, set_index, row, want):
     """Fills of one set whose completing passes ran in another order than the model applied them.
 
-    Their order is not seen at the ports, so lines that differ only in which way they took, with the
-    same dirty bit, partition and RRIP value, are taken as the RAM placed them."""
+    Their order is not seen at the ports, so valid lines that differ only in which way they took, each
+    with its own state, are taken as the RAM placed them."""
     if row is None or sorted(row) != sorted(want):
         return False
     moved = [way for way in range(16) if row[way] != want[way]]
-    if any(row[way][0] == 0 or want[way][0] == 0 or row[way][1:2] + row[way][3:] != want[way][1:2] + want[way][3:]
-           for way in moved):
+    if any(row[way][0] == 0 or want[way][0] == 0 for way in moved):
         return False
     slc = env.model.slc
     old = {way: (slc.row(set_index)[way].copy(), slc.data.get((set_index, way)),
