@@ -220,6 +220,30 @@ def masked_equal(got, want, poison):
     return (got & mask) == (want & mask)
 
 
+# Stashing writes
+def stash_answer(model, plan, accepted, slc_locked=0, observed_victim=None):
+    """T's answer to SnpStash. A decline keeps the new line dirty and takes T out of the SF entry."""
+    if not accepted:
+        model.keep_dirty(plan, plan.stash_line, 0, slc_locked, observed_victim)
+        sf_set, sf_way = model.sf.lookup(plan.request.line)
+        if sf_way is not None:
+            entry = model.sf.row(sf_set)[sf_way]
+            presence = entry.presence & ~(1 << plan.stash_target)
+            if presence:
+                model.sf.write(sf_set, sf_way, plan.request.line, presence, 0)
+            else:
+                model.sf.invalidate(sf_set, sf_way)
+    plan.done = True
+
+
+def stash_reads_memory(model, plan):
+    """Whether a partial stash takes its old line from memory: no dirty snoop data and an SLC miss."""
+    if plan.stash_target is None or not plan.partial:
+        return False
+    dirty = any(outcome.data is not None and outcome.pass_dirty for outcome in plan.outcomes.values())
+    return not dirty and model.slc.lookup(plan.request.line)[1] is None
+
+
 # Exclusive monitors
 CLEAR_OTHERS = ("ReadUnique", "MakeUnique", "WriteUniqueFull", "WriteUniquePtl", "WriteNoSnpFull", "WriteNoSnpPtl")
 STASHES = ("WriteUniqueFullStash", "WriteUniquePtlStash")

@@ -565,9 +565,7 @@ class ProtocolModel(HomeModel):
         return plan.stash_line
 
     def stash_answer(self, plan, accepted, slc_locked=0, observed_victim=None):
-        if not accepted:
-            self.keep_dirty(plan, plan.stash_line, 0, slc_locked, observed_victim)
-        plan.done = True
+        return hnf_atomics.stash_answer(self, plan, accepted, slc_locked, observed_victim)
 
     # Cache maintenance
     def decide_cmo(self, request):

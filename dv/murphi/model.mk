@@ -38,7 +38,7 @@ messages_inval_src := shn_messages.m
 messages_inval_set := CLEAN_SHARED_EN=false DCT_EN=false EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_BACK_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false ATOMIC_EN=false STASH_PTL_EN=false
 
 messages_atomics_src := shn_messages.m
-messages_atomics_set := READ_SHARED_EN=false WRITE_BACK_EN=false DCT_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false STASH_PTL_EN=false
+messages_atomics_set := ATOMIC_STORE_EN=false READ_SHARED_EN=false WRITE_BACK_EN=false DCT_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false CLEAN_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false STASH_PTL_EN=false
 
 messages_stash_ptl_src := shn_messages.m
 messages_stash_ptl_set := DCT_EN=false WRITE_BACK_EN=false EXCL_EN=false READ_CLEAN_EN=false READ_UNIQUE_EN=false WRITE_EVICT_EN=false EVICT_EN=false SLC_EVICT_EN=false IO_EN=false MAKE_UNIQUE_EN=false WRITE_BACK_PTL_EN=false WRITE_CLEAN_EN=false WRITE_UNIQUE_EN=false WRITE_NO_SNP_EN=false CLEAN_SHARED_EN=false CLEAN_INVALID_EN=false ATOMIC_EN=false

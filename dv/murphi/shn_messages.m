@@ -22,6 +22,7 @@ const
   CLEAN_SHARED_EN: true;
   CLEAN_INVALID_EN: true;
   ATOMIC_EN: true;
+  ATOMIC_STORE_EN: true;
   STASH_PTL_EN: true;
   -- dirty data of a back-invalidation updates an SLC copy of the line
   BACK_INV_FIX: true;
@@ -1344,7 +1345,7 @@ ruleset l: Ln do
       & (((op = WuFull | op = WuPtl) & WRITE_UNIQUE_EN)
          | (op = ClnShared & CLEAN_SHARED_EN)
          | ((op = ClnInvalid | op = MkInvalid) & CLEAN_INVALID_EN)
-         | ((op = AtomicSt | op = AtomicLd) & ATOMIC_EN)
+         | ((op = AtomicLd | (op = AtomicSt & ATOMIC_STORE_EN)) & ATOMIC_EN)
          -- WriteNoSnp only to a line that no cluster holds, as software must ensure
          | ((op = WnsFull | op = WnsPtl) & WRITE_NO_SNP_EN & quiet()
             & forall c: Cl do cl[c][l].st = I end))

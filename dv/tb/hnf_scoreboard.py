@@ -517,6 +517,14 @@ class Scoreboard:
         if owner.opcode in hnf_atomics.ATOMICS:
             self._atomic_memory_read(owner, node, flit)
             return
+        if owner.opcode == "WriteUniquePtlStash" and self.plans.get(owner) is not None:
+            plan = self.plans[owner]
+            self.apply_pending(self.model.geo.slc_set(line))
+            if not hnf_atomics.stash_reads_memory(self.model, plan) or plan.mem_reads or name != "ReadNoSnp":
+                self.fail(f"{owner}: memory read {flit}, but the old line of the stash is not in memory")
+            plan.mem_reads += 1
+            self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
+            return
         plan = self.plan_for(owner, lambda plan: plan.expected_data_source() in ("dmt", "mem_node", None))
         self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
         source = plan.expected_data_source()
