@@ -30,10 +30,16 @@ line, and the model asserts this whenever it fills a slot. Credits are not
 modelled, because the receive buffers of RSP and DAT always accept and the
 model has no REQ retry.
 
-The requests are ReadShared, ReadClean, ReadUnique, CleanUnique, Evict,
-WriteBackFull, WriteEvictFull, the exclusive ReadShared and CleanUnique, and
-WriteUniqueFullStash from the I/O requester. A cluster may also drop a clean
-line silently and store to a line it holds UC. Snoops may find a cluster that
+The cluster requests are ReadShared, ReadClean, ReadUnique, CleanUnique,
+MakeUnique, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull,
+WriteEvictFull, and the exclusive ReadShared and CleanUnique. The I/O
+requester sends WriteUniqueFullStash, WriteUniquePtlStash, WriteUniqueFull,
+WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, CleanInvalid,
+MakeInvalid, AtomicStore and AtomicLoad, one at a time, and may cancel the data
+of a partial write. AtomicSwap and AtomicCompare send the same messages as
+AtomicLoad, so the model has AtomicLoad stand for them. A cluster may also drop
+a clean line silently and store to a line it holds UC. After MakeUnique it
+writes the whole line at once. Snoops may find a cluster that
 has lost the line, or one whose own request for the line is still in flight,
 which is how a copy-back ends up with its data marked invalid and how a
 back-invalidation races a request from the same cluster. A pass that needs the
@@ -44,6 +50,11 @@ Data is kept as its age: 0 is the last write and 1 is any older value. A
 store or an I/O write makes every other copy in the caches, the SLC, memory and
 the messages in flight old. This is as strong as a version counter for the
 check that every read returns the last write, and it keeps the state small.
+A partial write and an atomic merge new bytes into an old line, so the result
+is current only if that old line was. The model therefore gives the result the
+age of the old line it picked, which checks that the node picks the right one.
+WriteBackPtl is the exception: its data is treated as a whole line, so only its
+placement is checked.
 
 Every state and message combination the protocol does not define is an
 assertion failure. The invariants are:
@@ -54,11 +65,16 @@ assertion failure. The invariants are:
   invalidating snoop on its way;
 * a UC or UD copy is the unique SF holder, or has a snoop on its way;
 * while a cluster holds a line UC or UD the SLC holds no copy of it;
+* an atomic reads a current old line;
+* when CleanShared or CleanInvalid completes, memory holds the last write (or,
+  for CleanShared, a cluster holds it UD again);
+* an exclusive CleanUnique passes only if no other requester has written the
+  line since the cluster's exclusive read;
 * no deadlock (rumur's stuttering check).
 
-Four runs check the model, each with part of the requests, because all of
-them together run past the time limit. Every run has silent drops and stores,
-and all but ``messages_excl`` have ReadShared. ReadClean and the plain
+Eleven runs check the message model, each with part of the requests, because
+all of them together run past the time limit. Every run has silent drops and
+stores, and all but ``messages_excl`` and ``messages_atomics`` have ReadShared. ReadClean and the plain
 ReadShared beside the exclusive requests are in the model but in no run.
 
 .. list-table::
@@ -79,6 +95,28 @@ ReadShared beside the exclusive requests are in the model but in no run.
    * - ``messages_evict``
      - on
      - CleanUnique, Evict, WriteEvictFull, SLC write-back of an idle dirty line
+   * - ``messages_copyback``
+     - on
+     - WriteBackFull, WriteBackPtl, WriteEvictFull
+   * - ``messages_clean``
+     - off
+     - MakeUnique, WriteCleanFull
+   * - ``messages_writes``
+     - off
+     - WriteCleanFull, WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl,
+       with and without cancelled data
+   * - ``messages_cmo``
+     - off
+     - WriteCleanFull, CleanShared
+   * - ``messages_inval``
+     - off
+     - WriteCleanFull, CleanInvalid, MakeInvalid
+   * - ``messages_atomics``
+     - off
+     - exclusive ReadShared and CleanUnique, AtomicLoad
+   * - ``messages_stash_ptl``
+     - off
+     - CleanUnique, WriteUniquePtlStash with and without cancelled data
 
 Tag pipeline model
 ------------------
@@ -122,12 +160,14 @@ The properties are:
 Results
 -------
 
-``make model`` passed every run below with no error, no deadlock and, for the
-pipeline, every liveness property proved. The verifiers come from rumur
-2025.02.02 and use eight threads. The times were taken one run after another
-on an eight-core machine shared with other jobs (load average about 20), so
-they vary from run to run. Under twice that load the two largest runs took
-about 280 s each.
+Each run below passed with no error and no deadlock and, for the pipeline,
+every liveness property proved. The verifiers come from rumur 2025.02.02 and
+use eight threads. The runs were taken by ``make model``, mostly one after another, on
+an eight-core machine shared with other jobs at a load average of about 35, so
+the times vary from run to run and are not a measure of the model alone. Under
+that load ``messages_atomics`` with AtomicStore beside AtomicLoad ran past the
+limit once and passed once (2,013,537 states in 257 s), so the run now leaves
+AtomicStore out, which sends the same messages up to its Comp.
 
 .. list-table::
    :header-rows: 1
@@ -137,37 +177,79 @@ about 280 s each.
      - rules fired
      - time
    * - ``messages_dct``
-     - 931,495
-     - 4,169,055
-     - 64 s
+     - 947,761
+     - 4,225,338
+     - 94 s
    * - ``messages_stash``
-     - 1,577,970
-     - 7,437,347
-     - 51 s
+     - 1,625,402
+     - 7,619,732
+     - 292 s
    * - ``messages_excl``
-     - 551,660
-     - 2,164,565
-     - 11 s
+     - 505,982
+     - 2,009,346
+     - 112 s
    * - ``messages_evict``
-     - 1,712,807
-     - 7,331,162
-     - 81 s
+     - 1,736,611
+     - 7,408,827
+     - 110 s
+   * - ``messages_copyback``
+     - 579,554
+     - 2,279,105
+     - 63 s
+   * - ``messages_clean``
+     - 680,327
+     - 3,064,421
+     - 87 s
+   * - ``messages_writes``
+     - 1,121,632
+     - 5,279,940
+     - 142 s
+   * - ``messages_cmo``
+     - 976,601
+     - 4,266,569
+     - 119 s
+   * - ``messages_inval``
+     - 705,874
+     - 3,182,105
+     - 137 s
+   * - ``messages_atomics``
+     - 1,257,670
+     - 5,425,814
+     - 195 s
+   * - ``messages_stash_ptl``
+     - 986,861
+     - 4,953,472
+     - 201 s
    * - ``tag_pipe``
      - 430,587
      - 1,293,439
-     - 13 s
+     - 36 s
 
-Runs with more requests did not finish in five minutes under the heavier load. With
-the exclusive requests beside plain ReadShared and DCT off, 2.4 million states
-were explored without an error before the time-out, and with ReadUnique added
-to ``messages_evict`` 1.6 million.
+Runs with more requests did not finish in five minutes. The new runs were cut
+down until they did, as follows.
+
+* ``messages_copyback`` lost CleanUnique, and MakeUnique and WriteCleanFull
+  moved to ``messages_clean`` (580,000 states without an error when it was
+  stopped).
+* ``messages_clean`` lost DCT and WriteBackFull.
+* ``messages_writes`` and ``messages_cmo`` lost DCT, ReadUnique and
+  WriteBackFull, and CleanInvalid and MakeInvalid moved from ``messages_cmo``
+  to ``messages_inval``.
+* ``messages_atomics`` lost WriteBackFull, the plain ReadShared and
+  AtomicStore (840,000 states without an error when it was stopped with the
+  first two still in).
+* ``messages_stash_ptl`` lost DCT and WriteBackFull.
 
 The findings below can be seen again by setting a switch at the top of a
 model: ``STASH_FIX`` to false in ``messages_stash`` (finding 12),
 ``SLEEP_RECHECK`` to false (finding 17), ``VICTIM_OLDER_ONLY`` to false
 (finding 18) and both ``VICTIM_WAIT`` and ``VICTIM_OLDER_ONLY`` to false
-(finding 20) in ``tag_pipe``. The pipeline findings show as a failed liveness
-property or as the replay bound being exceeded.
+(finding 20) in ``tag_pipe``, ``BACK_INV_FIX`` to false in ``messages_clean``
+(finding 23, 43,572 states), ``CLEAN_SHARED_FIX`` to false in ``messages_cmo``
+(finding 24, 118,291 states) and ``UNIQUE_GRANT_FIX`` to false in
+``messages_atomics`` with ``READ_SHARED_EN`` and ``ATOMIC_STORE_EN`` set
+(finding 28, 2,303,929 states). The pipeline findings show as a failed
+liveness property or as the replay bound being exceeded.
 
 What the models leave out
 -------------------------
@@ -184,9 +266,23 @@ What the models leave out
   message of its own, but the runs leave it off for size.
 * No run has every request. The table above gives what each run leaves out.
 * REQ retry, credits, QoS, tracker and line buffer limits.
-* ReadOnce, ReadNoSnp, MakeUnique, WriteBackPtl, WriteCleanFull, the plain and
-  partial WriteUnique and WriteNoSnp, cache maintenance, atomics, SnpStash of a
-  partial write, and poison and errors.
+* ReadOnce, ReadNoSnp, poison and errors.
+* Writes, CMOs and atomics come from the I/O requester only. A cluster's own
+  atomic, which snoops the cluster itself and keeps its monitor, is left to the
+  testbench. AtomicSwap and AtomicCompare are stood in for by AtomicLoad, and a
+  UC holder answers SnpUnique without data, so an atomic never takes its old
+  line from clean snoop data.
+* WriteNoSnp is sent only while no cluster holds the line, and clusters send no
+  request for the line while it is in flight. Otherwise the write would make
+  cluster copies stale, which is allowed for WriteNoSnp but breaks the check
+  that every copy is current.
+* After MakeInvalid the model takes memory's copy as the current line, because
+  the discarded dirty data is lost by definition.
+* WriteBackPtl data is a whole line in the model (see above).
+* No run that passes has the plain ReadShared beside the exclusive requests,
+  which is what finding 28 needs. The fix for it was therefore checked only up
+  to the time limit (840,000 states without an error, with WriteBackFull as
+  well), and the finding itself is shown by its switch.
 * The SLC in the message model has room for both lines, so it never evicts
   one for the other. An idle dirty SLC line may be written back at any time.
   Back-invalidation data always goes to memory.
@@ -352,4 +448,64 @@ in the model.
        then holds the younger first pass behind it, every time. Fix: as in row
        18, since the younger tracker no longer blocks the victim.
      - ``murphi_pipe_victim_replay_livelock``
-
+   * - 21
+     - decision
+     - A copy-back's deciding pass removes R from the SF entry (WriteCleanFull
+       keeps it) before R has seen CompDBIDResp. R still holds the line then,
+       but no later request for the line can act before the copy-back retires,
+       so nothing can snoop it. The model allows a copy without SF presence
+       while CompDBIDResp is on its way.
+     -
+   * - 22
+     - decision
+     - The way that a copy-back's deciding pass places is only a placeholder
+       until the data arrives, and the hazard chain keeps every other request
+       for the line away from it. Data in state I invalidates an allocated way
+       and restores a hit line's dirty bit.
+     -
+   * - 23
+     - finding
+     - A back-invalidation wrote the dirty data of a cluster to memory while the
+       SLC still held the older copy that WriteCleanFull had left there. The
+       next read found no SF entry and was served the old copy from the SLC.
+       Fix: dirty back-invalidation data is written into the SLC line when the
+       SLC holds the line (``BACK_INV_FIX``).
+     - ``murphi_write_clean_back_invalidation``
+   * - 24
+     - finding
+     - CleanShared sent the dirty data of a UD holder to memory and left the
+       SLC line, which WriteCleanFull had left there and which the holder had
+       since overwritten, clean with its old data. After the holder dropped the
+       line silently, a read was served the old SLC copy. Fix: the snoop data
+       also replaces the data of the SLC line (``CLEAN_SHARED_FIX``).
+     - ``murphi_write_clean_clean_shared``
+   * - 25
+     - decision
+     - A partial write merges into the dirty snoop data, else the SLC line, else
+       memory, and an atomic takes its old line from any snoop data first. The
+       model gives the merged line the age of the line it merged into, so a
+       wrong choice shows as a stale read.
+     -
+   * - 26
+     - decision
+     - A WriteUniquePtlStash whose data is cancelled is not offered. Dirty snoop
+       data is kept in the SLC and the target's presence bit is cleared, as for
+       a decline, for the reason of finding 12.
+     -
+   * - 27
+     - decision
+     - The exclusive property is checked from the moment the exclusive read's
+       data arrives, not from its deciding pass. A store by the unique holder
+       that lands before the holder answers the read's snoop is seen by the read
+       and does not break the exclusive sequence.
+     -
+   * - 28
+     - finding
+     - A cluster lost its line to a back-invalidation during its exclusive
+       sequence and kept its monitor. Another cluster's ReadShared was then
+       granted UC, it wrote the line without asking the node again, and the
+       first cluster's exclusive CleanUnique still passed. Fix: a ReadShared
+       granted UC clears every other monitor on the line
+       (``UNIQUE_GRANT_FIX``). An Evict in place of the back-invalidation
+       leads to the same case.
+     - ``murphi_unique_grant_monitor``
