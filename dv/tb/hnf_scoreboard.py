@@ -517,8 +517,8 @@ class Scoreboard:
         if owner.opcode in hnf_atomics.ATOMICS:
             self._atomic_memory_read(owner, node, flit)
             return
-        if owner.opcode == "WriteUniquePtlStash" and self.plans.get(owner) is not None:
-            plan = self.plans[owner]
+        if owner.opcode == "WriteUniquePtlStash" and owner.stash_nid is not None and owner.stash_nid < N_CLUSTER:
+            plan = self.plan_for(owner)
             self.apply_pending(self.model.geo.slc_set(line))
             if not hnf_atomics.stash_reads_memory(self.model, plan) or plan.mem_reads or name != "ReadNoSnp":
                 self.fail(f"{owner}: memory read {flit}, but the old line of the stash is not in memory")
