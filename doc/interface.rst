@@ -1424,22 +1424,27 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    (allocating it if needed), and clears every monitor on the line.
 2. Once the snoops are answered and the data is in, the node builds the new line in a line
    buffer. The old line for a partial write is the dirty snoop data, else the SLC line, else the
-   line read from memory. The SLC line, if any, is discarded, because the new line replaces it.
+   line read from memory. The SLC line, if any, is left in place until T answers. Because memory
+   data cannot merge under write data that is already in, a partial write that needs the memory
+   line gets DBIDResp only once that line is in the buffer.
 3. The node sends SnpStash to T (``txn_id`` = tracker).
 4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
    other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
    and the node goes on waiting for T's answer.
 5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
-   which answers CompAck with ``txn_id`` = tracker. The SLC does not keep the line. Decline: the
-   node keeps the new line (keep dirty). It is written into the SLC line on a hit (dirty set, RRIP
-   unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
-6. The node sends Comp to R after T's answer.
+   which answers CompAck with ``txn_id`` = tracker. The SLC line, if any, is then discarded.
+   Decline: the node keeps the new line (keep dirty). It is written into the SLC line on a hit
+   (dirty set, RRIP unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
+6. The node sends Comp to R after T's answer, and after a decline once the line is placed.
 
 After a decline the node clears T's presence bit, and the entry is invalidated if that leaves
 it empty. Keeping T as the unique holder would be allowed by the superset rule alone, but the
 message model found that it lets a CleanUnique from T, queued behind the stash, be granted UC
 without data for a line T no longer holds (``dv/tests/cases/murphi_stash_decline_clean_unique.yaml``).
 A declined stash never loses data.
+
+A WriteUniquePtlStash whose data is WriteDataCancel is not offered. Dirty snoop data is kept (keep
+dirty), T's presence bit is cleared as after a decline, and R gets Comp.
 
 Cache maintenance
 -----------------
@@ -1469,7 +1474,10 @@ Cache maintenance
      - invalidated
      - after every answer
 
-Dirty snoop data returned to a CMO is written to memory. "Complete" means that memory has
+Dirty snoop data returned to a CMO is written to memory. For CleanShared it also replaces the
+data of the SLC line if the SLC holds the line, which stays clean, because a copy left by
+WriteCleanFull is older than the holder's data
+(``dv/tests/cases/murphi_write_clean_clean_shared.yaml``). "Complete" means that memory has
 answered Comp for every write the CMO caused.
 CMOs do not change the exclusive monitors.
 
@@ -1484,9 +1492,7 @@ line, which is then written into the SLC line if hit (dirty set, RRIP unchanged)
 as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
 whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
 The response is sent once the new line is in the SLC or its memory write is queued, so an
-unmapped address shows as NDERR in it (see Errors). If the old line had to be read from memory and
-that read returned DERR or NDERR, the atomic is not carried out. Nothing is written, and the
-response carries NDERR as for an illegal atomic below.
+unmapped address shows as NDERR in it (see Errors).
 
 .. list-table:: Atomic operands
    :header-rows: 1
@@ -1513,20 +1519,21 @@ bytes 0x30 to 0x3F of the line with the write data at bytes 0x30 to 0x3F, and th
 the write data at bytes 0x20 to 0x2F. Values are little-endian. The write data beats carry every
 operand byte at its own line offset and the byte enables of those bytes. A size or alignment
 outside the table, or an ``atomic_op`` of 8 or more, is a protocol error (code 6). The node still
-takes the data, changes nothing and answers with ``resp_err`` NDERR (CompData with zero data).
-Because the check needs only the request, the deciding pass of such an atomic sends DBIDResp and
-nothing else: no snoop is sent, and the SF, the SLC, memory and the monitors keep their state.
-AtomicStore then gets Comp with NDERR, and the others CompData with zero data and NDERR on both
-beats, followed by CompAck as usual.
+sends DBIDResp and takes the data, but it sends no snoop and changes no SF entry, SLC line, memory
+line or monitor. AtomicStore gets Comp and the others get CompData with zero data, each with
+``resp_err`` NDERR.
 
-Poison is kept per 64-bit word. A word that the atomic writes is poisoned in the new line if any
-word the atomic reads is poisoned. It reads the old bytes at ``addr`` (except for AtomicSwap) and
-the write data it uses, which for AtomicCompare is the whole *n*-byte window of compare and swap
-data. A written word that keeps some of its old bytes also keeps its old poison, and a word that is
-not written keeps its poison as it was, so a failed compare changes no poison bit. The old line in
-CompData carries its own poison bits with ``resp_err`` OK. For example, an 8-byte AtomicLoad ADD at
-offset 0x08 whose write data has word 1 poisoned leaves word 1 of the new line poisoned and the
-other words as they were.
+The memory read for the old line may be sent before the operand data arrives, once the deciding
+pass has found an SLC miss. Its data is then used only if no snoop returns data.
+
+Poison follows the words. The new line keeps the old line's poison bits and also poisons every
+64-bit word that holds an operand byte whose write data word was poisoned. The data bytes of a
+poisoned word are not defined. CompData carries the old line with its poison bits, and a
+double-bit error found in the SLC on the way sets ``resp_err`` DERR on its beat as for a read.
+When the memory read of the old line returns DERR or NDERR, the atomic is not performed and
+nothing is written. CompData then carries the memory data and ``resp_err`` of each beat (zero
+data on an NDERR beat), and Comp of an AtomicStore carries the first error. The memory-error
+record is made as for any read.
 
 Exclusive monitors
 ------------------
@@ -1534,9 +1541,26 @@ Exclusive monitors
 Each cluster has one exclusive monitor that holds at most one line. An exclusive ReadShared or
 ReadClean sets R's monitor to the line and replaces what it held. An exclusive CleanUnique passes
 only when R is present and its monitor holds the line. The tables above say which requests clear
-monitors. Where a table says "all but R's cleared" and R is an I/O requester, every monitor on the
-line is cleared, because R has none. The ``excl`` bit of any other opcode, and of any request from
-an I/O requester, is ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
+monitors. The ``excl`` bit of any other opcode, and of any request from an I/O requester, is
+ignored (``resp_err`` OK, no monitor). After reset every monitor is empty.
+
+A ReadShared from a cluster that is granted UC clears every monitor on the line except R's,
+because R can then write the line without asking the node again. Without this, a cluster that
+lost the line to a back-invalidation or an Evict during its exclusive sequence would keep its
+monitor while another cluster read the line as UC and wrote it, and its exclusive CleanUnique
+would still pass (``dv/tests/cases/murphi_unique_grant_monitor.yaml``). Other reads without
+``excl``, Evict, the copy-backs, CMOs, back-invalidations, illegal atomics and a CleanUnique that
+does not pass leave every monitor as it was. A monitor is read and changed at the
+deciding pass of each request, so requests to one line see the monitors in the order of the hazard
+chain. As a result an exclusive CleanUnique passes only if no other requester has written the line
+since R's exclusive read. The requester's own writes (its stores while unique, its ReadUnique,
+MakeUnique, WriteUnique, WriteNoSnp or atomic) keep R's own monitor, so R's next exclusive
+CleanUnique can still pass. The message model checks this property.
+
+For example, clusters 1 and 2 both hold line A in SC after exclusive ReadClean. An I/O requester's
+AtomicStore to A clears both monitors and snoops both clusters out. After plain ReadClean both are
+SC again, and both exclusive CleanUniques get Comp SC with ``resp_err`` OK. Had cluster 1 sent the
+AtomicStore itself, its own CleanUnique would pass with EXOK and cluster 2's would not.
 
 Back-invalidation
 -----------------
@@ -1545,8 +1569,13 @@ A request that needs a new SF entry in a full set takes a victim entry (see Repl
 victim's tag, presence vector and unique flag move to a back-invalidation, which takes any free
 tracker (reserved ones included) ahead of any PCrdGrant, and the new entry takes the way in the
 same pass. If no tracker is free the pass replays. The back-invalidation sends SnpCleanInvalid to
-every cluster present in the victim entry and writes returned dirty data to memory. Clean data is
-dropped. A request for the victim line that arrives meanwhile waits behind it.
+every cluster present in the victim entry. Returned dirty data is written into the SLC line if the
+SLC holds the victim line (dirty set, RRIP kept), and to memory otherwise. Clean data is dropped.
+A request for the victim line that arrives meanwhile waits behind it.
+
+The SLC update matters after WriteCleanFull, which leaves an SLC copy beside a unique holder. If
+the holder then writes the line and the back-invalidation sent its data to memory only, the older
+SLC copy would serve the next read (``dv/tests/cases/murphi_write_clean_back_invalidation.yaml``).
 
 Arrays and replacement
 ----------------------
@@ -1599,10 +1628,11 @@ partition's occupancy falls by one. For example, candidates with RRIP values {1,
 
 **SF replacement.** A request that needs a new entry takes the lowest-numbered invalid way of its
 set. In a full set the victim is the lowest-numbered way that no tracker locks and whose NRU bit
-is clear, or the lowest-numbered unlocked way if every NRU bit is set. A deciding pass that finds
-the line in the SF, or allocates an entry for it, sets the entry's NRU bit unless it invalidates
-the entry. When that leaves every valid entry of the set with the bit set, every other entry's
-bit is cleared. A new entry starts with the bit set, and an invalid entry has it clear.
+is clear, or the lowest-numbered unlocked way if every unlocked way has its NRU bit set. A
+deciding pass that finds the line in the SF, or allocates an entry for it, sets the entry's NRU
+bit unless it invalidates the entry. When that leaves every valid entry of the set with the bit
+set, every other entry's bit is cleared. A new entry starts with the bit set, and an invalid
+entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
 retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
@@ -1849,9 +1879,11 @@ in-flight flits, and must not expect answers to requests sent before. Memory kee
 Power
 -----
 
-**Clock enables.** Each unit has its own clock gate. Its enable is high while the unit is busy or
-has a valid input and stays high for ``CTRL.CG_HOLD`` more cycles (0 to 15). Every enable is low
-within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
+**Clock enables.** Each unit has its own clock gate, whose enable comes from a register. The
+enable is high in every cycle in which the unit is busy or has a valid input, it may open one
+cycle early or while a unit that feeds it is working, and it stays high for ``CTRL.CG_HOLD`` more
+cycles (0 to 15). The configuration unit's clock may stay off in the setup cycle of an APB
+transfer, which needs no clock edge. Every enable is low within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
 in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration unit's clock on.
 The link buffers, credit counters, power controller and scrub timer run on the free-running
 clock.
@@ -1891,7 +1923,8 @@ scrub timer, the flush walk and way-group transitions wait until it runs again. 
 that the controller can wake the node. A sender must not send to a stopped node and must hold
 ``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
 ``qactive_o`` and is served after the node runs again. The APB port stays usable while the node
-is stopped, and an access neither wakes the node nor raises ``qactive_o``.
+is stopped, partition-table writes included, and an access neither wakes the node nor raises
+``qactive_o``.
 
 **Way-group power-down.** The 16 data ways form four groups (ways 4g to 4g+3). Setting
 ``WAYGRP_CTRL.OFF_REQ[g]`` powers group *g* down:

@@ -14,6 +14,7 @@ rtl/shn_link_rx.sv
 rtl/shn_link_tx.sv
 rtl/shn_mem_if.sv
 rtl/shn_mem_map.sv
+rtl/shn_mem_map_pick.sv
 rtl/shn_mem_req_tx.sv
 rtl/shn_partition.sv
 rtl/shn_pipe_decide.sv
@@ -25,6 +26,7 @@ rtl/shn_ram_sp.sv
 rtl/shn_req_ingress.sv
 rtl/shn_retry_table.sv
 rtl/shn_rr_arb.sv
+rtl/shn_rr_arb_yield.sv
 rtl/shn_rrip_victim.sv
 rtl/shn_rsp_arb.sv
 rtl/shn_rst_sync.sv
