@@ -255,6 +255,8 @@ module shn_pipe_decide
           sf_entry.presence    = others | req_bit;
           sf_entry.unique_flag = (plan.grant.state == ST_UC);
           sf_entry.nru         = 1'b1;
+          // A UC grant lets R write without another request, so no other monitor may survive it
+          excl_clear           = (plan.grant.state == ST_UC);
         end else if (pass_i.data_in_lb && pass_i.data_dirty) begin
           // Dirty data of the unique holder stays with the node
           keep = KEEP_DIRTY;
@@ -429,10 +431,19 @@ module shn_pipe_decide
       end
 
       // Dirty data of a back-invalidated line goes to memory
+      // Dirty data of a back-invalidated line updates the SLC copy, which may be an older one left
+      // by WriteCleanFull, or else goes to memory
       CLS_BACK_INV: begin
         if (complete && pass_i.data_in_lb && pass_i.data_dirty) begin
-          plan.mem_write = 1'b1;
-          need_wbq       = 1'b1;
+          if (slc_hit_i) begin
+            plan.fill     = 1'b1;
+            plan.slc_lock = 1'b1;
+            plan.slc_way  = slc_hit_way_i;
+            mark_dirty    = 1'b1;
+          end else begin
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+          end
         end
       end
 
@@ -509,8 +520,14 @@ module shn_pipe_decide
           // Dirty snoop data is newer than the SLC line, which only turns clean
           clean = (slc_state == SLCS_DIRTY);
           if (pass_i.data_in_lb && pass_i.data_dirty) begin
+            // The holder's data also replaces an SLC copy, which stays clean
             plan.mem_write = 1'b1;
             need_wbq       = 1'b1;
+            if (slc_hit_i) begin
+              plan.fill     = 1'b1;
+              plan.slc_lock = 1'b1;
+              plan.slc_way  = slc_hit_way_i;
+            end
           end else if (slc_state == SLCS_DIRTY) begin
             plan.slc_to_lb = 1'b1;
             plan.mem_write = 1'b1;
@@ -621,8 +638,9 @@ module shn_pipe_decide
         sf_entry.presence = others;
         sf_entry.nru      = 1'b1;
       end
-    end else if (sf_touch && sf_hit_i && !sf_entry_i.nru) begin
-      // A pass that finds the line marks its entry used
+    end else if (sf_touch && sf_hit_i) begin
+      // A pass that finds the line marks its entry used. It writes even when the bit is already
+      // set, because the write is what clears the other bits once every entry is used.
       sf_write     = 1'b1;
       plan.sf_lock = 1'b1;
       plan.sf_way  = sf_way_i;

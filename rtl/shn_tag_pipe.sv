@@ -537,6 +537,11 @@ module shn_tag_pipe
     end
   end
 
+  // A completing pass that restores or cleans a hit line's dirty bit
+  logic dec_clean;
+
+  assign dec_clean = p3_q.hit && dec_res.slc_clean;
+
   // Tag row write-back
   always_comb begin
     tag_wr_row = p3_q.row;
@@ -545,6 +550,9 @@ module shn_tag_pipe
     end
     if (dec_mark_dirty) begin
       tag_wr_row[p3_q.hit_way].dirty = 1'b1;
+    end
+    if (dec_clean) begin
+      tag_wr_row[p3_q.hit_way].dirty = 1'b0;
     end
     if (dec_fill) begin
       for (int unsigned w = 0; w < SLC_WAYS; w++) begin
@@ -566,7 +574,8 @@ module shn_tag_pipe
     end
   end
 
-  assign tag_wr_valid = (p3_poc && (dec_touch || dec_mark_dirty || dec_fill || dec_discard))
+  assign tag_wr_valid = (p3_poc && (dec_touch || dec_mark_dirty || dec_clean || dec_fill
+                       || dec_discard))
                       || (p3_flush && p3_q.clean_any);
 
   // P4: the result is registered once more before it fans out to every tracker, which keeps the
@@ -647,7 +656,22 @@ module shn_tag_pipe
   end
 
   assign excl_valid_o   = p3_poc && (dec_excl_set || dec_excl_clear);
-  assign excl_op_o      = dec_excl_clear ? EXCL_CLEAR : EXCL_SET;
+  // Every request but CleanUnique spares a cluster requester's own monitor when it clears the
+  // others, and an exclusive read granted UC sets its own while clearing the others
+  logic excl_spare;
+
+  assign excl_spare = (p3_q.pass.src_id < NID_W'(N_CLUSTER))
+                    && (p3_q.pass.opcode != REQ_CLEAN_UNIQUE);
+
+  always_comb begin
+    if (dec_excl_set && dec_excl_clear) begin
+      excl_op_o = EXCL_SET_UNIQUE;
+    end else if (dec_excl_clear) begin
+      excl_op_o = excl_spare ? EXCL_CLEAR_OTHERS : EXCL_CLEAR;
+    end else begin
+      excl_op_o = EXCL_SET;
+    end
+  end
   assign excl_cluster_o = p3_q.pass.src_id[CL_W-1:0];
   assign excl_line_o    = p3_q.pass.line;
 
@@ -681,7 +705,7 @@ module shn_tag_pipe
     evt_d.miss      = p3_lookup && !p3_q.hit;
     evt_d.read_hit  = p3_lookup && p3_q.hit && p3_read;
     evt_d.read_miss = p3_lookup && !p3_q.hit && p3_read;
-    evt_d.fill      = p3_poc && dec_res.fill && !dec_discard;
+    evt_d.fill      = p3_poc && dec_fill;
     evt_d.evict     = p3_poc && dec_evict;
     evt_d.sf_alloc  = p3_poc && dec_sf_alloc;
     evt_d.sf_bi     = p3_poc && dec_bi;

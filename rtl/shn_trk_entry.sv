@@ -602,8 +602,14 @@ module shn_trk_entry
       d.da_wait = 1'b0;
       unique case (q.da_op)
         DA_WRITE_LB: begin
-          send_comp   = q.comp_placed;
-          atom_placed = q.atom_placing;
+          if (q.then_mem) begin
+            d.mem_pend = 1'b1;
+            d.mem_kind = q.then_mem_kind;
+            d.then_mem = 1'b0;
+          end else begin
+            send_comp   = q.comp_placed;
+            atom_placed = q.atom_placing;
+          end
         end
         DA_SWAP_LB: begin
           // The line buffer now holds the dirty victim
@@ -852,6 +858,11 @@ module shn_trk_entry
       end else if (place_fill) begin
         d.da_pend = 1'b1;
         d.da_op   = place_swap ? DA_SWAP_LB : DA_WRITE_LB;
+        // The same data can go to the SLC line and then to memory (CleanShared)
+        if (!place_swap && place_mem) begin
+          d.then_mem      = 1'b1;
+          d.then_mem_kind = place_kind;
+        end
       end else if (place_mem) begin
         d.mem_pend = 1'b1;
         d.mem_kind = place_kind;
