@@ -327,8 +327,11 @@ stage, so the snoop filter also counts the pipeline's own sources as its feeders
 configuration unit is fed by every unit (events and error records), but it feeds no one in this
 sense, since an event counter on ``EVT_CYCLES`` keeps it busy for good.
 
-While the node is stopped only the configuration unit and the partition unit may run, both for
-APB (a partition-table write is a pulse from the configuration unit into the partition unit).
+While the node is stopped, the configuration unit and the partition unit run in the access cycle of
+an APB transfer and the cycle after it, and never otherwise, so the stopped node does
+not count ``EVT_CYCLES`` or hold a clock open for a flit that was sent anyway. A partition-table
+write is a pulse from the configuration unit into the partition unit, which is why that unit runs
+too.
 
 A receive buffer hands a flit to its unit only in a cycle in which the unit's clock runs (the
 valid and ready are both ANDed with the enable). A flit that lands while its unit sleeps, for

@@ -1053,6 +1053,7 @@ module shn_hnf_top
       .unit_busy_i       (unit_busy),
       .unit_wake_i       (unit_wake),
       .unit_early_i      (unit_early),
+      .apb_sel_i         (psel_i),
       .cg_en_o           (cg_en),
       .init_done_i       (init_done),
       .trk_free_i        (trk_free),
@@ -1086,7 +1087,8 @@ module shn_hnf_top
   // Configuration, error records, events and interrupts
   assign evt[EVT_NONE] = 1'b0;
   assign evt[EVT_TRK_OCCUPANCY] = (trk_occupancy != '0);
-  assign evt[EVT_CYCLES] = 1'b1;
+  // The cycle event stops with the node, also while APB runs the configuration unit's clock
+  assign evt[EVT_CYCLES] = qacceptn_o;
   assign evt[N_EVT-1:EVT_PIPE_COMPLETE+1] = '0;
   // Protocol error codes of the specification: 1 illegal opcode, 2 unexpected by its tracker,
   // 3 no live tracker, 4 a cluster-only request from an I/O requester, 5 a flit without a credit.

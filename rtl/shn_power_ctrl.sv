@@ -1,8 +1,8 @@
 // Power controller, on the free-running clock. Each unit's clock enable is a register that opens
 // one cycle ahead of the unit's work: when the unit or a unit feeding it is active, or a wake
 // source says work arrives next cycle, and it stays open cg_hold cycles after. A Q-channel request
-// is accepted only when the whole node is quiet, and then every unit clock but the configuration
-// port's stops and the RAMs retain. Way groups are taken down (close, wait for locks, flush every
+// is accepted only when the whole node is quiet, and then every unit clock stops but for APB
+// transfers, and the RAMs retain. Way groups are taken down (close, wait for locks, flush every
 // set, drain, OFF) and back up when software asks.
 module shn_power_ctrl
   import shn_pkg::*;
@@ -20,6 +20,7 @@ module shn_power_ctrl
     input  logic          [   N_UNIT-1:0] unit_busy_i,
     input  logic          [   N_UNIT-1:0] unit_wake_i,
     input  logic          [   N_UNIT-1:0] unit_early_i,
+    input  logic                          apb_sel_i,
     output logic          [   N_UNIT-1:0] cg_en_o,
     input  logic                          init_done_i,
     input  logic          [    N_TRK-1:0] trk_free_i,
@@ -405,10 +406,11 @@ module shn_power_ctrl
 
   assign qacceptn_o = !stopped;
   assign qdeny_o = (q_state_q == Q_DENIED);
-  assign qactive_o = init_done_i && ((rx_pending_i != '0) || (trk_free_i != '1));
+  // A flit that was sent to a stopped node anyway sits in its receive buffer and asks to run too
+  assign qactive_o = init_done_i && ((rx_pending_i != '0) || (rx_empty_i != '1) || (trk_free_i != '1));
 
-  // Registered clock enables. The configuration port and the partition table it writes keep
-  // their clocks while stopped, so APB works then.
+  // Registered clock enables. While stopped, only an APB transfer runs the configuration port and
+  // the partition table it writes, so APB works then and nothing else moves.
   localparam logic [N_UNIT-1:0] APB_UNITS = (N_UNIT'(1) << U_CFG) | (N_UNIT'(1) << U_PART);
 
   logic              stop_next;
@@ -438,7 +440,7 @@ module shn_power_ctrl
       cg_en_q <= '1;
     end else begin
       for (int unsigned u = 0; u < N_UNIT; u++) begin
-        cg_en_q[u] <= unit_need[u] && (!stop_next || APB_UNITS[u]);
+        cg_en_q[u] <= stop_next ? (APB_UNITS[u] && apb_sel_i) : unit_need[u];
       end
     end
   end
@@ -468,8 +470,8 @@ module shn_power_ctrl
                   rst_ni)
     end
     `SHN_ASSERT(a_cg_idle_32,
-                (((UNIT_FEEDS[u] | (N_UNIT'(1) << u)) & (unit_active | unit_early)) == '0) [* 32]
-                |-> !cg_en_o[u],
+                ((((UNIT_FEEDS[u] | (N_UNIT'(1) << u)) & (unit_active | unit_early)) == '0)
+                 && !(APB_UNITS[u] && apb_sel_i)) [* 32] |-> !cg_en_o[u],
                 clk_i, rst_ni)
   end
 

@@ -35,6 +35,8 @@ class Bench:
         self.busy = 0
         self.wake = 0
         self.early = 0
+        self.apb = 0
+        self.last_apb = 0
         self.pulses = []
         self.held_busy = 0
         self.held_wake = 0
@@ -123,6 +125,8 @@ class Bench:
         dut.unit_busy_i.value = busy
         dut.unit_wake_i.value = wake
         dut.unit_early_i.value = early
+        dut.apb_sel_i.value = self.apb
+        self.driven_apb = self.apb
         dut.init_done_i.value = self.init_done
         dut.trk_free_i.value = self.trk_free
         dut.trk_lock_i.value = self.lock_word()
@@ -192,9 +196,9 @@ class Bench:
             due_early = int(dut.scrub_due_early.value)
             need = 0
             for unit in range(N_UNIT):
-                # The configuration and partition units keep their clocks while stopped, for APB
-                if stopped and unit not in (P["U_CFG"], P["U_PART"]) and self.cycle > 1:
-                    expect = 0
+                # While stopped only an APB transfer runs the configuration and partition units
+                if stopped and self.cycle > 1:
+                    expect = self.last_apb if unit in (P["U_CFG"], P["U_PART"]) else 0
                 else:
                     expect = self.expected_enable(unit, flush_active)
                 if (enables >> unit & 1) != expect:
@@ -205,6 +209,7 @@ class Bench:
                 need |= (self.own(unit) | (self.now_early >> unit & 1)) << unit
             need |= due_early << P["U_DATA"]
             self.last_need = need
+            self.last_apb = self.driven_apb
             self.last_flush_active = flush_active
             if int(dut.flush_valid_o.value) and ready:
                 set_index = int(dut.flush_set_o.value)
@@ -281,6 +286,7 @@ async def assertions_wait_for_reset(dut):
     dut.unit_busy_i.value = 0
     dut.unit_wake_i.value = 0
     dut.unit_early_i.value = 0
+    dut.apb_sel_i.value = 0
     dut.init_done_i.value = 1
     dut.trk_free_i.value = ALL_TRK
     dut.trk_lock_i.value = 0
@@ -378,28 +384,27 @@ async def q_accept(dut):
     bench.wake = 0
     await bench.cycles(IDLE_LIMIT)
 
-    # APB while stopped: the configuration clock runs and the node stays stopped and inactive
+    # APB while stopped: the configuration and partition clocks run for the transfer alone, and
+    # the node stays stopped and inactive
     bench.qreqn = 0
     await bench.cycles(5)
     state = await bench.sample()
     assert state["qacceptn"] == 0
     await bench.cycles(1)
+    bench.apb = 1
     bench.wake = 1 << P["U_CFG"]
     await bench.cycles(1)
     bench.wake = 0
     bench.busy = 1 << P["U_CFG"]
     await bench.cycles(1)
     state = await bench.sample()
+    apb_units = (1 << P["U_CFG"]) | (1 << P["U_PART"])
     assert state["qacceptn"] == 0 and state["qactive"] == 0
-    assert state["enables"] == 1 << P["U_CFG"], f"enables {state['enables']:#x} during APB while stopped"
-    # A partition-table write in that access runs the partition unit, and nothing else
-    bench.early = 1 << P["U_PART"]
+    assert state["enables"] == apb_units, f"enables {state['enables']:#x} during APB while stopped"
+    bench.apb = 0
     await bench.cycles(2)
-    bench.early = 0
     state = await bench.sample()
-    assert state["qacceptn"] == 0
-    assert state["enables"] >> P["U_PART"] & 1 and not state["enables"] & ~((1 << P["U_CFG"]) | (1 << P["U_PART"]))
-    await bench.cycles(1)
+    assert state["qacceptn"] == 0 and state["enables"] == 0, "clocks still open after the APB transfer"
     bench.busy = 0
     bench.qreqn = 1
     await bench.cycles(IDLE_LIMIT)
@@ -844,3 +849,33 @@ async def q_request_at_any_phase(dut):
     await bench.cycles(IDLE_LIMIT)
     bench.finish()
 
+
+
+@cocotb.test()
+async def q_active_for_kept_flit(dut):
+    """A flit kept in a receive buffer of a stopped node raises qactive_o until the node takes it."""
+    random.seed(33)
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.cycles(IDLE_LIMIT)
+    answer, _ = await q_handshake(bench)
+    assert answer == "accept"
+    bench.qreqn = 0
+    for _ in range(6):
+        await bench.cycles(1)
+        state = await bench.sample()
+    assert not state["qacceptn"] and not state["qactive"]
+    # The sender pushed a request flit without flit-pending
+    bench.rx_empty = 0b11110
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert not state["qacceptn"] and state["qactive"]
+    bench.qreqn = 1
+    await bench.cycles(5)
+    state = await bench.sample()
+    assert state["qacceptn"] and state["qactive"]
+    bench.rx_empty = 0x1F
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert not state["qactive"]
+    bench.finish()
