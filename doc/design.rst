@@ -351,8 +351,9 @@ way. The flush walk catches it, because the walk starts after the close and a pa
 valid or locked way of the group marks its set as not whole. The group then goes OFF only from
 the drain state, once no tracker holds one of its ways, no write-back queue entry still has its
 data there and the data array has no command, fix-up or scrub step that may touch it. The data
-array checks that every fill it accepts goes to a group whose RAMs are ON, and the power
-controller checks that no write-back waits on a group that is OFF. A node reset in the middle of
+array checks that every fill it accepts goes to a group whose RAMs are ON. The write-back queue
+reports a held entry against every group, because it does not record the way, so a write-back
+held for another group also keeps a draining group from going OFF. A node reset in the middle of
 a flush returns every group to ON with the RAMs powered, and the pipeline's initialization then
 writes every tag invalid, so no way of a group that was going down is left valid. Note that a group
 that was OFF at the reset is powered at once, without ``PWR_UP_DELAY``, because the power state
