@@ -96,6 +96,10 @@ Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
 buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
 the victim choice take P2, and the decision is made in P3, after which the rows are written back.
+The result goes to the trackers one cycle later (P4), from a register, because the decision and
+the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
+The lock that a result records is still in place before any younger pass of the same set compares
+locks in P1, because the interlock holds that pass in P0 until the older one has left P3.
 A younger pass to a set that an older pass still in the pipeline will write waits until the write
 is done. This interlock costs well under
 1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
@@ -185,10 +189,9 @@ not yet valid. An unmarked buffer is overwritten whole, which victim swaps and d
 completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
 
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
-of CleanShared and CleanInvalid waits for memory: the tracker keeps the index of the buffer it
-gave the write-back queue and sends Comp when the queue releases that buffer, which it does after
-the memory's Comp. A flush tracker drops its line through the same path and retires once the
-write is queued, with no response.
+of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
+(see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
+same path without ``wait_comp`` and retires once the write is queued, with no response.
 
 Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
 that found no way queues its memory write at the deciding pass, so clean data for it is still
@@ -200,10 +203,11 @@ Memory interface
 ----------------
 
 Each tracker has one memory slot, and the POC queue sends it one command at a time
-(``shn_mem_cmd_t``). Commands are always taken. The interface registers a command before it looks
-at it, and it registers its completion (``shn_mem_done_t``) as well, so the slot is already idle
-in the cycle the tracker sees its done and the next command can follow at once. A read waits in
-its slot until its memory node has a credit, and a write waits in its write-back queue entry.
+(``shn_mem_cmd_t``). Commands are always taken. A command is registered, its line is mapped to a
+memory node in the next cycle, and its slot takes it in the cycle after that. The completion
+(``shn_mem_done_t``) is registered too, so the slot is already idle in the cycle the tracker sees
+its done and the next command can follow at once. A read waits in its slot until its memory node
+has a credit, and a write waits in its write-back queue entry.
 
 A request takes three cycles from its slot to the wire, and one request can leave every cycle:
 
@@ -237,8 +241,8 @@ Writes
 ~~~~~~
 
 A pass takes a write-back queue entry when it decides the write, and the MEM_WRITE or
-MEM_WRITE_PTL command readies it. The line is mapped to its memory node when the command
-arrives. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
+MEM_WRITE_PTL command readies it. The entry's line is mapped to its memory node with the command,
+which keeps the map off the allocation's path. MEM_WRITE goes out as WriteNoSnpFull with every byte enable set, and MEM_WRITE_PTL as
 WriteNoSnpPtl with the line buffer's byte enables as they are. Memory answers Comp, and the entry
 retires and frees its line buffer once the Comp and both beats are through.
 
@@ -286,7 +290,7 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 4, data read and ECC 3, DAT out 1: 11 cycles
+     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
@@ -339,6 +343,11 @@ example one that a sender pushes into a stopped node, waits one cycle and is not
 beyond its credits raises an error with no warning a cycle ahead, so it is held in a flag until
 the configuration unit runs and records it. Every enable is low within ``CG_HOLD`` + 2 cycles of
 the last activity of the unit and its feeders, well inside 32.
+
+The pipeline's side requests (SF and tag writes, write-back queue entries, tracker requests,
+monitor and partition updates) come late in the cycle from the decision, so in the wake-ups a
+pass in P3 stands for them, from a register. The pipeline's event outputs are registered for the
+same reason.
 
 The clock gate wrapper builds the gate from a latch that is open while the clock is low and an
 AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
