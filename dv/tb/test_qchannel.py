@@ -3,9 +3,10 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from hnf_accept import clock_enables
+from hnf_accept import clock_enables, set_off_req, wait_group_state, waygroup_status
 from hnf_common import ST_UC, ST_UD, expect, finish, read, start
 from hnf_flits import P
+from hnf_power import flush_group, power_up_group
 
 RETAIN = P["PWR_RETAIN"]
 ON = P["PWR_ON"]
@@ -366,4 +367,37 @@ async def flit_sent_to_stopped_node_is_kept(dut):
         problems.append(f"{txn} not served 3,000 cycles after the node ran again (protocol error record "
                         f"status {status:#x} info {info:#x}, qactive_o {dut.qactive_o.value})")
     monitor.verdict(problems)
+    await finish(env)
+
+
+@cocotb.test()
+async def deny_during_way_group_transition(dut):
+    """The flush walk of a power-down and the wait of a power-up are deny conditions."""
+    env = await start(dut)
+    monitor = QMonitor(env)
+    regs = env.regs
+    await env.drain()
+    await env.apb.write(regs.SHN_PWR_UP_DELAY, 3_000)
+    flush_group(env.model, 3)
+    await set_off_req(env, 0b1000)
+    await env.wait_cycles(20)
+    answer = await ask(env, 700)
+    off, busy = await waygroup_status(env)
+    expect(answer == "deny", f"{answer} during the flush walk of group 3 (OFF {off:#x}, BUSY {busy:#x})")
+    await release(env, 300)
+    await wait_group_state(env, 3, off=1, limit=50_000)
+
+    await set_off_req(env, 0)
+    await env.wait_cycles(20)
+    answer = await ask(env, 1900)
+    off, busy = await waygroup_status(env)
+    expect(answer == "deny", f"{answer} while group 3 powers up (OFF {off:#x}, BUSY {busy:#x})")
+    await release(env)
+    await wait_group_state(env, 3, off=0, limit=50_000)
+    power_up_group(env.model, 3)
+    await env.drain()
+    expect(await ask(env) == "accept", "no accept once the power-up was over")
+    await release(env)
+    monitor.verdict()
+    await read(env, 4, "ReadShared", 0x3B_0000 << 6)
     await finish(env)
