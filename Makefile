@@ -18,6 +18,7 @@ TB_DIR ?= dv/tb
 KNOWN_ISSUES ?= dv/known_issues.txt
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+BUILD_TIMEOUT ?= 2700
 JOBS ?= $(shell nproc)
 COVERAGE_TARGET ?= 90
 
@@ -88,14 +89,14 @@ run_env = SEED=$(SEED) TB_TOPLEVEL=$(TB_TOPLEVEL) \
 $(BUILD_DIR)/%/build.rc: FORCE
 	@mkdir -p $(@D)
 	@echo "build $(call run_path,$*)"
-	@rc=0; $(call run_env,$*) timeout -k 30 $(TEST_TIMEOUT) \
+	@rc=0; $(call run_env,$*) timeout -k 30 $(BUILD_TIMEOUT) \
 	  $(PYTHON) dv/run/run.py build $(call run_path,$*) $(@D) > $(@D)/build.log 2>&1 || rc=$$?; \
 	  echo $$rc > $@
 
 $(BUILD_DIR)/%/rc: $$(dir $$(@D))build.rc
 	@echo "run $(call run_path,$*)"
 	@mkdir -p $(@D)
-	@rc=0; if [[ $$(cat $<) != 0 ]]; then echo "build failed: $(<D)/build.log" > $(@D)/log; rc=3; else \
+	@rc=0; if [[ $$(cat $<) != 0 ]]; then echo "build failed: $(<D)/build.log" > $(@D)/log; rm -f $(@D)/coverage.dat; rc=3; else \
 	  $(call run_env,$*) timeout -k 30 $(TEST_TIMEOUT) \
 	  $(PYTHON) dv/run/run.py test $(call run_path,$*).py $(@D) > $(@D)/log 2>&1 || rc=$$?; fi; \
 	  echo $$rc > $@

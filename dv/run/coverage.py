@@ -11,6 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 EXCLUSIONS = ROOT / "dv" / "run" / "coverage_exclusions.txt"
+FILELIST = ROOT / "rtl" / "shn_hnf.f"
 
 
 class Exclusion:
@@ -126,11 +127,18 @@ def main() -> int:
     failed = False
 
     runs = [args.out / test.with_suffix("").resolve().relative_to(ROOT) for test in args.tests]
-    data = [run / "coverage.dat" for run in runs if (run / "coverage.dat").is_file()]
+    data = []
     for run in runs:
-        if not (run / "coverage.dat").is_file():
+        dat = run / "coverage.dat"
+        build = run.parent / "build.rc"
+        if not dat.is_file():
             print(f"error: {run} left no coverage.dat, so its test is missing from the figures")
             failed = True
+        elif build.is_file() and dat.stat().st_mtime < build.stat().st_mtime:
+            print(f"error: {dat} is older than its suite's build, so its test is missing from the figures")
+            failed = True
+        else:
+            data.append(dat)
     if not data:
         print(f"error: no run below {args.out} left coverage data, so nothing was measured")
         return 1
@@ -147,6 +155,14 @@ def main() -> int:
             print(f"error: {EXCLUSIONS.name}:{exclusion.number} excludes no point of {exclusion.pattern}")
             failed = True
 
+    # A design file that no run simulated has no points at all
+    design = [word for word in FILELIST.read_text().split() if word.endswith(".sv")]
+    for path in design:
+        if path not in points and not any(exclusion.covers(path, 0) and exclusion.lines is None
+                                          for exclusion in exclusions):
+            print(f"error: {path} has no coverage point in any run, so it is missing from the figures")
+            failed = True
+
     report = args.out / "uncovered.txt"
     rows = write_report(points, report)
     print("most missed points (lines and branches), by file:")
@@ -159,6 +175,7 @@ def main() -> int:
         totals["line"][1] += lines_hit
         totals["branch"][0] += branches
         totals["branch"][1] += branches_hit
+    incomplete = failed
     for name, (found, hit) in totals.items():
         if found == 0:
             print(f"{name} coverage: no {name} points in rtl/")
@@ -166,6 +183,8 @@ def main() -> int:
             continue
         percent = 100.0 * hit / found
         verdict = "met" if percent >= args.target else "MISSED"
+        if incomplete:
+            verdict = "not judged, because runs or design files are missing from the figures"
         print(f"{name} coverage: {percent:.1f}% ({hit} of {found}), target {args.target:g}% {verdict}")
         failed |= percent < args.target
     excluded = sum(exclusion.used for exclusion in exclusions)
