@@ -367,7 +367,8 @@ module shn_pipe_decide
           endcase
         end else if (slc_hit_i) begin
           // A dirty SLC copy goes to memory when a snoop sent or forwarded the data
-          if (pass_i.data_in_lb) begin
+          // The forwarded line is as new as a dirty SLC copy, and only memory can keep it now
+          if (pass_i.data_in_lb || pass_i.data_fwded) begin
             drop = 1'b1;
           end else begin
             discard = 1'b1;

@@ -321,6 +321,7 @@ package shn_pkg;
     logic              data_in_lb;
     logic              data_dirty;
     logic              data_poison;
+    logic              data_fwded;
     // What the deciding pass found and did, for a completing pass that undoes part of it
     logic              prior_hit;
     logic              prior_dirty;

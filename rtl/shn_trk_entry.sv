@@ -159,6 +159,7 @@ module shn_trk_entry
     logic                 data_in_lb;
     logic                 data_dirty;
     logic                 data_poison;
+    logic                 data_fwded;
     logic                 data_placed;
     logic                 fill_bad;
   } state_t;
@@ -478,6 +479,7 @@ module shn_trk_entry
         if ((snp_done_i.data_rcvd && snp_done_i.data_dirty) || q.complete) begin
           d.data_in_lb  = snp_done_i.data_rcvd;
           d.data_dirty  = snp_done_i.data_rcvd && snp_done_i.data_dirty;
+          d.data_fwded  = q.snp_fwd && snp_done_i.fwded;
           want_complete = 1'b1;
         end
       end else if (is_write) begin
@@ -977,6 +979,7 @@ module shn_trk_entry
     pass_o.lb = q.lb;
     pass_o.data_in_lb = q.data_in_lb;
     pass_o.data_dirty = q.data_dirty;
+    pass_o.data_fwded = q.data_fwded;
     pass_o.data_poison = q.data_poison;
     pass_o.prior_hit = q.prior_hit;
     pass_o.prior_dirty = q.prior_dirty;

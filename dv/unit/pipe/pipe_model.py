@@ -284,6 +284,8 @@ class PipeModel:
             res.update(sf_lock=1, sf_way=way if way is not None else 0)
             out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=others | mine,
                                        unique_flag=int(res["grant"] == ST_UC), nru=1))
+            # A UC grant clears the other clusters' monitors on the line
+            out.excl_clear = res["grant"] == ST_UC
         elif read_coherent:
             if p["data_in_lb"] and p["data_dirty"]:
                 keep = "dirty"

@@ -26,7 +26,7 @@ N_TRK = P["N_TRK"]
 N_WBQ = P["N_WBQ"]
 LINE_W = P["LINE_W"]
 WBQ_IDX = 5
-EXCL_SET, EXCL_CLEAR = 0, 2
+EXCL_SET, EXCL_CLEAR, EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE = 0, 2, 3, 4
 IO_NODE = 40
 ALL_WAYS = (1 << 16) - 1
 CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
@@ -196,10 +196,15 @@ class Bench:
             assert side["wbq"] == out.wbq, f"wbq {side['wbq']} model {out.wbq}"
         assert side["part_inc"] == out.part_inc
         assert side["part_dec"] == out.part_dec
-        if out.excl_set:
+        # Clears spare a cluster requester's own monitor, except for CleanUnique
+        spare = p["src_id"] < 32 and p["opcode"] != M.REQ_CLEAN_UNIQUE
+        if out.excl_set and out.excl_clear:
+            assert side["excl"] == (EXCL_SET_UNIQUE, p["src_id"] & 31, p["line"])
+        elif out.excl_set:
             assert side["excl"] == (EXCL_SET, p["src_id"] & 31, p["line"])
         elif out.excl_clear:
-            assert side["excl"] is not None and side["excl"][0] == EXCL_CLEAR
+            assert side["excl"] is not None
+            assert side["excl"][0] == (EXCL_CLEAR_OTHERS if spare else EXCL_CLEAR)
             assert side["excl"][2] == p["line"]
         else:
             assert side["excl"] is None
