@@ -34,8 +34,9 @@ fix. A row that names no passing test says so.
      - data corruption
      - A flush pass that finds a locked way of its group replays the set. OFF only after every
        set was flushed whole.
-     - ``dv/unit/power/test_power_ctrl.py`` (re-walks until every set is flushed whole). A
-       top-level test with a locked dirty way is not written yet.
+     - ``dv/unit/power/test_power_ctrl.py`` (re-walks until every set is flushed whole) and
+       ``dv/tb/test_waygroups.py::flush_meets_dirty_way_locked_by_hit`` (a dirty way of the
+       closing group held by a hit with no DAT-out credits).
    * - 3
      - WriteBackFull X evicts dirty SLC line V. Before V's data reaches the write-back queue, a
        ReadShared V misses SLC and SF and reads stale memory by DMT. A WriteUniqueFull V could
@@ -109,8 +110,9 @@ fix. A row that names no passing test says so.
        (0.87 requests a cycle at half of them finding a holder).
      - target missed
      - As 6: the final SF state is written at the deciding pass, so no narrowing pass exists.
-     - ``dv/tb/test_throughput.py::random_mix_rate``, which fails today (see the known issues
-       in the README)
+     - ``dv/tb/test_throughput.py::random_mix_rate``, which counts passes by kind over 20,000
+       requests: 1.05 passes a request, or 0.95 a cycle at 0.9 requests a cycle. The test still
+       fails on its acceptance rate (see the known issues in the README)
    * - 11
      - One 1R1W line-buffer RAM needs about 0.9 writes and 0.8 reads a cycle before snoop and
        memory data are counted.
@@ -124,8 +126,9 @@ fix. A row that names no passing test says so.
      - target missed
      - Scrub timer in the always-on part, paused while stopped. A scrub step counts as activity.
        The Q-channel denies only while a step is in flight.
-     - Not covered. The scrub timer still runs on the data array's gated clock, so an idle node
-       does no patrol scrubbing (a known issue in the README). No test is written yet.
+     - ``dv/tb/test_scrub.py::scrub_finds_errors_within_one_walk``,
+       ``scrub_lets_clock_enables_drop`` and ``scrub_waits_while_stopped``, with the timer in the
+       power controller on the free-running clock
    * - 13
      - Write-back queue entries and line buffers wait on each other forever: every queue entry
        waits for a line buffer to move its data, and every line buffer belongs to a pass waiting
@@ -150,8 +153,8 @@ fix. A row that names no passing test says so.
      - OFF only when, in addition, no write-back queue entry still has its data in the group and
        no data-array operation on the group is pending.
      - ``dv/tb/test_power.py::power_down_during_miss_fill`` and
-       ``power_down_while_line_buffers_busy``, which fail today because a flush cannot write back
-       a dirty line yet (see the known issues)
+       ``power_down_while_line_buffers_busy``, with dirty lines written back by flush trackers,
+       and the power controller's assertion ``a_off_after_drain``
    * - 16
      - A reset of the node in mid-traffic leaves the two ends of a link with different credit
        counts.
