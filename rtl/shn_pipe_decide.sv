@@ -95,6 +95,7 @@ module shn_pipe_decide
   logic                         implied_dirty;
   logic                         full_write;
   logic                         stash_write;
+  logic         [N_CLUSTER-1:0] stash_bit;
   shn_snp_op_e                  stash_snoop;
   // The cluster that becomes the only holder: the requester, or a stash target
   logic         [N_CLUSTER-1:0] owner_bit;
@@ -123,6 +124,7 @@ module shn_pipe_decide
   assign full_write = pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
   assign implied_dirty = (pass_i.opcode != REQ_WRITE_EVICT_FULL);
   assign stash_write = pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH};
+  assign stash_bit = N_CLUSTER'(1) << pass_i.stash_target;
   assign stash_snoop = (pass_i.opcode == REQ_WRITE_UNIQUE_FULL_STASH) ? SNP_MAKE_INVALID
                                                                      : SNP_CLEAN_INVALID;
   assign present = sf_hit_i ? sf_entry_i.presence : '0;
@@ -467,7 +469,16 @@ module shn_pipe_decide
           if (pass_i.stash_accepted) begin
             discard = slc_hit_i;
           end else begin
-            sf_clear = 1'b1;
+            // Only the target's bit goes. The deciding pass left the target alone in the entry,
+            // so the entry is normally invalidated here.
+            sf_write     = sf_hit_i;
+            plan.sf_lock = sf_hit_i;
+            plan.sf_way  = sf_way_i;
+            if ((present & ~stash_bit) != '0) begin
+              sf_entry             = sf_entry_i;
+              sf_entry.presence    = present & ~stash_bit;
+              sf_entry.unique_flag = 1'b0;
+            end
             if (pass_i.data_in_lb) begin
               keep = KEEP_DIRTY;
             end

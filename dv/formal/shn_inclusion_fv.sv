@@ -102,6 +102,7 @@ module shn_inclusion_fv
   logic [N_CLUSTER-1:0] old_present;
   logic [N_CLUSTER-1:0] new_present;
   logic [N_CLUSTER-1:0] invalidated;
+  logic [N_CLUSTER-1:0] declined;
   logic                 inval_snoop;
   logic                 first_pass;
   logic                 granted;
@@ -112,7 +113,11 @@ module shn_inclusion_fv
   assign new_present = sf_upd_entry.valid ? sf_upd_entry.presence : '0;
   assign inval_snoop = res.snp_valid && (res.snp_op inside {SNP_UNIQUE, SNP_CLEAN_INVALID,
                        SNP_MAKE_INVALID, SNP_UNIQUE_FWD});
-  assign invalidated = inval_snoop ? res.snp_targets : '0;
+  // A stash target that declined answered SnpStash with I, so it holds no copy and may leave
+  assign declined = ((pass_i.kind == PASS_COMPLETE) && !pass_i.stash_accepted
+                     && (pass_i.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH}))
+                    ? (N_CLUSTER'(1) << pass_i.stash_target) : '0;
+  assign invalidated = (inval_snoop ? res.snp_targets : '0) | declined;
   assign first_pass = pass_i.kind != PASS_COMPLETE;
   assign granted = is_cluster && (pass_i.cls inside {CLS_READ, CLS_READ_UNIQUE})
                    && (res.grant.state != ST_I);
@@ -126,7 +131,7 @@ module shn_inclusion_fv
   // A read that grants a cluster a copy writes an entry naming it
   assign requester_tracked = !(first_pass && (res.replay == RPL_NONE) && granted)
                              || (sf_upd_valid && sf_upd_entry.valid && ((new_present & req_bit) != '0));
-  // Another holder leaves the entry only by an invalidating snoop
+  // Another holder leaves the entry only by an invalidating snoop or a declined stash
   assign holders_kept = !((res.replay == RPL_NONE) && sf_upd_valid && sf_hit_i && (sf_upd_way == sf_way_i))
                         || ((old_present & ~req_bit & ~invalidated & ~new_present) == '0);
   // An entry that was hit is rewritten in its own way
