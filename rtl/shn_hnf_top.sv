@@ -504,6 +504,7 @@ module shn_hnf_top
   logic                                       wbq_search_hit;
   logic                                       wbq_alloc_valid;
   shn_wbq_alloc_t                             wbq_alloc;
+  logic           [ N_WAYGRP-1:0]             wbq_alloc_grp;
   logic           [    WBQ_W-1:0]             wbq_alloc_idx;
   logic                                       wbq_full;
   logic                                       excl_valid;
@@ -682,6 +683,7 @@ module shn_hnf_top
       .wbq_search_hit_i  (wbq_search_hit),
       .wbq_alloc_valid_o (wbq_alloc_valid),
       .wbq_alloc_o       (wbq_alloc),
+      .wbq_alloc_grp_o   (wbq_alloc_grp),
       .wbq_alloc_idx_i   (wbq_alloc_idx),
       .wbq_full_i        (wbq_full),
       .bi_req_valid_o    (bi_req_valid),
@@ -823,6 +825,7 @@ module shn_hnf_top
       .wbq_search_hit_o (wbq_search_hit),
       .wbq_alloc_valid_i(wbq_alloc_valid),
       .wbq_alloc_i      (wbq_alloc),
+      .wbq_alloc_grp_i  (wbq_alloc_grp),
       .wbq_alloc_idx_o  (wbq_alloc_idx),
       .wbq_full_o       (wbq_full),
       .wbq_empty_o      (wbq_empty),

@@ -25,6 +25,7 @@ module shn_mem_if
     output logic                          wbq_search_hit_o,
     input  logic                          wbq_alloc_valid_i,
     input  shn_wbq_alloc_t                wbq_alloc_i,
+    input  logic           [N_WAYGRP-1:0] wbq_alloc_grp_i,
     output logic           [   WBQ_W-1:0] wbq_alloc_idx_o,
     output logic                          wbq_full_o,
     output logic                          wbq_empty_o,
@@ -204,7 +205,6 @@ module shn_mem_if
   logic          [N_WBQ-1:0][ QOS_W-1:0] wbq_qos;
   logic          [N_WBQ-1:0][  LB_W-1:0] wbq_lb;
   logic          [N_WBQ-1:0]             wbq_ptl;
-  logic          [N_WBQ-1:0]             wbq_held;
   logic          [N_WBQ-1:0]             wbq_sent;
   logic                                  wbq_data_done;
   logic          [WBQ_W-1:0]             wbq_data_done_idx;
@@ -220,6 +220,7 @@ module shn_mem_if
       .rst_ni           (rst_ni),
       .alloc_valid_i    (wbq_alloc_valid_i),
       .alloc_i          (wbq_alloc_i),
+      .alloc_grp_i      (wbq_alloc_grp_i),
       .alloc_idx_o      (wbq_alloc_idx_o),
       .full_o           (wbq_full_o),
       .empty_o          (wbq_empty_o),
@@ -254,13 +255,10 @@ module shn_mem_if
       .release_notify_o (wbq_notify),
       .release_trk_o    (wbq_notify_trk),
       .release_err_o    (wbq_notify_err),
-      .held_o           (wbq_held)
+      .grp_pending_o    (wbq_grp_pending_o)
   );
 
-  assign lb_free_valid_o   = wbq_release_o;
-
-  // The data of a held entry may still sit in any way group of the data array
-  assign wbq_grp_pending_o = {N_WAYGRP{wbq_held != '0}};
+  assign lb_free_valid_o = wbq_release_o;
 
   // Bandwidth state per slot and entry, a cycle old. A late over-limit flag only changes which
   // request goes first, and it takes the 64-way partition lookup off the pick.

@@ -488,6 +488,8 @@ module shn_power_ctrl
     `SHN_ASSERT(a_off_closed, grp_off_o[g] |-> grp_closed_o[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_ram, (ram_pwr_o[RG_DATA0+g] == PWR_OFF) |-> grp_off_o[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_unlocked, grp_off_o[g] |-> !grp_locked[g], clk_i, rst_ni)
+    `SHN_ASSERT(a_off_no_write_back, (grp_state_q[g] == G_OFF) |-> !wbq_grp_pending_i[g], clk_i,
+                rst_ni)
     `SHN_ASSERT(a_off_after_drain,
                 $rose(grp_off_o[g]) |-> $past(!wbq_grp_pending_i[g] && !da_grp_pending_i[g]), clk_i,
                 rst_ni)

@@ -51,6 +51,7 @@ module shn_tag_pipe
     input  logic                                       wbq_search_hit_i,
     output logic                                       wbq_alloc_valid_o,
     output shn_wbq_alloc_t                             wbq_alloc_o,
+    output logic           [ N_WAYGRP-1:0]             wbq_alloc_grp_o,
     input  logic           [    WBQ_W-1:0]             wbq_alloc_idx_i,
     input  logic                                       wbq_full_i,
     output logic                                       bi_req_valid_o,
@@ -94,6 +95,7 @@ module shn_tag_pipe
 
   localparam int unsigned TAG_ROW_W = $bits(shn_tag_row_t);
   localparam int unsigned N_STAGE = 3;
+  localparam int unsigned GRP_W = $clog2(N_WAYGRP);
 
   typedef enum logic [1:0] {
     CLIENT_POC   = 2'd0,
@@ -639,6 +641,16 @@ module shn_tag_pipe
       wbq_alloc_o.part_id = p3_vic_entry.part_id;
     end else if (p3_q.hit) begin
       wbq_alloc_o.part_id = p3_hit_entry.part_id;
+    end
+  end
+
+  // Way group that still holds the entry's data: a dirty victim, or a line dropped on a hit
+  always_comb begin
+    wbq_alloc_grp_o = '0;
+    if (dec_wbq_victim) begin
+      wbq_alloc_grp_o[p3_q.vic_way[WAY_W-1-:GRP_W]] = 1'b1;
+    end else if (p3_q.hit) begin
+      wbq_alloc_grp_o[p3_q.hit_way[WAY_W-1-:GRP_W]] = 1'b1;
     end
   end
 

@@ -7,52 +7,53 @@
 module shn_wbq
   import shn_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // Allocation from the pipeline
-    input  logic                                    alloc_valid_i,
-    input  shn_wbq_alloc_t                          alloc_i,
-    output logic           [ WBQ_W-1:0]             alloc_idx_o,
-    output logic                                    full_o,
-    output logic                                    empty_o,
+    input  logic                                      alloc_valid_i,
+    input  shn_wbq_alloc_t                            alloc_i,
+    input  logic           [N_WAYGRP-1:0]             alloc_grp_i,
+    output logic           [   WBQ_W-1:0]             alloc_idx_o,
+    output logic                                      full_o,
+    output logic                                      empty_o,
     // Search by every pass
-    input  logic           [LINE_W-1:0]             search_line_i,
-    output logic                                    search_hit_o,
+    input  logic           [  LINE_W-1:0]             search_line_i,
+    output logic                                      search_hit_o,
     // Write command
-    input  logic                                    write_valid_i,
-    input  logic           [ WBQ_W-1:0]             write_idx_i,
-    input  logic           [  LB_W-1:0]             write_lb_i,
-    input  logic           [ QOS_W-1:0]             write_qos_i,
-    input  logic                                    write_ptl_i,
-    input  logic                                    write_notify_i,
-    input  logic           [ TRK_W-1:0]             write_trk_i,
-    input  logic                                    write_mapped_i,
-    input  logic           [ MEM_W-1:0]             write_node_i,
-    output logic                                    write_ok_o,
+    input  logic                                      write_valid_i,
+    input  logic           [   WBQ_W-1:0]             write_idx_i,
+    input  logic           [    LB_W-1:0]             write_lb_i,
+    input  logic           [   QOS_W-1:0]             write_qos_i,
+    input  logic                                      write_ptl_i,
+    input  logic                                      write_notify_i,
+    input  logic           [   TRK_W-1:0]             write_trk_i,
+    input  logic                                      write_mapped_i,
+    input  logic           [   MEM_W-1:0]             write_node_i,
+    output logic                                      write_ok_o,
     // Entries waiting to send their request
-    output logic           [ N_WBQ-1:0]             send_req_o,
-    output logic           [ N_WBQ-1:0][ MEM_W-1:0] node_o,
-    output logic           [ N_WBQ-1:0][PART_W-1:0] part_o,
-    output logic           [ N_WBQ-1:0][ QOS_W-1:0] qos_o,
-    output logic           [ N_WBQ-1:0][LINE_W-1:0] line_o,
-    output logic           [ N_WBQ-1:0][  LB_W-1:0] lb_o,
-    output logic           [ N_WBQ-1:0]             ptl_o,
-    input  logic           [ N_WBQ-1:0]             sent_i,
+    output logic           [   N_WBQ-1:0]             send_req_o,
+    output logic           [   N_WBQ-1:0][ MEM_W-1:0] node_o,
+    output logic           [   N_WBQ-1:0][PART_W-1:0] part_o,
+    output logic           [   N_WBQ-1:0][ QOS_W-1:0] qos_o,
+    output logic           [   N_WBQ-1:0][LINE_W-1:0] line_o,
+    output logic           [   N_WBQ-1:0][  LB_W-1:0] lb_o,
+    output logic           [   N_WBQ-1:0]             ptl_o,
+    input  logic           [   N_WBQ-1:0]             sent_i,
     // Both data beats handed to the link
-    input  logic                                    data_done_valid_i,
-    input  logic           [ WBQ_W-1:0]             data_done_idx_i,
+    input  logic                                      data_done_valid_i,
+    input  logic           [   WBQ_W-1:0]             data_done_idx_i,
     // Comp from memory
-    input  logic                                    comp_valid_i,
-    input  logic           [ WBQ_W-1:0]             comp_idx_i,
-    input  shn_resp_err_e                           comp_err_i,
-    output logic                                    comp_ok_o,
+    input  logic                                      comp_valid_i,
+    input  logic           [   WBQ_W-1:0]             comp_idx_i,
+    input  shn_resp_err_e                             comp_err_i,
+    output logic                                      comp_ok_o,
     // Entry retired, its line buffer freed
-    output logic                                    release_o,
-    output logic           [  LB_W-1:0]             release_lb_o,
-    output logic                                    release_notify_o,
-    output logic           [ TRK_W-1:0]             release_trk_o,
-    output shn_resp_err_e                           release_err_o,
-    output logic           [ N_WBQ-1:0]             held_o
+    output logic                                      release_o,
+    output logic           [    LB_W-1:0]             release_lb_o,
+    output logic                                      release_notify_o,
+    output logic           [   TRK_W-1:0]             release_trk_o,
+    output shn_resp_err_e                             release_err_o,
+    output logic           [N_WAYGRP-1:0]             grp_pending_o
 );
 
   `include "shn_assert.svh"
@@ -83,6 +84,7 @@ module shn_wbq
   logic [N_WBQ-1:0] free;
   logic [N_WBQ-1:0] retiring;
   logic [WBQ_W-1:0] release_idx;
+  logic [N_WBQ-1:0] held;
 
   // An allocation in this cycle already counts, so a pass one cycle behind its
   // allocating pass still sees the line
@@ -93,7 +95,7 @@ module shn_wbq
     for (int e = N_WBQ - 1; e >= 0; e--) begin
       free[e] = (state_q[e] == WB_FREE);
       retiring[e] = (state_q[e] == WB_RELEASE);
-      held_o[e] = (state_q[e] == WB_HELD);
+      held[e] = (state_q[e] == WB_HELD);
       send_req_o[e] = (state_q[e] == WB_READY);
       if (free[e]) begin
         alloc_idx_o = WBQ_W'(e);
@@ -207,9 +209,31 @@ module shn_wbq
     end
   end
 
+  // Way group of each entry's data until its write is commanded. Once commanded the data is in a
+  // line buffer, so a held entry is the only one that can keep a group from going OFF.
+  logic [N_WBQ-1:0][N_WAYGRP-1:0] grp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_q <= '0;
+    end else if (alloc_valid_i) begin
+      grp_q[alloc_idx_o] <= alloc_grp_i;
+    end
+  end
+
+  always_comb begin
+    grp_pending_o = '0;
+    for (int unsigned e = 0; e < N_WBQ; e++) begin
+      if (held[e]) begin
+        grp_pending_o = grp_pending_o | grp_q[e];
+      end
+    end
+  end
+
   // Handshake and state invariants
   `SHN_ASSERT_NEVER(a_wbq_alloc_full, alloc_valid_i && full_o, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_wbq_write_not_held, write_valid_i && !write_ok_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_alloc_grp_onehot, alloc_valid_i |-> $onehot0(alloc_grp_i), clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_sent_onehot, $onehot0(sent_i), clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_sent_ready, (sent_i & ~send_req_o) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_data_sent, data_done_valid_i |-> state_q[data_done_idx_i] == WB_SENT, clk_i,
