@@ -171,7 +171,7 @@ outcome depends on data the deciding pass could not see:
    * - ReadShared, ReadClean, ReadUnique
      - the unique holder passes dirty data, or a dirty SLC line must go to memory
    * - Instruction fill
-     - the memory read returned an error, and the allocated way is dropped again
+     - always, once CompData has left and the data had no error, to choose the way
 
 The deciding pass of a copy-back already places the line as the request implies, and the data is
 then written into the kept or allocated way with no further pass. When the data disagrees, the
@@ -382,14 +382,21 @@ the layout may not touch could not be resized for the load of a unit's clock tre
 
 Way groups are flushed through the pipeline before they go down, which reuses the locks and the
 write-back queue and needs no second path into the data array. A group closes to allocation in
-the cycle software asks, but a fill that the pipeline allocated just before can still be on its
-way. The flush walk catches it, because the walk starts after the close and a pass that finds a
-valid or locked way of the group marks its set as not whole. The group then goes OFF only from
-the drain state, once no tracker holds one of its ways, no write-back queue entry still has its
-data there and the data array has no command, fix-up or scrub step that may touch it. The data
-array checks that every fill it accepts goes to a group whose RAMs are ON. The write-back queue
-reports a held entry against every group, because it does not record the way, so a write-back
-held for another group also keeps a draining group from going OFF. A node reset in the middle of
+the cycle software asks. A pass that chose its victim in P2 just before the close checks the
+victim's group again in P3 and replays if it has closed, so no fill is allocated in a closing
+group. An instruction fill would otherwise hold a way for the whole memory latency, so it takes
+its way only in a completing pass after CompData has left, and a group that starts going down
+while memory answers never receives the line. A copy-back that was allocated before the close can
+still be on its way. The closing state waits one extra cycle, because the lock of a pass decided
+just before the close reaches the registered lock map only then, and the flush walk catches
+anything later, since a pass that finds a valid or locked way of the group marks its set as not
+whole. The group then goes OFF only from the drain state, once no tracker holds one of its ways,
+no write-back queue entry still has its data there and the data array has no command, fix-up or
+scrub step that may touch it. The data array checks that every fill it accepts goes to a group
+whose RAMs are ON. Each write-back queue entry records the group of its data (a dirty victim or
+a line dropped on a hit) until the data has been moved to a line buffer, so only write-backs of
+the draining group hold it back, and the power controller checks that a group that is OFF has no
+such entry. A node reset in the middle of
 a flush returns every group to ON with the RAMs powered, and the pipeline's initialization then
 writes every tag invalid, so no way of a group that was going down is left valid. Note that a group
 that was OFF at the reset is powered at once, without ``PWR_UP_DELAY``, because the power state

@@ -1136,10 +1136,13 @@ ReadShared and ReadClean
      - see the snoop outcome table
 
 An instruction fill happens when ``instr`` = 1, ``CTRL.INSTR_ALLOC_EN`` is set and the SLC
-misses with no other holder unique. The node then reads memory into a line buffer (never by DMT),
-allocates the line clean with RRIP 2 (see Replacement), and sends CompData from the buffer. The
-grant is SC because the SLC keeps a copy. With no candidate way the line is not allocated and the
-read is otherwise the same.
+misses with no other holder unique. The node then reads memory into a line buffer (never by DMT)
+and sends CompData from the buffer. The grant is SC because the SLC keeps a copy. The deciding
+pass allocates no way. Once CompData has been sent, a completing pass (counted by
+``EVT_PIPE_COMPLETE``) allocates the line clean with RRIP 2 among the candidates of that cycle
+(see Replacement) and the data is written into the way. With no candidate way the line is not
+allocated and the read is otherwise the same. Data that came back with an error takes no
+completing pass and is not allocated.
 
 .. list-table:: Snoop outcome for ReadShared and ReadClean with a unique holder U
    :header-rows: 1
@@ -1747,18 +1750,23 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
    * - SLC and SF victims
      - Never a locked way, never the line of a live tracker (see Locks).
    * - Way-group power-down
-     - No fill is allocated in a closing group. A fill allocated before the group closed
-       finishes before the flush reaches its set. Hits on lines of a closing group proceed.
+     - No fill is allocated in a group from the cycle ``OFF_REQ`` is set. A pass whose victim
+       is in a group that closed after the victim was chosen replays. An instruction fill that
+       waits on memory when the group closes therefore lands in a group that is ON, or in no
+       way. A copy-back or write whose deciding pass allocated a way before the group closed
+       finishes before the flush reaches its set, and the flush writes it back if dirty. Hits on
+       lines of a closing group proceed.
    * - Copy-back and snoop on one line
      - The snoop is answered from the cluster's state at that time, the copy-back data then
        carries state I and changes nothing.
    * - APB write to a live table
      - A register takes its new value at the end of the access cycle and units use it from the
-       next cycle. A request keeps what its deciding pass decided (DMT, DCT, instruction fill,
-       victim). A way mask or capacity change affects later victim choices only and moves no
-       line. A memory-map region must not be changed while requests to it are in flight, and
-       if it is, each such request uses the old or the new region. A partition write and an
-       occupancy change in one cycle both take effect.
+       next cycle. A request keeps what its deciding pass decided (DMT, DCT, whether an
+       instruction read fills, victim), and an instruction fill's completing pass chooses its
+       way with the tables of its own cycle. A way mask or capacity change affects later
+       victim choices only and moves no line. A memory-map region must not be changed while
+       requests to it are in flight, and if it is, each such request uses the old or the new
+       region. A partition write and an occupancy change in one cycle both take effect.
    * - Responses of one transaction
      - DBIDResp comes before Comp. The two beats of CompData may come in either order. There is
        no order between the node's RSP, SNP and DAT channels, or between a CompData sent by

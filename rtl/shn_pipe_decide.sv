@@ -16,6 +16,7 @@ module shn_pipe_decide
     input  logic           [    WAY_W-1:0] slc_hit_way_i,
     input  logic                           slc_vic_found_i,
     input  logic           [    WAY_W-1:0] slc_vic_way_i,
+    input  logic                           slc_vic_shut_i,
     input  logic                           sf_hit_i,
     input  logic           [    WAY_W-1:0] sf_way_i,
     // Only some fields of the shared structs matter to the decision
@@ -234,8 +235,10 @@ module shn_pipe_decide
               unique case (slc_state)
                 SLCS_MISS: begin
                   if (pass_i.instr && instr_alloc_en_i) begin
+                    // The way is chosen when the data is in, so a group that starts going down
+                    // while memory answers never receives the line
                     plan.dsrc = DSRC_MEM_NODE;
-                    keep      = KEEP_CLEAN;
+                    plan.fill = 1'b1;
                   end else begin
                     plan.dsrc = mem_src;
                     if ((sf_state == SFS_NONE) && (pass_i.opcode == REQ_READ_SHARED)) begin
@@ -262,6 +265,8 @@ module shn_pipe_decide
         end else if (pass_i.data_in_lb && pass_i.data_dirty) begin
           // Dirty data of the unique holder stays with the node
           keep = KEEP_DIRTY;
+        end else if (pass_i.data_in_lb && pass_i.fill_unplaced) begin
+          keep = KEEP_CLEAN;
         end else if (!pass_i.data_in_lb && slc_hit_i && !pass_i.prior_hit) begin
           // An instruction fill whose memory data came back with an error
           discard = 1'b1;
@@ -721,7 +726,8 @@ module shn_pipe_decide
       replay = RPL_WBQ_HIT;
     end else if (sf_alloc_full && sf_vic_none_i) begin
       replay = RPL_WAYS_LOCKED;
-    end else if ((sf_alloc_full && vcam_hit_i[1]) || (need_slc_victim && vcam_hit_i[0])) begin
+    end else if ((sf_alloc_full && vcam_hit_i[1]) || (need_slc_victim && vcam_hit_i[0])
+                 || (fill && slc_vic_shut_i)) begin
       replay = RPL_VICTIM_BUSY;
     end else if (need_wbq && !pass_i.has_lb) begin
       replay = RPL_NO_LB;

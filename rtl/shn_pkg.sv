@@ -326,6 +326,8 @@ package shn_pkg;
     logic              prior_hit;
     logic              prior_dirty;
     logic              data_placed;
+    // An instruction fill whose way is chosen by this completing pass
+    logic              fill_unplaced;
     // Size, alignment and atomic_op of an atomic pass the check
     logic              atomic_legal;
     // Stashing write: the target cluster, and its answer for the completing pass

@@ -255,25 +255,31 @@ module shn_power_ctrl
 
   assign flush_active_o = walk_q;
 
-  // Way-group sequences, frozen while stopped
+  // Way-group sequences, frozen while stopped. A pass decided in the cycle before the close
+  // shows its lock in grp_locked_q only in the second cycle of G_CLOSE, so the lock check waits
+  // for that cycle.
   logic [N_WAYGRP-1:0][15:0] wake_count_q;
+  logic [N_WAYGRP-1:0]       close_settle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grp_state_q  <= {N_WAYGRP{G_ON}};
-      wake_count_q <= '0;
+      grp_state_q    <= {N_WAYGRP{G_ON}};
+      wake_count_q   <= '0;
+      close_settle_q <= '0;
     end else if (!stopped) begin
       for (int unsigned g = 0; g < N_WAYGRP; g++) begin
         unique case (grp_state_q[g])
           G_ON: begin
+            close_settle_q[g] <= 1'b1;
             if (cfg_i.waygrp_off_req[g]) begin
               grp_state_q[g] <= G_CLOSE;
             end
           end
           G_CLOSE: begin
+            close_settle_q[g] <= 1'b0;
             if (!cfg_i.waygrp_off_req[g]) begin
               grp_state_q[g] <= G_ON;
-            end else if (!grp_locked_q[g]) begin
+            end else if (!close_settle_q[g] && !grp_locked_q[g]) begin
               grp_state_q[g] <= G_FLUSH_WAIT;
             end
           end

@@ -445,6 +445,13 @@ module shn_tag_pipe
   assign p3_vic_entry = p3_q.row[p3_q.vic_way];
   assign p3_hit_entry = p3_q.row[p3_q.hit_way];
 
+  // A group can close between the victim choice in P2 and the decision, and a fill must then
+  // replay rather than land in it
+  logic p3_vic_shut;
+
+  assign p3_vic_shut = grp_closed_i[p3_q.vic_way[WAY_W-1-:GRP_W]]
+                     || grp_off_i[p3_q.vic_way[WAY_W-1-:GRP_W]];
+
   // Victim search in the hazard CAM
   assign vcam_valid_o[0] = (p3_poc && !p3_q.hit && p3_q.vic_found && p3_vic_entry.valid)
                          || (p3_flush && p3_q.dirty_any);
@@ -484,6 +491,7 @@ module shn_tag_pipe
       .slc_hit_entry_i (p3_hit_entry),
       .slc_vic_found_i (p3_q.vic_found),
       .slc_vic_way_i   (p3_q.vic_way),
+      .slc_vic_shut_i  (p3_vic_shut),
       .slc_vic_entry_i (p3_vic_entry),
       .sf_hit_i        (p3_q.sf_hit),
       .sf_way_i        (p3_q.sf_way),

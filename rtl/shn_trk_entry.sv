@@ -716,6 +716,9 @@ module shn_trk_entry
     if (after_data) begin
       if (q.data_dirty || q.complete) begin
         want_complete = 1'b1;
+      end else if (q.fill && !q.lock.slc_valid) begin
+        // An instruction fill with good data takes its way in a completing pass
+        want_complete = q.lb_valid && !q.fill_bad;
       end else if (q.fill && q.lb_valid && q.fill_bad) begin
         want_complete = 1'b1;
         d.data_in_lb  = 1'b0;
@@ -984,6 +987,7 @@ module shn_trk_entry
     pass_o.prior_hit = q.prior_hit;
     pass_o.prior_dirty = q.prior_dirty;
     pass_o.data_placed = q.data_placed;
+    pass_o.fill_unplaced = q.fill && !q.lock.slc_valid;
     pass_o.stash_target = q.info.req.stash_nid[CL_W-1:0];
     pass_o.stash_accepted = q.stash_accepted;
     if (!is_stash && (q.info.req.opcode == REQ_WRITE_UNIQUE_FULL_STASH)) begin

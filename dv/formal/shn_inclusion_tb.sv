@@ -7,6 +7,7 @@ module shn_inclusion_tb;
   logic [          2:0] enables;
   logic                 slc_hit;
   logic                 slc_vic_found;
+  logic                 slc_vic_shut;
   logic                 sf_hit;
   logic                 sf_vic_valid;
   logic                 sf_vic_none;
@@ -31,6 +32,7 @@ module shn_inclusion_tb;
       .slc_hit_way_i   (ways[0]),
       .slc_vic_found_i (slc_vic_found),
       .slc_vic_way_i   (ways[1]),
+      .slc_vic_shut_i  (slc_vic_shut),
       .sf_hit_i        (sf_hit),
       .sf_way_i        (ways[2]),
       .pass_i          (pass),
@@ -70,6 +72,7 @@ module shn_inclusion_tb;
       enables = 3'($urandom);
       {slc_hit, slc_vic_found, sf_hit, sf_vic_valid, sf_vic_none} = 5'($urandom);
       vcam_hit = ($urandom_range(0, 3) == 0) ? 2'($urandom) : 2'b00;
+      slc_vic_shut = ($urandom_range(0, 7) == 0);
       misc = 4'($urandom) | 4'b0100;
       for (int w = 0; w < 4; w++) begin
         ways[w] = WAY_W'($urandom);
