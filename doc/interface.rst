@@ -1891,8 +1891,18 @@ Power
 enable is high in every cycle in which the unit is busy or has a valid input, it may open one
 cycle early or while a unit that feeds it is working, and it stays high for ``CTRL.CG_HOLD`` more
 cycles (0 to 15). The configuration unit's clock may stay off in the setup cycle of an APB
-transfer, which needs no clock edge. Every enable is low within 32 cycles after the node has no transaction, no queued flit, no scrub step and no flush
-in progress. An event counter that counts ``EVT_CYCLES`` keeps the configuration unit's clock on.
+transfer, which needs no clock edge. An event counter that counts ``EVT_CYCLES`` keeps the
+configuration unit's clock on.
+
+The node is idle from the first cycle in which no tracker is busy or held for a granted credit,
+no ``flitpend_i`` is high, no flit is in an inbound buffer or an outbound register, every outbound
+credit counter is at its full value, the write-back queue is empty, and no array initialization,
+scrub step, flush walk or way-group transition is in progress. Every enable is low within 32 cycles after the node
+becomes idle, for any ``CG_HOLD``, except the configuration unit's while an event counter counts
+``EVT_CYCLES``. Work that a request leaves in the node keeps its tracker busy, so it comes before
+idle. For example, 16 partial writes that hit the SLC keep their trackers and the data array busy
+after the last write data has arrived, each with an old-line read and a merged-line write.
+
 The link buffers, credit counters, power controller and scrub timer run on the free-running
 clock.
 

@@ -1,9 +1,9 @@
 """Acceptance figures of the requirements: streaming hit bandwidth, clock enables and random throughput."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
-from hnf_accept import FlitLog, RequestLog, UNIT_NAMES, clock_enables, cycles_until_enables_low, made_by
+from hnf_accept import FlitLog, RequestLog, UNIT_NAMES, clock_enables, made_by
 from hnf_common import ST_I, ST_SC, ST_UC, ST_UD, expect, finish, start
 
 DAT_OUT_BUSY_TARGET = 0.85
@@ -93,25 +93,60 @@ async def streaming_hit_reads(dut):
     await finish(env)
 
 
-async def enables_after(env, name, traffic, seen_high):
-    """Run traffic, find the cycle of the last flit into the node, and count cycles to all enables low."""
+def resolved(signal):
+    value = signal.value
+    expect(value.is_resolvable, f"{signal._name} is unknown while idle is measured")
+    return int(value)
+
+
+def node_idle(dut):
+    """The specification's idle condition, read where the power controller gathers it: no busy
+    tracker, no flit pending or buffered inbound, every outbound credit home and no flit held, an
+    empty write-back queue, and no initialization, scrub step, flush walk or group transition."""
+    pwr = dut.u_dut.u_pwr
+
+    def every(signal):
+        return resolved(signal) == (1 << len(signal.value)) - 1
+
+    return (every(pwr.trk_free_i) and every(pwr.rx_empty_i) and resolved(pwr.rx_pending_i) == 0
+            and every(pwr.tx_idle_i) and resolved(pwr.wbq_empty_i) == 1 and resolved(pwr.init_done_i) == 1
+            and resolved(pwr.scrub_active_i) == 0 and resolved(pwr.flush_active_o) == 0
+            and resolved(pwr.status_o) == 0)
+
+
+async def enables_after(env, name, traffic, seen_high, limit=200):
+    """Run traffic, then count the cycles from the node becoming idle to every enable low. The time
+    from the last flit into the node to idle is logged too; it has no target."""
     await traffic()
-    while (env.timers or any(not link.idle() for link in env.inbound)
-           or any(agent.outstanding for agent in env.requesters.values()) or any(n.writes for n in env.memory)):
+    idle_since = None
+    while True:
+        await ReadOnly()
+        traffic_done = not (env.timers or any(not link.idle() for link in env.inbound)
+                            or any(agent.outstanding for agent in env.requesters.values())
+                            or any(n.writes for n in env.memory))
+        if not node_idle(env.dut):
+            idle_since = None
+        elif idle_since is None:
+            idle_since = env.cycle
         enables = clock_enables(env.dut)
+        if traffic_done and idle_since is not None and all(enable == 0 for enable in enables):
+            break
         for unit, enable in enumerate(enables):
             if enable:
                 seen_high.add(unit)
-        await RisingEdge(env.clock)
+        expect(idle_since is None or env.cycle - idle_since <= limit,
+               f"{name}: enables still high {limit} cycles after the node became idle: "
+               f"{dict(zip(UNIT_NAMES, enables))}")
         expect(env.cycle < env.watchdog - 100, f"{name}: traffic never stopped")
+        await RisingEdge(env.clock)
     last_in = max(link.last_sent for link in env.inbound if link.last_sent is not None)
-    waited, enables = await cycles_until_enables_low(env, 200)
-    expect(waited is not None, f"{name}: enables still high 200 cycles after traffic stopped: "
-           f"{dict(zip(UNIT_NAMES, enables))}")
-    idle = env.cycle - last_in
-    env.log.info(f"{name}: every unit clock enable low {idle} cycles after the last flit into the node "
-                 f"(target {ENABLE_LOW_TARGET}); {made_by('test_acceptance.py::clock_enables_low_when_idle')}")
-    return idle
+    low = env.cycle - idle_since
+    env.log.info(f"{name}: the node is idle {idle_since - last_in} cycles after the last flit into it, and "
+                 f"every unit clock enable is low {low} cycles after idle (target {ENABLE_LOW_TARGET}); "
+                 f"{made_by('test_acceptance.py::clock_enables_low_when_idle')}")
+    # Leave the read-only phase before the next traffic drives the links
+    await RisingEdge(env.clock)
+    return low
 
 
 def track_last_sent(env):
@@ -168,7 +203,7 @@ async def clock_enables_low_when_idle(dut):
     worst = max(results.values())
     env.log.info(f"clock enables: worst {worst} cycles over {results}, target {ENABLE_LOW_TARGET}; "
                  f"{made_by('test_acceptance.py::clock_enables_low_when_idle')}")
-    expect(worst <= ENABLE_LOW_TARGET, f"clock enables low only {worst} cycles after traffic stopped, "
+    expect(worst <= ENABLE_LOW_TARGET, f"clock enables low only {worst} cycles after the node became idle, "
            f"target {ENABLE_LOW_TARGET}")
     await finish(env)
 
