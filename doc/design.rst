@@ -380,6 +380,15 @@ The clock gate wrapper builds the gate from a latch that is open while the clock
 AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
 the layout may not touch could not be resized for the load of a unit's clock tree.
 
+Synthesis flags every registered enable as clocking logic that reads registers of the same edge.
+This is not a race in simulation. The wrapper's model derives the gated clock with a latch and a
+continuous assignment, so the gated edge happens in the same time step as the ``clk_i`` edge and
+before any nonblocking update, and a register behind the gate reads what the registers on
+``clk_i`` held before the edge. The unit test in ``dv/unit/clk_gate`` checks this with a register
+on each side of the gate under random enables, and it fails when the model delays the gated clock
+through a nonblocking assignment. In the netlist the latch and the AND delay the gated clock,
+which the clock tree and the hold check at the fast corner cover like any other clock skew.
+
 Way groups are flushed through the pipeline before they go down, which reuses the locks and the
 write-back queue and needs no second path into the data array. A group closes to allocation in
 the cycle software asks. A pass that chose its victim in P2 just before the close checks the
