@@ -61,8 +61,8 @@ Units
      - The SF rows, compare and NRU victim, merged into the pipeline's stages.
    * - SLC data array
      - ``shn_slc_data``, ``shn_scrubber``, ``shn_slc_data_err``, ``shn_secded_pkg``
-     - Sixteen way RAMs, SECDED, poison, the hit-read and line-buffer engines, the patrol
-       scrubber and the ECC error reports.
+     - Sixteen way RAMs, SECDED, poison, the hit-read, line-buffer read and line-buffer write
+       engines, the patrol scrubber and the ECC error reports.
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
@@ -189,6 +189,18 @@ data is the newer old line. While that read is out, the tracker marks its buffer
 the POC queue), and the line-buffer pool then lets the data-array port fill only bytes that are
 not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
 completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
+
+A partial write that hits therefore costs two line-buffer operations of the data array, the old
+line in and the merged line out. Old-line reads, swaps and scrub steps share one engine, and
+writes from a line buffer into a way have their own, so a burst of partial writes runs the two
+halves side by side. A swap and a write both read the line buffers, so they take turns when both
+are waiting. In the line buffers only a write that must keep valid bytes of its row reads the
+row first and holds the bank for two cycles. Write data that lands in an empty buffer is written
+in one cycle, which leaves the banks to the old lines. For example, the 16 WriteUniquePtl of
+``test_acceptance.py::clock_enables_low_when_idle`` leave the node idle 58 cycles after their
+last write data (``make test``). With one engine and a read-modify-write of every partial beat
+it was 74 cycles, because the inbound write data, which has fixed priority on the banks, kept
+both banks busy for the whole burst.
 
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
 of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
@@ -322,7 +334,7 @@ Budgets
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
    * - Streaming hit reads keep DAT out 85% busy
-     - two data-array engines and a one-cycle DAT-out arbiter
+     - a hit-read engine of its own in the data array and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
      - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
        for the enable register
@@ -415,7 +427,7 @@ The scrub interval timer sits in the power controller, on the free-running clock
 machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
 raises a due flag, which opens the data array's clock. The scrubber then asks the pipeline for
 its set, gets back the valid ways that are neither locked nor in a group that is OFF or waking,
-and reads and rewrites them in the line-buffer engine as one operation. Between steps the
+and reads and rewrites them in the line-buffer read engine as one operation. Between steps the
 scrubber is idle and every unit clock falls as usual, which is why the timer cannot live behind
 a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
 is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in

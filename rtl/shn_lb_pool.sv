@@ -1,9 +1,9 @@
 // Line-buffer pool: allocation, byte-valid state and the two beat banks
 //
 // Beat 0 and beat 1 of every buffer live in separate 1R1W RAMs, so each bank takes one write and
-// one read a cycle. A write that covers only part of a beat (byte enables, or a merge around bytes
-// that are already valid) reads the row and writes the merged row in the next cycle, which holds
-// the bank's write port for both cycles. Write port N_WR-1 has fixed priority, the others share
+// one read a cycle. A write that must keep valid bytes of the row (byte enables, or a merge around
+// bytes that are already valid) reads the row and writes the merged row in the next cycle, which
+// holds the bank's write port for both cycles. Write port N_WR-1 has fixed priority, the others share
 // the rest round robin. Reads are round robin over all ports and return data one cycle later.
 module shn_lb_pool
   import shn_pkg::*;
@@ -148,13 +148,19 @@ module shn_lb_pool
     /* verilator lint_off UNUSEDSIGNAL */
     shn_lb_wr_t req;
     /* verilator lint_on UNUSEDSIGNAL */
+    // Words of a plain write that take its poison bits
+    logic [WORDS_PER_BEAT-1:0] words;
 
     always_comb begin
       req = wr_i[wr_sel[b]];
       wr_mask[b] = (req.merge || (FILL_PORTS[wr_sel[b]] && fill_lb_i[req.lb]))
                  ? (req.be & ~valid_q[b][req.lb]) : req.be;
       wr_valid_new[b] = valid_q[b][req.lb] | req.be;
-      wr_full[b] = (wr_mask[b] == '1);
+      // A write that keeps no valid byte of the row needs no read first, whatever its enables
+      wr_full[b] = ((valid_q[b][req.lb] & ~wr_mask[b]) == '0);
+      for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
+        words[w] = (wr_mask[b][w*8+:8] != '0);
+      end
       wr_partial[b] = wr_any[b] && !wr_full[b] && (wr_mask[b] != '0);
     end
 
@@ -213,7 +219,7 @@ module shn_lb_pool
       ram_wdata[b] = '{
           be: wr_valid_new[b],
           data: wr_i[wr_sel[b]].data,
-          poison: wr_i[wr_sel[b]].poison
+          poison: wr_i[wr_sel[b]].poison & words
       };
       if (rmw_q[b].valid) begin
         ram_we[b] = 1'b1;

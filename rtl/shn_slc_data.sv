@@ -1,8 +1,9 @@
 // SLC data array: sixteen single-port way RAMs with SECDED per 64-bit word
 //
-// Hit reads (DA_READ_OUT) and line-buffer operations (DA_READ_LB, DA_WRITE_LB, DA_SWAP_LB and the
-// scrub steps) run in two engines with their own queues and read pipelines, so a hit stream and a
-// fill stream proceed together as long as they use different ways in a cycle. Each read pipeline is
+// Hit reads (DA_READ_OUT), line-buffer reads and swaps with the scrub steps (DA_READ_LB,
+// DA_SWAP_LB), and line-buffer writes (DA_WRITE_LB) run in three engines with their own queues, so
+// hits, old lines coming in and merged lines going out proceed together as long as they use
+// different ways in a cycle. Each read pipeline is
 // RAM read, syndrome, correct; a corrected or poisoned word is written back through a small fix-up
 // queue that has priority on its way. Line-buffer data for a way write is registered once and then
 // written with priority over every other access.
@@ -157,13 +158,22 @@ module shn_slc_data
   shn_da_cmd_t                             lb_q_head;
   logic                                    lb_q_pop;
   logic                                    cmd_is_out;
+  logic                                    cmd_is_write;
+  logic                                    wr_q_push;
+  logic                                    wr_q_ready;
+  logic                                    wr_q_valid;
+  shn_da_cmd_t                             wr_q_head;
+  logic                                    wr_q_pop;
+  logic        [ $clog2(LB_Q_DEPTH+1)-1:0] wr_q_count;
   logic        [$clog2(OUT_Q_DEPTH+1)-1:0] out_q_count;
   logic        [ $clog2(LB_Q_DEPTH+1)-1:0] lb_q_count;
 
-  assign cmd_is_out  = (cmd_i.op == DA_READ_OUT);
-  assign cmd_ready_o = cmd_is_out ? out_q_ready : lb_q_ready;
-  assign out_q_push  = cmd_valid_i && cmd_is_out;
-  assign lb_q_push   = cmd_valid_i && !cmd_is_out;
+  assign cmd_is_out   = (cmd_i.op == DA_READ_OUT);
+  assign cmd_is_write = (cmd_i.op == DA_WRITE_LB);
+  assign cmd_ready_o  = cmd_is_out ? out_q_ready : (cmd_is_write ? wr_q_ready : lb_q_ready);
+  assign out_q_push   = cmd_valid_i && cmd_is_out;
+  assign wr_q_push    = cmd_valid_i && cmd_is_write;
+  assign lb_q_push    = cmd_valid_i && !cmd_is_out && !cmd_is_write;
 
   shn_fifo #(
       .T    (shn_da_cmd_t),
@@ -193,6 +203,23 @@ module shn_slc_data
       .pop_data_o  (lb_q_head),
       .pop_ready_i (lb_q_pop),
       .count_o     (lb_q_count)
+  );
+
+  // Writes to a way never wait behind old-line reads. Commands of different trackers never share
+  // a way, because each tracker locks the ways it uses, so the queues need no order between them.
+  shn_fifo #(
+      .T    (shn_da_cmd_t),
+      .DEPTH(LB_Q_DEPTH)
+  ) u_wr_q (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wr_q_push),
+      .push_data_i (cmd_i),
+      .push_ready_o(wr_q_ready),
+      .pop_valid_o (wr_q_valid),
+      .pop_data_o  (wr_q_head),
+      .pop_ready_i (wr_q_pop),
+      .count_o     (wr_q_count)
   );
 
   // Way RAMs
@@ -473,10 +500,26 @@ module shn_slc_data
     endcase
   end
 
-  assign lb_rd_valid_o = (lbe_state_q == LBE_CMD) && need_lr && (lr_cnt_q != 2'd2)
-                      && ((lbe_cmd_q.op != DA_SWAP_LB) || (lr_cnt_q < rd_cnt_q));
-  assign lb_rd_o = '{lb: lbe_cmd_q.lb, beat: lr_cnt_q[0]};
-  assign lr_go = lb_rd_valid_o && lb_rd_ready_i;
+  // Line-buffer reads: a swap of the main engine or a write of the write engine, never both
+  logic              main_lr_valid;
+  logic              we_lr_valid;
+  logic              we_lr_go;
+  logic              we_active_q;
+  // The CompData header fields of a command are not needed here either
+  /* verilator lint_off UNUSEDSIGNAL */
+  shn_da_cmd_t       we_cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [1:0] we_cnt_q;
+
+  assign main_lr_valid = (lbe_state_q == LBE_CMD) && need_lr && (lr_cnt_q != 2'd2)
+                       && ((lbe_cmd_q.op != DA_SWAP_LB) || (lr_cnt_q < rd_cnt_q));
+  assign we_lr_valid = we_active_q && (we_cnt_q != 2'd2);
+  assign lb_rd_valid_o = main_lr_valid || we_lr_valid;
+  assign lb_rd_o = we_lr_valid ?
+      '{lb: we_cmd_q.lb, beat: we_cnt_q[0]}
+      : '{lb: lbe_cmd_q.lb, beat: lr_cnt_q[0]};
+  assign lr_go = main_lr_valid && lb_rd_ready_i;
+  assign we_lr_go = we_lr_valid && lb_rd_ready_i;
 
   // Way arbitration: line-buffer write, fix-ups, line-buffer engine, then hit reads
   logic [SLC_WAYS-1:0] taken_ws;
@@ -566,13 +609,55 @@ module shn_slc_data
   logic [1:0] rd_cnt_next;
   logic [1:0] lr_cnt_next;
 
-  // A fill or swap starts only after every fix-up has reached its row
+  // A fill or swap starts only after every fix-up has reached its row. A swap and a write share
+  // the line-buffer read port, so a swap waits for a running write, and when both could start the
+  // one that waited last goes first.
+  logic main_free;
+  logic swap_next;
+  logic we_free;
+  logic we_finish;
+  logic we_next;
+  logic we_take;
+  logic swap_turn_q;
+
+  assign main_free = (lbe_state_q == LBE_IDLE) || ((lbe_state_q == LBE_CMD) && cmd_finish);
+  assign swap_next = main_free && !scr_step_valid && lb_q_valid && (lb_q_head.op == DA_SWAP_LB)
+                   && (fix_valid == '0) && !(we_active_q && !we_finish);
+  assign we_finish = we_active_q && ((we_cnt_q + 2'(we_lr_go)) == 2'd2);
+  assign we_free = !we_active_q || we_finish;
+  assign we_next = we_free && wr_q_valid && (fix_valid == '0)
+                 && !((lbe_state_q == LBE_CMD) && (lbe_cmd_q.op == DA_SWAP_LB) && !cmd_finish);
+  assign we_take = we_next && !(swap_next && swap_turn_q);
+  assign wr_q_pop = we_take;
+
   assign lbe_take_scrub = (lbe_state_q == LBE_IDLE) && scr_step_valid;
   // The next command follows the last step of the current one without a gap
-  assign lbe_take_cmd   = ((lbe_state_q == LBE_IDLE) || ((lbe_state_q == LBE_CMD) && cmd_finish))
-                       && !scr_step_valid && lb_q_valid
-                       && ((lb_q_head.op == DA_READ_LB) || (fix_valid == '0));
+  assign lbe_take_cmd   = main_free && !scr_step_valid && lb_q_valid
+                       && ((lb_q_head.op == DA_READ_LB) || (swap_next && !we_take));
   assign lb_q_pop = lbe_take_cmd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_turn_q <= 1'b0;
+      we_active_q <= 1'b0;
+      we_cnt_q    <= '0;
+      we_cmd_q    <= '0;
+    end else begin
+      if (swap_next && we_next) begin
+        swap_turn_q <= !we_take;
+      end
+      if (we_take) begin
+        we_active_q <= 1'b1;
+        we_cnt_q    <= '0;
+        we_cmd_q    <= wr_q_head;
+      end else if (we_finish) begin
+        we_active_q <= 1'b0;
+        we_cnt_q    <= '0;
+      end else begin
+        we_cnt_q <= we_cnt_q + 2'(we_lr_go);
+      end
+    end
+  end
   assign scr_step_ready = lbe_take_scrub;
   assign lbe_drained = (pipe_inflight[P_LB] == '0) && !fix_valid[P_LB];
   assign scr_step_done = (lbe_state_q == LBE_DRAIN) && lbe_drained;
@@ -653,8 +738,14 @@ module shn_slc_data
       lbrd_q <= '0;
       ws_q   <= '0;
     end else begin
-      lbrd_q.valid <= lr_go;
-      if (lr_go) begin
+      lbrd_q.valid <= lr_go || we_lr_go;
+      if (we_lr_go) begin
+        lbrd_q.way  <= we_cmd_q.way;
+        lbrd_q.row  <= row_of(we_cmd_q.set, we_cnt_q[0]);
+        lbrd_q.last <= we_cnt_q[0];
+        lbrd_q.trk  <= we_cmd_q.trk;
+        lbrd_q.op   <= we_cmd_q.op;
+      end else if (lr_go) begin
         lbrd_q.way  <= lbe_cmd_q.way;
         lbrd_q.row  <= row_of(lbe_cmd_q.set, lr_cnt_q[0]);
         lbrd_q.last <= lr_cnt_q[0];
@@ -895,7 +986,7 @@ module shn_slc_data
 
   assign scrub_busy_o = scr_busy;
 
-  assign busy_o = out_q_valid || lb_q_valid || (lbe_state_q != LBE_IDLE) || (pipe_inflight != '0)
+  assign busy_o = out_q_valid || lb_q_valid || wr_q_valid || we_active_q || (lbe_state_q != LBE_IDLE) || (pipe_inflight != '0)
                || (c2_valid_q != '0) || (fix_valid != '0) || out_buf_valid || lbw_valid
                || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid
                || done_out_q.valid || done_valid_o || ce_valid_o || ue_valid_o || scr_busy;
@@ -929,6 +1020,10 @@ module shn_slc_data
               rst_ni)
   `SHN_ASSERT(a_out_q_count, 32'(out_q_count) <= OUT_Q_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT(a_lb_q_count, 32'(lb_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
+  `SHN_ASSERT(a_wr_q_count, 32'(wr_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_lb_rd_one_user, main_lr_valid && we_lr_valid, clk_i, rst_ni)
+  `SHN_ASSERT(a_main_no_write, (lbe_state_q == LBE_CMD) |-> (lbe_cmd_q.op != DA_WRITE_LB), clk_i,
+              rst_ni)
   // A way is only ever filled with a whole line
   `SHN_ASSERT(a_fill_whole_line, lbrd_q.valid |-> &lb_rd_data_i.be, clk_i, rst_ni)
   `SHN_ASSERT(a_no_scrub_cmd, cmd_valid_i |-> cmd_i.op != DA_SCRUB, clk_i, rst_ni)

@@ -67,7 +67,8 @@ class BeatModel:
         self.valid_now |= be
         if mask == 0:
             return
-        visible = cycle + 1 if mask == ALL_BE else cycle + 2
+        # Only a write that keeps valid bytes reads the row first
+        visible = cycle + 1 if keep == 0 else cycle + 2
         self.pending.append((visible, mask, keep, self.valid_now, data, poison))
 
     def settle(self, cycle):
