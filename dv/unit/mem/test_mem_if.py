@@ -122,6 +122,12 @@ class Read:
                         wait_comp=self.wait_comp)
 
 
+def data_group(line):
+    """The way group (one-hot) that the pipeline names for an entry's data, or none when the data
+    is not in the SLC; drawn from the line so that every group and none occur."""
+    return (0, 1, 2, 4, 8)[line % 5]
+
+
 class Entry:
     """A write-back queue entry as the pipeline and the POC see it."""
 
@@ -188,6 +194,7 @@ class Bench:
         dut.cfg_i.value = cfg_word(self.regions)
         dut.node_id_i.value = NODE_ID
         for name in ("cmd_valid_i", "cmd_i", "wbq_search_line_i", "wbq_alloc_valid_i", "wbq_alloc_i",
+                     "wbq_alloc_grp_i",
                      "crd_avail_i", "wdat_ready_i", "rsp_valid_i", "rsp_flit_i",
                      "dat_valid_i", "dat_flit_i", "lb_wr_ready_i", "lb_rd_ready_i", "lb_rd_data_i",
                      "bw_over_i"):
@@ -412,6 +419,7 @@ class Bench:
                     self.error(f"allocation index {index} is in use")
             dut.wbq_alloc_valid_i.value = int(alloc is not None)
             dut.wbq_alloc_i.value = ALLOC.pack(line=alloc[0], lb=alloc[1], part_id=alloc[2]) if alloc else 0
+            dut.wbq_alloc_grp_i.value = data_group(alloc[0]) if alloc else 0
 
             # Search mostly for lines in the queue, whatever state their entries are in
             if self.search_queue:
@@ -456,9 +464,12 @@ class Bench:
                 self.error(f"search of {search:#x}: hit {int(dut.wbq_search_hit_o.value)}, expected {int(model_hit)}")
             self.search_results.append(model_hit)
             # The queue sees a command two cycles after taking it, so the entry stays held that long
-            pending = any(not e.ready or e.ready_cycle >= self.cycle - 2 for e in self.entries.values())
-            if int(dut.wbq_grp_pending_o.value) != (0xF if pending else 0):
-                self.error(f"wbq_grp_pending_o = {int(dut.wbq_grp_pending_o.value):#x}")
+            pending = 0
+            for e in self.entries.values():
+                if not e.ready or e.ready_cycle >= self.cycle - 2:
+                    pending |= data_group(e.line)
+            if int(dut.wbq_grp_pending_o.value) != pending:
+                self.error(f"wbq_grp_pending_o = {int(dut.wbq_grp_pending_o.value):#x}, expected {pending:#x}")
             if int(dut.wbq_empty_o.value) != int(not self.entries):
                 self.error(f"wbq_empty_o = {int(dut.wbq_empty_o.value)} with {len(self.entries)} entries")
 
@@ -625,7 +636,10 @@ async def write_back_queue(dut):
     await ClockCycles(dut.clk_i, N_WBQ + 3)
     await ReadOnly()
     assert int(dut.wbq_full_o.value) == 1, "queue not full after sixteen allocations"
-    assert int(dut.wbq_grp_pending_o.value) == 0xF
+    groups = 0
+    for line in lines:
+        groups |= data_group(line)
+    assert int(dut.wbq_grp_pending_o.value) == groups, "held entries not reported against their groups"
     await FallingEdge(dut.clk_i)
     bench.search_queue = lines + [line ^ 1 for line in lines]
     await ClockCycles(dut.clk_i, 2 * N_WBQ + 2)
