@@ -272,9 +272,10 @@ class PipeModel:
                 if slc_row[slc_way]["rrip"] != 0:
                     slc_change = ("touch", slc_way)
             elif p["instr"] and self.instr_alloc_en:
-                # Instruction fill: through a line buffer, SC because the SLC keeps a copy
+                # Instruction fill: through a line buffer, SC because the SLC keeps a copy. The
+                # way is taken by the completing pass once the data is in.
                 res["dsrc"] = DSRC_MEM_NODE
-                keep = "clean"
+                res["fill"] = 1
             else:
                 res["dsrc"] = mem_src
                 if not shared_other and p["opcode"] == REQ_READ_SHARED:
@@ -289,6 +290,8 @@ class PipeModel:
         elif read_coherent:
             if p["data_in_lb"] and p["data_dirty"]:
                 keep = "dirty"
+            elif p["data_in_lb"] and p.get("fill_unplaced"):
+                keep = "clean"
         elif read_once and not complete:
             sf_touch = True
             if slc_hit:

@@ -142,11 +142,23 @@ class Bench:
 
     @staticmethod
     def make_pass(trk, line, src_id, opcode=M.REQ_READ_SHARED, kind=M.PASS_FIRST, excl=0,
-                  instr=0, part_id=0, has_lb=0, lb=0, data_in_lb=0, data_dirty=0, cls=None):
+                  instr=0, part_id=0, has_lb=0, lb=0, data_in_lb=0, data_dirty=0, cls=None,
+                  fill_unplaced=0):
         cls = CLASS_OF[opcode] if cls is None else cls
         return dict(trk=trk, kind=kind, cls=cls, opcode=opcode, line=line, src_id=src_id,
                     part_id=part_id, excl=excl, instr=instr, has_lb=has_lb, lb=lb,
-                    data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0)
+                    data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0,
+                    fill_unplaced=fill_unplaced)
+
+    async def instr_fill(self, trk, line, src_id, opcode=M.REQ_READ_SHARED):
+        """An instruction read: the deciding pass plans the fill, and once the memory data is in the
+        completing pass takes the way. Returns the pass that placed the line, or the deciding pass
+        if it planned no fill."""
+        out = await self.run_pass(Bench.make_pass(trk, line, src_id, opcode=opcode, instr=1))
+        if out.replay != M.RPL_NONE or not out.res["fill"]:
+            return out
+        return await self.run_pass(Bench.make_pass(trk, line, src_id, opcode=opcode, kind=M.PASS_COMPLETE,
+                                                   instr=1, has_lb=1, data_in_lb=1, fill_unplaced=1))
 
     def sample_side(self):
         """Side requests of the pass in P3; its result follows a cycle later."""
@@ -293,6 +305,10 @@ class Bench:
         self.locks[trk] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
 
 
+# The completing pass of an instruction fill once its memory data is in
+FILL_PASS = dict(opcode=M.REQ_READ_CLEAN, instr=1, kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1,
+                 fill_unplaced=1)
+
 OPCODES = (M.REQ_READ_SHARED, M.REQ_READ_CLEAN, M.REQ_READ_ONCE, M.REQ_READ_NO_SNP, M.REQ_EVICT,
            M.REQ_WRITE_BACK_FULL, M.REQ_WRITE_EVICT_FULL, M.REQ_WRITE_CLEAN_FULL,
            M.REQ_WRITE_BACK_PTL, M.REQ_MAKE_UNIQUE, M.REQ_READ_UNIQUE, M.REQ_CLEAN_UNIQUE,
@@ -403,9 +419,12 @@ async def decisions_against_model(dut):
         holder = 1 if state in ("self_only", "unique_self") else 2
         setup = []
         if state == "miss" and hit:
-            setup = [dict(src=3, opcode=M.REQ_READ_CLEAN, instr=1), dict(src=3, opcode=M.REQ_EVICT)]
+            setup = [dict(src=3, opcode=M.REQ_READ_CLEAN, instr=1), dict(src=3, **FILL_PASS),
+                     dict(src=3, opcode=M.REQ_EVICT)]
         elif state in ("self_only", "shared_other"):
             setup = [dict(src=holder, opcode=M.REQ_READ_CLEAN, instr=int(hit))]
+            if hit:
+                setup.append(dict(src=holder, **FILL_PASS))
         elif state in ("unique_self", "unique_other"):
             setup = [dict(src=holder, opcode=M.REQ_READ_SHARED)]
             if hit:
@@ -617,7 +636,7 @@ async def rrip_victims(dut):
     for tag in range(16):
         line = GEO.slc_line(set_index, 10 + tag)
         bench.busy[trk] = line
-        out = await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+        out = await bench.instr_fill(trk, line, 1)
         assert out.res["fill"] == 1 and out.res["slc_way"] == tag
         bench.retire(trk)
     for tag in range(0, 16, 2):
@@ -630,7 +649,7 @@ async def rrip_victims(dut):
     for tag in range(40, 46):
         line = GEO.slc_line(set_index, tag)
         bench.busy[trk] = line
-        out = await bench.run_pass(Bench.make_pass(trk, line, 3, instr=1))
+        out = await bench.instr_fill(trk, line, 3)
         ways.append(out.res["slc_way"])
         bench.retire(trk)
     assert ways == [1, 3, 5, 7, 9, 11], f"victims {ways}"
@@ -646,7 +665,7 @@ async def scrub_and_flush(dut):
     for tag in range(6):
         line = GEO.slc_line(set_index, 10 + tag)
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     bench.locks[5] = dict(slc_valid=1, slc_set=set_index, slc_way=2, sf_valid=0, sf_set=0,
                           sf_way=0)
@@ -731,7 +750,7 @@ async def flush_hands_dirty_lines_to_trackers(dut):
     dirty = GEO.slc_line(set_index, 40)
     for line in clean:
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     # The dirty line is set up without the reference model, so that the test does not depend on
     # which pass of a copy-back places its line: a read, then the copy-back with its data
@@ -808,7 +827,7 @@ async def scrub_skips_locked_ways_and_groups_off(dut):
     for tag in range(8):
         line = GEO.slc_line(set_index, 60 + tag)
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     bench.locks[9] = dict(slc_valid=1, slc_set=set_index, slc_way=5, sf_valid=0, sf_set=0,
                           sf_way=0)
@@ -981,7 +1000,7 @@ async def reset_in_mid_traffic(dut):
         bench.busy[trk] = line
     bench.drive_env()
     for trk, line in enumerate(lines[:6]):
-        await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+        await bench.instr_fill(trk, line, 1)
 
     # Reset while passes stream in
     stream = [Bench.make_pass(6 + i, line, 2, instr=1) for i, line in enumerate(lines[6:])]
@@ -1023,3 +1042,55 @@ async def reset_in_mid_traffic(dut):
         out = await bench.run_pass(Bench.make_pass(trk, line, 3))
         assert out.res["slc_hit"] == 0 and out.res["snp_valid"] == 0
         bench.retire(trk)
+
+
+@cocotb.test()
+async def fill_replays_when_its_group_closes_after_p2(dut):
+    """Group 0 closes while an instruction fill's completing pass is between its victim choice (P2)
+    and its decision (P3). The pass must replay and allocate nothing, and when it runs again it
+    takes a way of an open group."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    line = GEO.slc_line(321, 5)
+    bench.busy[0] = line
+    first = await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+    assert first.res["fill"] == 1 and first.res["slc_lock"] == 0, f"deciding pass {first.res}"
+    fill = Bench.make_pass(0, line, 1, kind=M.PASS_COMPLETE, instr=1, has_lb=1, data_in_lb=1,
+                           fill_unplaced=1)
+
+    bench.drive_env()
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 1
+    dut.pass_i.value = PASS.pack(fill)
+    for _ in range(INIT_CYCLES):
+        await ReadOnly()
+        if int(dut.pass_ready_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("the completing pass was never taken")
+    # Taken at the next edge: P1, then P2 with the group open, then P3 with it closed
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.grp_closed_i.value = 1
+    filled = False
+    for _ in range(4):
+        await ReadOnly()
+        filled = filled or (int(dut.wbq_alloc_valid_o.value) == 1) or (int(dut.part_inc_valid_o.value) == 1)
+        if int(dut.res_valid_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("no result for the completing pass")
+    res = RES.unpack(dut.res_o.value)
+    assert res["replay"] == M.RPL_VICTIM_BUSY, f"result {res}, expected a replay"
+    assert not filled, "the replayed pass still allocated"
+    await FallingEdge(dut.clk_i)
+
+    bench.closed = 1
+    again = await bench.run_pass(fill)
+    assert again.replay == M.RPL_NONE and again.res["fill"] == 1 and again.res["slc_way"] >= 4, \
+        f"second try {again.res}"
