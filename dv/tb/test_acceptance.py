@@ -198,6 +198,14 @@ async def clock_enables_low_when_idle(dut):
     for name, traffic in (("reads from memory", reads), ("dirty copy-backs", copy_backs), ("SLC hits", hits),
                           ("partial I/O writes", writes)):
         results[name] = await enables_after(env, name, traffic, seen_high)
+
+    # The limit holds for any hold time, so the writes run again with the longest
+    regs = env.regs
+    ctrl = await env.apb.read(regs.SHN_CTRL)
+    ctrl = (ctrl & ~regs.SHN_CTRL_CG_HOLD_MASK) | (15 << regs.SHN_CTRL_CG_HOLD_SHIFT)
+    await env.apb.write(regs.SHN_CTRL, ctrl)
+    name = "partial I/O writes with CG_HOLD 15"
+    results[name] = await enables_after(env, name, writes, seen_high)
     expect({2, 0, 4, 6}.issubset(seen_high), f"units {sorted(seen_high)} seen enabled during traffic; the "
            f"ingress, pipeline, data and memory enables never rose, so the measurement is not valid")
     worst = max(results.values())
