@@ -351,6 +351,12 @@ class HomeModel:
             if request.src < N_CLUSTER:
                 self.monitors[request.src] = line
 
+        # A UC grant lets R write without asking again, so every other monitor on the line goes
+        if plan.grant == ST_UC:
+            for cluster, held in list(self.monitors.items()):
+                if held == line and cluster != request.src:
+                    del self.monitors[cluster]
+
         # Events of the deciding pass
         self.events["SLC_HIT" if plan.slc_hit else "SLC_MISS"] += 1
         self.events["SLC_READ_HIT" if plan.slc_hit else "SLC_READ_MISS"] += 1
@@ -601,9 +607,20 @@ class HomeModel:
         if outcome.cluster in back_inv.outcomes:
             raise ModelError(f"second back-invalidation answer from cluster {outcome.cluster}")
         back_inv.outcomes[outcome.cluster] = outcome
-        if outcome.pass_dirty and outcome.data is not None:
-            self.mem_write(back_inv.line, outcome.data, outcome.poison)
-            back_inv.mem_writes.append(back_inv.line)
+        if not (outcome.pass_dirty and outcome.data is not None):
+            return
+
+        # Dirty data goes into an SLC copy of the line, which may be older (left by WriteCleanFull)
+        slc_set, way = self.slc.lookup(back_inv.line)
+        if way is not None:
+            self.slc.data[(slc_set, way)] = outcome.data
+            self.slc_poison[(slc_set, way)] = outcome.poison
+            self.corrupt.pop((slc_set, way), None)
+            self.slc.row(slc_set)[way].dirty = 1
+            back_inv.slc_update = (slc_set, way)
+            return
+        self.mem_write(back_inv.line, outcome.data, outcome.poison)
+        back_inv.mem_writes.append(back_inv.line)
 
     # Array contents in the form the RAMs hold them
     def slc_row(self, set_index):

@@ -607,9 +607,17 @@ class ProtocolModel(HomeModel):
 
     def cmo_answers(self, plan):
         """Dirty snoop data of a CMO goes to memory; an unmapped line makes the Comp NDERR."""
+        line = plan.request.line
         for outcome in plan.outcomes.values():
             if outcome.data is not None and outcome.pass_dirty:
-                self._write_memory(plan, plan.request.line, outcome.data, outcome.poison)
+                self._write_memory(plan, line, outcome.data, outcome.poison)
+
+                # CleanShared also refreshes an SLC copy, which stays clean
+                slc_set, way = self.slc.lookup(line)
+                if plan.request.opcode == "CleanShared" and way is not None:
+                    self.slc.data[(slc_set, way)] = outcome.data
+                    self.slc_poison[(slc_set, way)] = outcome.poison
+                    self.corrupt.pop((slc_set, way), None)
 
     # Atomics
     def decide_atomic(self, request):
