@@ -1,4 +1,4 @@
-"""Reference model of the tag pipeline's arrays and read decisions, from the protocol decisions."""
+"""Unit model of the tag pipeline: its arrays and the decision of every pass."""
 
 LINE_W = 42
 SLC_WAYS = 16
@@ -20,11 +20,17 @@ REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL = 0x14, 0x15
 REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID = 0x06, 0x07, 0x08
 REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE = 0x18, 0x19, 0x1A, 0x1B
 ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
-ERR_OK, ERR_EXOK = 0, 1
-SNP_SHARED, SNP_ONCE, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID = 0x1, 0x3, 0x4, 0x6, 0x7
+ERR_OK, ERR_EXOK, ERR_NDERR = 0, 1, 3
+SNP_SHARED, SNP_ONCE, SNP_UNIQUE, SNP_CLEAN_SHARED = 0x1, 0x3, 0x4, 0x5
+SNP_CLEAN_INVALID, SNP_MAKE_INVALID = 0x6, 0x7
 SNP_SHARED_FWD, SNP_UNIQUE_FWD = 0x8, 0x9
 DSRC_NONE, DSRC_SLC, DSRC_MEM_DMT, DSRC_MEM_NODE, DSRC_SNOOP = 0, 1, 2, 3, 4
 RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB = range(7)
+EXCL_SET, EXCL_CHECK, EXCL_CLEAR, EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE = range(5)
+CLS_FLUSH = 12
+REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH = 0x12, 0x13
+STASHES = (REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH)
+FULL_WRITES = (REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_NO_SNP_FULL)
 
 
 def fold(line, width):
@@ -182,9 +188,86 @@ class Outcome:
         self.wbq = None
         self.part_inc = None
         self.part_dec = None
-        self.excl_set = False
-        self.excl_clear = False
+        self.excl = None
         self.slc_change = None
+        self.touch_only = False
+        self.sf_row_before = None
+        self.nru_cleared = []
+
+
+class PassState:
+    """What one pass found in the arrays, and the plan it builds up."""
+
+    def __init__(self, model, p, env):
+        geo = model.geo
+        self.p = p
+        self.env = env
+        self.line = p["line"]
+        self.complete = p["kind"] == PASS_COMPLETE
+        self.is_cluster = p["src_id"] < N_CLUSTER
+        self.mine = (1 << p["src_id"]) if self.is_cluster else 0
+        self.slc_set, self.sf_set = geo.slc_set(self.line), geo.sf_set(self.line)
+        self.slc_row = model.slc.row(self.slc_set)
+        self.slc_hit, self.slc_way = model.slc.lookup(self.line)
+        self.slc_dirty = bool(self.slc_hit and self.slc_row[self.slc_way]["dirty"])
+        self.sf_hit, self.sf_way, self.sf_entry = model.sf.lookup(self.line)
+        self.present = self.sf_entry["presence"] if self.sf_hit else 0
+        self.others = self.present & ~self.mine
+        self.unique_other = bool(self.sf_hit and self.sf_entry["unique_flag"] and self.others)
+        self.shared_other = self.others != 0 and not self.unique_other
+        mem_src = DSRC_MEM_DMT if model.dmt_en else DSRC_MEM_NODE
+        self.mem_src = mem_src
+        self.home_src = DSRC_SLC if self.slc_hit else mem_src
+
+        self.res = dict(trk=p["trk"], kind=p["kind"], replay=RPL_NONE, slc_set=self.slc_set,
+                        sf_set=self.sf_set, slc_lock=0, slc_way=0, sf_lock=0, sf_way=0,
+                        slc_hit=int(self.slc_hit), slc_dirty=int(self.slc_dirty), snp_valid=0,
+                        snp_op=0, snp_targets=0, snp_fwd=0, dsrc=DSRC_NONE,
+                        dsrc_fallback=DSRC_NONE, grant=ST_I, resp_err=ERR_OK, fill=0,
+                        evict_dirty=0, wbq_idx=env["wbq_idx"], mem_write=0, complete_pass=0,
+                        bi_issued=0, slc_clean=0, slc_to_lb=0)
+        if self.complete:
+            own = env["own_lock"]
+            self.res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
+                            sf_lock=own["sf_valid"], sf_way=own["sf_way"])
+
+        # Plan
+        self.sf_action = None
+        self.slc_change = None
+        self.keep = None
+        self.drop = False
+        self.clean = False
+        self.discard = False
+        self.own_write = False
+        self.excl = None
+
+    def lock_hit(self):
+        if self.slc_hit:
+            self.res.update(slc_lock=1, slc_way=self.slc_way)
+
+    def snoop(self, op, targets, fwd=False):
+        if targets:
+            self.res.update(snp_valid=1, snp_op=op, snp_targets=targets, snp_fwd=int(fwd))
+
+    def set_dirty(self, value):
+        """Give the hit line's dirty bit a value; the tag is written only when it changes."""
+        if self.slc_row[self.slc_way]["dirty"] != value:
+            self.slc_change = ("dirty", self.slc_way, value)
+            self.res["slc_clean"] = int(not value)
+
+    def restore_dirty(self, value):
+        """Put back the dirty bit a deciding pass found; a clean value is written even when the
+        bit is already clear."""
+        self.set_dirty(value)
+        if not value:
+            self.res["slc_clean"] = 1
+
+    def clear_others(self):
+        """Every monitor on the line but a cluster requester's own."""
+        if self.is_cluster:
+            self.excl = (EXCL_CLEAR_OTHERS, self.p["src_id"])
+        else:
+            self.excl = (EXCL_CLEAR, None)
 
 
 class PipeModel:
@@ -213,295 +296,418 @@ class PipeModel:
             return "self_only"
         return "empty"
 
+    # Reads
+    def _read(self, s):
+        p, res = s.p, s.res
+        if s.complete:
+            if p["data_in_lb"] and p["data_dirty"]:
+                s.keep = "dirty"
+            elif s.slc_hit and not p["prior_hit"]:
+                # An instruction fill whose memory read failed gives its way up again
+                s.lock_hit()
+                s.discard = True
+            return
+        res["grant"] = ST_SC
+        if p["excl"]:
+            res["resp_err"] = ERR_EXOK
+        s.lock_hit()
+        if s.unique_other:
+            fwd = bool(self.dct_en and not p["excl"])
+            s.snoop(SNP_SHARED_FWD if fwd else SNP_SHARED, s.others, fwd)
+            res.update(dsrc=DSRC_SNOOP, dsrc_fallback=s.home_src, complete_pass=1)
+        elif s.slc_hit:
+            res["dsrc"] = DSRC_SLC
+            if s.slc_row[s.slc_way]["rrip"] != 0:
+                s.slc_change = ("touch", s.slc_way)
+        elif p["instr"] and self.instr_alloc_en:
+            # Through a line buffer and never by DMT, and SC because the SLC keeps a copy
+            res["dsrc"] = DSRC_MEM_NODE
+            s.keep = "clean"
+        else:
+            res["dsrc"] = s.mem_src
+            if not s.shared_other and p["opcode"] == REQ_READ_SHARED:
+                res["grant"] = ST_UC
+        unique = int(res["grant"] == ST_UC)
+        s.sf_action = ("write", s.others | s.mine, unique)
+        if unique:
+            s.excl = (EXCL_SET_UNIQUE if p["excl"] else EXCL_CLEAR_OTHERS, p["src_id"])
+        elif p["excl"]:
+            s.excl = (EXCL_SET, p["src_id"])
+
+    def _read_once(self, s):
+        if s.complete:
+            return
+        res = s.res
+        s.sf_action = ("touch",)
+        s.lock_hit()
+        if s.sf_hit:
+            res.update(sf_lock=1, sf_way=s.sf_way)
+        if s.unique_other:
+            s.snoop(SNP_ONCE, s.others)
+            res.update(dsrc=DSRC_SNOOP, dsrc_fallback=s.home_src)
+        else:
+            res["dsrc"] = s.home_src
+            if s.slc_hit and s.slc_row[s.slc_way]["rrip"] != 0:
+                s.slc_change = ("touch", s.slc_way)
+
+    def _read_no_snp(self, s):
+        if s.complete:
+            return
+        s.lock_hit()
+        if s.slc_hit and s.slc_row[s.slc_way]["rrip"] != 0:
+            s.slc_change = ("touch", s.slc_way)
+        s.res["dsrc"] = s.home_src
+
+    def _read_unique(self, s):
+        p, res = s.p, s.res
+        if s.complete:
+            if s.slc_hit:
+                s.lock_hit()
+                # The SLC line is older than data a snoop brought or a holder forwarded
+                if p["data_in_lb"] or p["data_fwded"]:
+                    s.drop = True
+                else:
+                    s.discard = True
+            return
+        res["grant"] = ST_UD if s.slc_dirty else ST_UC
+        s.lock_hit()
+        s.clear_others()
+        s.sf_action = ("write", s.mine, 1)
+        if not s.others:
+            res["dsrc"] = s.home_src
+            s.discard = s.slc_hit
+            return
+        fwd = bool(self.dct_en and s.unique_other)
+        s.snoop(SNP_UNIQUE_FWD if fwd else SNP_UNIQUE, s.others, fwd)
+        res.update(dsrc=DSRC_SNOOP, dsrc_fallback=s.home_src, complete_pass=int(s.slc_dirty))
+        s.discard = s.slc_hit and not s.slc_dirty
+
+    # Dataless requests
+    def _dataless(self, s):
+        p, res = s.p, s.res
+        mine_present = bool(s.present & s.mine)
+        if p["opcode"] == REQ_MAKE_UNIQUE:
+            if s.complete:
+                return
+            res["grant"] = ST_UC
+            s.snoop(SNP_MAKE_INVALID, s.others)
+            s.clear_others()
+            s.discard = s.slc_hit
+            s.sf_action = ("write", s.mine, 1)
+            return
+        if s.complete:
+            if p["data_in_lb"] and p["data_dirty"]:
+                s.own_write = True
+                s.discard = s.slc_hit
+            else:
+                s.drop = True
+            return
+        if not mine_present:
+            res["grant"] = ST_I
+            s.sf_action = ("touch",)
+        elif p["excl"] and not s.env["excl_pass"]:
+            res["grant"] = ST_SC
+            s.sf_action = ("touch",)
+        else:
+            res.update(grant=ST_UC, resp_err=ERR_EXOK if p["excl"] else ERR_OK,
+                       complete_pass=int(s.slc_dirty))
+            s.snoop(SNP_CLEAN_INVALID, s.others)
+            s.lock_hit()
+            s.discard = s.slc_hit and not s.slc_dirty
+            s.excl = (EXCL_CLEAR, None)
+            s.sf_action = ("write", s.mine, 1)
+
+    def _evict(self, s):
+        if not s.complete:
+            s.sf_action = ("remove", s.mine)
+
+    # Copy-backs
+    def _copy_back(self, s):
+        p, res = s.p, s.res
+        op = p["opcode"]
+        implied = 0 if op == REQ_WRITE_EVICT_FULL else 1
+        if not s.complete:
+            s.sf_action = ("touch",) if op == REQ_WRITE_CLEAN_FULL else ("remove", s.mine)
+            if op == REQ_WRITE_BACK_PTL:
+                res["complete_pass"] = 1
+                return
+            s.keep = "dirty" if implied else "clean"
+            return
+
+        valid = p["data_in_lb"]
+        dirty = int(bool(p["data_dirty"]))
+        if op == REQ_WRITE_BACK_PTL:
+            if valid:
+                s.keep = "partial"
+            return
+        if not s.slc_hit:
+            # No way was found: only data that turned out dirty still has to reach memory
+            if valid and dirty and not implied:
+                s.own_write = True
+            return
+        s.lock_hit()
+        if not valid:
+            if p["prior_hit"]:
+                s.restore_dirty(p["prior_dirty"])
+            else:
+                s.discard = True
+            return
+        res["fill"] = int(not p["data_placed"])
+        if dirty:
+            s.set_dirty(1)
+        else:
+            s.restore_dirty(p["prior_dirty"] if p["prior_hit"] else 0)
+
+    # Writes
+    def _write(self, s):
+        p, res = s.p, s.res
+        op = p["opcode"]
+        stash = op in STASHES
+        unique = p["cls"] == CLS_WRITE_UNIQUE
+        if stash:
+            self._stash(s)
+            return
+        if s.complete:
+            # WriteDataCancel: only dirty snoop data is written
+            if s.slc_hit:
+                s.lock_hit()
+                if p["data_in_lb"] and p["data_dirty"]:
+                    res["fill"] = 1
+                    s.set_dirty(1)
+                elif p["prior_hit"]:
+                    s.restore_dirty(p["prior_dirty"])
+            return
+        s.clear_others()
+        if unique:
+            s.snoop(SNP_MAKE_INVALID if op in FULL_WRITES else SNP_CLEAN_INVALID, s.present)
+            s.sf_action = ("invalidate",)
+        if s.slc_hit:
+            s.lock_hit()
+            res["fill"] = 1
+            s.set_dirty(1)
+        else:
+            s.own_write = True
+
+    def _stash(self, s):
+        p, res = s.p, s.res
+        target = 1 << p["stash_target"]
+        if s.complete:
+            if p["stash_accepted"]:
+                if s.slc_hit:
+                    s.lock_hit()
+                    s.discard = True
+                return
+            if p["data_in_lb"]:
+                s.keep = "dirty"
+            s.sf_action = ("remove", target)
+            return
+        s.snoop(SNP_MAKE_INVALID if p["opcode"] in FULL_WRITES else SNP_CLEAN_INVALID, s.present)
+        s.sf_action = ("write", target, 1)
+        s.excl = (EXCL_CLEAR, None)
+        s.lock_hit()
+        res["complete_pass"] = 1
+
+    # Cache maintenance
+    def _cmo(self, s):
+        p, res = s.p, s.res
+        op = p["opcode"]
+        dirty_data = p["data_in_lb"] and p["data_dirty"]
+        if op == REQ_MAKE_INVALID:
+            if not s.complete:
+                s.snoop(SNP_MAKE_INVALID, s.present)
+                s.sf_action = ("invalidate",)
+                s.discard = s.slc_hit
+            return
+        if op == REQ_CLEAN_SHARED:
+            if s.complete:
+                s.lock_hit()
+                if dirty_data:
+                    s.own_write = True
+                    if s.slc_hit:
+                        # The holder's data is newer than the SLC copy, which stays clean
+                        res["fill"] = 1
+                        s.clean = s.slc_dirty
+                elif s.slc_dirty:
+                    s.clean = True
+                return
+            targets = s.present if (s.sf_hit and s.sf_entry["unique_flag"]) else 0
+            s.snoop(SNP_CLEAN_SHARED, targets)
+            s.sf_action = ("touch",)
+            s.lock_hit()
+            # With snoops out, a dirty SLC line waits for the answers, and a tracker whose snoop
+            # brings dirty data asks for the completing pass itself
+            if targets:
+                res["complete_pass"] = int(s.slc_dirty)
+            elif s.slc_dirty:
+                s.clean = True
+            return
+        # CleanInvalid
+        if s.complete:
+            if dirty_data:
+                s.own_write = True
+                if s.slc_hit:
+                    s.lock_hit()
+                    s.discard = True
+            else:
+                s.drop = True
+            return
+        s.snoop(SNP_CLEAN_INVALID, s.present)
+        s.sf_action = ("invalidate",)
+        if s.present:
+            res["complete_pass"] = int(s.slc_dirty)
+            s.lock_hit()
+            s.discard = s.slc_hit and not s.slc_dirty
+        else:
+            s.drop = True
+
+    def _atomic(self, s):
+        p, res = s.p, s.res
+        if s.complete:
+            if p["data_in_lb"]:
+                s.keep = "dirty"
+            return
+        if not p["atomic_legal"]:
+            res["resp_err"] = ERR_NDERR
+            return
+        home = DSRC_SLC if s.slc_hit else DSRC_MEM_NODE
+        s.snoop(SNP_UNIQUE, s.present)
+        res.update(dsrc=DSRC_SNOOP if s.present else home, dsrc_fallback=home, complete_pass=1)
+        s.lock_hit()
+        s.clear_others()
+        s.sf_action = ("invalidate",)
+
+    def _back_inv(self, s):
+        # Dirty data goes into an SLC copy of the victim line, else to memory
+        if s.complete and s.p["data_in_lb"] and s.p["data_dirty"]:
+            s.keep = "back_inv"
+
+    def _flush(self, s):
+        if not s.complete:
+            s.drop = True
+
+    HANDLERS = {CLS_READ: "_read", CLS_READ_ONCE: "_read_once", CLS_READ_NOSNP: "_read_no_snp",
+                CLS_READ_UNIQUE: "_read_unique", CLS_DATALESS: "_dataless", CLS_EVICT: "_evict",
+                CLS_COPY_BACK: "_copy_back", CLS_WRITE_UNIQUE: "_write",
+                CLS_WRITE_NOSNP: "_write", CLS_CMO: "_cmo", CLS_ATOMIC: "_atomic",
+                CLS_BACK_INV: "_back_inv", CLS_FLUSH: "_flush"}
+
     def decide(self, p, env):
         """p: pass fields; env: locks, partition, groups, searches, resources. Applies the changes."""
-        out = Outcome()
+        p = dict(dict(prior_hit=0, prior_dirty=0, data_placed=0, data_fwded=0, atomic_legal=0,
+                      stash_target=0, stash_accepted=0), **p)
         geo = self.geo
-        line = p["line"]
-        slc_set, sf_set = geo.slc_set(line), geo.sf_set(line)
-        res = dict(trk=p["trk"], kind=p["kind"], replay=RPL_NONE, slc_set=slc_set, sf_set=sf_set,
-                   slc_lock=0, slc_way=0, sf_lock=0, sf_way=0, slc_hit=0, slc_dirty=0,
-                   snp_valid=0, snp_op=0, snp_targets=0, snp_fwd=0, dsrc=DSRC_NONE,
-                   dsrc_fallback=DSRC_NONE, grant=ST_I, resp_err=ERR_OK, fill=0,
-                   evict_dirty=0, wbq_idx=env["wbq_idx"], mem_write=0, complete_pass=0,
-                   bi_issued=0)
-        is_cluster = p["src_id"] < N_CLUSTER
-        mine = (1 << p["src_id"]) if is_cluster else 0
-        slc_hit, slc_way = self.slc.lookup(line)
-        slc_row = self.slc.row(slc_set)
-        sf_hit, sf_way, sf_entry = self.sf.lookup(line)
+        s = PassState(self, p, env)
+        res = s.res
+        line = s.line
+        cls = p["cls"]
+
+        # Requests from I/O requesters: reads are served as ReadOnce
+        if cls in (CLS_READ, CLS_READ_UNIQUE) and not s.is_cluster:
+            cls = CLS_READ_ONCE
+        cluster_only = (CLS_READ, CLS_READ_UNIQUE, CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK)
+        if cls in self.HANDLERS and (s.is_cluster or cls not in cluster_only):
+            getattr(self, self.HANDLERS[cls])(s)
+
+        out = Outcome()
+        slc_row, slc_way = s.slc_row, s.slc_way
         cands = self.slc.candidates(line, env["way_mask"], env["at_limit"], p["part_id"],
                                     env["slc_lock"], env["shut_groups"])
         vic_way, aged = self.slc.victim(line, cands)
-        need_sf_alloc = need_slc_victim = need_wbq = wbq_victim = False
-        slc_change = None
+        need_sf_alloc = need_slc_victim = wbq_victim = False
+        own_wbq = s.own_write
+        if s.own_write:
+            res["mem_write"] = 1
 
-        complete = p["kind"] == PASS_COMPLETE
-        others = (sf_entry["presence"] & ~mine) if sf_hit else 0
-        unique_other = sf_hit and sf_entry["unique_flag"] and others != 0
-        shared_other = others != 0 and not unique_other
-        mem_src = DSRC_MEM_DMT if self.dmt_en else DSRC_MEM_NODE
-        home_src = DSRC_SLC if slc_hit else mem_src
-        read_coherent = p["cls"] == CLS_READ and is_cluster
-        read_once = p["cls"] == CLS_READ_ONCE or \
-            (p["cls"] in (CLS_READ, CLS_READ_UNIQUE) and not is_cluster)
-        keep = None
-        sf_remove = sf_touch = False
-        own_sf = discard = drop = sf_clear = False
-        present = sf_entry["presence"] if sf_hit else 0
-        if complete:
-            own = env["own_lock"]
-            res.update(slc_lock=own["slc_valid"], slc_way=own["slc_way"],
-                       sf_lock=own["sf_valid"], sf_way=own["sf_way"])
-        res["slc_hit"] = int(slc_hit)
-        res["slc_dirty"] = int(slc_hit and slc_row[slc_way]["dirty"])
-
-        if read_coherent and not complete:
-            res["grant"] = ST_SC
-            res["resp_err"] = ERR_EXOK if p["excl"] else ERR_OK
-            out.excl_set = bool(p["excl"])
-            if slc_hit:
-                res.update(slc_lock=1, slc_way=slc_way)
-            if unique_other:
-                fwd = self.dct_en and not p["excl"] and bin(others).count("1") == 1
-                res.update(snp_valid=1, snp_targets=others, snp_fwd=int(fwd),
-                           snp_op=SNP_SHARED_FWD if fwd else SNP_SHARED, dsrc=DSRC_SNOOP,
-                           dsrc_fallback=home_src, complete_pass=1)
-            elif slc_hit:
-                res["dsrc"] = DSRC_SLC
-                if slc_row[slc_way]["rrip"] != 0:
-                    slc_change = ("touch", slc_way)
-            elif p["instr"] and self.instr_alloc_en:
-                # Instruction fill: through a line buffer, SC because the SLC keeps a copy
-                res["dsrc"] = DSRC_MEM_NODE
-                keep = "clean"
-            else:
-                res["dsrc"] = mem_src
-                if not shared_other and p["opcode"] == REQ_READ_SHARED:
-                    res["grant"] = ST_UC
-            need_sf_alloc = not sf_hit
-            way = sf_way if sf_hit else self.sf.victim(line, env["sf_lock"])[2]
-            res.update(sf_lock=1, sf_way=way if way is not None else 0)
-            out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=others | mine,
-                                       unique_flag=int(res["grant"] == ST_UC), nru=1))
-            # A UC grant clears the other clusters' monitors on the line
-            out.excl_clear = res["grant"] == ST_UC
-        elif read_coherent:
-            if p["data_in_lb"] and p["data_dirty"]:
-                keep = "dirty"
-        elif read_once and not complete:
-            sf_touch = True
-            if slc_hit:
-                res.update(slc_lock=1, slc_way=slc_way)
-            if sf_hit:
-                res.update(sf_lock=1, sf_way=sf_way)
-            if unique_other:
-                res.update(snp_valid=1, snp_targets=others, snp_op=SNP_ONCE, dsrc=DSRC_SNOOP,
-                           dsrc_fallback=home_src)
-            else:
-                res["dsrc"] = home_src
-                if slc_hit and slc_row[slc_way]["rrip"] != 0:
-                    slc_change = ("touch", slc_way)
-        elif p["cls"] == CLS_READ_NOSNP and not complete:
-            if slc_hit:
-                res.update(slc_lock=1, slc_way=slc_way)
-                if slc_row[slc_way]["rrip"] != 0:
-                    slc_change = ("touch", slc_way)
-            res["dsrc"] = home_src
-        elif p["cls"] == CLS_DATALESS and is_cluster:
-            present = sf_hit and bool(sf_entry["presence"] & mine)
-            slc_dirty = slc_hit and slc_row[slc_way]["dirty"]
-            if p["opcode"] == REQ_MAKE_UNIQUE and not complete:
-                res.update(grant=ST_UC, snp_valid=int(others != 0), snp_op=SNP_MAKE_INVALID,
-                           snp_targets=others)
-                out.excl_clear = True
-                discard = slc_hit
-                own_sf = True
-            elif p["opcode"] == REQ_CLEAN_UNIQUE and not complete:
-                if not present:
-                    res["grant"] = ST_I
-                elif p["excl"] and not env["excl_pass"]:
-                    res["grant"] = ST_SC
-                else:
-                    res.update(grant=ST_UC, resp_err=ERR_EXOK if p["excl"] else ERR_OK,
-                               snp_valid=int(others != 0), snp_op=SNP_CLEAN_INVALID,
-                               snp_targets=others,
-                               complete_pass=int(others != 0 or bool(slc_dirty)))
-                    if slc_hit:
-                        res.update(slc_lock=1, slc_way=slc_way)
-                    discard = slc_hit and not slc_dirty
-                    out.excl_clear = True
-                    own_sf = True
-            elif p["opcode"] == REQ_CLEAN_UNIQUE:
-                if p["data_in_lb"] and p["data_dirty"]:
-                    res["mem_write"] = 1
-                    need_wbq = True
-                    discard = slc_hit
-                else:
-                    drop = slc_hit
-        elif p["cls"] == CLS_READ_UNIQUE and is_cluster:
-            slc_dirty = slc_hit and slc_row[slc_way]["dirty"]
-            if not complete:
-                res["grant"] = ST_UD if slc_dirty else ST_UC
-                if slc_hit:
-                    res.update(slc_lock=1, slc_way=slc_way)
-                out.excl_clear = True
-                own_sf = True
-                if not others:
-                    res["dsrc"] = home_src
-                    discard = slc_hit
-                else:
-                    fwd = self.dct_en and unique_other and bin(others).count("1") == 1
-                    res.update(snp_valid=1, snp_targets=others, snp_fwd=int(fwd),
-                               snp_op=SNP_UNIQUE_FWD if fwd else SNP_UNIQUE, dsrc=DSRC_SNOOP,
-                               dsrc_fallback=home_src, complete_pass=int(bool(slc_dirty)))
-                    discard = slc_hit and not slc_dirty
-            elif slc_hit:
-                if p["data_in_lb"]:
-                    drop = True
-                else:
-                    discard = True
-        elif p["cls"] in (CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP):
-            if not complete:
-                res["complete_pass"] = 1
-                if slc_hit:
-                    res.update(slc_lock=1, slc_way=slc_way)
-                out.excl_clear = True
-                if p["cls"] == CLS_WRITE_UNIQUE:
-                    res.update(snp_valid=int(present != 0), snp_targets=present,
-                               snp_op=SNP_MAKE_INVALID if p["opcode"] == REQ_WRITE_UNIQUE_FULL
-                               else SNP_CLEAN_INVALID)
-                    sf_clear = True
-            elif p["data_in_lb"]:
-                if slc_hit:
-                    res.update(fill=1, slc_lock=1, slc_way=slc_way)
-                    if not slc_row[slc_way]["dirty"]:
-                        slc_change = ("dirty", slc_way)
-                else:
-                    res["mem_write"] = 1
-                    need_wbq = True
-        elif p["cls"] == CLS_CMO:
-            slc_dirty = slc_hit and slc_row[slc_way]["dirty"]
-            if p["opcode"] == REQ_MAKE_INVALID and not complete:
-                res.update(snp_valid=int(present != 0), snp_op=SNP_MAKE_INVALID,
-                           snp_targets=present)
-                sf_clear = True
-                discard = slc_hit
-            elif p["opcode"] == REQ_CLEAN_INVALID and not complete:
-                res.update(snp_valid=int(present != 0), snp_op=SNP_CLEAN_INVALID,
-                           snp_targets=present,
-                           complete_pass=int(present != 0 or bool(slc_dirty)))
-                if slc_hit:
-                    res.update(slc_lock=1, slc_way=slc_way)
-                sf_clear = True
-                discard = slc_hit and not slc_dirty
-            elif p["opcode"] == REQ_CLEAN_INVALID:
-                if p["data_in_lb"] and p["data_dirty"]:
-                    res["mem_write"] = 1
-                    need_wbq = True
-                    discard = slc_hit
-                else:
-                    drop = slc_hit
-        elif p["cls"] == CLS_ATOMIC:
-            home_node = DSRC_SLC if slc_hit else DSRC_MEM_NODE
-            if not complete:
-                res.update(snp_valid=int(present != 0), snp_op=SNP_UNIQUE, snp_targets=present,
-                           dsrc=DSRC_SNOOP if present else home_node, dsrc_fallback=home_node,
-                           complete_pass=1)
-                if slc_hit:
-                    res.update(slc_lock=1, slc_way=slc_way)
-                out.excl_clear = True
-                sf_clear = True
-            elif p["data_in_lb"]:
-                keep = "dirty"
-        elif p["cls"] == CLS_EVICT and not complete:
-            sf_remove = sf_touch = is_cluster
-        elif p["cls"] == CLS_COPY_BACK and is_cluster:
-            if not complete:
-                res["complete_pass"] = 1
-            elif p["data_in_lb"]:
-                if p["opcode"] == REQ_WRITE_BACK_PTL:
-                    keep = "partial"
-                else:
-                    keep = "dirty" if p["data_dirty"] else "clean"
-                sf_remove = is_cluster and p["opcode"] != REQ_WRITE_CLEAN_FULL
-        elif p["cls"] == CLS_BACK_INV and complete:
-            if p["data_in_lb"] and p["data_dirty"]:
-                res["mem_write"] = 1
-                need_wbq = True
-
-        if sf_clear and sf_hit:
-            res.update(sf_lock=1, sf_way=sf_way)
-            out.sf_update = (sf_way, SfModel.empty())
-        if own_sf:
-            need_sf_alloc = not sf_hit
-            way = sf_way if sf_hit else self.sf.victim(line, env["sf_lock"])[2]
-            res.update(sf_lock=1, sf_way=way if way is not None else 0)
-            out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=mine,
-                                       unique_flag=1, nru=1))
-        if drop:
-            discard = True
-            res.update(fill=1, evict_dirty=1, slc_lock=1, slc_way=slc_way)
-            need_wbq = True
-        if discard:
-            slc_change = ("discard", slc_way)
+        # SLC line given up, written to memory first if dirty
+        if s.drop and s.slc_hit:
+            s.lock_hit()
+            if s.slc_dirty:
+                res.update(slc_to_lb=1, mem_write=1)
+                own_wbq = True
+            s.discard = True
+        if s.clean and s.slc_hit:
+            res.update(slc_clean=1, slc_to_lb=int(not res["fill"]), mem_write=1)
+            own_wbq = True
+            s.slc_change = ("dirty", slc_way, 0)
+        if s.discard and s.slc_hit:
+            s.slc_change = ("discard", slc_way)
             out.part_dec = slc_row[slc_way]["part_id"]
-        if sf_remove and sf_hit and sf_entry["presence"] & mine:
-            res.update(sf_lock=1, sf_way=sf_way)
-            if others:
-                entry = dict(sf_entry, presence=others, unique_flag=0, nru=1)
-            else:
-                entry = SfModel.empty()
-            out.sf_update = (sf_way, entry)
-        elif sf_touch and sf_hit and not sf_entry["nru"]:
-            # Finding the line marks its entry used
-            res.update(sf_lock=1, sf_way=sf_way)
-            out.sf_update = (sf_way, dict(sf_entry, nru=1))
 
         def allocate(dirty):
-            nonlocal need_slc_victim, need_wbq, wbq_victim, slc_change
+            nonlocal need_slc_victim, wbq_victim
             res.update(fill=1, slc_lock=1, slc_way=vic_way)
             victim = slc_row[vic_way]
             out.part_inc = p["part_id"]
-            slc_change = ("fill", vic_way, dirty, aged)
+            s.slc_change = ("fill", vic_way, dirty, aged)
             if victim["valid"]:
                 need_slc_victim = True
                 out.part_dec = victim["part_id"]
                 if victim["dirty"]:
                     res["evict_dirty"] = 1
-                    need_wbq = wbq_victim = True
+                    wbq_victim = True
 
-        if keep in ("dirty", "partial"):
-            if slc_hit:
-                res.update(fill=1, slc_lock=1, slc_way=slc_way)
-                if not slc_row[slc_way]["dirty"]:
-                    slc_change = ("dirty", slc_way)
-            elif vic_way is not None and keep == "dirty":
+        # Data the node keeps
+        if s.keep in ("dirty", "partial", "back_inv"):
+            if s.slc_hit:
+                # A partial line is merged over the SLC line, which is read into the buffer
+                res.update(fill=1, slc_lock=1, slc_way=slc_way, slc_to_lb=int(s.keep == "partial"))
+                s.set_dirty(1)
+            elif vic_way is not None and s.keep == "dirty":
                 allocate(dirty=1)
             else:
                 res["mem_write"] = 1
-                need_wbq = True
-        elif keep == "clean":
-            if slc_hit:
-                res.update(fill=int(not slc_row[slc_way]["dirty"]), slc_lock=1, slc_way=slc_way)
+                own_wbq = True
+        elif s.keep == "clean":
+            if s.slc_hit:
+                res.update(fill=int(not s.slc_dirty), slc_lock=1, slc_way=slc_way)
             elif vic_way is not None:
                 allocate(dirty=0)
 
+        # Snoop filter
+        action = s.sf_action
+        if action is not None and action[0] == "write":
+            need_sf_alloc = not s.sf_hit
+            way = s.sf_way if s.sf_hit else self.sf.victim(line, env["sf_lock"])[2]
+            res.update(sf_lock=1, sf_way=way if way is not None else 0)
+            out.sf_update = (way, dict(valid=1, tag=geo.sf_tag(line), presence=action[1],
+                                       unique_flag=action[2], nru=1))
+        elif action is not None and action[0] == "invalidate":
+            if s.sf_hit:
+                res.update(sf_lock=1, sf_way=s.sf_way)
+                out.sf_update = (s.sf_way, SfModel.empty())
+        elif action is not None and action[0] == "remove" and s.sf_hit and s.present & action[1]:
+            res.update(sf_lock=1, sf_way=s.sf_way)
+            rest = s.present & ~action[1]
+            entry = dict(s.sf_entry, presence=rest, unique_flag=0, nru=1) if rest \
+                else SfModel.empty()
+            out.sf_update = (s.sf_way, entry)
+        elif action is not None and s.sf_hit:
+            # Finding the line marks its entry used. ReadOnce and Evict lock the entry they
+            # found, the other passes that leave it as it stands only when they set the bit.
+            if cls in (CLS_READ_ONCE, CLS_EVICT, CLS_CMO):
+                res.update(sf_lock=1, sf_way=s.sf_way)
+            if not s.sf_entry["nru"]:
+                res.update(sf_lock=1, sf_way=s.sf_way)
+                out.sf_update = (s.sf_way, dict(s.sf_entry, nru=1))
+                out.touch_only = cls not in (CLS_READ_ONCE, CLS_EVICT, CLS_CMO)
+
+
+        out.sf_row_before = [dict(entry) for entry in self.sf.row(s.sf_set)]
+
         # Replay causes, first match wins
-        sf_full = need_sf_alloc and self.sf.victim(line, env["sf_lock"])[0]
-        sf_none = sf_full and self.sf.victim(line, env["sf_lock"])[1]
-        sf_vic_line = None
-        if sf_full and not sf_none:
-            sf_vic_line = self.sf.victim_line(line, self.sf.victim(line, env["sf_lock"])[2])
-        slc_vic_line = geo.slc_line(slc_set, slc_row[vic_way]["tag"]) if need_slc_victim else None
+        need_wbq = own_wbq or wbq_victim
+        sf_full, sf_none, sf_vic = self.sf.victim(line, env["sf_lock"]) if need_sf_alloc \
+            else (False, False, None)
+        sf_vic_line = self.sf.victim_line(line, sf_vic) if sf_full and not sf_none else None
+        slc_vic_line = geo.slc_line(s.slc_set, slc_row[vic_way]["tag"]) if need_slc_victim \
+            else None
         busy = env["busy_lines"]
         replay = RPL_NONE
-        if not complete and p["cls"] != CLS_EVICT and line in env["wbq_lines"]:
+        if not s.complete and cls != CLS_EVICT and line in env["wbq_lines"]:
             replay = RPL_WBQ_HIT
         elif sf_none:
             replay = RPL_WAYS_LOCKED
-        elif (sf_vic_line is not None and sf_vic_line in busy) or \
-                (slc_vic_line is not None and slc_vic_line in busy):
+        elif sf_vic_line in busy or slc_vic_line in busy:
             replay = RPL_VICTIM_BUSY
         elif need_wbq and not p["has_lb"]:
             replay = RPL_NO_LB
@@ -516,35 +722,38 @@ class PipeModel:
             out.res.update(trk=p["trk"], kind=p["kind"], replay=replay)
             out.sf_update = None
             out.part_inc = out.part_dec = None
-            out.excl_set = out.excl_clear = False
             return out
 
         if sf_full:
-            vic = self.sf.row(sf_set)[out.sf_update[0]]
+            vic = self.sf.row(s.sf_set)[sf_vic]
             out.bi = dict(line=sf_vic_line, presence=vic["presence"], unique=vic["unique_flag"])
             res["bi_issued"] = 1
-        if need_wbq:
-            if wbq_victim:
-                out.wbq = dict(line=slc_vic_line, lb=p["lb"],
-                               part_id=slc_row[vic_way]["part_id"])
-            else:
-                part = slc_row[slc_way]["part_id"] if slc_hit else p["part_id"]
-                out.wbq = dict(line=line, lb=p["lb"], part_id=part)
+        if wbq_victim:
+            out.wbq = dict(line=slc_vic_line, lb=p["lb"], part_id=slc_row[vic_way]["part_id"])
+        elif own_wbq:
+            part = slc_row[slc_way]["part_id"] if s.slc_hit else p["part_id"]
+            out.wbq = dict(line=line, lb=p["lb"], part_id=part)
+        if s.excl is not None:
+            out.excl = (s.excl[0], s.excl[1], line)
         out.res = res
-        out.slc_change = slc_change
+        out.slc_change = s.slc_change
 
         # Apply
         if out.sf_update is not None:
             self.sf.update(line, *out.sf_update)
-        if slc_change is not None:
-            if slc_change[0] == "touch":
-                slc_row[slc_change[1]]["rrip"] = 0
-            elif slc_change[0] == "dirty":
-                slc_row[slc_change[1]]["dirty"] = 1
-            elif slc_change[0] == "discard":
-                slc_row[slc_change[1]]["valid"] = 0
+            row = self.sf.row(s.sf_set)
+            out.nru_cleared = [w for w in range(SF_WAYS)
+                               if out.sf_row_before[w]["nru"] and not row[w]["nru"]]
+        change = s.slc_change
+        if change is not None:
+            if change[0] == "touch":
+                slc_row[change[1]]["rrip"] = 0
+            elif change[0] == "dirty":
+                slc_row[change[1]]["dirty"] = change[2]
+            elif change[0] == "discard":
+                slc_row[change[1]]["valid"] = 0
             else:
-                _, way, dirty, rrip = slc_change
+                _, way, dirty, rrip = change
                 for w in range(SLC_WAYS):
                     slc_row[w]["rrip"] = rrip[w]
                 slc_row[way] = dict(valid=1, dirty=dirty, tag=geo.slc_tag(line),

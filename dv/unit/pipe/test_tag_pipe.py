@@ -26,7 +26,6 @@ N_TRK = P["N_TRK"]
 N_WBQ = P["N_WBQ"]
 LINE_W = P["LINE_W"]
 WBQ_IDX = 5
-EXCL_SET, EXCL_CLEAR, EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE = 0, 2, 3, 4
 IO_NODE = 40
 ALL_WAYS = (1 << 16) - 1
 CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
@@ -37,8 +36,11 @@ CLASS_OF = {M.REQ_READ_SHARED: M.CLS_READ, M.REQ_READ_CLEAN: M.CLS_READ,
             M.REQ_MAKE_UNIQUE: M.CLS_DATALESS, M.REQ_CLEAN_UNIQUE: M.CLS_DATALESS,
             M.REQ_WRITE_UNIQUE_FULL: M.CLS_WRITE_UNIQUE, M.REQ_WRITE_UNIQUE_PTL: M.CLS_WRITE_UNIQUE,
             M.REQ_WRITE_NO_SNP_FULL: M.CLS_WRITE_NOSNP, M.REQ_WRITE_NO_SNP_PTL: M.CLS_WRITE_NOSNP,
-            M.REQ_CLEAN_INVALID: M.CLS_CMO, M.REQ_MAKE_INVALID: M.CLS_CMO,
-            M.REQ_ATOMIC_LOAD: M.CLS_ATOMIC, M.REQ_ATOMIC_COMPARE: M.CLS_ATOMIC}
+            M.REQ_WRITE_UNIQUE_FULL_STASH: M.CLS_WRITE_UNIQUE,
+            M.REQ_WRITE_UNIQUE_PTL_STASH: M.CLS_WRITE_UNIQUE,
+            M.REQ_CLEAN_SHARED: M.CLS_CMO, M.REQ_CLEAN_INVALID: M.CLS_CMO,
+            M.REQ_MAKE_INVALID: M.CLS_CMO, M.REQ_ATOMIC_LOAD: M.CLS_ATOMIC,
+            M.REQ_ATOMIC_COMPARE: M.CLS_ATOMIC}
 INIT_CYCLES = max(P["SLC_SETS"] // P["SLC_BANKS"], P["SF_SETS"] // P["SF_BANKS"]) + 20
 
 
@@ -68,6 +70,9 @@ class Bench:
         self.excl_pass = 0
         self.coverage = set()
         self.outcomes = set()
+        self.excl_ops = set()
+        self.history = []
+        self.nru_misses = []
         self.replays = {}
         self.cycle = 0
 
@@ -142,11 +147,16 @@ class Bench:
 
     @staticmethod
     def make_pass(trk, line, src_id, opcode=M.REQ_READ_SHARED, kind=M.PASS_FIRST, excl=0,
-                  instr=0, part_id=0, has_lb=0, lb=0, data_in_lb=0, data_dirty=0, cls=None):
+                  instr=0, part_id=0, has_lb=0, lb=0, data_in_lb=0, data_dirty=0, cls=None,
+                  atomic_legal=1, stash_target=0, **outcome):
         cls = CLASS_OF[opcode] if cls is None else cls
-        return dict(trk=trk, kind=kind, cls=cls, opcode=opcode, line=line, src_id=src_id,
-                    part_id=part_id, excl=excl, instr=instr, has_lb=has_lb, lb=lb,
-                    data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0)
+        fields = dict(trk=trk, kind=kind, cls=cls, opcode=opcode, line=line, src_id=src_id,
+                      part_id=part_id, excl=excl, instr=instr, has_lb=has_lb, lb=lb,
+                      data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0,
+                      data_fwded=0, prior_hit=0, prior_dirty=0, data_placed=0,
+                      atomic_legal=atomic_legal, stash_target=stash_target, stash_accepted=0)
+        fields.update(outcome)
+        return fields
 
     def sample_side(self):
         """Side requests of the pass in P3; its result follows a cycle later."""
@@ -170,16 +180,37 @@ class Bench:
     def check(self, p, out, side):
         """Compare one result and its side requests with the model's outcome."""
         res = side["res"]
+        # The snoop opcode means nothing without snoop targets
+        ignored = () if out.res.get("snp_valid") else ("snp_op", "snp_fwd")
+
+        # A pass that leaves its SF entry as it stands must still set the entry's NRU bit. The
+        # node does not, which is recorded and fails the test at its end; the model then takes
+        # the entry back as it was, so that the rest of the run is still checked.
+        if out.touch_only and side["sf_upd"] is None and res["sf_lock"] == 0:
+            self.nru_misses.append(p)
+            row = self.model.sf.row(GEO.sf_set(p["line"]))
+            way = out.sf_update[0]
+            for w, nru in [(way, 0)] + [(w, 1) for w in out.nru_cleared]:
+                if row[w]["valid"] and row[w]["tag"] == out.sf_row_before[w]["tag"]:
+                    row[w]["nru"] = nru
+            out.sf_update = None
+            ignored += ("sf_lock", "sf_way")
         for name, value in out.res.items():
+            if name in ignored:
+                continue
             assert res[name] == value, \
                 f"pass {p}: res.{name} = {res[name]:#x}, model {value:#x}\n dut {res}\n model {out.res}"
         if out.sf_update is None:
-            assert side["sf_upd"] is None, f"unexpected SF update {side['sf_upd']}"
+            # Rewriting an entry as it stands changes nothing, so only a real change is a fault
+            if side["sf_upd"] is not None:
+                line, way, entry = side["sf_upd"]
+                assert line == p["line"] and out.sf_row_before[way] == entry, \
+                    f"pass {p}: unexpected SF update {side['sf_upd']}"
         else:
-            assert side["sf_upd"] is not None, "missing SF update"
+            assert side["sf_upd"] is not None, f"pass {p}: missing SF update {out.sf_update}"
             line, way, entry = side["sf_upd"]
             assert line == p["line"] and way == out.sf_update[0]
-            assert entry == out.sf_update[1], f"SF entry {entry} model {out.sf_update[1]}"
+            assert entry == out.sf_update[1], f"pass {p}: SF entry {entry} model {out.sf_update[1]}"
         if out.bi is None:
             assert side["bi"] is None
         else:
@@ -194,20 +225,19 @@ class Bench:
             assert side["wbq"] is None
         else:
             assert side["wbq"] == out.wbq, f"wbq {side['wbq']} model {out.wbq}"
-        assert side["part_inc"] == out.part_inc
-        assert side["part_dec"] == out.part_dec
-        # Clears spare a cluster requester's own monitor, except for CleanUnique
-        spare = p["src_id"] < 32 and p["opcode"] != M.REQ_CLEAN_UNIQUE
-        if out.excl_set and out.excl_clear:
-            assert side["excl"] == (EXCL_SET_UNIQUE, p["src_id"] & 31, p["line"])
-        elif out.excl_set:
-            assert side["excl"] == (EXCL_SET, p["src_id"] & 31, p["line"])
-        elif out.excl_clear:
-            assert side["excl"] is not None
-            assert side["excl"][0] == (EXCL_CLEAR_OTHERS if spare else EXCL_CLEAR)
-            assert side["excl"][2] == p["line"]
+        assert side["part_inc"] == out.part_inc, f"part_inc {side['part_inc']} model {out.part_inc}"
+        assert side["part_dec"] == out.part_dec, f"part_dec {side['part_dec']} model {out.part_dec}"
+
+        # A plain clear names no cluster, so only the operation and the line are compared
+        if out.excl is None:
+            assert side["excl"] is None, f"monitor request {side['excl']}, model none"
         else:
-            assert side["excl"] is None
+            op, cluster, line = out.excl
+            seen = side["excl"]
+            assert seen is not None and (seen[0], seen[2]) == (op, line) and \
+                (cluster is None or seen[1] == cluster), \
+                f"pass {p}: monitor request {seen}, model {out.excl}"
+            self.excl_ops.add(op)
 
     async def run_pass(self, p):
         """Issue one pass, wait for its result, check it against the model, record locks."""
@@ -227,7 +257,7 @@ class Bench:
         else:
             raise AssertionError(f"pass {p} was never taken")
         accepted = self.cycle
-        out = self.model.decide(p, env)
+        out = self.predict(p, env)
         await FallingEdge(dut.clk_i)
         dut.pass_valid_i.value = 0
         side = None
@@ -241,7 +271,7 @@ class Bench:
         side["res"] = RES.unpack(dut.res_o.value)
         # Events leave the pipeline from a register, together with the result
         completed = (int(dut.evt_o.value) >> 11) & 1
-        self.check(p, out, side)
+        self.verify(p, out, side)
         completing = int(out.replay == M.RPL_NONE and p["kind"] == M.PASS_COMPLETE)
         assert completed == completing, \
             f"pass {p}: completing-pass event {completed}, expected {completing}"
@@ -250,7 +280,8 @@ class Bench:
             self.coverage.add((state, slc_hit, p["opcode"]))
         if out.replay == M.RPL_NONE:
             res = out.res
-            for name in ("fill", "evict_dirty", "mem_write", "snp_valid"):
+            for name in ("fill", "evict_dirty", "mem_write", "snp_valid", "slc_to_lb",
+                         "slc_clean"):
                 if res[name]:
                     self.outcomes.add((p["opcode"], p["kind"], name))
             if out.slc_change is not None and out.slc_change[0] == "discard":
@@ -265,6 +296,36 @@ class Bench:
                         sf_valid=res["sf_lock"], sf_set=res["sf_set"], sf_way=res["sf_way"])
         await FallingEdge(dut.clk_i)
         return out
+
+    def predict(self, p, env):
+        """The model's outcome, with what the pass will find kept for a failure message."""
+        found = (self.model.sf.lookup(p["line"]), self.model.slc.lookup(p["line"]))
+        out = self.model.decide(p, env)
+        out.found = found
+        return out
+
+    def verify(self, p, out, side):
+        try:
+            self.check(p, out, side)
+        except AssertionError as error:
+            raise AssertionError(f"{error}\nSF update {side['sf_upd']}, model found {out.found}\n"
+                                 f"earlier passes on its sets:\n{self.recent(p)}") from None
+        self.history.append((p, side))
+
+    def recent(self, p, count=12):
+        """The last passes that touched the sets of p, for a failure message."""
+        sets = (GEO.slc_set(p["line"]), GEO.sf_set(p["line"]))
+        lines = []
+        for earlier, side in reversed(self.history):
+            if GEO.slc_set(earlier["line"]) == sets[0] or GEO.sf_set(earlier["line"]) == sets[1]:
+                res = side["res"]
+                lines.append(f"  op {earlier['opcode']:#x} cls {earlier['cls']} kind {earlier['kind']} "
+                             f"src {earlier['src_id']} line {earlier['line']:#x} replay {res['replay']} "
+                             f"slc way {res['slc_way']} lock {res['slc_lock']} fill {res['fill']} "
+                             f"sf_upd {side['sf_upd']}")
+            if len(lines) == count:
+                break
+        return "\n".join(lines)
 
     async def issue(self, p):
         """Issue one pass and return its result, without the model; for setting a set up."""
@@ -293,12 +354,91 @@ class Bench:
         self.locks[trk] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
 
 
+def check_nru(bench):
+    misses = bench.nru_misses
+    classes = sorted({(p["cls"], p["opcode"]) for p in misses})
+    assert not misses, f"{len(misses)} passes found their line in the SF and left the entry's " \
+        f"NRU bit clear (class, opcode: {classes}); first {misses[0]}"
+
+
+def follow_up(p, out):
+    """The completing pass a tracker would ask for after this pass, with the outcome of its
+    snoops and data picked at random, or None."""
+    res = out.res
+    op = p["opcode"]
+    base = dict(p, kind=M.PASS_COMPLETE, has_lb=1, prior_hit=res["slc_hit"],
+                prior_dirty=res["slc_dirty"], data_placed=0, data_fwded=0, data_in_lb=0,
+                data_dirty=0)
+    roll = random.random()
+    if p["cls"] == M.CLS_COPY_BACK and op != M.REQ_WRITE_BACK_PTL:
+        # Data in state I, clean or dirty; only a state other than the implied one needs a pass
+        valid = int(roll >= 0.15)
+        dirty = int(valid and random.random() < 0.5)
+        implied = 0 if op == M.REQ_WRITE_EVICT_FULL else 1
+        if valid and dirty == implied:
+            return None
+        # Valid data is written into a way the deciding pass kept for it as soon as it arrives
+        return dict(base, data_in_lb=valid, data_dirty=dirty, data_placed=valid & res["fill"])
+    if op in (M.REQ_WRITE_UNIQUE_FULL_STASH, M.REQ_WRITE_UNIQUE_PTL_STASH):
+        cancelled = op == M.REQ_WRITE_UNIQUE_PTL_STASH and roll < 0.3
+        accepted = int(not cancelled and random.random() < 0.5)
+        dirty_snoop = int(res["snp_valid"] and random.random() < 0.5)
+        data = dirty_snoop if cancelled else 1
+        return dict(base, data_in_lb=data, data_dirty=data, stash_accepted=accepted)
+    if p["cls"] in (M.CLS_WRITE_UNIQUE, M.CLS_WRITE_NOSNP):
+        # WriteDataCancel of a partial write; dirty snoop data may still be in the buffer
+        if op not in (M.REQ_WRITE_UNIQUE_PTL, M.REQ_WRITE_NO_SNP_PTL) or roll >= 0.4:
+            return None
+        dirty_snoop = int(res["snp_valid"] and random.random() < 0.5)
+        return dict(base, data_in_lb=dirty_snoop, data_dirty=dirty_snoop)
+    if p["cls"] == M.CLS_READ and res["fill"] and not res["complete_pass"]:
+        # An instruction fill whose memory read came back with an error
+        return dict(base) if roll < 0.2 else None
+    if op in (M.REQ_CLEAN_SHARED, M.REQ_CLEAN_INVALID, M.REQ_CLEAN_UNIQUE) and \
+            res["snp_valid"] and not res["complete_pass"]:
+        # Dirty snoop data makes the tracker ask for the completing pass
+        return dict(base, data_in_lb=1, data_dirty=1) if roll < 0.4 else None
+    if not res["complete_pass"]:
+        return None
+    if p["cls"] == M.CLS_ATOMIC:
+        return dict(base, data_in_lb=1, data_dirty=1)
+    fwded = int(res["snp_fwd"] and random.random() < 0.5)
+    dirty = {M.REQ_WRITE_BACK_PTL: 0.9}.get(op, 0.5)
+    data = int(random.random() < 0.85)
+    if fwded and op == M.REQ_READ_UNIQUE:
+        data = 0
+    return dict(base, data_fwded=fwded, data_in_lb=data,
+                data_dirty=int(data and random.random() < dirty))
+
+
 OPCODES = (M.REQ_READ_SHARED, M.REQ_READ_CLEAN, M.REQ_READ_ONCE, M.REQ_READ_NO_SNP, M.REQ_EVICT,
            M.REQ_WRITE_BACK_FULL, M.REQ_WRITE_EVICT_FULL, M.REQ_WRITE_CLEAN_FULL,
            M.REQ_WRITE_BACK_PTL, M.REQ_MAKE_UNIQUE, M.REQ_READ_UNIQUE, M.REQ_CLEAN_UNIQUE,
            M.REQ_WRITE_UNIQUE_FULL, M.REQ_WRITE_UNIQUE_PTL, M.REQ_WRITE_NO_SNP_FULL,
-           M.REQ_CLEAN_INVALID, M.REQ_MAKE_INVALID, M.REQ_ATOMIC_LOAD, M.REQ_ATOMIC_COMPARE)
-OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3, 5, 10, 5, 5, 5, 2, 2, 2, 2, 2)
+           M.REQ_WRITE_NO_SNP_PTL, M.REQ_CLEAN_SHARED, M.REQ_CLEAN_INVALID, M.REQ_MAKE_INVALID,
+           M.REQ_ATOMIC_LOAD, M.REQ_ATOMIC_COMPARE, M.REQ_WRITE_UNIQUE_FULL_STASH,
+           M.REQ_WRITE_UNIQUE_PTL_STASH)
+OPCODE_WEIGHTS = (30, 10, 5, 3, 5, 15, 10, 5, 3, 5, 10, 5, 5, 5, 2, 2, 3, 2, 2, 2, 2, 2, 2)
+IO_OPCODES = (M.REQ_READ_SHARED, M.REQ_READ_UNIQUE, M.REQ_READ_ONCE, M.REQ_READ_NO_SNP,
+              M.REQ_WRITE_UNIQUE_FULL, M.REQ_WRITE_UNIQUE_PTL, M.REQ_WRITE_NO_SNP_PTL,
+              M.REQ_CLEAN_SHARED, M.REQ_CLEAN_INVALID, M.REQ_MAKE_INVALID, M.REQ_ATOMIC_LOAD,
+              M.REQ_WRITE_UNIQUE_FULL_STASH, M.REQ_WRITE_UNIQUE_PTL_STASH)
+STASHES = (M.REQ_WRITE_UNIQUE_FULL_STASH, M.REQ_WRITE_UNIQUE_PTL_STASH)
+
+
+def new_pass(trk, line, src, opcode, has_lb):
+    """A first pass with random attributes. Stashes come from I/O requesters, and copy-backs,
+    writes and CMOs take their line buffer before the deciding pass."""
+    if opcode in STASHES:
+        src = IO_NODE
+
+    takes_buffer = CLASS_OF[opcode] in (M.CLS_COPY_BACK, M.CLS_WRITE_UNIQUE, M.CLS_WRITE_NOSNP,
+                                        M.CLS_CMO)
+    return Bench.make_pass(trk, line, src, opcode=opcode, excl=int(random.random() < 0.2),
+                           instr=int(random.random() < 0.4), part_id=random.randrange(4),
+                           has_lb=int(takes_buffer or has_lb), lb=random.randrange(32),
+                           atomic_legal=int(random.random() < 0.9),
+                           stash_target=random.choice((1, 2, 3, 7)))
 
 
 def line_pool():
@@ -351,14 +491,8 @@ async def decisions_against_model(dut):
             opcode = random.choices(OPCODES, weights=OPCODE_WEIGHTS)[0]
             if src == IO_NODE:
                 # I/O requesters send no evictions, copy-backs or upgrades
-                opcode = random.choice((M.REQ_READ_SHARED, M.REQ_READ_UNIQUE, M.REQ_READ_ONCE,
-                                        M.REQ_READ_NO_SNP, M.REQ_WRITE_UNIQUE_FULL,
-                                        M.REQ_WRITE_UNIQUE_PTL, M.REQ_ATOMIC_LOAD))
-            p = Bench.make_pass(trk, line, src, opcode=opcode,
-                                excl=int(random.random() < 0.2),
-                                instr=int(random.random() < 0.4),
-                                part_id=random.randrange(4), has_lb=random.randrange(2),
-                                lb=random.randrange(32))
+                opcode = random.choice(IO_OPCODES)
+            p = new_pass(trk, line, src, opcode, random.randrange(2))
             kind = "first"
             # Some trackers wait in the hazard CAM before their first pass, holding no lock
             if random.random() < 0.4:
@@ -370,11 +504,8 @@ async def decisions_against_model(dut):
             if out.replay == M.RPL_WBQ_HIT:
                 bench.wbq_lines = []
             pending.append((kind, p))
-        elif out.res["complete_pass"]:
-            dirty = {M.REQ_WRITE_EVICT_FULL: 0.0, M.REQ_WRITE_BACK_FULL: 0.9}.get(p["opcode"], 0.5)
-            pending.append(("complete", dict(p, kind=M.PASS_COMPLETE, has_lb=1,
-                                             data_in_lb=int(random.random() < 0.85),
-                                             data_dirty=int(random.random() < dirty))))
+        elif p["kind"] != M.PASS_COMPLETE and (after := follow_up(p, out)) is not None:
+            pending.append(("complete", after))
         else:
             done.append(p["trk"])
         # A back-invalidation takes a reserved tracker and comes back with the snoop outcome
@@ -385,6 +516,16 @@ async def decisions_against_model(dut):
             pending.append(("complete", Bench.make_pass(
                 trk, out.bi["line"], 0, opcode=0, cls=M.CLS_BACK_INV, kind=M.PASS_COMPLETE,
                 has_lb=1, lb=3, data_in_lb=random.randrange(2), data_dirty=random.randrange(2))))
+        # Now and then a flush tracker moves a dirty line of the pool to memory
+        free_reserved = [t for t in range(60, 64) if bench.busy[t] is None]
+        dirty = [line for line in pool if line not in bench.busy and bench.model.slc.lookup(line)[0]
+                 and bench.model.slc.row(GEO.slc_set(line))[bench.model.slc.lookup(line)[1]]["dirty"]]
+        if free_reserved and dirty and random.random() < 0.03:
+            trk = free_reserved[0]
+            line = random.choice(dirty)
+            bench.busy[trk] = line
+            pending.append(("first", Bench.make_pass(trk, line, 0, opcode=0, cls=M.CLS_FLUSH,
+                                                     has_lb=1, lb=4)))
 
     expected = {(s, h, o) for s in ("miss", "self_only", "shared_other", "unique_other",
                                     "unique_self")
@@ -423,35 +564,60 @@ async def decisions_against_model(dut):
         bench.retire(0)
     missing = expected - bench.coverage
     dut._log.info("replays by cause: %s", bench.replays)
+    dut._log.info("outcomes seen: %s", sorted(bench.outcomes))
+    dut._log.info("monitor requests seen: %s", sorted(bench.excl_ops))
     assert not missing, f"SF/SLC states never reached: {sorted(missing)}"
     for cause in (M.RPL_WBQ_HIT, M.RPL_VICTIM_BUSY, M.RPL_NO_BI_TRK, M.RPL_WBQ_FULL):
         assert bench.replays.get(cause, 0) > 0, f"replay cause {cause} never seen"
-    wanted = {(M.REQ_WRITE_BACK_FULL, M.PASS_COMPLETE, "evict_dirty"),
-              (M.REQ_WRITE_BACK_FULL, M.PASS_COMPLETE, "fill"),
-              (M.REQ_WRITE_EVICT_FULL, M.PASS_COMPLETE, "fill"),
-              (M.REQ_WRITE_BACK_PTL, M.PASS_COMPLETE, "mem_write"),
-              (M.REQ_WRITE_BACK_FULL, M.PASS_COMPLETE, "sf_invalidate"),
-              (M.REQ_EVICT, M.PASS_FIRST, "sf_invalidate"),
-              (M.REQ_READ_ONCE, M.PASS_FIRST, "snp_valid"),
-              (M.REQ_READ_UNIQUE, M.PASS_FIRST, "snp_valid"),
-              (M.REQ_MAKE_UNIQUE, M.PASS_FIRST, "snp_valid"),
-              (M.REQ_MAKE_UNIQUE, M.PASS_FIRST, "slc_discard"),
-              (M.REQ_READ_UNIQUE, M.PASS_FIRST, "slc_discard"),
-              (M.REQ_READ_UNIQUE, M.PASS_COMPLETE, "evict_dirty"),
-              (M.REQ_READ_UNIQUE, M.PASS_COMPLETE, "slc_discard"),
-              (M.REQ_CLEAN_UNIQUE, M.PASS_FIRST, "snp_valid"),
-              (M.REQ_CLEAN_UNIQUE, M.PASS_COMPLETE, "mem_write"),
-              (M.REQ_CLEAN_UNIQUE, M.PASS_COMPLETE, "evict_dirty"),
-              (M.REQ_WRITE_UNIQUE_PTL, M.PASS_FIRST, "snp_valid"),
-              (M.REQ_WRITE_UNIQUE_FULL, M.PASS_COMPLETE, "fill"),
-              (M.REQ_WRITE_UNIQUE_FULL, M.PASS_COMPLETE, "mem_write"),
-              (M.REQ_WRITE_NO_SNP_FULL, M.PASS_COMPLETE, "mem_write"),
-              (M.REQ_CLEAN_INVALID, M.PASS_COMPLETE, "evict_dirty"),
-              (M.REQ_MAKE_INVALID, M.PASS_FIRST, "sf_invalidate"),
-              (M.REQ_ATOMIC_LOAD, M.PASS_FIRST, "snp_valid"),
-              (M.REQ_ATOMIC_LOAD, M.PASS_COMPLETE, "fill"),
-              (0, M.PASS_COMPLETE, "mem_write")}
+    first, complete = M.PASS_FIRST, M.PASS_COMPLETE
+    wanted = {(M.REQ_WRITE_BACK_FULL, first, "evict_dirty"),
+              (M.REQ_WRITE_BACK_FULL, first, "fill"),
+              (M.REQ_WRITE_BACK_FULL, first, "mem_write"),
+              (M.REQ_WRITE_BACK_FULL, first, "sf_invalidate"),
+              (M.REQ_WRITE_EVICT_FULL, first, "fill"),
+              (M.REQ_WRITE_EVICT_FULL, complete, "slc_discard"),
+              (M.REQ_WRITE_BACK_FULL, complete, "slc_clean"),
+              (M.REQ_WRITE_CLEAN_FULL, complete, "fill"),
+              (M.REQ_WRITE_BACK_PTL, complete, "mem_write"),
+              (M.REQ_WRITE_BACK_PTL, complete, "slc_to_lb"),
+              (M.REQ_EVICT, first, "sf_invalidate"),
+              (M.REQ_READ_ONCE, first, "snp_valid"),
+              (M.REQ_READ_SHARED, first, "fill"),
+              (M.REQ_READ_SHARED, complete, "fill"),
+              (M.REQ_READ_SHARED, complete, "slc_discard"),
+              (M.REQ_READ_UNIQUE, first, "snp_valid"),
+              (M.REQ_READ_UNIQUE, first, "slc_discard"),
+              (M.REQ_READ_UNIQUE, complete, "slc_to_lb"),
+              (M.REQ_READ_UNIQUE, complete, "slc_discard"),
+              (M.REQ_MAKE_UNIQUE, first, "snp_valid"),
+              (M.REQ_MAKE_UNIQUE, first, "slc_discard"),
+              (M.REQ_CLEAN_UNIQUE, first, "snp_valid"),
+              (M.REQ_CLEAN_UNIQUE, complete, "mem_write"),
+              (M.REQ_CLEAN_UNIQUE, complete, "slc_to_lb"),
+              (M.REQ_WRITE_UNIQUE_FULL, first, "fill"),
+              (M.REQ_WRITE_UNIQUE_FULL, first, "mem_write"),
+              (M.REQ_WRITE_UNIQUE_PTL, first, "snp_valid"),
+              (M.REQ_WRITE_UNIQUE_PTL, complete, "fill"),
+              (M.REQ_WRITE_UNIQUE_PTL, complete, "slc_clean"),
+              (M.REQ_WRITE_NO_SNP_FULL, first, "mem_write"),
+              (M.REQ_CLEAN_SHARED, first, "slc_clean"),
+              (M.REQ_CLEAN_SHARED, first, "snp_valid"),
+              (M.REQ_CLEAN_SHARED, complete, "mem_write"),
+              (M.REQ_CLEAN_INVALID, first, "slc_to_lb"),
+              (M.REQ_CLEAN_INVALID, complete, "mem_write"),
+              (M.REQ_MAKE_INVALID, first, "sf_invalidate"),
+              (M.REQ_ATOMIC_LOAD, first, "snp_valid"),
+              (M.REQ_ATOMIC_LOAD, complete, "fill"),
+              (M.REQ_WRITE_UNIQUE_FULL_STASH, complete, "slc_discard"),
+              (M.REQ_WRITE_UNIQUE_FULL_STASH, complete, "fill"),
+              (M.REQ_WRITE_UNIQUE_FULL_STASH, complete, "sf_invalidate"),
+              (0, complete, "mem_write"),
+              (0, complete, "fill"),
+              (0, first, "slc_to_lb")}
     assert not wanted - bench.outcomes, f"outcomes never seen: {wanted - bench.outcomes}"
+    assert bench.excl_ops == {M.EXCL_SET, M.EXCL_CLEAR, M.EXCL_CLEAR_OTHERS, M.EXCL_SET_UNIQUE}, \
+        f"monitor requests seen: {bench.excl_ops}"
+    check_nru(bench)
 
 
 @cocotb.test()
@@ -868,10 +1034,15 @@ async def pipelined_bursts_against_model(dut):
             bench.busy[trk] = line
             lines.add(line)
             opcode = random.choices(OPCODES, weights=OPCODE_WEIGHTS)[0]
-            burst_passes.append(Bench.make_pass(trk, line, random.choice((1, 2, 3, 9)),
-                                                opcode=opcode, instr=int(random.random() < 0.3),
-                                                part_id=random.randrange(4), has_lb=1,
-                                                lb=random.randrange(32)))
+            src = random.choice((1, 2, 3, 9))
+
+            # A burst is predicted before any of it is checked, so a missing NRU update cannot be
+            # taken back before the next pass of its set. Copy-backs therefore come from a cluster
+            # in the SF entry here, and the single-pass test covers the others.
+            hit, _, entry = bench.model.sf.lookup(line)
+            if CLASS_OF[opcode] == M.CLS_COPY_BACK and hit and not (entry["presence"] >> src) & 1:
+                src = (entry["presence"] & -entry["presence"]).bit_length() - 1
+            burst_passes.append(new_pass(trk, line, src, opcode, 1))
         bench.bi_avail = int(random.random() < 0.8)
         bench.wbq_full = int(random.random() < 0.1)
         await FallingEdge(dut.clk_i)
@@ -892,7 +1063,7 @@ async def pipelined_bursts_against_model(dut):
             if int(dut.pass_ready_o.value):
                 p = queue.pop(0)
                 env = bench.model_env(p)
-                accepted.append((bench.cycle, p, bench.model.decide(p, env)))
+                accepted.append((bench.cycle, p, bench.predict(p, env)))
         await FallingEdge(dut.clk_i)
         dut.pass_valid_i.value = 0
         await ClockCycles(dut.clk_i, 5)
@@ -901,7 +1072,7 @@ async def pipelined_bursts_against_model(dut):
         assert len(results) == len(accepted)
         for (cycle, p, out), (res_cycle, side) in zip(accepted, results):
             assert res_cycle - cycle == 4
-            bench.check(p, out, side)
+            bench.verify(p, out, side)
             passes += 1
             if out.replay != M.RPL_NONE:
                 kind = M.PASS_COMPLETE if p["kind"] == M.PASS_COMPLETE else M.PASS_REPLAY
@@ -911,13 +1082,14 @@ async def pipelined_bursts_against_model(dut):
             bench.locks[p["trk"]].update(slc_valid=res["slc_lock"], slc_set=res["slc_set"],
                                          slc_way=res["slc_way"], sf_valid=res["sf_lock"],
                                          sf_set=res["sf_set"], sf_way=res["sf_way"])
-            if res["complete_pass"]:
-                pending.append(("complete", dict(p, kind=M.PASS_COMPLETE, data_in_lb=1,
-                                                 data_dirty=random.randrange(2))))
+            after = follow_up(p, out) if p["kind"] != M.PASS_COMPLETE else None
+            if after is not None:
+                pending.append(("complete", after))
             else:
                 done.append(p["trk"])
     watcher.cancel()
     dut._log.info("%d passes checked, %d cycles held by the interlock", passes, stalls)
+    check_nru(bench)
     assert passes > 800 and stalls > 0
 
 
