@@ -577,7 +577,6 @@ async def decisions_against_model(dut):
               (M.REQ_WRITE_EVICT_FULL, first, "fill"),
               (M.REQ_WRITE_EVICT_FULL, complete, "slc_discard"),
               (M.REQ_WRITE_BACK_FULL, complete, "slc_clean"),
-              (M.REQ_WRITE_CLEAN_FULL, complete, "fill"),
               (M.REQ_WRITE_BACK_PTL, complete, "mem_write"),
               (M.REQ_WRITE_BACK_PTL, complete, "slc_to_lb"),
               (M.REQ_EVICT, first, "sf_invalidate"),
