@@ -650,9 +650,14 @@ module shn_pipe_decide
         sf_entry.presence = others;
         sf_entry.nru      = 1'b1;
       end
-    end else if (sf_touch && sf_hit_i) begin
-      // A pass that finds the line marks its entry used. It writes even when the bit is already
-      // set, because the write is what clears the other bits once every entry is used.
+    end else if ((sf_touch || (!complete && !sf_entry_i.nru
+                               && !(pass_i.cls inside {CLS_READ_NOSNP, CLS_WRITE_NOSNP, CLS_BACK_INV, CLS_FLUSH})
+                               && !((pass_i.cls == CLS_ATOMIC) && !pass_i.atomic_legal)))
+                 && sf_hit_i && !sf_write) begin
+      // A coherent deciding pass that finds the line marks its entry used, even when it leaves the
+      // entry alone otherwise (a copy-back or CleanUnique from a cluster not in it). The touching
+      // classes write even when the bit is already set, because the write is what clears the other
+      // bits once every entry is used.
       sf_write     = 1'b1;
       plan.sf_lock = 1'b1;
       plan.sf_way  = sf_way_i;

@@ -214,8 +214,9 @@ def test_stash_and_cmo():
     m.stash_answer(plan, accepted=False)
     slc_set, way = m.slc.lookup(line)
     check(way is not None and m.slc.data[(slc_set, way)] == 0x5151, "a declined stash stays in the SLC dirty")
+    check(m.sf.entry(line) is None, "a decline takes the target out of the SF entry")
     plan = m.decide(Request(33, 1, "CleanInvalid", line << 6))
-    check(plan.snoop_targets == [9] and m.slc.lookup(line)[1] is None, "CleanInvalid drops the SLC line")
+    check(plan.snoop_targets == [] and m.slc.lookup(line)[1] is None, "CleanInvalid drops the SLC line")
     check(m.mem_read(line)[0] == 0x5151 and m.sf.entry(line) is None, "the dirty line reached memory")
 
 
