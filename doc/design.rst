@@ -166,7 +166,9 @@ outcome depends on data the deciding pass could not see:
      - a snoop returns dirty data, or the SLC line is dirty
    * - WriteUnique, WriteNoSnp
      - the requester sends WriteDataCancel
-   * - CleanShared, CleanInvalid
+   * - CleanShared
+     - a snoop returns dirty data
+   * - CleanInvalid
      - a snoop returns dirty data, or the SLC line is dirty while snoops are out
    * - ReadShared, ReadClean, ReadUnique
      - the unique holder passes dirty data, or a dirty SLC line must go to memory
@@ -195,11 +197,15 @@ of CleanShared and CleanInvalid waits for memory, so their memory write carries 
 (see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
 same path without ``wait_comp`` and retires once the write is queued, with no response.
 
-Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
-that found no way queues its memory write at the deciding pass, so clean data for it is still
-written (memory holds the same bytes), and data in state I is written as a partial write with no
-byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
-write-back queue has no way to drop a held entry, which these cases would need.
+CleanShared of a dirty SLC line with a unique holder makes two writes of the same line. We write
+the SLC line at the deciding pass and send SnpCleanShared only once memory has answered that
+write, so the holder's dirty data, written by the completing pass, always reaches memory last.
+
+A WriteBackFull or WriteCleanFull that found no way queues its memory write at the deciding pass,
+before the data shows whether memory needs it. When the data comes clean or in state I, the
+tracker sends the write command with ``drop`` set instead, and the write-back queue frees the
+entry and its line buffer without a request to memory. A WriteDataCancel on a miss without dirty
+snoop data drops its entry in the same way.
 
 Atomics and stashing writes
 ---------------------------
@@ -279,6 +285,10 @@ wait for memory itself, so its tracker sets ``wait_comp`` in the command. The wr
 only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
 unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
 sends its Comp when the MEM_WRITE done comes back.
+
+A command with ``drop`` set retires its held entry at once with OK and sends nothing, which frees
+the line buffer as a completed write would. It is used where the data shows that a queued write is
+not needed after all.
 
 RAMs
 ----

@@ -233,6 +233,7 @@ module shn_mem_if
       .write_notify_i   (apply_q.wait_comp),
       .write_trk_i      (apply_q.trk),
       .write_mapped_i   (apply_mapped),
+      .write_drop_i     (apply_q.drop),
       .write_node_i     (apply_node),
       .write_ok_o       (wbq_write_ok),
       .send_req_o       (wbq_send_req),
@@ -634,8 +635,8 @@ module shn_mem_if
       mem_err_valid_o  <= 1'b0;
       unmapped_valid_o <= 1'b0;
     end else begin
-      mem_err_valid_o  <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
-      unmapped_valid_o <= cmd_take && !apply_mapped && (!cmd_write || wbq_write_ok);
+      mem_err_valid_o <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
+      unmapped_valid_o <= cmd_take && !apply_mapped && (!cmd_write || (wbq_write_ok && !apply_q.drop));
     end
   end
 
@@ -731,7 +732,7 @@ module shn_mem_if
           rd_beats_q[t] <= '0;
           if (cmd_write) begin
             rd_state_q[t] <= apply_q.wait_comp ? RD_WRITE : RD_DONE;
-            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped) ? ERR_NDERR : ERR_OK;
+            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped && !apply_q.drop) ? ERR_NDERR : ERR_OK;
           end else if (!apply_mapped) begin
             rd_state_q[t] <= RD_DONE;
             rd_err_q[t]   <= ERR_NDERR;

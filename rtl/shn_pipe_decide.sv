@@ -518,32 +518,26 @@ module shn_pipe_decide
           plan.slc_lock = slc_hit_i;
           plan.slc_way  = slc_hit_way_i;
           if (sf_hit_i && sf_entry_i.unique_flag && (present != '0)) begin
-            plan.snp_valid     = 1'b1;
-            plan.snp_op        = SNP_CLEAN_SHARED;
-            plan.snp_targets   = present;
-            plan.complete_pass = (slc_state == SLCS_DIRTY);
-          end else if (slc_state == SLCS_DIRTY) begin
+            plan.snp_valid   = 1'b1;
+            plan.snp_op      = SNP_CLEAN_SHARED;
+            plan.snp_targets = present;
+          end
+          // A dirty SLC line goes to memory at once, also when a unique holder is snooped
+          if (slc_state == SLCS_DIRTY) begin
             clean          = 1'b1;
             plan.slc_to_lb = 1'b1;
             plan.mem_write = 1'b1;
             need_wbq       = 1'b1;
           end
         end else if (complete && (pass_i.opcode == REQ_CLEAN_SHARED)) begin
-          // Dirty snoop data is newer than the SLC line, which only turns clean
-          clean = (slc_state == SLCS_DIRTY);
-          if (pass_i.data_in_lb && pass_i.data_dirty) begin
-            // The holder's data also replaces an SLC copy, which stays clean
-            plan.mem_write = 1'b1;
-            need_wbq       = 1'b1;
-            if (slc_hit_i) begin
-              plan.fill     = 1'b1;
-              plan.slc_lock = 1'b1;
-              plan.slc_way  = slc_hit_way_i;
-            end
-          end else if (slc_state == SLCS_DIRTY) begin
-            plan.slc_to_lb = 1'b1;
-            plan.mem_write = 1'b1;
-            need_wbq       = 1'b1;
+          // Only dirty snoop data brings this pass. It goes to memory and also replaces an SLC
+          // copy, which stays clean.
+          plan.mem_write = 1'b1;
+          need_wbq       = 1'b1;
+          if (slc_hit_i) begin
+            plan.fill     = 1'b1;
+            plan.slc_lock = 1'b1;
+            plan.slc_way  = slc_hit_way_i;
           end
         end else if (!complete && (pass_i.opcode == REQ_MAKE_INVALID)) begin
           plan.snp_valid   = (present != '0);

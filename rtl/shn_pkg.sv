@@ -447,6 +447,8 @@ package shn_pkg;
     shn_resp_t         grant;
     // A write reports done only once memory has answered Comp for it
     logic              wait_comp;
+    // A write that releases its held queue entry and line buffer and sends nothing
+    logic              drop;
   } shn_mem_cmd_t;
 
   typedef struct packed {

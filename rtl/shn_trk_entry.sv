@@ -117,6 +117,7 @@ module shn_trk_entry
     logic                 snp_pend;
     logic                 mem_pend;
     shn_mem_kind_e        mem_kind;
+    logic                 mem_drop;
     logic                 da_pend;
     shn_da_op_e           da_op;
     logic                 rsp_pend;
@@ -128,6 +129,7 @@ module shn_trk_entry
     shn_mem_kind_e        then_mem_kind;
     logic                 comp_placed;
     logic                 comp_written;
+    logic                 snp_after_mem;
     logic                 old_line_want;
     logic                 read_merge;
     logic                 place_want;
@@ -230,6 +232,7 @@ module shn_trk_entry
   logic          place_fill;
   logic          place_swap;
   logic          place_mem;
+  logic          place_drop;
   shn_mem_kind_e place_kind;
   // Requests for a completing pass and for Comp
   logic          want_complete;
@@ -251,6 +254,7 @@ module shn_trk_entry
     place_fill = 1'b0;
     place_swap = 1'b0;
     place_mem = 1'b0;
+    place_drop = 1'b0;
     place_kind = MEM_WRITE;
     want_complete = 1'b0;
     send_comp = 1'b0;
@@ -376,11 +380,12 @@ module shn_trk_entry
             send_comp     = !res_i.fill && !res_i.mem_write;
           end
           if (is_write) begin
-            // WriteDataCancel: only dirty snoop data is placed, Comp follows
+            // WriteDataCancel: only dirty snoop data is placed, Comp follows. A miss without it
+            // drops the memory write that the deciding pass queued.
             d.comp_placed = 1'b1;
             place_fill = res_i.fill;
             place_mem = q.mem_queued;
-            place_kind = q.data_in_lb ? MEM_WRITE : MEM_WRITE_PTL;
+            place_drop = !q.data_in_lb;
             send_comp = !place_fill && !place_mem;
           end
         end else begin
@@ -427,6 +432,13 @@ module shn_trk_entry
             end else begin
               send_comp = 1'b1;
             end
+          end else if (is_cmo && res_i.mem_write) begin
+            // CleanShared with a dirty SLC line and a unique holder writes the SLC line first.
+            // The snoop waits for memory's Comp, so the holder's newer data cannot be overtaken.
+            place           = 1'b1;
+            place_read      = res_i.slc_to_lb;
+            place_mem       = 1'b1;
+            d.snp_after_mem = 1'b1;
           end else if (is_stash) begin
             // The old line of a partial stash goes under its data: dirty snoop data, else the
             // SLC line, else memory. Memory data cannot merge, so DBIDResp waits for it.
@@ -590,10 +602,16 @@ module shn_trk_entry
           // The write-back queue now owns the line buffer
           d.lb_valid   = 1'b0;
           d.data_in_lb = 1'b0;
+          d.mem_drop   = 1'b0;
           if (mem_done_i.err == ERR_NDERR) begin
             d.resp_err = ERR_NDERR;
           end
-          send_comp = q.comp_written || q.comp_placed;
+          if (q.snp_after_mem) begin
+            d.snp_after_mem = 1'b0;
+            d.lb_need       = 1'b1;
+            d.snp_pend      = 1'b1;
+          end
+          send_comp   = q.comp_written || q.comp_placed;
           atom_placed = q.atom_placing;
         end
       endcase
@@ -650,21 +668,23 @@ module shn_trk_entry
         d.data_in_lb = ev_i[1].ev == EV_WDATA && ev_i[1].resp.state != ST_I;
         d.data_dirty = d.data_in_lb && (ev_i[1].resp.pass_dirty || ev_i[1].resp.state == ST_UD);
         if (!full_copy_back) begin
-          want_complete = d.data_in_lb;
+          want_complete = 1'b1;
         end else begin
           want_complete = !d.data_in_lb || (d.data_dirty != implied_dirty);
           // What the deciding pass prepared is placed now: the way or memory for valid data,
-          // only the dirty victim for data in state I
+          // only the dirty victim for data in state I. Clean data or data in state I with no
+          // way makes no memory write, so its held queue entry is dropped.
           if (d.data_in_lb && (q.fill || q.mem_queued)) begin
             place      = 1'b1;
             place_fill = q.fill;
             place_swap = q.evict_dirty;
             place_mem  = !q.fill && q.mem_queued;
+            place_drop = !d.data_dirty;
           end else if (!d.data_in_lb) begin
             place      = 1'b1;
             place_read = q.fill && q.evict_dirty;
             place_mem  = q.evict_dirty || q.mem_queued;
-            place_kind = q.evict_dirty ? MEM_WRITE : MEM_WRITE_PTL;
+            place_drop = !q.evict_dirty;
           end
         end
       end else if (is_write) begin
@@ -868,6 +888,7 @@ module shn_trk_entry
       end else if (place_mem) begin
         d.mem_pend = 1'b1;
         d.mem_kind = place_kind;
+        d.mem_drop = place_drop;
       end
     end
 
@@ -1018,7 +1039,8 @@ module shn_trk_entry
     mem_cmd_o.part_id = q.info.req.part_id;
     mem_cmd_o.exclusive_ok = q.resp_err == ERR_EXOK;
     mem_cmd_o.grant = q.grant;
-    mem_cmd_o.wait_comp = q.comp_written;
+    mem_cmd_o.wait_comp = q.comp_written || q.snp_after_mem;
+    mem_cmd_o.drop = q.mem_drop;
 
     da_cmd_o = '0;
     da_cmd_o.trk = TRK_W'(IDX);

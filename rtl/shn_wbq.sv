@@ -1,9 +1,9 @@
 // Write-back queue: sixteen entries, each holding one dirty line bound for
 // memory. The pipeline allocates an entry at the deciding pass, before the
 // data has left the data array, so every later pass finds the line here and
-// waits. A MEM_WRITE or MEM_WRITE_PTL command readies the entry, and the
-// memory's Comp after both data beats retires it and frees its line buffer.
-// A command that asked for it gets its own completion when the entry retires.
+// waits. A write command readies the entry, or drops it when the data turned
+// out not to need memory, and the entry retires after memory's Comp (at once
+// for a drop), freeing its line buffer.
 module shn_wbq
   import shn_pkg::*;
 (
@@ -27,6 +27,7 @@ module shn_wbq
     input  logic                                    write_notify_i,
     input  logic           [ TRK_W-1:0]             write_trk_i,
     input  logic                                    write_mapped_i,
+    input  logic                                    write_drop_i,
     input  logic           [ MEM_W-1:0]             write_node_i,
     output logic                                    write_ok_o,
     // Entries waiting to send their request
@@ -144,9 +145,9 @@ module shn_wbq
         comp_seen_q[alloc_idx_o] <= 1'b0;
       end
 
-      // An unmapped line has nowhere to go, so its entry retires at once
+      // A dropped entry, or an unmapped line that has nowhere to go, retires at once
       if (write_valid_i && write_ok_o) begin
-        state_q[write_idx_i] <= write_mapped_i ? WB_READY : WB_RELEASE;
+        state_q[write_idx_i] <= (write_mapped_i && !write_drop_i) ? WB_READY : WB_RELEASE;
       end
 
       // The request's grant comes one-hot from the pick, which is late in its cycle
@@ -183,10 +184,11 @@ module shn_wbq
       part_q[alloc_idx_o] <= alloc_i.part_id;
       lb_q[alloc_idx_o]   <= alloc_i.lb;
     end
-    // The line is mapped only when its write is commanded, off the allocation's path
+    // The line is mapped only when its write is commanded, off the allocation's path. A drop
+    // sends nothing, so it retires without the unmapped error even for an unmapped line.
     if (write_valid_i && write_ok_o) begin
       node_q[write_idx_i] <= write_node_i;
-      mapped_q[write_idx_i] <= write_mapped_i;
+      mapped_q[write_idx_i] <= write_mapped_i || write_drop_i;
       lb_q[write_idx_i] <= write_lb_i;
       qos_q[write_idx_i] <= write_qos_i;
       ptl_q[write_idx_i] <= write_ptl_i;
@@ -223,5 +225,6 @@ module shn_wbq
   `SHN_COVER(c_wbq_comp_early, comp_valid_i && comp_ok_o && (state_q[comp_idx_i] == WB_SENT),
              clk_i, rst_ni)
   `SHN_COVER(c_wbq_unmapped, write_valid_i && write_ok_o && !write_mapped_i, clk_i, rst_ni)
+  `SHN_COVER(c_wbq_drop, write_valid_i && write_ok_o && write_drop_i, clk_i, rst_ni)
 
 endmodule

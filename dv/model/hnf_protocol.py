@@ -530,9 +530,6 @@ class ProtocolModel(HomeModel):
                     self.slc.row(slc_set)[way].dirty = 1
                 else:
                     self._write_memory(plan, line, dirty_snoop[0].data, dirty_snoop[0].poison)
-            elif way is None:
-                # The deciding pass queued a memory write for the miss, which now carries no byte
-                self._write_memory(plan, line, 0, 0, 0)
             return None
 
         if dirty_snoop:

@@ -3,6 +3,7 @@
 import cocotb
 
 from hnf_common import ST_I, ST_SC, ST_UC, expect, finish, own_line, put_in_slc, select_events, start, step
+from test_flows_copy_backs import expect_idle
 
 ADDR = 0x0000_0CAF_E100
 LINE = ADDR >> 6
@@ -56,6 +57,7 @@ async def cmo_row(dut, opcode, slc, holders, requester):
 
     await step(env, 34, "ReadOnce", ADDR)
     await finish(env)
+    await expect_idle(env)
 
 
 def row_test(name, opcode, slc, holders, requester):

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from hnf_accept import cycles_until_enables_low
 from hnf_common import (ST_I, ST_UC, ST_UD, expect, fill_slc_set, finish, own_line, select_events, set_way_mask,
                         start, step)
 
@@ -9,6 +10,7 @@ WRITER = 3
 ADDR = 0x0000_2468_ACC0
 NO_WAY_PART = 5
 PARTIAL_ENABLES = 0x0F0F_00FF_0000_FFFF
+IDLE_LIMIT = 200
 
 # name: (request, SLC before, the writer's state when it sends the data)
 ROWS = {
@@ -84,6 +86,13 @@ async def copy_back_row(dut, opcode, slc, state):
     # Read the line back from an I/O requester; the scoreboard checks where the data comes from
     await step(env, 33, "ReadOnce", ADDR)
     await finish(env)
+    await expect_idle(env)
+
+
+async def expect_idle(env):
+    """Every unit goes idle, so no tracker, write-back queue entry or line buffer stays held."""
+    waited, enables = await cycles_until_enables_low(env, IDLE_LIMIT)
+    expect(waited is not None, f"unit clock enables {enables} still high {IDLE_LIMIT} cycles after the flow")
 
 
 def row_test(name, opcode, slc, state, module=__name__):

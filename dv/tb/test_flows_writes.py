@@ -3,6 +3,7 @@
 import cocotb
 
 from hnf_common import (ST_I, ST_SC, ST_UD, expect, finish, own_line, put_in_slc, select_events, start, step)
+from test_flows_copy_backs import expect_idle
 
 ADDR = 0x0000_0BAD_CAC0
 LINE = ADDR >> 6
@@ -75,6 +76,7 @@ async def write_row(dut, opcode, slc, holders, cancel):
     # A reader sees the written line, from the SLC or from memory
     await step(env, 34, "ReadOnce", ADDR)
     await finish(env)
+    await expect_idle(env)
 
 
 def row_test(name, opcode, slc, holders, cancel):
