@@ -354,7 +354,9 @@ class HomeModel:
         # Events of the deciding pass
         self.events["SLC_HIT" if plan.slc_hit else "SLC_MISS"] += 1
         self.events["SLC_READ_HIT" if plan.slc_hit else "SLC_READ_MISS"] += 1
-        if plan.slc_hit:
+        # Only a read served from the SLC at this pass makes the line young; a snooped owner
+        # leaves its RRIP value alone
+        if plan.source == "slc":
             self.slc.hit(slc_set, slc_way)
 
         # Snoop filter: the final state is written now
