@@ -51,6 +51,7 @@ module shn_tag_pipe
     input  logic                                       wbq_search_hit_i,
     output logic                                       wbq_alloc_valid_o,
     output shn_wbq_alloc_t                             wbq_alloc_o,
+    output logic           [ N_WAYGRP-1:0]             wbq_alloc_grp_o,
     input  logic           [    WBQ_W-1:0]             wbq_alloc_idx_i,
     input  logic                                       wbq_full_i,
     output logic                                       bi_req_valid_o,
@@ -94,6 +95,7 @@ module shn_tag_pipe
 
   localparam int unsigned TAG_ROW_W = $bits(shn_tag_row_t);
   localparam int unsigned N_STAGE = 3;
+  localparam int unsigned GRP_W = $clog2(N_WAYGRP);
 
   typedef enum logic [1:0] {
     CLIENT_POC   = 2'd0,
@@ -443,6 +445,13 @@ module shn_tag_pipe
   assign p3_vic_entry = p3_q.row[p3_q.vic_way];
   assign p3_hit_entry = p3_q.row[p3_q.hit_way];
 
+  // A group can close between the victim choice in P2 and the decision, and a fill must then
+  // replay rather than land in it
+  logic p3_vic_shut;
+
+  assign p3_vic_shut = grp_closed_i[p3_q.vic_way[WAY_W-1-:GRP_W]]
+                     || grp_off_i[p3_q.vic_way[WAY_W-1-:GRP_W]];
+
   // Victim search in the hazard CAM
   assign vcam_valid_o[0] = (p3_poc && !p3_q.hit && p3_q.vic_found && p3_vic_entry.valid)
                          || (p3_flush && p3_q.dirty_any);
@@ -482,6 +491,7 @@ module shn_tag_pipe
       .slc_hit_entry_i (p3_hit_entry),
       .slc_vic_found_i (p3_q.vic_found),
       .slc_vic_way_i   (p3_q.vic_way),
+      .slc_vic_shut_i  (p3_vic_shut),
       .slc_vic_entry_i (p3_vic_entry),
       .sf_hit_i        (p3_q.sf_hit),
       .sf_way_i        (p3_q.sf_way),
@@ -639,6 +649,16 @@ module shn_tag_pipe
       wbq_alloc_o.part_id = p3_vic_entry.part_id;
     end else if (p3_q.hit) begin
       wbq_alloc_o.part_id = p3_hit_entry.part_id;
+    end
+  end
+
+  // Way group that still holds the entry's data: a dirty victim, or a line dropped on a hit
+  always_comb begin
+    wbq_alloc_grp_o = '0;
+    if (dec_wbq_victim) begin
+      wbq_alloc_grp_o[p3_q.vic_way[WAY_W-1-:GRP_W]] = 1'b1;
+    end else if (p3_q.hit) begin
+      wbq_alloc_grp_o[p3_q.hit_way[WAY_W-1-:GRP_W]] = 1'b1;
     end
   end
 
