@@ -49,6 +49,7 @@ module shn_atomics
   typedef struct packed {
     logic [DATA_W-1:0]         data;
     logic [WORDS_PER_BEAT-1:0] poison;
+    shn_resp_err_e             err;
   } beat_t;
 
   at_state_e                          state_q;
@@ -58,7 +59,10 @@ module shn_atomics
   logic                               rd_pend_q;
   logic          [               1:0] rd_pend_xfer_q;
   beat_t                              line_q;
+  // The operand comes from write data, which has no read error
+  /* verilator lint_off UNUSEDSIGNAL */
   beat_t                              opnd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   beat_t                              other_q;
   beat_t                              result_q;
   logic                               beat;
@@ -100,7 +104,8 @@ module shn_atomics
         merge: 1'b0,
         be: '1,
         data: result_q.data,
-        poison: result_q.poison
+        poison: result_q.poison,
+        err: result_q.err
     };
     unique case (xfer_q)
       XF_OPND:
@@ -110,7 +115,8 @@ module shn_atomics
           merge: 1'b0,
           be: '1,
           data: line_q.data,
-          poison: line_q.poison
+          poison: line_q.poison,
+          err: line_q.err
       };
       XF_OTHER:
       lb_wr_o = '{
@@ -119,7 +125,8 @@ module shn_atomics
           merge: 1'b0,
           be: '1,
           data: other_q.data,
-          poison: other_q.poison
+          poison: other_q.poison,
+          err: other_q.err
       };
       default: ;
     endcase
@@ -187,16 +194,24 @@ module shn_atomics
   end
 
   // Read data, one cycle after each accepted read
+  beat_t rd_beat;
+
+  assign rd_beat = '{
+          data: lb_rd_data_i.data,
+          poison: lb_rd_data_i.poison,
+          err: lb_rd_data_i.err
+      };
+
   always_ff @(posedge clk_i) begin
     if (rd_pend_q) begin
       unique case (rd_pend_xfer_q)
-        XF_LINE: line_q <= '{data: lb_rd_data_i.data, poison: lb_rd_data_i.poison};
-        XF_OPND: opnd_q <= '{data: lb_rd_data_i.data, poison: lb_rd_data_i.poison};
-        default: other_q <= '{data: lb_rd_data_i.data, poison: lb_rd_data_i.poison};
+        XF_LINE: line_q <= rd_beat;
+        XF_OPND: opnd_q <= rd_beat;
+        default: other_q <= rd_beat;
       endcase
     end
     if (alu_out_valid) begin
-      result_q <= '{data: alu_data, poison: alu_poison};
+      result_q <= '{data: alu_data, poison: alu_poison, err: ERR_OK};
     end
   end
 

@@ -153,6 +153,7 @@ module shn_data_buf
     own_wr.be     = dat_in_flit_i.be;
     own_wr.data   = dat_in_flit_i.data;
     own_wr.poison = dat_in_flit_i.poison;
+    own_wr.err    = ERR_OK;
   end
 
   assign dat_in_ready_o = !own_wr_take || pool_wr_ready[P_OWN];
@@ -335,11 +336,22 @@ module shn_data_buf
     lbcd_flit.resp     = hdr.resp;
     lbcd_flit.dbid     = TXN_W'(hdr.trk);
     lbcd_flit.be       = '1;
+    // A data error belongs to its beat. The tracker's DERR only says that some beat of the line
+    // has one, so a clean beat goes out with OK. Poison alone is no error, and an NDERR beat
+    // carries zero data.
     if (from_lb) begin
       lbcd_flit.data_id  = lbcd_rd_beat_q;
       lbcd_flit.data     = pool_rd_data[P_OWN].data;
       lbcd_flit.poison   = pool_rd_data[P_OWN].poison;
-      lbcd_flit.resp_err = (pool_rd_data[P_OWN].poison != '0) ? ERR_DERR : hdr.resp_err;
+      lbcd_flit.resp_err = hdr.resp_err;
+      if (pool_rd_data[P_OWN].err != ERR_OK) begin
+        lbcd_flit.resp_err = pool_rd_data[P_OWN].err;
+      end else if (hdr.resp_err == ERR_DERR) begin
+        lbcd_flit.resp_err = ERR_OK;
+      end
+      if (pool_rd_data[P_OWN].err == ERR_NDERR) begin
+        lbcd_flit.data = '0;
+      end
     end else begin
       lbcd_flit.data_id  = lbcd_beat_q;
       lbcd_flit.resp_err = hdr.resp_err;

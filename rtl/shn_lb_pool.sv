@@ -47,6 +47,7 @@ module shn_lb_pool
     logic [BE_W-1:0]           be;
     logic [DATA_W-1:0]         data;
     logic [WORDS_PER_BEAT-1:0] poison;
+    shn_resp_err_e             err;
   } rmw_t;
 
   // Allocation
@@ -170,6 +171,13 @@ module shn_lb_pool
         merged[b].poison[w] = ((rmw_q[b].mask[w*8+:8] != '0) && rmw_q[b].poison[w])
                             || ((rmw_q[b].keep[w*8+:8] != '0) && ram_rdata[b].poison[w]);
       end
+      // The new bytes' error, else the kept bytes' own
+      merged[b].err = ERR_OK;
+      if (rmw_q[b].err != ERR_OK) begin
+        merged[b].err = rmw_q[b].err;
+      end else if (rmw_q[b].keep != '0) begin
+        merged[b].err = ram_rdata[b].err;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,6 +192,7 @@ module shn_lb_pool
           rmw_q[b].be     <= wr_valid_new[b];
           rmw_q[b].data   <= wr_i[wr_sel[b]].data;
           rmw_q[b].poison <= wr_i[wr_sel[b]].poison;
+          rmw_q[b].err    <= wr_i[wr_sel[b]].err;
         end
       end
     end
@@ -213,7 +222,8 @@ module shn_lb_pool
       ram_wdata[b] = '{
           be: wr_valid_new[b],
           data: wr_i[wr_sel[b]].data,
-          poison: wr_i[wr_sel[b]].poison
+          poison: wr_i[wr_sel[b]].poison,
+          err: wr_i[wr_sel[b]].err
       };
       if (rmw_q[b].valid) begin
         ram_we[b] = 1'b1;
@@ -270,8 +280,8 @@ module shn_lb_pool
     end
   end
 
-  // Read data returns from the bank each port read. A row keeps the byte enables of its last
-  // owner until it is written again, so they are masked with the byte-valid state of the read.
+  // Read data returns from the bank each port read. A row keeps the byte enables and error of its
+  // last owner until it is written again, so both are masked with the byte-valid state of the read.
   logic [N_RD-1:0]           rd_bank_q;
   logic [N_RD-1:0][BE_W-1:0] rd_valid_q;
 
@@ -293,7 +303,8 @@ module shn_lb_pool
     assign rd_data_o[i] = '{
             be: ram_rdata[rd_bank_q[i]].be & rd_valid_q[i],
             data: ram_rdata[rd_bank_q[i]].data,
-            poison: ram_rdata[rd_bank_q[i]].poison
+            poison: ram_rdata[rd_bank_q[i]].poison,
+            err: (rd_valid_q[i] != '0) ? ram_rdata[rd_bank_q[i]].err : ERR_OK
         };
   end
 

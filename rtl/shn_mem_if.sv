@@ -54,7 +54,10 @@ module shn_mem_if
     output logic                          lb_rd_valid_o,
     output shn_lb_rd_t                    lb_rd_o,
     input  logic                          lb_rd_ready_i,
+    // A beat's read error means nothing to a write
+    /* verilator lint_off UNUSEDSIGNAL */
     input  shn_lb_data_t                  lb_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          lb_free_valid_o,
     output logic           [    LB_W-1:0] lb_free_idx_o,
     output logic                          bw_evt_valid_o,
@@ -603,6 +606,7 @@ module shn_mem_if
   assign lb_wr_o.be = dat_flit_i.be;
   assign lb_wr_o.data = dat_flit_i.data;
   assign lb_wr_o.poison = dat_flit_i.poison;
+  assign lb_wr_o.err = dat_err_beat ? dat_flit_i.resp_err : ERR_OK;
 
   assign dat_ready_o = !dat_expected || lb_wr_ready_i;
   assign dat_take = dat_valid_i && dat_expected && lb_wr_ready_i;

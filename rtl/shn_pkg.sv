@@ -511,7 +511,8 @@ package shn_pkg;
     logic [LB_W-1:0]  lb;
   } shn_rsp_cmd_t;
 
-  // Line buffer ports
+  // Line buffer ports. A row keeps the read error its data came with (memory resp_err, or DERR
+  // for a double-bit error found in the SLC), and CompData from the row carries it on that beat.
   typedef struct packed {
     logic [LB_W-1:0]           lb;
     logic                      beat;
@@ -519,6 +520,7 @@ package shn_pkg;
     logic [BE_W-1:0]           be;
     logic [DATA_W-1:0]         data;
     logic [WORDS_PER_BEAT-1:0] poison;
+    shn_resp_err_e             err;
   } shn_lb_wr_t;
 
   typedef struct packed {
@@ -530,6 +532,7 @@ package shn_pkg;
     logic [BE_W-1:0]           be;
     logic [DATA_W-1:0]         data;
     logic [WORDS_PER_BEAT-1:0] poison;
+    shn_resp_err_e             err;
   } shn_lb_data_t;
 
   // Inbound events routed to the POC queue

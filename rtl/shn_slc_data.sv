@@ -28,7 +28,10 @@ module shn_slc_data
     output logic                          lb_rd_valid_o,
     output shn_lb_rd_t                    lb_rd_o,
     input  logic                          lb_rd_ready_i,
+    // A beat's read error means nothing to a write
+    /* verilator lint_off UNUSEDSIGNAL */
     input  shn_lb_data_t                  lb_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          scrub_valid_o,
     output logic          [SLC_SET_W-1:0] scrub_set_o,
     input  logic                          scrub_ready_i,
@@ -361,6 +364,7 @@ module shn_slc_data
     lbw_in.wr.be       = '1;
     lbw_in.wr.data     = c2_data[P_LB];
     lbw_in.wr.poison   = c2_poison[P_LB];
+    lbw_in.wr.err      = (|c2_ue[P_LB]) ? ERR_DERR : ERR_OK;
     lbw_in.last        = c2_ctx_q[P_LB].last;
     lbw_in.trk         = c2_ctx_q[P_LB].trk;
     lbw_in.op          = c2_ctx_q[P_LB].op;

@@ -170,6 +170,9 @@ async def poisoned_operand_and_line(dut):
     expect(DATA_RAM is not None, "the SLC data RAM layout is not known, so no line poison can be made")
     addr = line_addr(410)
     await place(env, addr, "slc", 2)
+    # The write-back's data may still be on its way to the data array after its Comp, and it
+    # would overwrite the flipped bits, so the traffic is drained first
+    await env.drain()
     env.scoreboard.apply_pending()
     slc_set, way = env.model.slc.lookup(addr >> 6)
     flip_data_bits(env, slc_set, way, 1, 2, 2)

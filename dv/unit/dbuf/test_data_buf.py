@@ -488,7 +488,10 @@ async def test_rsp_out(dut):
 
 @cocotb.test()
 async def test_dat_out(dut):
-    """Data-array beats and line-buffer CompData share DAT out, each line's beats together."""
+    """Data-array beats and line-buffer CompData share DAT out, each line's beats together.
+
+    Each row carries its own read error. A poisoned beat without one goes out with the header's
+    resp_err, and the header's DERR is only a summary of the line, so a clean beat goes out OK."""
     bench = Bench(dut, ready_prob=0.6)
     await bench.start()
     lbs = await bench.allocate(8)
@@ -497,9 +500,10 @@ async def test_dat_out(dut):
         beats = []
         for beat in range(2):
             data, poison = random.getrandbits(256), random.choice([0, 0, 0, 0b0100])
+            err = random.choice([P["ERR_OK"], P["ERR_OK"], P["ERR_DERR"], P["ERR_NDERR"]])
             bench.wr_q[0].append(dict(lb=lb, beat=beat, merge=0, be=ALL_BE, data=data,
-                                      poison=poison))
-            beats.append((data, poison))
+                                      poison=poison, err=err))
+            beats.append((data, poison, err))
         contents[lb] = beats
     await bench.drain()
     expect = {}
@@ -515,15 +519,23 @@ async def test_dat_out(dut):
             expect[index] = ("da", data, [0, 0], P["ERR_OK"])
         elif kind < 0.85:
             lb = random.choice(lbs)
+            header = random.choice([P["ERR_OK"], P["ERR_EXOK"], P["ERR_DERR"]])
             bench.rsp_cmds.append(dict(trk=trk, kind=P["RC_COMP_DATA_LB"], tgt_id=9, txn_id=index,
-                                       qos=3, resp=1, resp_err=P["ERR_EXOK"], lb=lb))
-            expect[index] = ("lb", [b[0] for b in contents[lb]], [b[1] for b in contents[lb]],
-                             P["ERR_EXOK"])
+                                       qos=3, resp=1, resp_err=header, lb=lb))
+            data, poison, errs = [], [], []
+            for row_data, row_poison, row_err in contents[lb]:
+                data.append(0 if row_err == P["ERR_NDERR"] else row_data)
+                poison.append(row_poison)
+                if row_err != P["ERR_OK"]:
+                    errs.append(row_err)
+                else:
+                    errs.append(P["ERR_OK"] if header == P["ERR_DERR"] else header)
+            expect[index] = ("lb", data, poison, errs)
             sequence.append(trk)
         else:
             bench.rsp_cmds.append(dict(trk=trk, kind=P["RC_COMP_DATA_ERR"], tgt_id=9, txn_id=index,
                                        qos=3, resp=0, resp_err=P["ERR_NDERR"], lb=0))
-            expect[index] = ("err", [0, 0], [0, 0], P["ERR_NDERR"])
+            expect[index] = ("err", [0, 0], [0, 0], [P["ERR_NDERR"]] * 2)
             sequence.append(trk)
     await bench.drain()
     flits = [f for _, f in bench.dat_out]
@@ -536,7 +548,7 @@ async def test_dat_out(dut):
             assert flit["data"] == data[beat], (source, beat)
             if source != "da":
                 assert flit["poison"] == poison[beat]
-                assert flit["resp_err"] == (P["ERR_DERR"] if poison[beat] else err)
+                assert flit["resp_err"] == err[beat], (source, beat, flit["resp_err"], err[beat])
                 assert flit["src_id"] == NODE_ID and flit["home_nid"] == NODE_ID
                 assert flit["be"] == ALL_BE and flit["opcode"] == P["DAT_COMP_DATA"]
                 assert flit["tgt_id"] == 9 and flit["qos"] == 3
