@@ -281,17 +281,23 @@ module shn_req_ingress
   assign evt_pcrd_o  = gnt_fire;
   assign evt_alloc_o = bi_fire || req_alloc;
   // Protocol error of a dropped request: 1 for an illegal opcode, 4 for a cluster-only request
-  // from an I/O requester. It is held one cycle, in step with the POC queue's own report.
+  // from an I/O requester. It is held one cycle, in step with the POC queue's own report. An
+  // illegal atomic (6) is reported when it takes its tracker, since it is answered, not dropped.
   logic       err_valid_q;
   logic [3:0] err_code_q;
+  logic       atomic_bad;
+
+  assign atomic_bad = req_alloc && req_cls == CLS_ATOMIC && !shn_atomic_legal(
+      req_flit_i.opcode, req_flit_i.atomic_op, req_flit_i.size, req_flit_i.addr[LINE_OFS_W-1:0]
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_code_q  <= '0;
     end else begin
-      err_valid_q <= req_drop;
-      err_code_q  <= (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
+      err_valid_q <= req_drop || atomic_bad;
+      err_code_q  <= atomic_bad ? 4'd6 : (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
     end
   end
 

@@ -149,6 +149,16 @@ async def illegal_size_alignment_and_operation(dut):
         if opcode != "AtomicStore":
             expect(txn.data == 0, f"{opcode} with an illegal size returned data {txn.data:#x}")
         expect(holder.state(addr >> 6) == before, "an illegal atomic snooped the holder")
+
+    # The node's own record: the first report fills it, each later one counts
+    regs = env.regs
+    status = await env.apb.read(regs.SHN_ERR_STATUS(regs.SHN_ERR_PROTOCOL))
+    info = await env.apb.read(regs.SHN_ERR_INFO(regs.SHN_ERR_PROTOCOL))
+    count = await env.apb.read(regs.SHN_ERR_COUNT(regs.SHN_ERR_PROTOCOL))
+    expect(status & regs.SHN_ERR_STATUS_VALID, "no protocol-error record for the illegal atomics")
+    expect(info & 0xF == regs.SHN_PERR_ATOMIC, f"protocol-error code {info & 0xF}, expected 6")
+    expect(count & regs.SHN_ERR_COUNT_MASK == len(cases),
+           f"ERR_COUNT of protocol errors is {count}, expected one for each of the {len(cases)} atomics")
     await finish(env)
 
 
