@@ -1,10 +1,10 @@
 // Banked single-port set array with a write buffer in front of each bank
 //
 // A set is one row of bank (set % BANKS). A read returns its row the next cycle and takes a buffered
-// write to that row in preference to the RAM. Writes go into the bank's buffer and drain into the
-// RAM in cycles when the bank is not read. Every write belongs to the read made WR_LAT cycles
-// earlier, so a read is refused while the buffer plus the writes still owed by reads in flight
-// could overflow.
+// write to that row in preference to the RAM. Each write is registered once and then goes into its
+// bank's buffer, which drains into the RAM in cycles when the bank is not read. Every write belongs
+// to the read made WR_LAT cycles earlier, so a read is refused while the buffer plus the writes
+// still owed by reads in flight could overflow.
 module shn_set_array
   import shn_pkg::*;
 #(
@@ -17,7 +17,8 @@ module shn_set_array
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned ROWS = SETS / BANKS,
     localparam int unsigned ROW_IDX_W = (ROWS > 1) ? $clog2(ROWS) : 1,
-    localparam int unsigned OCC_W = $clog2(WB_DEPTH + WR_LAT + 1)
+    localparam int unsigned FLY = WR_LAT + 1,
+    localparam int unsigned OCC_W = $clog2(WB_DEPTH + FLY + 1)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -56,11 +57,12 @@ module shn_set_array
 
   assign init_done_o = init_done_q;
 
-  // Reads in flight, each owing at most one write WR_LAT cycles after its read
-  logic  [WR_LAT-1:0] fly_valid_q;
-  bank_t [WR_LAT-1:0] fly_bank_q;
-  logic               rd_fire;
-  bank_t              rd_bank;
+  // Reads in flight, each owing at most one write WR_LAT cycles after its read, which then spends
+  // a cycle in the write register
+  logic  [FLY-1:0] fly_valid_q;
+  bank_t [FLY-1:0] fly_bank_q;
+  logic            rd_fire;
+  bank_t           rd_bank;
 
   assign rd_bank = rd_set_i[BANK_W-1:0];
   assign rd_fire = rd_valid_i && rd_ready_o;
@@ -70,10 +72,40 @@ module shn_set_array
       fly_valid_q <= '0;
       fly_bank_q  <= '0;
     end else begin
-      fly_valid_q <= {fly_valid_q[WR_LAT-2:0], rd_fire};
-      fly_bank_q  <= {fly_bank_q[WR_LAT-2:0], rd_bank};
+      fly_valid_q <= {fly_valid_q[FLY-2:0], rd_fire};
+      fly_bank_q  <= {fly_bank_q[FLY-2:0], rd_bank};
     end
   end
+
+  // Write register. The decision behind a write is too deep to merge into the buffers in the
+  // same cycle, so the write lands in the buffer one cycle later. A read in that cycle still finds
+  // it, because the buffer is searched in the cycle after the read.
+  logic                 wr_valid_q;
+  logic     [SET_W-1:0] wr_set_q;
+  logic     [ROW_W-1:0] wr_row_q;
+  bank_t                wr_bank;
+  row_idx_t             wr_row_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+      wr_set_q   <= '0;
+    end else begin
+      wr_valid_q <= wr_valid_i;
+      if (wr_valid_i) begin
+        wr_set_q <= wr_set_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i) begin
+      wr_row_q <= wr_row_i;
+    end
+  end
+
+  assign wr_bank    = wr_set_q[BANK_W-1:0];
+  assign wr_row_idx = wr_set_q[SET_W-1:BANK_W];
 
   // Write buffers
   logic     [BANKS-1:0][WB_DEPTH-1:0]            wb_valid_q;
@@ -81,18 +113,19 @@ module shn_set_array
   logic     [BANKS-1:0][WB_DEPTH-1:0][ROW_W-1:0] wb_data_q;
   logic     [BANKS-1:0]                          bank_read;
   logic     [BANKS-1:0]                          bank_drain;
+  logic     [BANKS-1:0][WB_DEPTH-1:0]            drain_slot;
   logic     [BANKS-1:0][   OCC_W-1:0]            bank_claim;
   logic     [BANKS-1:0][   ROW_W-1:0]            bank_rdata;
 
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
       bank_read[b]  = rd_fire && (rd_bank == bank_t'(b));
-      bank_drain[b] = init_done_q && (pwr_i == PWR_ON) && wb_valid_q[b][0] && !bank_read[b];
+      bank_drain[b] = init_done_q && (pwr_i == PWR_ON) && (wb_valid_q[b] != '0) && !bank_read[b];
       bank_claim[b] = '0;
       for (int unsigned d = 0; d < WB_DEPTH; d++) begin
         bank_claim[b] = bank_claim[b] + OCC_W'(wb_valid_q[b][d]);
       end
-      for (int unsigned k = 0; k < WR_LAT; k++) begin
+      for (int unsigned k = 0; k < FLY; k++) begin
         bank_claim[b] = bank_claim[b] + OCC_W'(fly_valid_q[k] && (fly_bank_q[k] == bank_t'(b)));
       end
     end
@@ -100,43 +133,37 @@ module shn_set_array
 
   assign rd_ready_o = init_done_q && (pwr_i == PWR_ON) && (bank_claim[rd_bank] < OCC_W'(WB_DEPTH));
 
-  // Drain the oldest entry, then merge the write into a buffered copy of its row or append it
-  logic     [BANKS-1:0][WB_DEPTH-1:0]            wb_valid_d;
-  row_idx_t [BANKS-1:0][WB_DEPTH-1:0]            wb_row_d;
-  logic     [BANKS-1:0][WB_DEPTH-1:0][ROW_W-1:0] wb_data_d;
-  logic     [BANKS-1:0]                          wb_overflow;
+  // Slots are unordered, because their rows are distinct. The lowest valid slot drains.
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      drain_slot[b] = wb_valid_q[b] & ~(wb_valid_q[b] - 1'b1);
+    end
+  end
+
+  // A write merges into the slot of its row, else takes the lowest free slot. Only the valid bits
+  // follow the drain, so that the data registers do not wait for this cycle's read. A write that
+  // merges into the slot being drained keeps the slot, and the RAM gets the row again later.
+  logic [BANKS-1:0][WB_DEPTH-1:0] wr_slot;
+  logic [BANKS-1:0]               wb_overflow;
 
   always_comb begin
-    wb_valid_d  = wb_valid_q;
-    wb_row_d    = wb_row_q;
-    wb_data_d   = wb_data_q;
+    wr_slot     = '0;
     wb_overflow = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      logic merged;
-      logic placed;
-      if (bank_drain[b]) begin
-        wb_valid_d[b] = wb_valid_q[b] >> 1;
-        wb_row_d[b]   = wb_row_q[b] >> ROW_IDX_W;
-        wb_data_d[b]  = wb_data_q[b] >> ROW_W;
-      end
-      merged = 1'b0;
-      placed = 1'b0;
-      if (wr_valid_i && (wr_set_i[BANK_W-1:0] == bank_t'(b))) begin
+      logic [WB_DEPTH-1:0] match;
+      logic [WB_DEPTH-1:0] free;
+      match = '0;
+      free  = ~wb_valid_q[b];
+      if (wr_valid_q && (wr_bank == bank_t'(b))) begin
         for (int unsigned d = 0; d < WB_DEPTH; d++) begin
-          if (wb_valid_d[b][d] && (wb_row_d[b][d] == wr_set_i[SET_W-1:BANK_W])) begin
-            merged = 1'b1;
-            wb_data_d[b][d] = wr_row_i;
-          end
+          match[d] = wb_valid_q[b][d] && (wb_row_q[b][d] == wr_row_idx);
         end
-        for (int unsigned d = 0; d < WB_DEPTH; d++) begin
-          if (!merged && !placed && !wb_valid_d[b][d]) begin
-            placed = 1'b1;
-            wb_valid_d[b][d] = 1'b1;
-            wb_row_d[b][d] = wr_set_i[SET_W-1:BANK_W];
-            wb_data_d[b][d] = wr_row_i;
-          end
+        if (match != '0) begin
+          wr_slot[b] = match;
+        end else begin
+          wr_slot[b] = free & ~(free - 1'b1);
         end
-        wb_overflow[b] = !merged && !placed;
+        wb_overflow[b] = (wr_slot[b] == '0);
       end
     end
   end
@@ -146,14 +173,28 @@ module shn_set_array
       wb_valid_q <= '0;
       wb_row_q   <= '0;
     end else begin
-      wb_valid_q <= wb_valid_d;
-      wb_row_q   <= wb_row_d;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned d = 0; d < WB_DEPTH; d++) begin
+          if (wr_slot[b][d]) begin
+            wb_valid_q[b][d] <= 1'b1;
+            wb_row_q[b][d]   <= wr_row_idx;
+          end else if (bank_drain[b] && drain_slot[b][d]) begin
+            wb_valid_q[b][d] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
   // Row data needs no reset, it is qualified by wb_valid_q
   always_ff @(posedge clk_i) begin
-    wb_data_q <= wb_data_d;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned d = 0; d < WB_DEPTH; d++) begin
+        if (wr_slot[b][d]) begin
+          wb_data_q[b][d] <= wr_row_q;
+        end
+      end
+    end
   end
 
   // Banks
@@ -163,11 +204,25 @@ module shn_set_array
     row_idx_t             ram_addr;
     logic     [ROW_W-1:0] ram_wdata;
 
+    row_idx_t             drain_row;
+    logic     [ROW_W-1:0] drain_data;
+
+    always_comb begin
+      drain_row  = wb_row_q[b][0];
+      drain_data = wb_data_q[b][0];
+      for (int unsigned d = 1; d < WB_DEPTH; d++) begin
+        if (drain_slot[b][d]) begin
+          drain_row  = wb_row_q[b][d];
+          drain_data = wb_data_q[b][d];
+        end
+      end
+    end
+
     always_comb begin
       ram_req   = 1'b0;
       ram_we    = 1'b0;
       ram_addr  = rd_set_i[SET_W-1:BANK_W];
-      ram_wdata = wb_data_q[b][0];
+      ram_wdata = drain_data;
       if (!init_done_q) begin
         ram_req   = (pwr_i == PWR_ON);
         ram_we    = 1'b1;
@@ -178,7 +233,7 @@ module shn_set_array
       end else if (bank_drain[b]) begin
         ram_req  = 1'b1;
         ram_we   = 1'b1;
-        ram_addr = wb_row_q[b][0];
+        ram_addr = drain_row;
       end
     end
 
@@ -226,7 +281,7 @@ module shn_set_array
     end
   end
 
-  assign busy_o = !init_done_q || (fly_valid_q != '0) || (wb_valid_q != '0);
+  assign busy_o = !init_done_q || (fly_valid_q != '0) || wr_valid_q || (wb_valid_q != '0);
 
   // Invariants
   `SHN_ASSERT(
@@ -240,11 +295,11 @@ module shn_set_array
   `SHN_ASSERT_NEVER(a_wb_overflow, wb_overflow != '0, clk_i, rst_ni)
 
   for (genvar b = 0; b < BANKS; b++) begin : g_check
-    for (genvar d = 1; d < WB_DEPTH; d++) begin : g_order
-      `SHN_ASSERT(a_wb_packed, wb_valid_q[b][d] |-> wb_valid_q[b][d-1], clk_i, rst_ni)
-      for (genvar e = 0; e < d; e++) begin : g_pair
-        `SHN_ASSERT(a_wb_unique_row, wb_valid_q[b][d] |-> (wb_row_q[b][d] != wb_row_q[b][e]), clk_i,
-                    rst_ni)
+    for (genvar d = 1; d < WB_DEPTH; d++) begin : g_pair
+      for (genvar e = 0; e < d; e++) begin : g_other
+        `SHN_ASSERT(a_wb_unique_row,
+                    wb_valid_q[b][d] && wb_valid_q[b][e] |-> (wb_row_q[b][d] != wb_row_q[b][e]),
+                    clk_i, rst_ni)
       end
     end
   end
