@@ -84,9 +84,7 @@ module shn_snoop_engine
 
   // Send arbitration
   logic         [N_TRK-1:0] send_req;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [N_TRK-1:0] send_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [TRK_W-1:0] send_trk;
   logic                     send_any;
   logic                     load;
@@ -94,9 +92,15 @@ module shn_snoop_engine
   logic         [ CL_W-1:0] send_tgt;
   snp_info_t                send_info;
 
+  // The target sent next is always the lowest one left, so each entry's vector after its send is
+  // known before arbitration. The winner's one-hot grant then picks it, which keeps the 64-way
+  // multiplexer and the target encoder out of the loop back into the table.
+  cluster_vec_t             unsent_rest[N_TRK];
+
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      send_req[t] = active_q[t] && (unsent_q[t] != '0);
+      send_req[t]    = active_q[t] && (unsent_q[t] != '0);
+      unsent_rest[t] = unsent_q[t] & (unsent_q[t] - 1'b1);
     end
   end
 
@@ -251,8 +255,10 @@ module shn_snoop_engine
         active_q[done_trk] <= 1'b0;
       end
 
-      if (load) begin
-        unsent_q[send_trk][send_tgt] <= 1'b0;
+      for (int unsigned t = 0; t < N_TRK; t++) begin
+        if (load && send_gnt[t]) begin
+          unsent_q[t] <= unsent_rest[t];
+        end
       end
 
       if (rsp_ok) begin
@@ -331,6 +337,10 @@ module shn_snoop_engine
               rst_ni)
   `SHN_ASSERT(a_snp_stash_single,
               cmd_valid_i && (cmd_i.op == SNP_STASH) |-> $onehot(cmd_i.targets), clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_snp_sends_lowest,
+      load |-> (unsent_q[send_trk] ^ unsent_rest[send_trk]) == (cluster_vec_t'(1) << send_tgt),
+      clk_i, rst_ni)
   `SHN_ASSERT(a_snp_done_active, done_valid_o |-> active_q[done_o.trk], clk_i, rst_ni)
   `SHN_ASSERT(a_snp_flit_target, snp_valid_o |-> snp_flit_o.tgt_id < NID_W'(N_CLUSTER), clk_i,
               rst_ni)
