@@ -94,7 +94,10 @@ Pipeline
 Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo
 8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
-buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
+buffered write takes the buffered row. A write is registered once before it enters the buffer,
+because the decision in P3 is too deep to be merged into a buffer row in the same cycle. A pass
+that reads the set while the write sits in that register still gets the new row, since the
+buffer is searched in the cycle after the read. The rows are registered at the end of P1, the compare and
 the victim choice take P2, and the decision is made in P3, after which the rows are written back.
 The result goes to the trackers one cycle later (P4), from a register, because the decision and
 the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
@@ -303,6 +306,11 @@ RAMs
      - two banks (one per beat) of 32 x 256 bits, byte enables and poison in flops
      - ``shn_ram_1r1w``, two reads and two writes a cycle
 
+The data array drives every way RAM from registers (request, write enable, address and write
+data). The way arbitration is several levels deep and each address bit fans out to all macros of
+its way, and the two together do not fit in one cycle. A hit read therefore returns its first beat
+four cycles after the data array takes the command.
+
 The full-size arrays come to about 24 Mbit and are used for synthesis only. The layout run builds
 with ``SHN_SMALL_ARRAYS`` (64 SLC sets, 128 SF sets), which keeps every width rule. The wrappers
 map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in flops.
@@ -317,7 +325,7 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
+     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 4, DAT out 1: 13 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency

@@ -5,7 +5,8 @@
 // fill stream proceed together as long as they use different ways in a cycle. Each read pipeline is
 // RAM read, syndrome, correct; a corrected or poisoned word is written back through a small fix-up
 // queue that has priority on its way. Line-buffer data for a way write is registered once and then
-// written with priority over every other access.
+// written with priority over every other access. The way arbitration is registered in front of
+// the RAMs, so every access reaches its RAM one cycle after it wins.
 module shn_slc_data
   import shn_pkg::*;
   import shn_secded_pkg::*;
@@ -54,9 +55,11 @@ module shn_slc_data
   localparam int unsigned RAM_W = WORDS_PER_BEAT * SEC_CODE_W;
   localparam int unsigned OUT_Q_DEPTH = 8;
   localparam int unsigned LB_Q_DEPTH = 8;
-  localparam int unsigned OUT_BUF_DEPTH = 4;
-  localparam int unsigned LBW_BUF_DEPTH = 4;
-  localparam int unsigned FIX_DEPTH = 4;
+  // Each holds the three reads a pipeline has in flight plus two, so that a hit stream and a fill
+  // stream each keep one read a cycle
+  localparam int unsigned OUT_BUF_DEPTH = 5;
+  localparam int unsigned LBW_BUF_DEPTH = 5;
+  localparam int unsigned FIX_DEPTH = 5;
   localparam int unsigned N_PIPE = 2;
   localparam int unsigned P_OUT = 0;
   localparam int unsigned P_LB = 1;
@@ -195,12 +198,36 @@ module shn_slc_data
       .count_o     (lb_q_count)
   );
 
-  // Way RAMs
+  // Way RAMs, driven from registers. The arbitration in front of them is several levels deep and
+  // each address bit fans out to every macro of its way, so the two do not fit in one cycle.
   logic     [SLC_WAYS-1:0]            way_req;
   logic     [SLC_WAYS-1:0]            way_we;
   logic     [SLC_WAYS-1:0][ROW_W-1:0] way_addr;
   ram_row_t [SLC_WAYS-1:0]            way_wdata;
+  logic     [SLC_WAYS-1:0]            way_req_q;
+  logic     [SLC_WAYS-1:0]            way_we_q;
+  logic     [SLC_WAYS-1:0][ROW_W-1:0] way_addr_q;
+  ram_row_t [SLC_WAYS-1:0]            way_wdata_q;
   ram_row_t [SLC_WAYS-1:0]            way_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_req_q <= '0;
+      way_we_q  <= '0;
+    end else begin
+      way_req_q <= way_req;
+      way_we_q  <= way_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      if (way_req[w]) begin
+        way_addr_q[w]  <= way_addr[w];
+        way_wdata_q[w] <= way_wdata[w];
+      end
+    end
+  end
 
   for (genvar w = 0; w < SLC_WAYS; w++) begin : g_way
     shn_ram_sp #(
@@ -209,10 +236,10 @@ module shn_slc_data
     ) u_ram (
         .clk_i  (clk_i),
         .pwr_i  (grp_pwr_i[w/WAYS_PER_GRP]),
-        .req_i  (way_req[w]),
-        .we_i   (way_we[w]),
-        .addr_i (way_addr[w]),
-        .wdata_i(way_wdata[w]),
+        .req_i  (way_req_q[w]),
+        .we_i   (way_we_q[w]),
+        .addr_i (way_addr_q[w]),
+        .wdata_i(way_wdata_q[w]),
         .rdata_o(way_rdata[w])
     );
   end
@@ -806,7 +833,8 @@ module shn_slc_data
     for (int unsigned g = 0; g < N_WAYGRP; g++) begin
       // A pending fix-up may touch any group until it drains. A scrub step holds every group from
       // its ask on, because the ways it will touch are only known once the pipeline answers.
-      grp_pending_o[g] = (grp_cnt_q[g] != '0) || (fix_valid != '0) || scr_busy;
+      grp_pending_o[g] = (grp_cnt_q[g] != '0) || (fix_valid != '0) || scr_busy
+                       || (way_req_q[g*WAYS_PER_GRP+:WAYS_PER_GRP] != '0);
     end
   end
 
@@ -898,7 +926,8 @@ module shn_slc_data
   assign busy_o = out_q_valid || lb_q_valid || (lbe_state_q != LBE_IDLE) || (pipe_inflight != '0)
                || (c2_valid_q != '0) || (fix_valid != '0) || out_buf_valid || lbw_valid
                || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid
-               || done_out_q.valid || done_valid_o || ce_valid_o || ue_valid_o || scr_busy;
+               || done_out_q.valid || done_valid_o || ce_valid_o || ue_valid_o || scr_busy
+               || (way_req_q != '0);
 
   // Checks
   logic [SLC_WAYS-1:0] way_rd;
@@ -951,7 +980,7 @@ module shn_slc_data
               ) & ~grp_on) == '0, clk_i, rst_ni)
 
   for (genvar w = 0; w < SLC_WAYS; w++) begin : g_pwr_chk
-    `SHN_ASSERT_NEVER(a_access_powered, way_req[w] && grp_pwr_i[w/WAYS_PER_GRP] != PWR_ON, clk_i,
+    `SHN_ASSERT_NEVER(a_access_powered, way_req_q[w] && grp_pwr_i[w/WAYS_PER_GRP] != PWR_ON, clk_i,
                       rst_ni)
   end
 

@@ -1,8 +1,9 @@
 // One read pipeline of the SLC data array: way RAM read, syndrome, correction
 //
-// The issuing cycle drives the way RAM; the row comes back in stage 1, where its syndromes are
-// computed, and stage 2 corrects single-bit errors and marks uncorrectable words as poisoned.
-// The pipeline never stalls, so its issuer reserves room for every read in flight.
+// The issuing cycle registers the way RAM's inputs, and the RAM is read in stage 0. The row comes
+// back in stage 1, where its syndromes are computed, and stage 2 corrects single-bit errors and
+// marks uncorrectable words as poisoned. The pipeline never stalls, so its issuer reserves room
+// for every read in flight.
 module shn_slc_rd_pipe
   import shn_pkg::*;
   import shn_secded_pkg::*;
@@ -27,6 +28,10 @@ module shn_slc_rd_pipe
     output logic                                                   line_poison_o
 );
 
+  logic                                                c0_valid_q;
+  CTX_T                                                c0_ctx_q;
+  logic          [         WAY_W-1:0]                  c0_way_q;
+  logic                                                c0_beat_q;
   logic                                                c1_valid_q;
   CTX_T                                                c1_ctx_q;
   logic          [         WAY_W-1:0]                  c1_way_q;
@@ -40,11 +45,13 @@ module shn_slc_rd_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      c0_valid_q   <= 1'b0;
       c1_valid_q   <= 1'b0;
       c2_valid_q   <= 1'b0;
       acc_poison_q <= 1'b0;
     end else begin
-      c1_valid_q <= iss_valid_i;
+      c0_valid_q <= iss_valid_i;
+      c1_valid_q <= c0_valid_q;
       c2_valid_q <= c1_valid_q;
       if (c2_valid_q && !c2_beat_q) begin
         acc_poison_q <= |poison_o;
@@ -54,9 +61,14 @@ module shn_slc_rd_pipe
 
   always_ff @(posedge clk_i) begin
     if (iss_valid_i) begin
-      c1_ctx_q  <= iss_ctx_i;
-      c1_way_q  <= iss_way_i;
-      c1_beat_q <= iss_beat_i;
+      c0_ctx_q  <= iss_ctx_i;
+      c0_way_q  <= iss_way_i;
+      c0_beat_q <= iss_beat_i;
+    end
+    if (c0_valid_q) begin
+      c1_ctx_q  <= c0_ctx_q;
+      c1_way_q  <= c0_way_q;
+      c1_beat_q <= c0_beat_q;
     end
     if (c1_valid_q) begin
       c2_ctx_q  <= c1_ctx_q;
@@ -80,7 +92,7 @@ module shn_slc_rd_pipe
     line_poison_o = (|poison_o) || (c2_beat_q && acc_poison_q);
   end
 
-  assign inflight_o = 2'(c1_valid_q) + 2'(c2_valid_q);
+  assign inflight_o = 2'(c0_valid_q) + 2'(c1_valid_q) + 2'(c2_valid_q);
   assign valid_o    = c2_valid_q;
   assign ctx_o      = c2_ctx_q;
   assign syndrome_o = c2_syn_q;
