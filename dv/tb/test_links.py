@@ -166,6 +166,8 @@ async def request_at_first_credit_after_mid_traffic_reset(dut):
     env = await start(dut)
     await mid_traffic(env, cycles=80)
     await reset_node(env, cycles=3)
+    # The random gaps of the traffic would otherwise hold the request back at its first credit
+    env.set_backpressure()
     txn = env.requesters[6].read("ReadShared", 0x7A_0000 << 6)
     while txn.sent_cycle is None:
         await RisingEdge(dut.clk_i)
