@@ -258,10 +258,16 @@ A request takes three cycles from its slot to the wire, and one request can leav
      - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
        two beats are read from the line buffer after this and follow on ``mem_dat_out``.
 
-The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
-directly. They are cleared while link-up is low, so no port input reaches the pick. A request
-picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock. Whether a node has a
+credit for the next pick is worked out a cycle ahead and registered, so the pick starts from one
+flop a node. The counters are cleared while link-up is low, so no port input reaches the pick. A
+request picked in the two cycles before link-up falls is dropped like any flit in flight, and its
 tracker waits.
+
+Read data that returns to the node is registered once on its way to the line buffer. The slot is
+done when the line buffer has taken the last beat, so a tracker never reads its buffer before the
+data is in it. This adds a cycle to reads into the node and none to reads by direct memory
+transfer.
 
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.

@@ -596,17 +596,47 @@ module shn_mem_if
   assign dat_last = (dat_beats == 2'b11);
   assign dat_err_beat = dat_flit_i.resp_err inside {ERR_DERR, ERR_NDERR};
 
-  assign lb_wr_valid_o = dat_valid_i && dat_expected;
-  assign lb_wr_o.lb = rd_slot_q[dat_trk].lb;
-  assign lb_wr_o.beat = dat_flit_i.data_id;
-  assign lb_wr_o.merge = 1'b0;
-  assign lb_wr_o.be = dat_flit_i.be;
-  assign lb_wr_o.data = dat_flit_i.data;
-  assign lb_wr_o.poison = dat_flit_i.poison;
+  // A beat is registered before it goes to the line buffer, because finding its slot and the
+  // line buffer's own port arbitration do not fit in one cycle together. Its slot is done only
+  // once the line buffer took the last beat.
+  logic             lbw_valid_q;
+  logic [TRK_W-1:0] lbw_trk_q;
+  logic             lbw_last_q;
+  logic             lbw_fire;
 
-  assign dat_ready_o = !dat_expected || lb_wr_ready_i;
-  assign dat_take = dat_valid_i && dat_expected && lb_wr_ready_i;
-  assign dat_read_err = dat_take && dat_last && (dat_err_beat || (rd_err_q[dat_trk] != ERR_OK));
+  assign lbw_fire = lbw_valid_q && lb_wr_ready_i;
+  assign dat_ready_o = !dat_expected || !lbw_valid_q || lb_wr_ready_i;
+  assign dat_take = dat_valid_i && dat_expected && (!lbw_valid_q || lb_wr_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lbw_valid_q <= 1'b0;
+      lbw_trk_q   <= '0;
+      lbw_last_q  <= 1'b0;
+    end else begin
+      if (dat_take) begin
+        lbw_valid_q <= 1'b1;
+        lbw_trk_q   <= dat_trk;
+        lbw_last_q  <= dat_last;
+      end else if (lb_wr_ready_i) begin
+        lbw_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_take) begin
+      lb_wr_o.lb     <= rd_slot_q[dat_trk].lb;
+      lb_wr_o.beat   <= dat_flit_i.data_id;
+      lb_wr_o.merge  <= 1'b0;
+      lb_wr_o.be     <= dat_flit_i.be;
+      lb_wr_o.data   <= dat_flit_i.data;
+      lb_wr_o.poison <= dat_flit_i.poison;
+    end
+  end
+
+  assign lb_wr_valid_o  = lbw_valid_q;
+  assign dat_read_err   = dat_take && dat_last && (dat_err_beat || (rd_err_q[dat_trk] != ERR_OK));
   assign dat_unexpected = dat_valid_i && !dat_expected;
 
   // Responses from memory: write completions, and read receipts that need no action
@@ -715,9 +745,10 @@ module shn_mem_if
           end else if (dat_err_beat) begin
             rd_err_q[t] <= ERR_DERR;
           end
-          if (dat_last) begin
-            rd_state_q[t] <= RD_DONE;
-          end
+        end
+
+        if (lbw_fire && lbw_last_q && (lbw_trk_q == TRK_W'(t))) begin
+          rd_state_q[t] <= RD_DONE;
         end
 
         if (wbq_notify && (wbq_notify_trk == TRK_W'(t))) begin
@@ -761,7 +792,7 @@ module shn_mem_if
 
   assign busy_o = cmd_valid_q || cmd_take || (rd_state_q != {N_TRK{RD_IDLE}}) || pick_valid_q || req_valid_o
                 || done_valid_o || !wbq_empty_o || wd_head_valid || rd_inflight_q || wdat_valid_o
-                || mem_err_valid_o || unmapped_valid_o;
+                || mem_err_valid_o || unmapped_valid_o || lbw_valid_q;
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_mem_wdat_stable, wdat_valid_o, wdat_ready_i, wdat_flit_o, clk_i, rst_ni)
