@@ -1,8 +1,8 @@
-// Request ingress: decodes the request at the head of the REQ buffer and gives it a
-// tracker in the same cycle, or a RetryAck when none of its type is free. Freed
-// trackers are held for PCrdGrants chosen by the retry table; a request sent with a
-// granted credit takes a held tracker of its type. Back-invalidations from the
-// pipeline take a free tracker ahead of any grant or request.
+// Request ingress: decodes the request at the head of the REQ buffer and picks a tracker for it,
+// or sends RetryAck when none of its type is free. The pick is registered for the POC queue, and
+// that tracker stays out of later picks until its busy bit shows. Freed trackers are held for
+// PCrdGrants chosen by the retry table, and back-invalidations take the tracker port ahead of the
+// registered request.
 module shn_req_ingress
   import shn_pkg::*;
 (
@@ -42,6 +42,13 @@ module shn_req_ingress
     return vec & (~vec + 1'b1);
   endfunction
 
+  function automatic logic [N_TRK-1:0] last_set(input logic [N_TRK-1:0] vec);
+    logic [N_TRK-1:0] reversed;
+    reversed = {<<{vec}};
+    reversed = first_set(reversed);
+    return {<<{reversed}};
+  endfunction
+
   function automatic logic [TRK_W-1:0] index_of(input logic [N_TRK-1:0] onehot);
     logic [TRK_W-1:0] idx;
     idx = '0;
@@ -53,34 +60,55 @@ module shn_req_ingress
     return idx;
   endfunction
 
-  // Copy-backs take a reserved tracker first, then a general one
-  function automatic logic [N_TRK-1:0] pick_copy_back(input logic [N_TRK-1:0] vec);
-    return ((vec & RSV_MASK) != '0) ? first_set(vec & RSV_MASK) : first_set(vec & GEN_MASK);
-  endfunction
+  logic           [    N_TRK-1:0] held_q;
+  logic           [    N_TRK-1:0] held_cb_q;
+  logic                           rsp_valid_q;
+  shn_rsp_flit_t                  rsp_flit_q;
+  logic                           bi_wait_q;
+  logic           [BI_WAIT_W-1:0] bi_wait_cnt_q;
+  logic                           alloc_valid_q;
+  logic           [    N_TRK-1:0] alloc_pick_q;
+  logic           [    TRK_W-1:0] alloc_trk_q;
+  shn_trk_alloc_t                 alloc_q;
+  logic                           alloc_drop_q;
+  logic           [          3:0] alloc_code_q;
 
-  logic          [    N_TRK-1:0] held_q;
-  logic          [    N_TRK-1:0] held_cb_q;
-  logic                          rsp_valid_q;
-  shn_rsp_flit_t                 rsp_flit_q;
-  logic                          bi_wait_q;
-  logic          [BI_WAIT_W-1:0] bi_wait_cnt_q;
+  // Free trackers. The registered pick is not busy yet, so it is masked here.
+  logic           [    N_TRK-1:0] pending;
+  logic           [    N_TRK-1:0] avail;
+  logic           [    N_TRK-1:0] gen_vec;
+  logic           [    N_TRK-1:0] rsv_vec;
+  logic           [    N_TRK-1:0] gen_low;
+  logic           [    N_TRK-1:0] gen_high;
+  logic           [    N_TRK-1:0] rsv_low;
+  logic           [    N_TRK-1:0] rsv_high;
+  logic                           gen_any;
+  logic                           rsv_any;
+  logic                           gen_single;
+  logic                           rsv_single;
+  logic                           rsp_free;
 
-  logic          [    N_TRK-1:0] avail;
-  logic          [    N_TRK-1:0] avail_after_bi;
-  logic          [    N_TRK-1:0] avail_after_gnt;
-  logic                          rsp_free;
-
-  assign avail = trk_free_i & ~held_q;
+  assign pending = alloc_valid_q ? alloc_pick_q : '0;
+  assign avail = trk_free_i & ~held_q & ~pending;
+  assign gen_vec = avail & GEN_MASK;
+  assign rsv_vec = avail & RSV_MASK;
+  assign gen_low = first_set(gen_vec);
+  assign gen_high = last_set(gen_vec);
+  assign rsv_low = first_set(rsv_vec);
+  assign rsv_high = last_set(rsv_vec);
+  assign gen_any = (gen_vec != '0);
+  assign rsv_any = (rsv_vec != '0);
+  assign gen_single = ((gen_vec & ~gen_low) == '0);
+  assign rsv_single = ((rsv_vec & ~rsv_low) == '0);
   assign rsp_free = !rsp_valid_q || rsp_ready_i;
 
   // Back-invalidation
   logic             bi_fire;
   logic [N_TRK-1:0] bi_pick;
 
-  assign bi_avail_o = (avail != '0);
+  assign bi_avail_o = gen_any || rsv_any;
   assign bi_fire = bi_req_valid_i && bi_avail_o;
-  assign bi_pick = ((avail & GEN_MASK) != '0) ? first_set(avail & GEN_MASK) : first_set(avail);
-  assign avail_after_bi = bi_fire ? (avail & ~bi_pick) : avail;
+  assign bi_pick = gen_any ? gen_low : rsv_low;
 
   // Request decode
   shn_req_cls_e             req_cls;
@@ -88,20 +116,19 @@ module shn_req_ingress
   shn_pcrd_e                req_type;
   logic         [N_TRK-1:0] held_pick;
   logic         [N_TRK-1:0] free_pick;
-  logic                     req_alloc;
-  logic                     req_retry;
-  logic         [N_TRK-1:0] req_pick;
 
   assign req_cls = shn_classify(req_flit_i.opcode);
   assign req_cb = shn_is_copy_back(req_flit_i.opcode);
   assign req_type = req_cb ? PCRD_COPY_BACK : PCRD_GENERAL;
   assign held_pick = first_set(held_q & (req_cb ? held_cb_q : ~held_cb_q));
 
+  // Copy-backs take a reserved tracker first, then a general one
+  assign free_pick = (req_cb && rsv_any) ? rsv_low : gen_low;
+
   // Illegal opcodes, and requests that only a cluster may send when they come from an I/O
   // requester, are dropped without an answer. They still go to the POC queue, without a
   // tracker, so that it records the protocol error.
   logic req_drop_case;
-  logic req_drop;
 
   assign req_drop_case = req_cls == CLS_ILLEGAL || (req_flit_i.src_id >= NID_W'(N_CLUSTER)
       && req_cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK});
@@ -115,42 +142,28 @@ module shn_req_ingress
   assign head_stuck = req_valid_i && !req_drop_case && (req_flit_i.allow_retry ? !rt_ins_ready
                                                                                 : held_pick == '0);
 
-  // Credit grant
-  logic                  rt_gnt_valid;
-  logic      [NID_W-1:0] rt_gnt_src;
-  logic      [QOS_W-1:0] rt_gnt_qos;
-  shn_pcrd_e             rt_gnt_type;
-  logic                  rt_waiting;
-  logic                  gnt_fire;
-  logic      [N_TRK-1:0] gnt_pick;
-  logic                  gen_avail;
-  logic                  cb_avail;
-
-  // A back-invalidation that found no tracker stops grants until it gets one
-  assign gen_avail = !bi_wait_q && !head_stuck && ((avail_after_bi & GEN_MASK) != '0);
-  assign cb_avail  = !bi_wait_q && !head_stuck && (avail_after_bi != '0);
-  assign gnt_fire  = rt_gnt_valid && rsp_free;
+  // A freed tracker goes to a grant before a new request. Grants pick from the top of each pool
+  // and requests from the bottom, so the two meet only on the last tracker of a pool. We look
+  // for that case from the waiter types alone, to keep the grant choice off the request's path.
+  logic rt_wait_gen;
+  logic rt_wait_cb;
+  logic grant_first;
 
   always_comb begin
-    if (rt_gnt_type == PCRD_COPY_BACK) begin
-      gnt_pick = pick_copy_back(avail_after_bi);
+    if (req_cb && rsv_any) begin
+      grant_first = rsv_single && rt_wait_cb;
     end else begin
-      gnt_pick = first_set(avail_after_bi & GEN_MASK);
-    end
-  end
-
-  assign avail_after_gnt = gnt_fire ? (avail_after_bi & ~gnt_pick) : avail_after_bi;
-
-  always_comb begin
-    if (req_cb) begin
-      free_pick = pick_copy_back(avail_after_gnt);
-    end else begin
-      free_pick = first_set(avail_after_gnt & GEN_MASK);
+      grant_first = gen_single && (rt_wait_gen || (rt_wait_cb && !rsv_any));
     end
   end
 
   // A request without retry and without a held credit of its type is out of protocol;
   // it waits at the head of the buffer for a free tracker rather than being dropped.
+  logic             req_alloc;
+  logic             req_retry;
+  logic             req_drop;
+  logic [N_TRK-1:0] req_pick;
+
   always_comb begin
     req_alloc = 1'b0;
     req_retry = 1'b0;
@@ -167,16 +180,34 @@ module shn_req_ingress
           req_alloc = 1'b1;
           req_pick  = free_pick;
         end
-      end else if (free_pick != '0 && !bi_wait_q) begin
+      end else if (free_pick != '0 && !bi_wait_q && !(grant_first && rt_ins_ready)) begin
         req_alloc = 1'b1;
         req_pick  = free_pick;
-      end else if (rsp_free && !gnt_fire && rt_ins_ready) begin
+      end else if (rsp_free && rt_ins_ready) begin
         req_retry = 1'b1;
       end
     end
   end
 
   assign req_ready_o = req_alloc || req_retry || req_drop;
+
+  // Credit grant. RetryAck takes the response register first, so a grant waits a cycle behind it.
+  logic                  rt_gnt_valid;
+  logic      [NID_W-1:0] rt_gnt_src;
+  logic      [QOS_W-1:0] rt_gnt_qos;
+  shn_pcrd_e             rt_gnt_type;
+  logic                  rt_waiting;
+  logic                  gnt_fire;
+  logic      [N_TRK-1:0] gnt_pick;
+  logic                  gen_avail;
+  logic                  cb_avail;
+
+  // A back-invalidation that found no tracker stops grants until it gets one
+  assign gen_avail = !bi_wait_q && !head_stuck && gen_any;
+  assign cb_avail = !bi_wait_q && !head_stuck && (gen_any || rsv_any);
+  assign gnt_pick = (rt_gnt_type == PCRD_COPY_BACK && rsv_any) ? rsv_high : gen_high;
+  assign gnt_fire = rt_gnt_valid && rsp_free && !req_retry && !bi_req_valid_i
+      && (gnt_pick & req_pick) == '0;
 
   shn_retry_table u_retry (
       .clk_i          (clk_i),
@@ -194,35 +225,81 @@ module shn_req_ingress
       .gnt_qos_o      (rt_gnt_qos),
       .gnt_type_o     (rt_gnt_type),
       .gnt_take_i     (gnt_fire),
-      .waiting_o      (rt_waiting)
+      .waiting_o      (rt_waiting),
+      .wait_gen_o     (rt_wait_gen),
+      .wait_cb_o      (rt_wait_cb)
   );
 
-  // Tracker allocation
-  always_comb begin
-    alloc_valid_o = bi_fire || req_alloc || req_drop;
-    alloc_trk_o   = index_of(bi_fire ? bi_pick : req_pick);
-    alloc_o       = bi_req_i;
-    if (!bi_fire) begin
-      alloc_o.kind        = TRK_REQ;
-      alloc_o.cls         = req_drop ? CLS_ILLEGAL : req_cls;
-      alloc_o.req         = req_flit_i;
-      alloc_o.bi_presence = '0;
-      alloc_o.bi_unique   = 1'b0;
+  // Registered allocation. A back-invalidation takes the port in its own cycle, because the
+  // pipeline searched the hazard CAM for its victim line in that cycle and no request may enter
+  // the CAM between the two.
+  logic alloc_leave;
+  logic alloc_load;
+
+  assign alloc_leave = alloc_valid_q && !bi_fire;
+  assign alloc_load  = req_alloc || req_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_pick_q  <= '0;
+      alloc_trk_q   <= '0;
+      alloc_drop_q  <= 1'b0;
+      alloc_code_q  <= '0;
+    end else if (alloc_load) begin
+      alloc_valid_q <= 1'b1;
+      alloc_pick_q  <= req_pick;
+      alloc_trk_q   <= index_of(req_pick);
+      alloc_drop_q  <= req_drop;
+      alloc_code_q  <= (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
+    end else if (alloc_leave) begin
+      alloc_valid_q <= 1'b0;
     end
   end
 
+  // Payload needs no reset
+  always_ff @(posedge clk_i) begin
+    if (alloc_load) begin
+      alloc_q             <= bi_req_i;
+      alloc_q.kind        <= TRK_REQ;
+      alloc_q.cls         <= req_drop ? CLS_ILLEGAL : req_cls;
+      alloc_q.req         <= req_flit_i;
+      alloc_q.bi_presence <= '0;
+      alloc_q.bi_unique   <= 1'b0;
+    end
+  end
+
+  assign alloc_valid_o = bi_fire || alloc_valid_q;
+  assign alloc_trk_o   = bi_fire ? index_of(bi_pick) : alloc_trk_q;
+  assign alloc_o       = bi_fire ? bi_req_i : alloc_q;
+
   // Held trackers
+  logic [N_TRK-1:0] held_d;
+  logic [N_TRK-1:0] held_cb_d;
+
+  always_comb begin
+    held_d    = held_q;
+    held_cb_d = held_cb_q;
+    if (gnt_fire) begin
+      held_d = held_d | gnt_pick;
+      if (rt_gnt_type == PCRD_COPY_BACK) begin
+        held_cb_d = held_cb_d | gnt_pick;
+      end else begin
+        held_cb_d = held_cb_d & ~gnt_pick;
+      end
+    end
+    if (req_alloc) begin
+      held_d = held_d & ~req_pick;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q    <= '0;
+      held_q <= '0;
       held_cb_q <= '0;
     end else begin
-      if (gnt_fire) begin
-        held_q <= (held_q | gnt_pick) & ~(req_alloc ? req_pick : '0);
-        held_cb_q <= (rt_gnt_type == PCRD_COPY_BACK) ? (held_cb_q | gnt_pick) : (held_cb_q & ~gnt_pick);
-      end else if (req_alloc) begin
-        held_q <= held_q & ~req_pick;
-      end
+      held_q <= held_d;
+      held_cb_q <= held_cb_d;
     end
   end
 
@@ -277,11 +354,14 @@ module shn_req_ingress
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_flit_o  = rsp_flit_q;
 
+  // Events, counted when the tracker reaches the POC queue
   assign evt_retry_o = req_retry;
   assign evt_pcrd_o  = gnt_fire;
-  assign evt_alloc_o = bi_fire || req_alloc;
+  assign evt_alloc_o = bi_fire || (alloc_leave && !alloc_drop_q);
+
   // Protocol error of a dropped request: 1 for an illegal opcode, 4 for a cluster-only request
-  // from an I/O requester. It is held one cycle, in step with the POC queue's own report.
+  // from an I/O requester. It follows the drop's cycle at the POC queue, in step with the POC
+  // queue's own report.
   logic       err_valid_q;
   logic [3:0] err_code_q;
 
@@ -290,15 +370,16 @@ module shn_req_ingress
       err_valid_q <= 1'b0;
       err_code_q  <= '0;
     end else begin
-      err_valid_q <= req_drop;
-      err_code_q  <= (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
+      err_valid_q <= alloc_leave && alloc_drop_q;
+      err_code_q  <= alloc_code_q;
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_code_o = err_code_q;
 
-  assign busy_o = rsp_valid_q || rt_waiting || (held_q != '0) || bi_wait_q || err_valid_q;
+  assign busy_o = rsp_valid_q || rt_waiting || (held_q != '0) || bi_wait_q || alloc_valid_q
+      || err_valid_q;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.dmt_en, cfg_i.dct_en, cfg_i.instr_alloc_en, cfg_i.scrub_en,
@@ -308,20 +389,28 @@ module shn_req_ingress
   // Checks
   `SHN_ASSERT_HANDSHAKE(a_ing_rsp_hold, rsp_valid_o, rsp_ready_i, rsp_flit_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_ing_req_hold, req_valid_i, req_ready_o, req_flit_i, clk_i, rst_ni)
-  `SHN_ASSERT(a_ing_alloc_free, alloc_valid_o && !req_drop |-> trk_free_i[alloc_trk_o], clk_i,
-              rst_ni)
-  `SHN_ASSERT(a_ing_alloc_not_held,
-              bi_fire || (req_alloc && req_pick != held_pick) |-> !held_q[alloc_trk_o], clk_i,
-              rst_ni)
+  `SHN_ASSERT(
+      a_ing_alloc_free,
+      alloc_valid_o && !(alloc_leave && alloc_drop_q) |-> trk_free_i[alloc_trk_o] && !held_q[alloc_trk_o],
+      clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_pending_free,
+              alloc_valid_q && !alloc_drop_q |-> trk_free_i[alloc_trk_q] && $onehot(alloc_pick_q),
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_alloc_busy_next,
+              alloc_valid_o && !(alloc_leave && alloc_drop_q) |=> !trk_free_i[$past(alloc_trk_o)],
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_pick_not_pending,
+              req_alloc |-> (req_pick & pending) == '0 && $onehot(req_pick), clk_i, rst_ni)
   `SHN_ASSERT(a_ing_held_free, (held_q & ~trk_free_i) == '0, clk_i, rst_ni)
   `SHN_ASSERT(
       a_ing_bi_first,
       bi_req_valid_i && bi_avail_o |-> alloc_valid_o && alloc_o.kind inside {TRK_BACK_INV, TRK_FLUSH},
       clk_i, rst_ni)
-  `SHN_ASSERT(a_ing_read_general, req_alloc && !req_cb |-> alloc_trk_o < TRK_W'(N_GEN_TRK), clk_i,
+  `SHN_ASSERT(a_ing_read_general, req_alloc && !req_cb |-> (req_pick & RSV_MASK) == '0, clk_i,
               rst_ni)
   `SHN_ASSERT(a_ing_gnt_holds, gnt_fire |-> $onehot(gnt_pick) && (gnt_pick & req_pick) == '0,
               clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_load_free, alloc_load |-> !alloc_valid_q || alloc_leave, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_ing_retry_and_alloc, req_alloc && req_retry, clk_i, rst_ni)
 
 endmodule

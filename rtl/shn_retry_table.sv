@@ -26,7 +26,9 @@ module shn_retry_table
     output logic      [QOS_W-1:0] gnt_qos_o,
     output shn_pcrd_e             gnt_type_o,
     input  logic                  gnt_take_i,
-    output logic                  waiting_o
+    output logic                  waiting_o,
+    output logic                  wait_gen_o,
+    output logic                  wait_cb_o
 );
 
   `include "shn_assert.svh"
@@ -124,6 +126,20 @@ module shn_retry_table
   assign gnt_valid_o = (gnt != '0);
   assign take = gnt_take_i ? gnt : '0;
   assign waiting_o = (valid_q != '0);
+
+  // Waiters by credit type
+  always_comb begin
+    wait_gen_o = 1'b0;
+    wait_cb_o  = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (valid_q[e] && entry_q[e].pcrd == PCRD_COPY_BACK) begin
+        wait_cb_o = 1'b1;
+      end
+      if (valid_q[e] && entry_q[e].pcrd != PCRD_COPY_BACK) begin
+        wait_gen_o = 1'b1;
+      end
+    end
+  end
 
   // A granted entry with waiters left goes to the back of the order
   always_comb begin

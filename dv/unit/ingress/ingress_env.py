@@ -55,6 +55,7 @@ class IngressEnv:
         self.queue = deque()
         self.bi = deque()
         self.allocs = []
+        self.taken = deque()
         self.errors = []
         self.rsps = []
         self.retried = []
@@ -115,7 +116,9 @@ class IngressEnv:
             self.errors.append((now, int(dut.err_code_o.value)))
         self.bi_avail_trace.append(int(dut.bi_avail_o.value))
         accepted = head is not None and int(dut.req_ready_o.value)
+        retried = accepted and int(dut.evt_retry_o.value)
         self.req_ready_trace.append(int(dut.req_ready_o.value) if head else None)
+        # A taken request reaches the tracker port in a later cycle, in the order taken
         if int(dut.alloc_valid_o.value):
             trk = int(dut.alloc_trk_o.value)
             alloc = ALLOC.unpack(dut.alloc_o.value)
@@ -125,19 +128,23 @@ class IngressEnv:
             else:
                 assert not (self.busy >> trk) & 1, f"cycle {now}: busy tracker {trk} allocated"
                 self.busy |= 1 << trk
-            self.allocs.append((now, kind, trk, alloc, head if kind == "req" else None))
+            req = None
             if kind == "bi":
                 self.bi.popleft()
             else:
-                assert accepted, f"cycle {now}: allocation without taking the request"
+                assert self.taken, f"cycle {now}: allocation of a request that was never taken"
+                taken_cycle, req = self.taken.popleft()
+                assert taken_cycle < now, f"cycle {now}: allocation in the cycle the request was taken"
+            self.allocs.append((now, kind, trk, alloc, req if kind == "req" else None))
         if bi is not None and int(dut.bi_avail_o.value):
             assert self.allocs and self.allocs[-1][0] == now and self.allocs[-1][1] == "bi", (
                 f"cycle {now}: back-invalidation not taken while a tracker was available")
         if accepted:
             self.queue.popleft()
-            took = self.allocs and self.allocs[-1][0] == now and self.allocs[-1][1] in ("req", "drop")
-            if not took:
+            if retried:
                 self.retried.append((now, head))
+            else:
+                self.taken.append((now, head))
         if int(dut.rsp_valid_o.value) and ready:
             flit = RSP.unpack(dut.rsp_flit_o.value)
             self.rsps.append((now, flit))

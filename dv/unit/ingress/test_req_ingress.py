@@ -13,7 +13,9 @@ RESERVED = range(N_GEN, N_TRK)
 
 @cocotb.test()
 async def allocate_in_one_cycle(dut):
-    """Reads take distinct general trackers, one a cycle, with the decoded class and the flit."""
+    """Reads take distinct general trackers, one a cycle, with the decoded class and the flit. Each
+    reaches the tracker port the cycle after it is taken, while the trackers show it busy only a
+    cycle later still, so back-to-back picks must not repeat a tracker."""
     env = IngressEnv(dut)
     await env.start()
     reqs = [env.send(Req(src=1 + i, txn=i, qos=i % 16)) for i in range(8)]
@@ -21,6 +23,8 @@ async def allocate_in_one_cycle(dut):
     await env.run(14)
     allocs = env.req_allocs()
     assert len(allocs) == 9 and not env.rsps
+    taken = [i for i, ready in enumerate(env.req_ready_trace) if ready]
+    assert allocs[0][0] == taken[0] + 1, f"taken in cycle {taken[0]}, allocated in {allocs[0][0]}"
     cycles = [a[0] for a in allocs]
     assert cycles == list(range(cycles[0], cycles[0] + 9)), f"not one a cycle: {cycles}"
     trackers = [a[2] for a in allocs]
@@ -186,7 +190,8 @@ async def back_invalidation_first(dut):
     env.back_invalidate(0, presence=0x11)
     await env.run(4)
     kinds = [(a[1], a[0]) for a in env.allocs]
-    assert kinds[0][0] == "bi" and kinds[1][0] == "req" and kinds[1][1] == kinds[0][1] + 1
+    # The request is taken the cycle after the back-invalidation and allocated one cycle later
+    assert kinds[0][0] == "bi" and kinds[1][0] == "req" and kinds[1][1] == kinds[0][1] + 2
     assert env.allocs[0][3]["bi_presence"] == 0x11
 
     # No tracker free: the back-invalidation is turned away and asks again
@@ -205,6 +210,48 @@ async def back_invalidation_first(dut):
     env.free_at(env.cycle_no + 1, 8)
     await env.run(8)
     assert [f["tgt_id"] for _, f in env.grants()] == [51]
+
+
+@cocotb.test()
+async def back_invalidation_holds_registered_request(dut):
+    """A back-invalidation that meets a taken request on its way to the tracker port goes first, on
+    another tracker; the request follows in the next cycle, and the stream behind it goes on."""
+    env = IngressEnv(dut)
+    await env.start()
+    for i in range(4):
+        env.send(Req(src=1 + i, txn=i))
+    await env.step()
+    env.back_invalidate(env.cycle_no + 1, presence=0x4)
+    await env.run(10)
+    kinds = [a[1] for a in env.allocs]
+    assert kinds == ["req", "bi", "req", "req", "req"], kinds
+    cycles = [a[0] for a in env.allocs]
+    assert cycles == list(range(cycles[0], cycles[0] + 5)), cycles
+    assert [a[4].src for a in env.req_allocs()] == [1, 2, 3, 4]
+    assert len({a[2] for a in env.allocs}) == 5
+    assert env.allocs[1][3]["bi_presence"] == 0x4
+
+
+@cocotb.test()
+async def grant_before_new_request_on_last_tracker(dut):
+    """When the one free general tracker meets a waiter and a new read, the waiter's grant takes it
+    and the read is retried, also when a reserved tracker is free."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_GEN))
+    env.auto_resend = False
+    env.send(Req(src=80, txn=1, qos=2))
+    await env.run(4)
+    assert [f["tgt_id"] for _, f in env.retry_acks()] == [80]
+    # The read reaches the head in the cycle the tracker shows free
+    env.free_at(env.cycle_no + 1, 20)
+    await env.step()
+    env.send(Req(src=81, txn=1, qos=1))
+    await env.run(8)
+    assert [f["tgt_id"] for _, f in env.grants()] == [80]
+    assert [f["tgt_id"] for _, f in env.retry_acks()] == [80, 81]
+    assert not env.req_allocs()
+    assert int(dut.busy_o.value) == 1
 
 
 @cocotb.test()
@@ -351,7 +398,7 @@ async def random_traffic(dut):
                 higher = [r for c, r in waiting_before if r.qos > flit["qos"]]
                 assert not higher, (f"cycle {env.cycle_no}: general grant to class {flit['qos']} "
                                     f"while class {higher[0].qos} waited")
-        if sent == 600 and not env.queue and not env.retried and not env.bi:
+        if sent == 600 and not env.queue and not env.retried and not env.taken and not env.bi:
             break
     assert sent == 600 and not env.queue and not env.retried, (
         f"{len(env.queue)} queued, {len(env.retried)} still waiting for a grant")
@@ -412,7 +459,8 @@ async def reset_in_mid_traffic(dut):
 
     fresh = IngressEnv(dut)
     fresh.send(Req(src=9, txn=9))
-    await fresh.step()
-    assert [(a[0], a[4].src) for a in fresh.req_allocs()] == [(0, 9)]
+    await fresh.run(2)
+    assert [(a[0], a[4].src) for a in fresh.req_allocs()] == [(1, 9)]
+    assert fresh.req_ready_trace[0] == 1
     await fresh.run(20)
     assert not fresh.rsps, "a grant or RetryAck from before the reset came out"
