@@ -202,10 +202,11 @@ halves side by side. A swap and a write both read the line buffers, so they take
 are waiting. In the line buffers only a write that must keep valid bytes of its row reads the
 row first and holds the bank for two cycles. Write data that lands in an empty buffer is written
 in one cycle, which leaves the banks to the old lines. For example, the 16 WriteUniquePtl of
-``test_acceptance.py::clock_enables_low_when_idle`` leave the node idle 58 cycles after their
+``test_acceptance.py::clock_enables_low_when_idle`` leave the node idle 60 cycles after their
 last write data (``make test``). With one engine and a read-modify-write of every partial beat
-it was 74 cycles, because the inbound write data, which has fixed priority on the banks, kept
-both banks busy for the whole burst.
+the same test gave 74 cycles, measured before the data array's RAM accesses were registered,
+because the inbound write data, which has fixed priority on the banks, kept both banks busy for
+the whole burst.
 
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
 of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
