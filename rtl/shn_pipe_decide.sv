@@ -387,7 +387,9 @@ module shn_pipe_decide
       // when the data says otherwise
       CLS_COPY_BACK: begin
         if (!complete) begin
+          // An entry left as it stands is written only to set a clear NRU bit
           sf_remove = (pass_i.opcode != REQ_WRITE_CLEAN_FULL);
+          sf_touch  = !sf_entry_i.nru;
           if (!full_copy_back) begin
             plan.complete_pass = 1'b1;
           end else if (slc_hit_i) begin
@@ -530,14 +532,21 @@ module shn_pipe_decide
             need_wbq       = 1'b1;
           end
         end else if (complete && (pass_i.opcode == REQ_CLEAN_SHARED)) begin
-          // Only dirty snoop data brings this pass. It goes to memory and also replaces an SLC
-          // copy, which stays clean.
-          plan.mem_write = 1'b1;
-          need_wbq       = 1'b1;
-          if (slc_hit_i) begin
-            plan.fill     = 1'b1;
-            plan.slc_lock = 1'b1;
-            plan.slc_way  = slc_hit_way_i;
+          // Dirty snoop data is newer than the SLC line, which only turns clean
+          clean = (slc_state == SLCS_DIRTY);
+          if (pass_i.data_in_lb && pass_i.data_dirty) begin
+            // The holder's data also replaces an SLC copy, which stays clean
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
+            if (slc_hit_i) begin
+              plan.fill     = 1'b1;
+              plan.slc_lock = 1'b1;
+              plan.slc_way  = slc_hit_way_i;
+            end
+          end else if (slc_state == SLCS_DIRTY) begin
+            plan.slc_to_lb = 1'b1;
+            plan.mem_write = 1'b1;
+            need_wbq       = 1'b1;
           end
         end else if (!complete && (pass_i.opcode == REQ_MAKE_INVALID)) begin
           plan.snp_valid   = (present != '0);

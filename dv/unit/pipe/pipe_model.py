@@ -534,11 +534,9 @@ class PipeModel:
             s.snoop(SNP_CLEAN_SHARED, targets)
             s.sf_action = ("touch",)
             s.lock_hit()
-            # With snoops out, a dirty SLC line waits for the answers, and a tracker whose snoop
-            # brings dirty data asks for the completing pass itself
-            if targets:
-                res["complete_pass"] = int(s.slc_dirty)
-            elif s.slc_dirty:
+            # A dirty SLC line goes to memory at once, also with snoops out. A tracker whose snoop
+            # brings dirty data asks for the completing pass itself.
+            if s.slc_dirty:
                 s.clean = True
             return
         # CleanInvalid
