@@ -16,6 +16,7 @@ module shn_pipe_decide
     input  logic           [    WAY_W-1:0] slc_hit_way_i,
     input  logic                           slc_vic_found_i,
     input  logic           [    WAY_W-1:0] slc_vic_way_i,
+    input  logic                           slc_vic_shut_i,
     input  logic                           sf_hit_i,
     input  logic           [    WAY_W-1:0] sf_way_i,
     // Only some fields of the shared structs matter to the decision
@@ -234,8 +235,10 @@ module shn_pipe_decide
               unique case (slc_state)
                 SLCS_MISS: begin
                   if (pass_i.instr && instr_alloc_en_i) begin
+                    // The way is chosen when the data is in, so a group that starts going down
+                    // while memory answers never receives the line
                     plan.dsrc = DSRC_MEM_NODE;
-                    keep      = KEEP_CLEAN;
+                    plan.fill = 1'b1;
                   end else begin
                     plan.dsrc = mem_src;
                     if ((sf_state == SFS_NONE) && (pass_i.opcode == REQ_READ_SHARED)) begin
@@ -262,6 +265,8 @@ module shn_pipe_decide
         end else if (pass_i.data_in_lb && pass_i.data_dirty) begin
           // Dirty data of the unique holder stays with the node
           keep = KEEP_DIRTY;
+        end else if (pass_i.data_in_lb && pass_i.fill_unplaced) begin
+          keep = KEEP_CLEAN;
         end else if (!pass_i.data_in_lb && slc_hit_i && !pass_i.prior_hit) begin
           // An instruction fill whose memory data came back with an error
           discard = 1'b1;
@@ -387,9 +392,7 @@ module shn_pipe_decide
       // when the data says otherwise
       CLS_COPY_BACK: begin
         if (!complete) begin
-          // An entry left as it stands is written only to set a clear NRU bit
           sf_remove = (pass_i.opcode != REQ_WRITE_CLEAN_FULL);
-          sf_touch  = !sf_entry_i.nru;
           if (!full_copy_back) begin
             plan.complete_pass = 1'b1;
           end else if (slc_hit_i) begin
@@ -653,9 +656,14 @@ module shn_pipe_decide
         sf_entry.presence = others;
         sf_entry.nru      = 1'b1;
       end
-    end else if (sf_touch && sf_hit_i) begin
-      // A pass that finds the line marks its entry used. It writes even when the bit is already
-      // set, because the write is what clears the other bits once every entry is used.
+    end else if ((sf_touch || (!complete && !sf_entry_i.nru
+                               && !(pass_i.cls inside {CLS_READ_NOSNP, CLS_WRITE_NOSNP, CLS_BACK_INV, CLS_FLUSH})
+                               && !((pass_i.cls == CLS_ATOMIC) && !pass_i.atomic_legal)))
+                 && sf_hit_i && !sf_write) begin
+      // A coherent deciding pass that finds the line marks its entry used, even when it leaves the
+      // entry alone otherwise (a copy-back or CleanUnique from a cluster not in it). The touching
+      // classes write even when the bit is already set, because the write is what clears the other
+      // bits once every entry is used.
       sf_write     = 1'b1;
       plan.sf_lock = 1'b1;
       plan.sf_way  = sf_way_i;
@@ -724,7 +732,8 @@ module shn_pipe_decide
       replay = RPL_WBQ_HIT;
     end else if (sf_alloc_full && sf_vic_none_i) begin
       replay = RPL_WAYS_LOCKED;
-    end else if ((sf_alloc_full && vcam_hit_i[1]) || (need_slc_victim && vcam_hit_i[0])) begin
+    end else if ((sf_alloc_full && vcam_hit_i[1]) || (need_slc_victim && vcam_hit_i[0])
+                 || (fill && slc_vic_shut_i)) begin
       replay = RPL_VICTIM_BUSY;
     end else if (need_wbq && !pass_i.has_lb) begin
       replay = RPL_NO_LB;
