@@ -20,6 +20,7 @@ ALL_BE = (1 << 32) - 1
 EXCL_SET, EXCL_CHECK = P["EXCL_SET"], P["EXCL_CHECK"]
 EXCL_CLEAR, EXCL_CLEAR_OTHERS = P["EXCL_CLEAR"], P["EXCL_CLEAR_OTHERS"]
 EXCL_SET_UNIQUE = P["EXCL_SET_UNIQUE"]
+ERR_OK, ERR_DERR, ERR_NDERR = P["ERR_OK"], P["ERR_DERR"], P["ERR_NDERR"]
 
 
 class Bench:
@@ -28,6 +29,8 @@ class Bench:
         self.ready_prob = ready_prob
         self.lb = {i: [(random.getrandbits(256), random.getrandbits(4)) for _ in range(2)]
                    for i in range(32)}
+        # Read error of each row, by (buffer, beat); rows not listed are OK
+        self.err = {}
         self.cmds = []
         self.rd_pending = None
         self.dones = []
@@ -57,8 +60,8 @@ class Bench:
             dut.lb_wr_ready_i.value = int(random.random() < self.ready_prob)
             dut.lb_rd_ready_i.value = int(random.random() < self.ready_prob)
             if self.rd_pending is not None:
-                data, poison = self.rd_pending
-                dut.lb_rd_data_i.value = LB_DATA.pack(be=ALL_BE, data=data, poison=poison)
+                (data, poison), err = self.rd_pending
+                dut.lb_rd_data_i.value = LB_DATA.pack(be=ALL_BE, data=data, poison=poison, err=err)
             else:
                 dut.lb_rd_data_i.value = 0
             op = self.excl.pop(0) if self.excl else None
@@ -73,12 +76,14 @@ class Bench:
             self.rd_pending = None
             if int(dut.lb_rd_valid_o.value) and int(dut.lb_rd_ready_i.value):
                 rd = LB_RD.unpack(dut.lb_rd_o.value)
-                self.rd_pending = self.lb[rd["lb"]][rd["beat"]]
+                self.rd_pending = (self.lb[rd["lb"]][rd["beat"]],
+                                   self.err.get((rd["lb"], rd["beat"]), ERR_OK))
                 self.reads += 1
             if int(dut.lb_wr_valid_o.value) and int(dut.lb_wr_ready_i.value):
                 wr = LB_WR.unpack(dut.lb_wr_o.value)
                 assert wr["be"] == ALL_BE and wr["merge"] == 0
                 self.lb[wr["lb"]][wr["beat"]] = (wr["data"], wr["poison"])
+                self.err[(wr["lb"], wr["beat"])] = wr["err"]
                 self.writes += 1
             if int(dut.done_valid_o.value):
                 self.dones.append(DONE.unpack(dut.done_o.value))
@@ -200,6 +205,29 @@ async def test_poisoned_operands(dut):
         assert bench.lb[line_lb][1 - beat] == old_line[1 - beat]
         if opcode != ref.STORE:
             assert bench.lb[operand_lb] == old_line
+
+
+@cocotb.test()
+async def test_read_errors_stay_with_their_beat(dut):
+    """The old line's copy keeps each beat's read error, and the new beat goes back without one."""
+    bench = Bench(dut)
+    await bench.start()
+    for trk in range(80):
+        opcode, aop, size, offset = random_atomic()
+        line_lb, operand_lb = random.sample(range(32), 2)
+        beat = offset >> 5
+        errors = [random.choice([ERR_OK, ERR_DERR, ERR_NDERR]) for _ in range(2)]
+        for number, err in enumerate(errors):
+            bench.err[(line_lb, number)] = err
+            bench.err[(operand_lb, number)] = ERR_OK
+        bench.cmds.append(dict(trk=trk % 64, opcode=opcode, aop=aop, size=size, offset=offset,
+                               line_lb=line_lb, operand_lb=operand_lb))
+        count = len(bench.dones)
+        await bench.wait(lambda: len(bench.dones) > count)
+        assert bench.err[(line_lb, beat)] == ERR_OK, (trk, opcode, size, offset)
+        assert bench.err[(line_lb, 1 - beat)] == errors[1 - beat]
+        if opcode != ref.STORE:
+            assert [bench.err[(operand_lb, number)] for number in range(2)] == errors, (trk, errors)
 
 
 @cocotb.test()
