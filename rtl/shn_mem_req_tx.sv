@@ -29,10 +29,7 @@ module shn_mem_req_tx
   `include "shn_assert.svh"
 
   logic [N_MEM-1:0][CRD_W-1:0] crd_q;
-  logic [N_MEM-1:0][CRD_W-1:0] crd_d;
   logic [N_MEM-1:0]            take_q;
-  logic [N_MEM-1:0]            avail_q;
-  logic [N_MEM-1:0]            avail_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -42,30 +39,21 @@ module shn_mem_req_tx
     end
   end
 
-  // Credit counters. A take is subtracted a cycle later, and a node counts as available while its
-  // count exceeds the take in flight. That test is made a cycle ahead and registered, with the
-  // take only choosing between the next count above zero or above one, so the pick starts from
-  // one register a node.
-  always_comb begin
-    for (int unsigned n = 0; n < N_MEM; n++) begin
-      crd_d[n]   = crd_q[n] + CRD_W'(lcrdv_i[n]) - CRD_W'(take_q[n]);
-      avail_d[n] = take_i[n] ? (crd_d[n] > CRD_W'(1)) : (crd_d[n] != '0);
-    end
-  end
-
+  // Credit counters. A take is registered and subtracted a cycle later, and a node counts as
+  // available while its count exceeds the take in flight. The pick then reads registers alone,
+  // and the loop from one pick to the next ends at take_q.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crd_q   <= '0;
-      take_q  <= '0;
-      avail_q <= '0;
+      crd_q  <= '0;
+      take_q <= '0;
     end else if (!lnkup_i) begin
-      crd_q   <= '0;
-      take_q  <= '0;
-      avail_q <= '0;
+      crd_q  <= '0;
+      take_q <= '0;
     end else begin
-      crd_q   <= crd_d;
-      take_q  <= take_i;
-      avail_q <= avail_d;
+      take_q <= take_i;
+      for (int unsigned n = 0; n < N_MEM; n++) begin
+        crd_q[n] <= crd_q[n] + CRD_W'(lcrdv_i[n]) - CRD_W'(take_q[n]);
+      end
     end
   end
 
@@ -77,7 +65,7 @@ module shn_mem_req_tx
   always_comb begin
     idle_o = !in_valid_i && !pend_i && (take_q == '0);
     for (int unsigned n = 0; n < N_MEM; n++) begin
-      crd_avail_o[n] = avail_q[n];
+      crd_avail_o[n] = (crd_q[n] > CRD_W'(take_q[n]));
       idle_o = idle_o && (crd_q[n] == CRD_W'(CRD_FULL));
     end
   end
@@ -90,7 +78,6 @@ module shn_mem_req_tx
                     rst_ni)
   for (genvar n = 0; n < N_MEM; n++) begin : g_crd
     `SHN_ASSERT_NEVER(a_mem_credit_overflow, crd_q[n] > CRD_W'(CRD_FULL), clk_i, rst_ni)
-    `SHN_ASSERT(a_mem_avail_count, avail_q[n] == (crd_q[n] > CRD_W'(take_q[n])), clk_i, rst_ni)
   end
 
 endmodule
