@@ -94,18 +94,19 @@ Pipeline
 Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo
 8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
-buffered write takes the buffered row. A write is registered once before it enters the buffer,
-because the decision in P3 is too deep to be merged into a buffer row in the same cycle. A pass
-that reads the set while the write sits in that register still gets the new row, since the
-buffer is searched in the cycle after the read. The rows are registered at the end of P1, the compare and
-the victim choice take P2, and the decision is made in P3, after which the rows are written back.
-The result goes to the trackers one cycle later (P4), from a register, because the decision and
-the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
-The lock that a result records is still in place before any younger pass of the same set compares
-locks in P1, because the interlock holds that pass in P0 until the older one has left P3.
-A younger pass to a set that an older pass still in the pipeline will write waits until the write
-is done. This interlock costs well under
-1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
+buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
+the victim choice take P2, and the decision is made in P3. The updated rows are registered once
+and enter the write buffers in the next cycle (P4), because the decision is too deep to be merged
+into a buffer row in the same cycle. The result goes to the trackers in P4 too, from a register,
+because the decision and the exclusive-monitor check do not fit in one cycle together with the
+fan-out to 64 trackers.
+
+A younger pass to a set that an older pass in P1 to P3 will write waits in P0 until the older
+pass has left P3. It may then read the set while the older pass is in P4, and it still gets the
+new row, because the buffer is searched in the cycle after the read, when the write has reached
+it. The lock that the older result records is in place by then as well, since the trackers take
+the result in P4 and the younger pass compares locks in P1. This interlock costs well under 1%
+of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
 which would not close at 2.5 ns.
 
 Arbitration into the pipeline, highest first: completing passes, replays (oldest first), new
@@ -258,10 +259,9 @@ A request takes three cycles from its slot to the wire, and one request can leav
      - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
        two beats are read from the line buffer after this and follow on ``mem_dat_out``.
 
-The credit counters (``shn_mem_req_tx``) sit on the free-running clock. Whether a node has a
-credit for the next pick is worked out a cycle ahead and registered, so the pick starts from one
-flop a node. The counters are cleared while link-up is low, so no port input reaches the pick. A
-request picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
+directly. They are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its
 tracker waits.
 
 Read data that returns to the node is registered once on its way to the line buffer. The slot is
