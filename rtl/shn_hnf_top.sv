@@ -570,6 +570,8 @@ module shn_hnf_top
       .bi_req_valid_i(bi_req_valid),
       .bi_req_i      (bi_req),
       .bi_avail_o    (bi_avail),
+      .vcam_valid_i  (vcam_valid),
+      .vcam_line_i   (vcam_line),
       .rsp_valid_o   (ing_rsp_valid),
       .rsp_flit_o    (ing_rsp_flit),
       .rsp_ready_i   (ing_rsp_ready),

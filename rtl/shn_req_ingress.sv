@@ -1,34 +1,36 @@
 // Request ingress: decodes the request at the head of the REQ buffer and picks a tracker for it,
 // or sends RetryAck when none of its type is free. The pick is registered for the POC queue, and
 // that tracker stays out of later picks until its busy bit shows. Freed trackers are held for
-// PCrdGrants chosen by the retry table, and back-invalidations take the tracker port ahead of the
-// registered request.
+// PCrdGrants chosen by the retry table. Back-invalidations from the pipeline are registered too,
+// with a tracker that neither this cycle's request nor its grant can take, and go first.
 module shn_req_ingress
   import shn_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  shn_cfg_t                   cfg_i,
-    input  logic           [NID_W-1:0] node_id_i,
-    input  logic                       req_valid_i,
-    input  shn_req_flit_t              req_flit_i,
-    output logic                       req_ready_o,
-    input  logic           [N_TRK-1:0] trk_free_i,
-    output logic                       alloc_valid_o,
-    output logic           [TRK_W-1:0] alloc_trk_o,
-    output shn_trk_alloc_t             alloc_o,
-    input  logic                       bi_req_valid_i,
-    input  shn_trk_alloc_t             bi_req_i,
-    output logic                       bi_avail_o,
-    output logic                       rsp_valid_o,
-    output shn_rsp_flit_t              rsp_flit_o,
-    input  logic                       rsp_ready_i,
-    output logic                       evt_retry_o,
-    output logic                       evt_pcrd_o,
-    output logic                       evt_alloc_o,
-    output logic                       err_valid_o,
-    output logic           [      3:0] err_code_o,
-    output logic                       busy_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  shn_cfg_t                               cfg_i,
+    input  logic           [NID_W-1:0]             node_id_i,
+    input  logic                                   req_valid_i,
+    input  shn_req_flit_t                          req_flit_i,
+    output logic                                   req_ready_o,
+    input  logic           [N_TRK-1:0]             trk_free_i,
+    output logic                                   alloc_valid_o,
+    output logic           [TRK_W-1:0]             alloc_trk_o,
+    output shn_trk_alloc_t                         alloc_o,
+    input  logic                                   bi_req_valid_i,
+    input  shn_trk_alloc_t                         bi_req_i,
+    output logic                                   bi_avail_o,
+    input  logic           [      1:0]             vcam_valid_i,
+    input  logic           [      1:0][LINE_W-1:0] vcam_line_i,
+    output logic                                   rsp_valid_o,
+    output shn_rsp_flit_t                          rsp_flit_o,
+    input  logic                                   rsp_ready_i,
+    output logic                                   evt_retry_o,
+    output logic                                   evt_pcrd_o,
+    output logic                                   evt_alloc_o,
+    output logic                                   err_valid_o,
+    output logic           [      3:0]             err_code_o,
+    output logic                                   busy_o
 );
 
   `include "shn_assert.svh"
@@ -72,8 +74,11 @@ module shn_req_ingress
   shn_trk_alloc_t                 alloc_q;
   logic                           alloc_drop_q;
   logic           [          3:0] alloc_code_q;
+  logic                           bi_valid_q;
+  logic           [    N_TRK-1:0] bi_pick_q;
+  shn_trk_alloc_t                 bi_q;
 
-  // Free trackers. The registered pick is not busy yet, so it is masked here.
+  // Free trackers. The registered picks are not busy yet, so they are masked here.
   logic           [    N_TRK-1:0] pending;
   logic           [    N_TRK-1:0] avail;
   logic           [    N_TRK-1:0] gen_vec;
@@ -88,7 +93,7 @@ module shn_req_ingress
   logic                           rsv_single;
   logic                           rsp_free;
 
-  assign pending = alloc_valid_q ? alloc_pick_q : '0;
+  assign pending = (alloc_valid_q ? alloc_pick_q : '0) | (bi_valid_q ? bi_pick_q : '0);
   assign avail = trk_free_i & ~held_q & ~pending;
   assign gen_vec = avail & GEN_MASK;
   assign rsv_vec = avail & RSV_MASK;
@@ -101,14 +106,6 @@ module shn_req_ingress
   assign gen_single = ((gen_vec & ~gen_low) == '0);
   assign rsv_single = ((rsv_vec & ~rsv_low) == '0);
   assign rsp_free = !rsp_valid_q || rsp_ready_i;
-
-  // Back-invalidation
-  logic             bi_fire;
-  logic [N_TRK-1:0] bi_pick;
-
-  assign bi_avail_o = gen_any || rsv_any;
-  assign bi_fire = bi_req_valid_i && bi_avail_o;
-  assign bi_pick = gen_any ? gen_low : rsv_low;
 
   // Request decode
   shn_req_cls_e             req_cls;
@@ -157,6 +154,18 @@ module shn_req_ingress
     end
   end
 
+  // The pipeline asks for a back-invalidation tracker only in a cycle in which it searches the
+  // hazard CAM for a victim line, and its request comes too late to hold anything back. In such a
+  // cycle the back-invalidation gets the top of the general pool (else of the reserved pool),
+  // grants wait, and a request that would need that same last tracker waits too.
+  logic             bi_possible;
+  logic [N_TRK-1:0] bi_pick;
+  logic             req_yield;
+
+  assign bi_possible = (vcam_valid_i != '0);
+  assign bi_pick = gen_any ? gen_high : rsv_high;
+  assign req_yield = bi_possible && ((req_cb && rsv_any) ? (!gen_any && rsv_single) : gen_single);
+
   // A request without retry and without a held credit of its type is out of protocol;
   // it waits at the head of the buffer for a free tracker rather than being dropped.
   logic             req_alloc;
@@ -169,7 +178,7 @@ module shn_req_ingress
     req_retry = 1'b0;
     req_drop  = 1'b0;
     req_pick  = '0;
-    if (req_valid_i && !bi_fire) begin
+    if (req_valid_i && !(alloc_valid_q && bi_valid_q) && !req_yield) begin
       if (req_drop_case) begin
         req_drop = 1'b1;
       end else if (!req_flit_i.allow_retry) begin
@@ -203,11 +212,10 @@ module shn_req_ingress
   logic                  cb_avail;
 
   // A back-invalidation that found no tracker stops grants until it gets one
-  assign gen_avail = !bi_wait_q && !head_stuck && gen_any;
-  assign cb_avail = !bi_wait_q && !head_stuck && (gen_any || rsv_any);
-  assign gnt_pick = (rt_gnt_type == PCRD_COPY_BACK && rsv_any) ? rsv_high : gen_high;
-  assign gnt_fire = rt_gnt_valid && rsp_free && !req_retry && !bi_req_valid_i
-      && (gnt_pick & req_pick) == '0;
+  assign gen_avail = !bi_wait_q && !bi_possible && !head_stuck && gen_any;
+  assign cb_avail  = !bi_wait_q && !bi_possible && !head_stuck && (gen_any || rsv_any);
+  assign gnt_pick  = (rt_gnt_type == PCRD_COPY_BACK && rsv_any) ? rsv_high : gen_high;
+  assign gnt_fire  = rt_gnt_valid && rsp_free && !req_retry && (gnt_pick & req_pick) == '0;
 
   shn_retry_table u_retry (
       .clk_i          (clk_i),
@@ -230,13 +238,50 @@ module shn_req_ingress
       .wait_cb_o      (rt_wait_cb)
   );
 
-  // Registered allocation. A back-invalidation takes the port in its own cycle, because the
-  // pipeline searched the hazard CAM for its victim line in that cycle and no request may enter
-  // the CAM between the two.
+  // Back-invalidation
+  logic bi_clash;
+  logic bi_fire;
   logic alloc_leave;
+
+  // The pipeline searched the hazard CAM for the victim line in this cycle, and the tracker
+  // enters the CAM only next cycle. A request that enters the CAM now on that same line would
+  // get ahead of the back-invalidation unseen, so the pipeline is told to replay instead.
+  always_comb begin
+    bi_clash = 1'b0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (alloc_leave && !alloc_drop_q && vcam_valid_i[p]
+          && alloc_q.req.addr[PA_W-1:LINE_OFS_W] == vcam_line_i[p]) begin
+        bi_clash = 1'b1;
+      end
+    end
+  end
+
+  assign bi_avail_o = (gen_any || rsv_any) && !bi_clash;
+  assign bi_fire = bi_req_valid_i && bi_avail_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_valid_q <= 1'b0;
+      bi_pick_q  <= '0;
+    end else begin
+      bi_valid_q <= bi_fire;
+      if (bi_fire) begin
+        bi_pick_q <= bi_pick;
+      end
+    end
+  end
+
+  // Payload needs no reset
+  always_ff @(posedge clk_i) begin
+    if (bi_fire) begin
+      bi_q <= bi_req_i;
+    end
+  end
+
+  // Registered allocation. A back-invalidation goes first and the request waits a cycle.
   logic alloc_load;
 
-  assign alloc_leave = alloc_valid_q && !bi_fire;
+  assign alloc_leave = alloc_valid_q && !bi_valid_q;
   assign alloc_load  = req_alloc || req_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,9 +314,9 @@ module shn_req_ingress
     end
   end
 
-  assign alloc_valid_o = bi_fire || alloc_valid_q;
-  assign alloc_trk_o   = bi_fire ? index_of(bi_pick) : alloc_trk_q;
-  assign alloc_o       = bi_fire ? bi_req_i : alloc_q;
+  assign alloc_valid_o = bi_valid_q || alloc_valid_q;
+  assign alloc_trk_o   = bi_valid_q ? index_of(bi_pick_q) : alloc_trk_q;
+  assign alloc_o       = bi_valid_q ? bi_q : alloc_q;
 
   // Held trackers
   logic [N_TRK-1:0] held_d;
@@ -357,7 +402,7 @@ module shn_req_ingress
   // Events, counted when the tracker reaches the POC queue
   assign evt_retry_o = req_retry;
   assign evt_pcrd_o  = gnt_fire;
-  assign evt_alloc_o = bi_fire || (alloc_leave && !alloc_drop_q);
+  assign evt_alloc_o = bi_valid_q || (alloc_leave && !alloc_drop_q);
 
   // Protocol error of a dropped request: 1 for an illegal opcode, 4 for a cluster-only request
   // from an I/O requester. It follows the drop's cycle at the POC queue, in step with the POC
@@ -379,6 +424,7 @@ module shn_req_ingress
   assign err_code_o = err_code_q;
 
   assign busy_o = rsp_valid_q || rt_waiting || (held_q != '0) || bi_wait_q || alloc_valid_q
+      || bi_valid_q
       || err_valid_q;
 
   logic unused_cfg;
@@ -404,13 +450,19 @@ module shn_req_ingress
   `SHN_ASSERT(a_ing_held_free, (held_q & ~trk_free_i) == '0, clk_i, rst_ni)
   `SHN_ASSERT(
       a_ing_bi_first,
-      bi_req_valid_i && bi_avail_o |-> alloc_valid_o && alloc_o.kind inside {TRK_BACK_INV, TRK_FLUSH},
+      bi_req_valid_i && bi_avail_o |=> alloc_valid_o && alloc_o.kind inside {TRK_BACK_INV, TRK_FLUSH},
       clk_i, rst_ni)
   `SHN_ASSERT(a_ing_read_general, req_alloc && !req_cb |-> (req_pick & RSV_MASK) == '0, clk_i,
               rst_ni)
   `SHN_ASSERT(a_ing_gnt_holds, gnt_fire |-> $onehot(gnt_pick) && (gnt_pick & req_pick) == '0,
               clk_i, rst_ni)
   `SHN_ASSERT(a_ing_load_free, alloc_load |-> !alloc_valid_q || alloc_leave, clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_bi_searched, bi_req_valid_i |-> bi_possible, clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_ing_bi_apart,
+      bi_fire |-> $onehot(bi_pick)
+      && (bi_pick & (req_pick | pending)) == '0 && !(gnt_fire && (bi_pick & gnt_pick) != '0),
+      clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_ing_retry_and_alloc, req_alloc && req_retry, clk_i, rst_ni)
 
 endmodule

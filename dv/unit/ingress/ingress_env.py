@@ -17,6 +17,8 @@ RSP = S["shn_rsp_flit_t"]
 ALLOC = S["shn_trk_alloc_t"]
 CFG = S["shn_cfg_t"]
 NODE_ID = 0x50
+# A victim line that no request of these tests uses
+VICTIM_LINE = 0x3FFFFF
 COPY_BACK_OPS = ("REQ_WRITE_BACK_FULL", "REQ_WRITE_BACK_PTL", "REQ_WRITE_CLEAN_FULL",
                  "REQ_WRITE_EVICT_FULL", "REQ_EVICT")
 
@@ -56,6 +58,8 @@ class IngressEnv:
         self.bi = deque()
         self.allocs = []
         self.taken = deque()
+        self.bi_taken = deque()
+        self.vcam = None
         self.errors = []
         self.rsps = []
         self.retried = []
@@ -71,7 +75,8 @@ class IngressEnv:
         dut.rst_ni.value = 0
         dut.cfg_i.value = CFG.pack(starve_thresh=self.starve_thresh)
         dut.node_id_i.value = NODE_ID
-        for name in ("req_valid_i", "req_flit_i", "bi_req_valid_i", "bi_req_i", "rsp_ready_i"):
+        for name in ("req_valid_i", "req_flit_i", "bi_req_valid_i", "bi_req_i", "rsp_ready_i", "vcam_valid_i",
+                     "vcam_line_i"):
             getattr(dut, name).value = 0
         dut.trk_free_i.value = (1 << N_TRK) - 1
         await ClockCycles(dut.clk_i, 3)
@@ -109,6 +114,10 @@ class IngressEnv:
                                         req=REQ.pack(qos=15), bi_presence=bi[1]) if bi else 0
         ready = self.rsp_ready(now)
         dut.rsp_ready_i.value = ready
+        # The pipeline asks for a back-invalidation only while it searches the CAM for a victim
+        searching = self.vcam is not None or bi is not None
+        dut.vcam_valid_i.value = (1 << 1) if searching else 0
+        dut.vcam_line_i.value = (VICTIM_LINE if self.vcam is None else self.vcam) << P["LINE_W"]
         await ReadOnly()
 
         self.busy_trace.append(int(dut.busy_o.value))
@@ -130,15 +139,20 @@ class IngressEnv:
                 self.busy |= 1 << trk
             req = None
             if kind == "bi":
-                self.bi.popleft()
+                assert self.bi_taken, f"cycle {now}: back-invalidation allocated that was never taken"
+                taken_cycle, presence = self.bi_taken.popleft()
+                assert taken_cycle == now - 1, f"cycle {now}: back-invalidation taken in cycle {taken_cycle}"
+                assert alloc["bi_presence"] == presence
             else:
                 assert self.taken, f"cycle {now}: allocation of a request that was never taken"
                 taken_cycle, req = self.taken.popleft()
                 assert taken_cycle < now, f"cycle {now}: allocation in the cycle the request was taken"
             self.allocs.append((now, kind, trk, alloc, req if kind == "req" else None))
+        # A back-invalidation is taken in the cycle the node offers a tracker and reaches the
+        # tracker port in the next one
         if bi is not None and int(dut.bi_avail_o.value):
-            assert self.allocs and self.allocs[-1][0] == now and self.allocs[-1][1] == "bi", (
-                f"cycle {now}: back-invalidation not taken while a tracker was available")
+            self.bi.popleft()
+            self.bi_taken.append((now, bi[1]))
         if accepted:
             self.queue.popleft()
             if retried:

@@ -190,8 +190,8 @@ async def back_invalidation_first(dut):
     env.back_invalidate(0, presence=0x11)
     await env.run(4)
     kinds = [(a[1], a[0]) for a in env.allocs]
-    # The request is taken the cycle after the back-invalidation and allocated one cycle later
-    assert kinds[0][0] == "bi" and kinds[1][0] == "req" and kinds[1][1] == kinds[0][1] + 2
+    # Both are taken in the same cycle, and the request reaches the tracker port after it
+    assert kinds[0][0] == "bi" and kinds[1][0] == "req" and kinds[1][1] == kinds[0][1] + 1
     assert env.allocs[0][3]["bi_presence"] == 0x11
 
     # No tracker free: the back-invalidation is turned away and asks again
@@ -224,12 +224,55 @@ async def back_invalidation_holds_registered_request(dut):
     env.back_invalidate(env.cycle_no + 1, presence=0x4)
     await env.run(10)
     kinds = [a[1] for a in env.allocs]
-    assert kinds == ["req", "bi", "req", "req", "req"], kinds
+    assert kinds == ["req", "req", "bi", "req", "req"], kinds
     cycles = [a[0] for a in env.allocs]
     assert cycles == list(range(cycles[0], cycles[0] + 5)), cycles
     assert [a[4].src for a in env.req_allocs()] == [1, 2, 3, 4]
     assert len({a[2] for a in env.allocs}) == 5
-    assert env.allocs[1][3]["bi_presence"] == 0x4
+    assert env.allocs[2][3]["bi_presence"] == 0x4
+
+
+@cocotb.test()
+async def back_invalidation_refused_for_entering_request(dut):
+    """A back-invalidation is refused in the cycle a request for the line the pipeline searched
+    reaches the tracker port, because that request would enter the hazard CAM ahead of it. A
+    request for another line does not stop it."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.send(Req(src=3, txn=5))
+    await env.step()
+    env.vcam = 0x1005
+    env.back_invalidate(env.cycle_no)
+    await env.step()
+    assert [(a[0], a[1]) for a in env.allocs] == [(1, "req")]
+    assert env.bi_avail_trace[-1] == 0
+    env.vcam = None
+    await env.run(3)
+    assert [(a[0], a[1]) for a in env.allocs] == [(1, "req"), (3, "bi")]
+
+    env.send(Req(src=3, txn=6))
+    await env.step()
+    env.vcam = 0x1005
+    env.back_invalidate(env.cycle_no)
+    await env.step()
+    assert env.bi_avail_trace[-1] == 1
+    env.vcam = None
+    await env.run(3)
+    assert [a[1] for a in env.allocs][2:] == ["req", "bi"]
+
+
+@cocotb.test()
+async def back_invalidation_takes_last_tracker_from_request(dut):
+    """A back-invalidation and a read that meet on the last free general tracker: the
+    back-invalidation takes it and the read is retried."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(t for t in range(N_TRK) if t != 10)
+    env.send(Req(src=4, txn=1))
+    env.back_invalidate(0, presence=0x8)
+    await env.run(6)
+    assert [(a[1], a[2]) for a in env.allocs] == [("bi", 10)]
+    assert [f["tgt_id"] for _, f in env.retry_acks()] == [4]
 
 
 @cocotb.test()
