@@ -279,6 +279,9 @@ class HomeModel:
                 if (byte_enables >> byte) & 1:
                     mask = 0xFF << (8 * byte)
                     old = (old & ~mask) | (data & mask)
+            for word in range(LINE_BYTES // 8):
+                if (byte_enables >> (8 * word)) & 0xFF:
+                    old_poison = (old_poison & ~(1 << word)) | (poison & (1 << word))
             data, poison = old, old_poison
         self.memory[line] = (data, poison)
         self.events["MEM_WRITE"] += 1

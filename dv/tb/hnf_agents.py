@@ -468,7 +468,7 @@ class MemoryNode:
         del self.writes[txn_id]
         request = entry["req"]
         line = request["addr"] >> 6
-        old, _ = self.store.read(line)
+        old, old_poison = self.store.read(line)
         data = 0
         poison = 0
         for beat, flit in entry["beats"].items():
@@ -477,7 +477,13 @@ class MemoryNode:
                 if (flit["be"] >> byte) & 1:
                     word = (word & ~(0xFF << (8 * byte))) | (flit["data"] & (0xFF << (8 * byte)))
             data |= word << (beat * P["DATA_W"])
-            poison |= flit["poison"] << (beat * P["WORDS_PER_BEAT"])
+
+            # A word with no byte enabled is not written, so it keeps its poison bit
+            flags = beat_poison(old_poison, beat)
+            for index in range(P["WORDS_PER_BEAT"]):
+                if (flit["be"] >> (8 * index)) & 0xFF:
+                    flags = (flags & ~(1 << index)) | (flit["poison"] & (1 << index))
+            poison |= flags << (beat * P["WORDS_PER_BEAT"])
         enables = 0
         for beat, flit in entry["beats"].items():
             enables |= flit["be"] << (beat * P["BE_W"])
