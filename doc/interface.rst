@@ -1636,10 +1636,23 @@ entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
 retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
-the line of any live tracker is not taken either: the pass replays instead. Locks depend on
-timing, so a model predicts the victim by applying the rules above with some subset of the ways
-that other live trackers may lock left out, and accepts the node's choice if one such subset gives
-it. Replays never change the outcome, only its timing.
+the line of any live tracker is not taken either: the pass replays instead. A request that is
+still in the REQ buffer holds no tracker, so its line can be taken, and the request then waits
+behind the back-invalidation. A request that arrived before the deciding one, and was not
+retried, already holds a tracker. Locks depend on timing, so a model predicts the victim by
+applying the rules above with some subset of the ways that other live trackers may lock left out,
+and accepts the node's choice if one such subset gives it.
+
+**Order of passes.** The ports do not show in which order the deciding passes of requests for
+different lines run while the requests are in the node together, and a replay can change that
+order. In one SF set the order decides which way each new entry takes and which NRU bits are set,
+so where an entry sits in its set is free as seen from the ports. A model therefore compares each
+set's entries by tag, presence vector and unique flag, in any way. It takes an NRU bit as open
+where the request that last set it was in the node together with the request that last cleared
+the set's bits, or with the deciding request. It accepts a victim that is not surely locked and
+whose bit may be clear, or any such victim when every unlocked entry's bit may be set. For
+example, two ReadShared requests for new lines A and B of a set with free ways 3 and 5 can leave
+A in way 3 and B in way 5, or the other way round, whatever the order in which they arrived.
 
 Partitions
 ----------

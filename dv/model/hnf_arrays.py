@@ -167,6 +167,7 @@ class SnoopFilter:
     def __init__(self, geometry):
         self.geo = geometry
         self.sets = {}
+        self.clears = {}
 
     def row(self, set_index):
         if set_index not in self.sets:
@@ -208,6 +209,7 @@ class SnoopFilter:
         row = self.row(set_index)
         row[way].nru = 1
         if all(entry.nru for entry in row if entry.valid):
+            self.clears[set_index] = self.clears.get(set_index, 0) + 1
             for other, entry in enumerate(row):
                 if other != way:
                     entry.nru = 0

@@ -572,7 +572,7 @@ class HomeModel:
             return None
         return withdrawn
 
-    def redo_sf_victim(self, plan, line, possibly_locked):
+    def redo_sf_victim(self, plan, line, possibly_locked, base_locked=0):
         """The node took another SF victim than predicted; accept it if some set of locks explains it."""
         sf_set = plan.sf_set
         pre = plan.sf_pre
@@ -581,9 +581,9 @@ class HomeModel:
             return False
         way = ways[0]
         trial = SnoopFilter(self.geo)
-        for locked in lock_subsets(possibly_locked):
+        for locked in lock_subsets(possibly_locked & ~base_locked):
             trial.sets[sf_set] = [e.copy() for e in pre]
-            if trial.choose_victim(sf_set, locked) == way:
+            if trial.choose_victim(sf_set, locked | base_locked) == way:
                 break
         else:
             return False

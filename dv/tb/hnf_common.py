@@ -1,5 +1,6 @@
 """Shared steps of the top-level tests."""
 
+from hnf_arrays import SfEntry
 from hnf_env import HnfEnv
 from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
 from hnf_links import value_of
@@ -99,7 +100,8 @@ def _compare(env):
                               for _ in range(8)}
         for set_index, row in read_rows(env, kind, sorted(chosen)).items():
             want = model_row(set_index)
-            if row != want and not (kind == "slc" and _reordered_fills(env, set_index, row, want)):
+            if row != want and not (kind == "slc" and _reordered_fills(env, set_index, row, want)) \
+                    and not (kind == "sf" and _reordered_sf_passes(env, set_index, row, want)):
                 mismatches.append(f"{kind} set {set_index:#x}: RAM {row}, model {want}")
     return mismatches
 
@@ -128,6 +130,33 @@ def _reordered_fills(env, set_index, row, want):
         else:
             env.model.slc_poison[(set_index, way)] = poison
     env.scoreboard.notes.append(f"SLC set {set_index:#x}: fills placed in another order (ways {moved})")
+    return True
+
+
+def _reordered_sf_passes(env, set_index, row, want):
+    """SF entries whose way or NRU bit was decided by passes that ran in another order than the model
+    decided them, which the ports do not show.
+
+    Every entry must hold the same tag, presence and unique flag, in any way, and an NRU bit may differ
+    only where the scoreboard finds it open. The model then takes the RAM's arrangement."""
+    if row is None:
+        return False
+    scoreboard = env.scoreboard
+    model_row = env.model.sf.row(set_index)
+
+    def contents(entries):
+        return sorted(entry[:4] for entry in entries)
+
+    if contents(row) != contents(want):
+        return False
+    way_of = {entry[1]: way for way, entry in enumerate(want) if entry[0]}
+    moved = [way for way in range(len(row)) if row[way][:2] != want[way][:2]]
+    uncertain = scoreboard.sf_uncertain(set_index, model_row)
+    for way, entry in enumerate(row):
+        if entry[0] and entry[4] != want[way_of[entry[1]]][4] and not (uncertain >> way_of[entry[1]]) & 1:
+            return False
+    env.model.sf.sets[set_index] = [SfEntry(*entry) if entry[0] else SfEntry() for entry in row]
+    scoreboard.notes.append(f"SF set {set_index:#x}: ways {moved} and NRU bits as the node's order of passes left them")
     return True
 
 

@@ -3,13 +3,14 @@
 import collections
 
 import hnf_atomics
+from hnf_arrays import SnoopFilter, lock_subsets
 from hnf_flits import BE_ALL, P, ST_SC, ST_UC, beat_data, beat_poison, resp_state
 
 
 def beat_data_join_flits(beats):
     return sum(beats[beat]["data"] << (256 * beat) for beat in beats)
-from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, LINE_ENABLES, N_CLUSTER, N_RSV_TRK, N_TRK, ModelError, Request,
-                       SnoopOutcome, STATE_NAMES)
+from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, LINE_ENABLES, N_CLUSTER, N_RSV_TRK, N_TRK, BackInvalidation,
+                       ModelError, Request, SnoopOutcome, STATE_NAMES)
 
 GENERAL_TRACKERS = N_TRK - N_RSV_TRK
 PLACING_OPS = ("WriteBackFull", "WriteCleanFull", "WriteEvictFull")
@@ -39,6 +40,8 @@ class Scoreboard:
         self.by_slc_set = {}
         self.by_sf_set = {}
         self.trackers = {}
+        self.sf_touches = {}
+        self.sf_clearers = {}
         self.back_invs = collections.defaultdict(list)
         self.write_log = []
         self.waiting_retry = []
@@ -73,6 +76,8 @@ class Scoreboard:
         self.by_slc_set.clear()
         self.by_sf_set.clear()
         self.trackers.clear()
+        self.sf_touches.clear()
+        self.sf_clearers.clear()
         self.back_invs.clear()
         self.waiting_retry.clear()
         self.granted.clear()
@@ -259,13 +264,19 @@ class Scoreboard:
                 txn.accepted = True
             request = Request(txn.src, txn.txn_id, txn.opcode, txn.addr, txn.qos, txn.excl, txn.instr,
                               txn.part_id, txn.opcode)
-            locked = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
+            sure, possible = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
+            locked = sure | possible
             request.stash_valid = 1 if txn.stash_nid is not None else 0
             request.stash_nid = txn.stash_nid or 0
             request.size = getattr(txn, "size", 6)
             request.atomic_op = getattr(txn, "atomic_op", 0)
+            clears = self.model.sf.clears.get(self.model.geo.sf_set(txn.line), 0)
             plan = self._decide(txn, request, locked, evidence)
             plan.txn = txn
+            if plan.sf_way is not None:
+                self.sf_touches[(plan.sf_set, txn.line)] = txn
+            if self.model.sf.clears.get(plan.sf_set, 0) != clears:
+                self.sf_clearers[plan.sf_set] = self.sf_clearers.get(plan.sf_set, [])[-1:] + [txn]
             plan.trk = None
             plan.snooped = set()
             plan.mem_reads = 0
@@ -292,29 +303,35 @@ class Scoreboard:
         return [(txn, plan) for txn, plan in index.get(key, {}).items()
                 if not plan.retired or now - (txn.done_cycle or 0) < RETIRE_GRACE]
 
-    def _sf_locks(self, sf_set, txn, recent=False):
-        """SF ways of other live trackers, and of lines that a live request waits for (never victims)."""
-        locked = 0
-        row = self.model.sf.row(sf_set)
+    def _sf_locks(self, sf_set, txn, row=None):
+        """SF ways that other trackers lock at txn's pass: (surely locked, possibly locked).
+
+        A request that reached the node before txn was decoded before it and holds a tracker until
+        it retires, so its line is never a victim. One that came later may still sit in the REQ
+        buffer without a tracker, and its line may then be taken."""
+        sure = possible = 0
+        row = self.model.sf.row(sf_set) if row is None else row
         for way, entry in enumerate(row):
             if not entry.valid:
                 continue
-            queue = self.queues.get(self.model.geo.sf_line(sf_set, entry.tag))
-            if queue and any(other is not txn and other.accepted is not False for other in queue):
-                locked |= 1 << way
+            queue = self.queues.get(self.model.geo.sf_line(sf_set, entry.tag)) or []
+            others = [other for other in queue if other is not txn and other.accepted is not False]
+            if any(other.order < txn.order for other in others):
+                sure |= 1 << way
+            elif others:
+                possible |= 1 << way
         for other, plan in self._near(self.by_sf_set, sf_set):
             if other is txn or plan.sf_set != sf_set or plan.sf_way is None:
                 continue
-            live = not plan.retired
-            if recent and plan.retired and self.env.cycle - (other.done_cycle or 0) < RETIRE_GRACE:
-                live = True
-            if live:
-                locked |= 1 << plan.sf_way
+            if not plan.retired:
+                sure |= 1 << plan.sf_way
+            else:
+                possible |= 1 << plan.sf_way
         for items in self.back_invs.values():
             for back_inv in items:
                 if not back_inv.retired and back_inv.sf_set == sf_set:
-                    locked |= 1 << back_inv.sf_way
-        return locked
+                    sure |= 1 << back_inv.sf_way
+        return sure, possible & ~sure
 
     def _bind_tracker(self, owner, trk, what):
         if trk >= N_TRK:
@@ -390,29 +407,110 @@ class Scoreboard:
                 return repaired
         return None
 
+    def overlapped(self, first, second):
+        """Whether two requests were in the node at once, so that the ports do not order their passes."""
+        def end(txn):
+            return (txn.done_cycle if txn.done_cycle is not None else self.env.cycle) + RETIRE_GRACE
+        if first.sent_cycle is None or second.sent_cycle is None:
+            return False
+        return first.sent_cycle <= end(second) and second.sent_cycle <= end(first)
+
+    def sf_uncertain(self, sf_set, row, current=None):
+        """Ways of an SF row whose NRU bit depends on the order of passes that the ports do not give.
+
+        An entry's bit is uncertain where the request that last touched it was in the node together
+        with the request that last cleared the set's NRU bits, or with the current request."""
+        uncertain = 0
+        clearers = self.sf_clearers.get(sf_set, [])
+        for way, entry in enumerate(row):
+            if not entry.valid:
+                continue
+            toucher = self.sf_touches.get((sf_set, self.model.geo.sf_line(sf_set, entry.tag)))
+            if toucher is None:
+                continue
+            others = clearers + ([current] if current is not None else [])
+            if any(other is toucher or self.overlapped(toucher, other) for other in others):
+                uncertain |= 1 << way
+        return uncertain
+
+    def _victim_allowed(self, plan, victim, sure, possible):
+        """Whether the victim rule can give this way of the row that the pass saw.
+
+        Locks depend on timing, so any subset of the possible locks may be left out. Where a set's
+        entries sit and which NRU bits are set also depend on the order of passes, which the ports do
+        not show, so the rule is applied to the set's contents as well: the victim is not surely
+        locked, and its NRU bit may be clear, or every unlocked entry's bit may be set."""
+        pre = plan.sf_pre
+        trial = SnoopFilter(self.model.geo)
+        for extra in lock_subsets(possible):
+            trial.sets[plan.sf_set] = [entry.copy() for entry in pre]
+            if trial.choose_victim(plan.sf_set, sure | extra) == victim:
+                return True
+        if (sure >> victim) & 1:
+            return False
+        uncertain = self.sf_uncertain(plan.sf_set, pre, plan.txn)
+
+        def may_be(way, value):
+            return pre[way].nru == value or (uncertain >> way) & 1
+
+        unlocked = [way for way in range(len(pre)) if pre[way].valid and not ((sure | possible) >> way) & 1]
+        if may_be(victim, 0) or all(may_be(way, 1) for way in unlocked + [victim]):
+            self.notes.append(f"SF victim of {plan.txn} taken by the set's contents (NRU bits {uncertain:#06x} open)")
+            return True
+        return False
+
+    def _move_victim(self, plan, line, later):
+        """Give the pass the node's victim after later passes of the set were decided: the predicted
+        victim's entry comes back, and the new entry takes the way of the node's victim."""
+        sf_set = plan.sf_set
+        geo = self.model.geo
+        old = plan.back_inv
+        if any(other.request.line in (line, old.line) for other in later):
+            return False
+        row = self.model.sf.row(sf_set)
+        lines = [geo.sf_line(sf_set, entry.tag) if entry.valid else None for entry in row]
+        if old.line in lines or line not in lines or lines[plan.sf_way] != plan.request.line:
+            return False
+        victim = lines.index(line)
+        entry = row[victim]
+        row[victim] = row[plan.sf_way]
+        row[plan.sf_way] = plan.sf_pre[old.sf_way].copy()
+        plan.back_inv = BackInvalidation(line, entry.presence, entry.unique, sf_set, victim)
+        plan.sf_way = victim
+        return True
+
     def _repair_victim(self, line):
-        """A back-invalidation of another victim than predicted, which a different set of locks allows."""
+        """A back-invalidation of another victim than predicted, which the victim rule also allows."""
         sf_set = self.model.geo.sf_set(line)
         every = self.by_sf_set.get(sf_set, {})
         for txn, plan in self._near(self.by_sf_set, sf_set):
             back_inv = plan.back_inv
             if back_inv is None or back_inv.snooped or back_inv.sf_set != sf_set:
                 continue
-            later = [p for p in every.values() if p.sf_set == sf_set and p.decided_seq > plan.decided_seq]
-            if later:
+            ways = [way for way, entry in enumerate(plan.sf_pre)
+                    if entry.valid and self.model.geo.sf_line(sf_set, entry.tag) == line]
+            if not ways:
                 continue
-            possibly = self._sf_locks(sf_set, txn, recent=True)
+            sure, possible = self._sf_locks(sf_set, txn, row=plan.sf_pre)
+            if not self._victim_allowed(plan, ways[0], sure, possible):
+                continue
+            later = [other for other in every.values() if other.sf_set == sf_set and other.decided_seq > plan.decided_seq]
+            others = ((1 << len(plan.sf_pre)) - 1) & ~(1 << ways[0])
             old = back_inv
-            if self.model.redo_sf_victim(plan, line, possibly):
-                self.back_invs[old.line].remove(old)
-                new = plan.back_inv
-                new.retired = False
-                new.snooped = set()
-                new.trk = None
-                new.cause = txn
-                self.back_invs[line].append(new)
-                self.notes.append(f"SF victim of {txn} is {line:#x}, not {old.line:#x} (locks)")
-                return new
+            if later:
+                if not self._move_victim(plan, line, later):
+                    continue
+            elif not self.model.redo_sf_victim(plan, line, 0, base_locked=others):
+                continue
+            self.back_invs[old.line].remove(old)
+            new = plan.back_inv
+            new.retired = False
+            new.snooped = set()
+            new.trk = None
+            new.cause = txn
+            self.back_invs[line].append(new)
+            self.notes.append(f"SF victim of {txn} is {line:#x}, not {old.line:#x}")
+            return new
         return None
 
     # Snoops
