@@ -47,17 +47,19 @@ class Geometry:
 
 
 class TagEntry:
-    __slots__ = ("valid", "dirty", "tag", "part_id", "rrip")
+    __slots__ = ("valid", "dirty", "tag", "part_id", "rrip", "aged")
 
-    def __init__(self, valid=0, dirty=0, tag=0, part_id=0, rrip=0):
+    def __init__(self, valid=0, dirty=0, tag=0, part_id=0, rrip=0, aged=()):
         self.valid = valid
         self.dirty = dirty
         self.tag = tag
         self.part_id = part_id
         self.rrip = rrip
+        # Aging steps since the line was filled or hit, which a lock at the time may have skipped
+        self.aged = aged
 
     def copy(self):
-        return TagEntry(self.valid, self.dirty, self.tag, self.part_id, self.rrip)
+        return TagEntry(self.valid, self.dirty, self.tag, self.part_id, self.rrip, self.aged)
 
     def key(self):
         if not self.valid:
@@ -143,6 +145,8 @@ class Slc:
         step = 3 - oldest
         for way in candidates:
             row[way].rrip += step
+            if step:
+                row[way].aged += (step,)
         for way in candidates:
             if row[way].rrip == 3:
                 return way
@@ -150,6 +154,7 @@ class Slc:
 
     def hit(self, set_index, way):
         self.row(set_index)[way].rrip = 0
+        self.row(set_index)[way].aged = ()
 
     def fill(self, set_index, way, line, data, dirty, part_id):
         self.row(set_index)[way] = TagEntry(1, dirty, self.geo.slc_tag(line), part_id, 2)

@@ -100,36 +100,66 @@ def _compare(env):
                               for _ in range(8)}
         for set_index, row in read_rows(env, kind, sorted(chosen)).items():
             want = model_row(set_index)
-            if row != want and not (kind == "slc" and _reordered_fills(env, set_index, row, want)) \
+            if row != want and not (kind == "slc" and (_reordered_fills(env, set_index, row, want)
+                                                        or _skipped_aging(env, set_index, row, want))) \
                     and not (kind == "sf" and _reordered_sf_passes(env, set_index, row, want)):
                 mismatches.append(f"{kind} set {set_index:#x}: RAM {row}, model {want}")
     return mismatches
 
 
 def _reordered_fills(env, set_index, row, want):
-    """Fills of one set whose completing passes ran in another order than the model applied them.
+    """Fills of one set whose passes ran in another order, or under other locks, than the model applied them.
 
-    Their order is not seen at the ports, so valid lines that differ only in which way they took, each
-    with its own state, are taken as the RAM placed them."""
+    Neither is seen at the ports, so the same lines, each with its own state, are taken in the ways
+    where the RAM placed them, an invalid way included."""
     if row is None or sorted(row) != sorted(want):
         return False
     moved = [way for way in range(16) if row[way] != want[way]]
-    if any(row[way][0] == 0 or want[way][0] == 0 for way in moved):
-        return False
     slc = env.model.slc
-    old = {way: (slc.row(set_index)[way].copy(), slc.data.get((set_index, way)),
-                 env.model.slc_poison.get((set_index, way))) for way in moved}
-    by_tag = {old[way][0].tag: way for way in moved}
+    poison = env.model.slc_poison
+    old = {way: (slc.row(set_index)[way].copy(), slc.data.get((set_index, way)), poison.get((set_index, way)))
+           for way in range(16)}
+    by_tag = {old[way][0].tag: way for way in range(16) if old[way][0].valid}
     for way in moved:
-        source = by_tag[row[way][2]]
-        entry, data, poison = old[source]
+        if not row[way][0]:
+            slc.invalidate(set_index, way)
+            poison.pop((set_index, way), None)
+            continue
+        entry, data, word_poison = old[by_tag[row[way][2]]]
         slc.row(set_index)[way] = entry
         slc.data[(set_index, way)] = data
-        if poison is None:
-            env.model.slc_poison.pop((set_index, way), None)
+        if word_poison is None:
+            poison.pop((set_index, way), None)
         else:
-            env.model.slc_poison[(set_index, way)] = poison
+            poison[(set_index, way)] = word_poison
     env.scoreboard.notes.append(f"SLC set {set_index:#x}: fills placed in another order (ways {moved})")
+    return True
+
+
+def _skipped_aging(env, set_index, row, want):
+    """SLC lines whose RRIP value lacks aging steps that the model applied to them.
+
+    A fill ages only the ways that no tracker locks, and locks depend on timing, so a line may have
+    missed any of the steps since it was last filled or hit. Nothing else may differ. The model then
+    takes the RAM's values."""
+    if row is None:
+        return False
+    entries = env.model.slc.row(set_index)
+    for way, (got, expected) in enumerate(zip(row, want)):
+        if got == expected:
+            continue
+        if not got[0] or not expected[0] or got[:4] != expected[:4]:
+            return False
+        sums = {0}
+        for step in entries[way].aged:
+            sums |= {total + step for total in sums}
+        if expected[4] - got[4] not in sums:
+            return False
+    for way, got in enumerate(row):
+        if got != want[way]:
+            entries[way].rrip = got[4]
+            entries[way].aged = ()
+            env.scoreboard.notes.append(f"SLC set {set_index:#x} way {way}: RRIP {got[4]}, aging skipped under a lock")
     return True
 
 
