@@ -73,17 +73,19 @@ class TagEntry:
 
 
 class SfEntry:
-    __slots__ = ("valid", "tag", "presence", "unique", "nru")
+    __slots__ = ("valid", "tag", "presence", "unique", "nru", "open")
 
-    def __init__(self, valid=0, tag=0, presence=0, unique=0, nru=0):
+    def __init__(self, valid=0, tag=0, presence=0, unique=0, nru=0, open=False):
         self.valid = valid
         self.tag = tag
         self.presence = presence
         self.unique = unique
         self.nru = nru
+        # Set where the order of passes, which the ports do not show, may have left the other NRU value
+        self.open = open
 
     def copy(self):
-        return SfEntry(self.valid, self.tag, self.presence, self.unique, self.nru)
+        return SfEntry(self.valid, self.tag, self.presence, self.unique, self.nru, self.open)
 
     def key(self):
         if not self.valid:

@@ -270,13 +270,17 @@ class Scoreboard:
             request.stash_nid = txn.stash_nid or 0
             request.size = getattr(txn, "size", 6)
             request.atomic_op = getattr(txn, "atomic_op", 0)
-            clears = self.model.sf.clears.get(self.model.geo.sf_set(txn.line), 0)
+            sf_set = self.model.geo.sf_set(txn.line)
+            clears = self.model.sf.clears.get(sf_set, 0)
+            before = [entry.copy() for entry in self.model.sf.row(sf_set)]
             plan = self._decide(txn, request, locked, evidence)
             plan.txn = txn
+            cleared = self.model.sf.clears.get(sf_set, 0) != clears
             if plan.sf_way is not None:
-                self.sf_touches[(plan.sf_set, txn.line)] = txn
-            if self.model.sf.clears.get(plan.sf_set, 0) != clears:
-                self.sf_clearers[plan.sf_set] = self.sf_clearers.get(plan.sf_set, [])[-1:] + [txn]
+                self._open_nru_bits(sf_set, before, txn, cleared)
+                self.sf_touches[(sf_set, txn.line)] = txn
+            if cleared:
+                self.sf_clearers[sf_set] = self.sf_clearers.get(sf_set, [])[-1:] + [txn]
             plan.trk = None
             plan.snooped = set()
             plan.mem_reads = 0
@@ -418,12 +422,16 @@ class Scoreboard:
     def sf_uncertain(self, sf_set, row, current=None):
         """Ways of an SF row whose NRU bit depends on the order of passes that the ports do not give.
 
-        An entry's bit is uncertain where the request that last touched it was in the node together
-        with the request that last cleared the set's NRU bits, or with the current request."""
+        An entry's bit is uncertain where it was left open, or where the request that last touched it
+        was in the node together with a request that recently cleared the set's NRU bits, or with the
+        current request."""
         uncertain = 0
         clearers = self.sf_clearers.get(sf_set, [])
         for way, entry in enumerate(row):
             if not entry.valid:
+                continue
+            if entry.open:
+                uncertain |= 1 << way
                 continue
             toucher = self.sf_touches.get((sf_set, self.model.geo.sf_line(sf_set, entry.tag)))
             if toucher is None:
@@ -432,6 +440,36 @@ class Scoreboard:
             if any(other is toucher or self.overlapped(toucher, other) for other in others):
                 uncertain |= 1 << way
         return uncertain
+
+    def _open_nru_bits(self, sf_set, before, txn, cleared):
+        """Mark the NRU bits that another order of passes may have left different after txn's pass.
+
+        A clear that depended on an open bit may not have happened in the node, and one that did not
+        happen may have. An entry touched by a request that was in the node together with txn may have
+        been touched after txn's clear, and txn's own entry may have been cleared by theirs."""
+        geo = self.model.geo
+        row = self.model.sf.row(sf_set)
+        open_before = self.sf_uncertain(sf_set, before, txn)
+        own = None
+        for way, entry in enumerate(row):
+            if entry.valid and geo.sf_line(sf_set, entry.tag) == txn.line:
+                own = way
+        touchers = {way: self.sf_touches.get((sf_set, geo.sf_line(sf_set, entry.tag)))
+                    for way, entry in enumerate(row) if entry.valid and way != own}
+        together = [way for way, toucher in touchers.items() if toucher is not None and self.overlapped(toucher, txn)]
+        if own is not None:
+            row[own].open = False
+        if cleared:
+            depended = any((open_before >> way) & 1 for way, entry in enumerate(before)
+                           if entry.valid and geo.sf_line(sf_set, entry.tag) != txn.line)
+            for way in touchers:
+                if way in together or (depended and before[way].valid and before[way].nru and not row[way].nru):
+                    row[way].open = True
+            if own is not None and together:
+                row[own].open = True
+        elif all(entry.nru or entry.open or (open_before >> way) & 1 for way, entry in enumerate(row) if entry.valid):
+            for way in touchers:
+                row[way].open = True
 
     def _victim_allowed(self, plan, victim, sure, possible):
         """Whether the victim rule can give this way of the row that the pass saw.
