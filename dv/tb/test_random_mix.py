@@ -16,6 +16,8 @@ WEIGHTS = {
     "CleanShared": 3, "CleanInvalid": 3, "MakeInvalid": 2,
 }
 IO = range(32, 36)
+HELD_STATES = {"CleanUnique": (ST_SC,), "Evict": (ST_SC, ST_UC), "WriteBackFull": (ST_UC, ST_UD),
+               "WriteBackPtl": (ST_UD,), "WriteCleanFull": (ST_UD,), "WriteEvictFull": (ST_UC,)}
 # Lines at and above this address match no region
 UNMAPPED_BASE = 0x40_0000_0000
 REGIONS = [Region(0, UNMAPPED_BASE - 0x1000, first_node=0, node_cnt_log2=3, granule_log2=0),
@@ -66,6 +68,16 @@ class MixSource:
             cluster.drop_clean(line)
             return None
         name = rng.choices(self.names, self.weights)[0]
+
+        # Copy-backs, Evict and CleanUnique go to a line that some cluster holds in a state that allows them
+        if name in HELD_STATES:
+            held = [(agent, line) for agent in env.requesters.values() if agent.cache
+                    for line, (held_state, _) in sorted(agent.lines.items()) if held_state in HELD_STATES[name]
+                    and not any(txn.line == line for txn in agent.outstanding.values())]
+            if held:
+                cluster, line = rng.choice(held)
+                addr = line << 6
+                state = cluster.state(line)
         txn = self._issue(name, cluster, state, addr)
         if txn is not None:
             self.counts[name] += 1
@@ -82,9 +94,7 @@ class MixSource:
             return cluster.read(name, addr | offset, qos=qos) if state == ST_I else None
         if name in ("ReadOnce", "ReadNoSnp"):
             return io.read(name, addr | offset, qos=qos) if io_free else None
-        wanted = {"CleanUnique": (ST_SC,), "Evict": (ST_SC, ST_UC), "WriteBackFull": (ST_UC, ST_UD),
-                  "WriteBackPtl": (ST_UD,), "WriteCleanFull": (ST_UD,), "WriteEvictFull": (ST_UC,),
-                  "MakeUnique": (ST_I, ST_SC)}
+        wanted = dict(HELD_STATES, MakeUnique=(ST_I, ST_SC))
         if name in wanted:
             if state not in wanted[name]:
                 return None
