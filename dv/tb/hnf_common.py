@@ -212,6 +212,15 @@ async def finish(env, limit=40_000):
     env.scoreboard.final_check()
     env.log.info(f"{env.scoreboard.checked_responses} responses checked in {env.cycle} cycles")
 
+    # How often the order of passes or timing-dependent locks had to be allowed for
+    notes = env.scoreboard.notes
+    allowances = {"SF victims taken by the set's contents": "taken by the set's contents",
+                  "SF sets compared by contents": "order of passes left them",
+                  "SLC lines that missed an aging step": "aging skipped",
+                  "SLC sets with fills in other ways": "fills placed in another order"}
+    counts = [f"{label} {sum(text in note for note in notes)}" for label, text in allowances.items()]
+    env.log.info("allowed for pass order and locks: " + ", ".join(counts))
+
 
 async def read(env, requester, opcode, addr, **fields):
     """Issue one read, wait for its CompAck and, where the RAM names are known, check the arrays."""
