@@ -472,7 +472,7 @@ class Scoreboard:
                 row[way].open = True
 
     def _victim_allowed(self, plan, victim, sure, possible):
-        """Whether the victim rule can give this way of the row that the pass saw.
+        """How the victim rule can give this way of the row that the pass saw, or False.
 
         Locks depend on timing, so any subset of the possible locks may be left out. Where a set's
         entries sit and which NRU bits are set also depend on the order of passes, which the ports do
@@ -483,7 +483,7 @@ class Scoreboard:
         for extra in lock_subsets(possible):
             trial.sets[plan.sf_set] = [entry.copy() for entry in pre]
             if trial.choose_victim(plan.sf_set, sure | extra) == victim:
-                return True
+                return "given by the locks"
         if (sure >> victim) & 1:
             return False
         uncertain = self.sf_uncertain(plan.sf_set, pre, plan.txn)
@@ -493,8 +493,7 @@ class Scoreboard:
 
         unlocked = [way for way in range(len(pre)) if pre[way].valid and not ((sure | possible) >> way) & 1]
         if may_be(victim, 0) or all(may_be(way, 1) for way in unlocked + [victim]):
-            self.notes.append(f"SF victim of {plan.txn} taken by the set's contents (NRU bits {uncertain:#06x} open)")
-            return True
+            return f"taken by the set's contents (NRU bits {uncertain:#06x} open)"
         return False
 
     def _move_victim(self, plan, line, later):
@@ -530,7 +529,8 @@ class Scoreboard:
             if not ways:
                 continue
             sure, possible = self._sf_locks(sf_set, txn, row=plan.sf_pre)
-            if not self._victim_allowed(plan, ways[0], sure, possible):
+            allowed = self._victim_allowed(plan, ways[0], sure, possible)
+            if not allowed:
                 continue
             later = [other for other in every.values() if other.sf_set == sf_set and other.decided_seq > plan.decided_seq]
             others = ((1 << len(plan.sf_pre)) - 1) & ~(1 << ways[0])
@@ -547,7 +547,7 @@ class Scoreboard:
             new.trk = None
             new.cause = txn
             self.back_invs[line].append(new)
-            self.notes.append(f"SF victim of {txn} is {line:#x}, not {old.line:#x}")
+            self.notes.append(f"SF victim of {txn} is {line:#x}, not {old.line:#x}, {allowed}")
             return new
         return None
 
