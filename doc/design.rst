@@ -130,11 +130,20 @@ Victims and locks
 A victim must never be a line that some tracker is working on. Every tracker records the SLC and
 SF ways its pass used or allocated, and each pass masks the ways of its sets that are recorded.
 A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
-hazard CAM one stage later, and a match replays the pass. Replays go in age order, but a pass
-that replayed on a busy victim goes after every first pass, so a steady stream of new requests
-holds it back for as long as the stream lasts. The protocol models' fix for this (a victim search
-that matches only older trackers and those that have had their pass) is not built yet. The same
-locks keep the scrubber and the flush walk away from ways in use.
+hazard CAM in P3, and a match replays the pass. Replays go oldest first, ahead of first passes.
+
+For the SLC victim of a pass, the search skips younger trackers that have not yet had their
+deciding pass. The interlock holds such a tracker's pass until the evicting pass has written the
+set, so that pass simply misses. If we matched it, a steady stream of new requests for the victim
+line could hold the older miss back for as long as the stream lasts (protocol-model finding 18).
+The CAM keeps the age order of the trackers and one bit per tracker that is set by its first
+result without a replay. Back-invalidation and flush trackers count as decided from allocation,
+because each works on a line that the SF or the SLC already holds.
+
+The SF victim still matches every live tracker. Its back-invalidation would otherwise link behind
+the younger tracker in the hazard chain, and that tracker's pass would find no SF entry while
+clusters still hold the line. The flush walk's search also matches every tracker. The same locks
+keep the scrubber and the flush walk away from ways in use.
 
 Trackers
 --------

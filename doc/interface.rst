@@ -1635,8 +1635,11 @@ set, every other entry's bit is cleared. A new entry starts with the bit set, an
 entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
-retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
-the line of any live tracker is not taken either: the pass replays instead. Locks depend on
+retires. A locked way is never a victim, never scrubbed and never flushed. An SF victim whose line
+is the line of any live tracker is not taken either, and the pass replays instead. The same holds
+for an SLC victim whose line is the line of a live tracker that was allocated before the request
+or has had its deciding pass. An SLC victim whose line belongs only to younger trackers without
+their deciding pass is taken, and their passes then miss the SLC. Locks depend on
 timing, so a model predicts the victim by applying the rules above with some subset of the ways
 that other live trackers may lock left out, and accepts the node's choice if one such subset gives
 it. Replays never change the outcome, only its timing.
@@ -1745,7 +1748,8 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
      - A hit and a fill never use one way at once, because the fill's way is locked and a locked
        way is never a victim. Scrub and flush skip locked ways.
    * - SLC and SF victims
-     - Never a locked way, never the line of a live tracker (see Locks).
+     - Never a locked way, and never the line of a live tracker, except an SLC victim whose line
+       only younger trackers without their deciding pass hold (see Locks).
    * - Way-group power-down
      - No fill is allocated in a closing group. A fill allocated before the group closed
        finishes before the flush reaches its set. Hits on lines of a closing group proceed.

@@ -2,17 +2,18 @@
 module shn_age_matrix #(
     parameter int unsigned N = 64
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic                clk_i,
+    input  logic                rst_ni,
     // Slots that enter become the youngest, lower index first
-    input  logic [N-1:0] enter_i,
-    input  logic [N-1:0] req_i,
-    output logic [N-1:0] oldest_o
+    input  logic [N-1:0]        enter_i,
+    input  logic [N-1:0]        req_i,
+    output logic [N-1:0]        oldest_o,
+    // Entry order: older_o[i][j] is set when slot i entered before slot j
+    output logic [N-1:0][N-1:0] older_o
 );
 
   `include "shn_assert.svh"
 
-  // older_q[i][j] set: slot i entered before slot j
   logic [N-1:0][N-1:0] older_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -46,6 +47,8 @@ module shn_age_matrix #(
       oldest_o[i] = req_i[i] && !beaten;
     end
   end
+
+  assign older_o = older_q;
 
   `SHN_ASSERT(a_age_pick_onehot, (req_i != '0) |-> $onehot(oldest_o), clk_i, rst_ni)
 

@@ -1,7 +1,8 @@
 // Address hazard CAM of the POC queue. Trackers of one line form a chain in arrival
 // order: a new tracker links behind the tail of its line and sleeps until that tracker
 // retires, so only the head of each chain acts. A second port searches victim lines
-// chosen by the pipeline against every busy tracker.
+// chosen by the pipeline against the busy trackers, and for an SLC victim of a pass it
+// skips younger trackers that have not yet had their deciding pass.
 module shn_hazard_cam
   import shn_pkg::*;
 (
@@ -17,7 +18,15 @@ module shn_hazard_cam
     // Victim search
     input  logic [       1:0]             vcam_valid_i,
     input  logic [       1:0][LINE_W-1:0] vcam_line_i,
-    output logic [       1:0]             vcam_hit_o
+    // Port 0 searches for a pass, not for the flush walk
+    input  logic                          vcam_pass_i,
+    // Tracker of the pass whose search comes in the next cycle
+    input  logic [ TRK_W-1:0]             vcam_next_trk_i,
+    output logic [       1:0]             vcam_hit_o,
+    // Arrival order and deciding passes
+    input  logic [ N_TRK-1:0][ N_TRK-1:0] older_i,
+    input  logic                          alloc_decided_i,
+    input  logic [ N_TRK-1:0]             decided_i
 );
 
   `include "shn_assert.svh"
@@ -69,16 +78,62 @@ module shn_hazard_cam
 
   assign head_o = busy_i & ~wait_q;
 
+  // Trackers past their deciding pass
+  logic [N_TRK-1:0] decided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q <= '0;
+    end else begin
+      decided_q <= decided_q | decided_i;
+      if (alloc_valid_i) begin
+        decided_q[alloc_trk_i] <= alloc_decided_i;
+      end
+    end
+  end
+
   // Only busy trackers are searched, so the result has no path from this cycle's allocation.
   // The pipeline searches in the cycle of its back-invalidation request, which wins that
   // cycle's allocation, so no new tracker of the victim line is missed.
-  always_comb begin
-    for (int unsigned p = 0; p < 2; p++) begin
-      vcam_hit_o[p] = 1'b0;
+  //
+  // A younger tracker without its deciding pass does not block an SLC victim (port 0). The
+  // interlock holds its pass until the evicting pass has written the set, so that pass simply
+  // misses. Matching it let a stream of younger requests for the victim line starve the older miss.
+  //
+  // The SF victim (port 1) still matches every tracker. Its back-invalidation would link behind
+  // the younger tracker, whose pass would then find no SF entry while clusters still hold the line.
+  //
+  // The age row of the searching pass is taken one cycle ahead, which keeps its 64-way select off
+  // the search. A tracker that retires and is allocated again in between may keep the old row's
+  // bit, which only costs a replay. Decided bits are read live, so a back-invalidation allocated
+  // in between is still seen.
+  logic [N_TRK-1:0] older_row_q;
+  logic [N_TRK-1:0] slc_blocker;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_row_q <= '0;
+    end else begin
       for (int unsigned t = 0; t < N_TRK; t++) begin
-        if (vcam_valid_i[p] && busy_i[t] && line_i[t] == vcam_line_i[p]) begin
-          vcam_hit_o[p] = 1'b1;
-        end
+        older_row_q[t] <= older_i[t][vcam_next_trk_i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      slc_blocker[t] = busy_i[t] && (!vcam_pass_i || decided_q[t] || older_row_q[t]);
+    end
+  end
+
+  always_comb begin
+    vcam_hit_o = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      if (vcam_valid_i[0] && slc_blocker[t] && line_i[t] == vcam_line_i[0]) begin
+        vcam_hit_o[0] = 1'b1;
+      end
+      if (vcam_valid_i[1] && busy_i[t] && line_i[t] == vcam_line_i[1]) begin
+        vcam_hit_o[1] = 1'b1;
       end
     end
   end
@@ -87,6 +142,7 @@ module shn_hazard_cam
   `SHN_ASSERT(a_cam_alloc_idle, alloc_valid_i |-> !busy_i[alloc_trk_i], clk_i, rst_ni)
   `SHN_ASSERT(a_cam_one_tail, $onehot0(tail_match), clk_i, rst_ni)
   `SHN_ASSERT(a_cam_retire_head, (retire_i & ~head_o) == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_cam_decided_busy, (decided_i & ~busy_i) == '0, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   logic [N_TRK-1:0] head_clash;

@@ -430,6 +430,8 @@ module shn_hnf_top
   logic           [          1:0]             vcam_valid;
   logic           [          1:0][LINE_W-1:0] vcam_line;
   logic           [          1:0]             vcam_hit;
+  logic                                       vcam_pass;
+  logic           [    TRK_W-1:0]             vcam_next_trk;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
   logic                                       pipe_side_wake;
   logic           [     N_LB-1:0]             lb_fill;
@@ -599,6 +601,8 @@ module shn_hnf_top
       .trk_lock_o       (trk_lock),
       .vcam_valid_i     (vcam_valid),
       .vcam_line_i      (vcam_line),
+      .vcam_pass_i      (vcam_pass),
+      .vcam_next_trk_i  (vcam_next_trk),
       .vcam_hit_o       (vcam_hit),
       .trk_lb_o         (trk_lb),
       .lb_fill_o        (lb_fill),
@@ -654,6 +658,8 @@ module shn_hnf_top
       .trk_lock_i        (trk_lock),
       .vcam_valid_o      (vcam_valid),
       .vcam_line_o       (vcam_line),
+      .vcam_pass_o       (vcam_pass),
+      .vcam_next_trk_o   (vcam_next_trk),
       .vcam_hit_i        (vcam_hit),
       .sf_lk_valid_o     (sf_lk_valid),
       .sf_lk_ready_i     (sf_lk_ready),

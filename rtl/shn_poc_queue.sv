@@ -22,6 +22,8 @@ module shn_poc_queue
     output shn_trk_lock_t  [N_TRK-1:0]             trk_lock_o,
     input  logic           [      1:0]             vcam_valid_i,
     input  logic           [      1:0][LINE_W-1:0] vcam_line_i,
+    input  logic                                   vcam_pass_i,
+    input  logic           [TRK_W-1:0]             vcam_next_trk_i,
     output logic           [      1:0]             vcam_hit_o,
     output logic           [N_TRK-1:0][  LB_W-1:0] trk_lb_o,
     output logic           [ N_LB-1:0]             lb_fill_o,
@@ -77,7 +79,6 @@ module shn_poc_queue
 
   // Requests and grants
   logic          [N_TRK-1:0]             pass_req;
-  logic          [N_TRK-1:0]             pass_low;
   logic          [N_TRK-1:0]             lb_req;
   logic          [N_TRK-1:0]             lb_free_req;
   logic          [N_TRK-1:0]             snp_req;
@@ -193,7 +194,6 @@ module shn_poc_queue
         .lb_o            (trk_lb_o[t]),
         .lb_merge_o      (lb_merge[t]),
         .pass_req_o      (pass_req[t]),
-        .pass_low_o      (pass_low[t]),
         .pass_o          (pass_all[t]),
         .lb_req_o        (lb_req[t]),
         .lb_free_req_o   (lb_free_req[t]),
@@ -234,42 +234,46 @@ module shn_poc_queue
   end
 
   // Same-line chains and victim search
+  logic [N_TRK-1:0][N_TRK-1:0] trk_older;
+  logic [N_TRK-1:0]            decided;
+
+  assign decided = (res_ok && res_i.replay == RPL_NONE) ? (N_TRK'(1) << res_i.trk) : '0;
+
   shn_hazard_cam u_cam (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_valid_i(alloc_take),
-      .alloc_trk_i  (alloc_trk_i),
-      .alloc_line_i (alloc_i.req.addr[PA_W-1:LINE_OFS_W]),
-      .busy_i       (busy),
-      .retire_i     (retire),
-      .line_i       (line),
-      .head_o       (head),
-      .vcam_valid_i (vcam_valid_i),
-      .vcam_line_i  (vcam_line_i),
-      .vcam_hit_o   (vcam_hit_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_take),
+      .alloc_trk_i    (alloc_trk_i),
+      .alloc_line_i   (alloc_i.req.addr[PA_W-1:LINE_OFS_W]),
+      .busy_i         (busy),
+      .retire_i       (retire),
+      .line_i         (line),
+      .head_o         (head),
+      .vcam_valid_i   (vcam_valid_i),
+      .vcam_line_i    (vcam_line_i),
+      .vcam_pass_i    (vcam_pass_i),
+      .vcam_next_trk_i(vcam_next_trk_i),
+      .vcam_hit_o     (vcam_hit_o),
+      .older_i        (trk_older),
+      .alloc_decided_i(alloc_i.kind != TRK_REQ),
+      .decided_i      (decided)
   );
 
-  // Pipeline passes: completing passes, then replays, then first passes, oldest first. A pass
-  // that replayed because its victim's line belongs to another tracker goes last: that tracker
-  // may not have had its own pass yet, and only that pass locks the way and frees the choice.
+  // Pipeline passes: completing passes, then replays, then first passes, oldest first
   logic [N_TRK-1:0] pass_complete;
   logic [N_TRK-1:0] pass_replay;
-  logic [N_TRK-1:0] pass_normal;
   logic [N_TRK-1:0] pass_class;
   logic [N_TRK-1:0] pass_oldest;
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
       pass_complete[t] = pass_req[t] && pass_all[t].kind == PASS_COMPLETE;
-      pass_replay[t]   = pass_req[t] && !pass_low[t] && pass_all[t].kind == PASS_REPLAY;
-      pass_normal[t]   = pass_req[t] && !pass_low[t];
+      pass_replay[t]   = pass_req[t] && pass_all[t].kind == PASS_REPLAY;
     end
     if (pass_complete != '0) begin
       pass_class = pass_complete;
     end else if (pass_replay != '0) begin
       pass_class = pass_replay;
-    end else if (pass_normal != '0) begin
-      pass_class = pass_normal;
     end else begin
       pass_class = pass_req;
     end
@@ -282,7 +286,8 @@ module shn_poc_queue
       .rst_ni  (rst_ni),
       .enter_i (alloc_onehot),
       .req_i   (pass_class),
-      .oldest_o(pass_oldest)
+      .oldest_o(pass_oldest),
+      .older_o (trk_older)
   );
 
   shn_poc_arb #(

@@ -98,6 +98,8 @@ module shn_retry_table
     end
   end
 
+  logic [ENTRIES-1:0][ENTRIES-1:0] unused_order;
+
   shn_age_matrix #(
       .N(ENTRIES)
   ) u_order (
@@ -105,7 +107,8 @@ module shn_retry_table
       .rst_ni  (rst_ni),
       .enter_i (ins_new | requeue),
       .req_i   (candidates),
-      .oldest_o(gnt)
+      .oldest_o(gnt),
+      .older_o (unused_order)
   );
 
   always_comb begin

@@ -23,6 +23,8 @@ module shn_tag_pipe
     input  shn_trk_lock_t  [    N_TRK-1:0]             trk_lock_i,
     output logic           [          1:0]             vcam_valid_o,
     output logic           [          1:0][LINE_W-1:0] vcam_line_o,
+    output logic                                       vcam_pass_o,
+    output logic           [    TRK_W-1:0]             vcam_next_trk_o,
     input  logic           [          1:0]             vcam_hit_i,
     output logic                                       sf_lk_valid_o,
     input  logic                                       sf_lk_ready_i,
@@ -449,6 +451,8 @@ module shn_tag_pipe
   assign vcam_line_o[0] = p3_q.vic_line;
   assign vcam_valid_o[1] = p3_poc && !p3_q.sf_hit && p3_q.sf_vic_valid && !p3_q.sf_vic_none;
   assign vcam_line_o[1] = p3_q.sf_vic_line;
+  assign vcam_pass_o = p3_poc;
+  assign vcam_next_trk_o = p2_pass_q.trk;
 
   shn_pass_res_t             dec_res;
   logic                      dec_touch;

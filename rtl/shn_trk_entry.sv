@@ -51,7 +51,6 @@ module shn_trk_entry
     output logic                        lb_merge_o,
     // Requests
     output logic                        pass_req_o,
-    output logic                        pass_low_o,
     output shn_pass_req_t               pass_o,
     output logic                        lb_req_o,
     output logic                        lb_free_req_o,
@@ -90,7 +89,6 @@ module shn_trk_entry
     logic                 pass_fly;
     logic                 release_seen;
     logic                 wbq_wait;
-    logic                 victim_busy;
     // Plan from the deciding pass
     shn_dsrc_e            fallback;
     shn_resp_t            grant;
@@ -265,7 +263,6 @@ module shn_trk_entry
       d.pass_want = 1'b0;
       d.pass_fly = 1'b1;
       d.release_seen = 1'b0;
-      d.victim_busy = 1'b0;
     end
     if (wbq_release_i && q.pass_fly) begin
       d.release_seen = 1'b1;
@@ -321,7 +318,6 @@ module shn_trk_entry
         if (q.pass_kind != PASS_COMPLETE) begin
           d.pass_kind = PASS_REPLAY;
         end
-        d.victim_busy = (res_i.replay == RPL_VICTIM_BUSY);
         if (res_i.replay == RPL_NO_LB && !d.lb_valid) begin
           d.lb_need = 1'b1;
         end
@@ -943,7 +939,6 @@ module shn_trk_entry
 
   // A pass that will need a line buffer waits for it
   assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need;
-  assign pass_low_o = q.victim_busy;
   assign lb_req_o = q.busy && head_i && ((q.lb_need && !q.lb_valid) || q.alt_need);
   assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
   assign alt_free_req_o = q.busy && q.alt_free && q.alt_valid;

@@ -2,12 +2,12 @@
 module shn_hazard_fv
   import shn_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    alloc_valid_i,
-    input logic [       TRK_W-1:0] alloc_trk_i,
-    input logic [             1:0] alloc_line_sel_i,
-    input logic [       N_TRK-1:0] retire_i
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             alloc_valid_i,
+    input logic [TRK_W-1:0] alloc_trk_i,
+    input logic [      1:0] alloc_line_sel_i,
+    input logic [N_TRK-1:0] retire_i
 );
 
   // Longest time a head keeps its line, assumed of the environment
@@ -15,32 +15,37 @@ module shn_hazard_fv
   // Longest wait of a tracker behind its line, proved below
   localparam int unsigned WAIT_BOUND = (N_TRK - 1) * (HOLD + 2);
 
-  logic [N_TRK-1:0]            busy_q;
-  logic [N_TRK-1:0][LINE_W-1:0] line_q;
-    logic [N_TRK-1:0][4:0]       wait_cnt_q;
-  logic [N_TRK-1:0][1:0]       head_cnt_q;
+  logic [ N_TRK-1:0]             busy_q;
+  logic [ N_TRK-1:0][LINE_W-1:0] line_q;
+  logic [ N_TRK-1:0][       4:0] wait_cnt_q;
+  logic [ N_TRK-1:0][       1:0] head_cnt_q;
   // Trackers of a line that were allocated before tracker t and are still busy
-  logic [N_TRK-1:0][N_TRK-1:0] older_q;
-    logic [N_TRK-1:0]            head;
-  logic [       1:0]           vcam_hit;
-  logic [LINE_W-1:0]           alloc_line;
+  logic [ N_TRK-1:0][ N_TRK-1:0] older_q;
+  logic [ N_TRK-1:0]             head;
+  logic [       1:0]             vcam_hit;
+  logic [LINE_W-1:0]             alloc_line;
 
   // Two distinct line addresses are enough for every collision
   assign alloc_line = LINE_W'(alloc_line_sel_i[0]);
 
   shn_hazard_cam u_cam (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_valid_i(alloc_valid_i),
-      .alloc_trk_i  (alloc_trk_i),
-      .alloc_line_i (alloc_line),
-      .busy_i       (busy_q),
-      .retire_i     (retire_i),
-      .line_i       (line_q),
-      .head_o       (head),
-      .vcam_valid_i (2'b00),
-      .vcam_line_i  ('0),
-      .vcam_hit_o   (vcam_hit)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_trk_i    (alloc_trk_i),
+      .alloc_line_i   (alloc_line),
+      .busy_i         (busy_q),
+      .retire_i       (retire_i),
+      .line_i         (line_q),
+      .head_o         (head),
+      .vcam_valid_i   (2'b00),
+      .vcam_line_i    ('0),
+      .vcam_pass_i    (1'b0),
+      .vcam_next_trk_i('0),
+      .vcam_hit_o     (vcam_hit),
+      .older_i        ('0),
+      .alloc_decided_i(1'b0),
+      .decided_i      ('0)
   );
 
   // Tracker pool around the CAM
@@ -108,7 +113,7 @@ module shn_hazard_fv
   always_comb begin
     one_head = 1'b1;
     in_order = 1'b1;
-    bounded = 1'b1;
+    bounded  = 1'b1;
     for (int unsigned i = 0; i < N_TRK; i++) begin
       if (busy_q[i] && wait_cnt_q[i] > 5'(WAIT_BOUND)) begin
         bounded = 1'b0;

@@ -217,6 +217,18 @@ class Scoreboard:
         if same_line:
             self.apply_pending(slc_set, upto=same_line[-1])
             waiting = self.pending.get(slc_set)
+        if not waiting and evidence is not None:
+            before = self.model.snapshot_sets({slc_set}, {self.model.geo.sf_set(txn.line)})
+            log_length = len(self.write_log)
+            plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
+            if evidence(plan):
+                return plan
+            self.model.restore_sets(before)
+            del self.write_log[log_length:]
+            plan = self._decide_after_early_fills(txn, request, locked, slc_locked, slc_set, evidence)
+            if plan is not None:
+                return plan
+            return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if not waiting:
             return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
         if evidence is None:
@@ -248,7 +260,38 @@ class Scoreboard:
         del self.write_log[log_length:]
         self.pending[slc_set] = saved
         self.apply_pending(slc_set)
+        plan = self._decide_after_early_fills(txn, request, locked, slc_locked, slc_set, evidence)
+        if plan is not None:
+            return plan
         return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
+
+    def _decide_after_early_fills(self, txn, request, locked, slc_locked, slc_set, evidence):
+        """An instruction fill takes its way at its deciding pass, which can come long before its
+        CompData, so a younger request of the set may already see the fill's victim gone."""
+        early = [plan for other, plan in self._near(self.by_slc_set, slc_set)
+                 if other is not txn and plan.slc_set == slc_set and plan.fill_clean
+                 and plan.source == "mem_node" and not plan.done]
+        if not early:
+            return None
+        before = self.model.snapshot_sets({slc_set}, {self.model.geo.sf_set(txn.line)})
+        log_length = len(self.write_log)
+        kept = {id(plan): (list(plan.mem_writes), getattr(plan, "fill_undo", None)) for plan in early}
+        for plan in sorted(early, key=lambda p: p.decided_seq):
+            sure, _ = self.slc_locks(slc_set, plan.txn)
+            self.model.complete(plan, base_locked=sure)
+            plan.fill_early = True
+        decided = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
+        if evidence is not None and evidence(decided):
+            self.notes.append(f"{txn} decided after {len(early)} instruction fill(s) that took their way early")
+            return decided
+        self.model.restore_sets(before)
+        del self.write_log[log_length:]
+        for plan in early:
+            plan.fill_early = False
+            plan.done = False
+            plan.fill = None
+            plan.mem_writes, plan.fill_undo = kept[id(plan)]
+        return None
 
     def plan_for(self, txn, evidence=None):
         plan = self.plans.get(txn)
@@ -795,7 +838,7 @@ class Scoreboard:
             want_poison = beat_poison(plan.poison, beat)
             if origin != "cluster" and flit["poison"] != want_poison:
                 self.fail(f"{txn}: beat {beat} poison {flit['poison']:#x}, expected {want_poison:#x}")
-        if plan.fill_clean and source == "mem_node":
+        if plan.fill_clean and source == "mem_node" and not getattr(plan, "fill_early", False):
             self.defer(plan, lambda extra: self.model.complete(plan, base_locked=extra))
         if txn.first_beat_cycle is not None and txn.sent_cycle is not None:
             self.latencies.append((txn, plan.source, txn.first_beat_cycle - txn.sent_cycle))

@@ -121,6 +121,10 @@ class PocEnv:
         # Per port: a function of the cycle that may force ready low
         self.gate = {}
         self.vcam = (0, 0, 0)
+        # Port 0 searches for the pass of this tracker, when one is named, and the pipeline names
+        # that tracker one cycle ahead
+        self.vcam_pass_trk = None
+        self.vcam_next_trk = 0
         # Chance that a request with no tracker named is allocated in a cycle with one free
         self.alloc_rate = 0.7
         self.vcam_hits = []
@@ -130,7 +134,8 @@ class PocEnv:
         Clock(dut.clk_i, 10, unit="ns").start()
         dut.rst_ni.value = 0
         for name in ("alloc_valid_i", "alloc_trk_i", "alloc_i", "pass_ready_i", "res_valid_i",
-                     "res_i", "vcam_valid_i", "vcam_line_i", "snp_cmd_ready_i",
+                     "res_i", "vcam_valid_i", "vcam_line_i", "vcam_pass_i", "vcam_next_trk_i",
+                     "snp_cmd_ready_i",
                      "snp_done_valid_i", "snp_done_i", "mem_cmd_ready_i", "mem_done_valid_i",
                      "mem_done_i", "da_cmd_ready_i", "da_done_valid_i", "da_done_i",
                      "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
@@ -225,6 +230,8 @@ class PocEnv:
                 ready[name] = 0
         dut.vcam_valid_i.value = self.vcam[0]
         dut.vcam_line_i.value = self.vcam[1] | (self.vcam[2] << P["LINE_W"])
+        dut.vcam_pass_i.value = int(self.vcam_pass_trk is not None)
+        dut.vcam_next_trk_i.value = self.vcam_next_trk
         dut.pass_ready_i.value = ready["pass"]
         dut.snp_cmd_ready_i.value = ready["snp"]
         dut.mem_cmd_ready_i.value = ready["mem"]

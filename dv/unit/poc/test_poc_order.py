@@ -204,6 +204,61 @@ async def victim_search(dut):
 
 
 @cocotb.test()
+async def victim_search_skips_younger_trackers(dut):
+    """For a pass, the SLC victim port matches trackers older than the pass and those past their
+    deciding pass, but not a younger tracker whose pass has not come back, even once that pass is
+    granted. The SF port and the flush walk's search match every busy tracker."""
+
+    def plan(request, word):
+        if request.trk == 5:
+            return dict(snp_valid=1, snp_op=P["SNP_SHARED_FWD"], snp_targets=2, snp_fwd=1,
+                        dsrc=P["DSRC_SNOOP"], dsrc_fallback=P["DSRC_SLC"], grant=resp(ST_SC))
+        return hit(request, word)
+
+    env = PocEnv(dut, plan, snoop_reply=lambda r, c: dict(fwded=1, delay=40))
+    gate_open = [False]
+    env.gate["pass"] = lambda cycle: gate_open[0]
+    await env.start()
+    older = env.add(Request(trk=12, line=LINE + 1))
+    env.add(Request(trk=30, line=LINE + 2))
+    younger = env.add(Request(trk=5, line=LINE + 3))
+    for _ in range(6):
+        await env.step()
+    assert all(r.alloc_at is not None for r in (older, younger))
+
+    async def search(line, trk):
+        env.vcam = (0, 0, 0)
+        env.vcam_pass_trk = None
+        env.vcam_next_trk = trk or 0
+        await env.step()
+        env.vcam = (0b11, line, line)
+        env.vcam_pass_trk = trk
+        await env.step()
+        return env.vcam_hits[-1]
+
+    assert await search(older.line, 30) == 0b11, "an older tracker must block the victim"
+    assert await search(younger.line, 30) == 0b10, "a younger tracker without its pass matched"
+    assert await search(younger.line, None) == 0b11, "the flush walk must see every tracker"
+
+    # Once the younger tracker's deciding pass is back, it blocks like any other. Its snoop
+    # keeps it busy long after that.
+    env.vcam = (0, 0, 0)
+    env.vcam_pass_trk = None
+    gate_open[0] = True
+    while not younger.passes and env.cycle_no < 60:
+        await env.step()
+    assert younger.passes, "the younger tracker never got its pass"
+    while env.cycle_no <= younger.passes[0][0] + 3 + 1:
+        await env.step()
+    assert younger.retired_at is None
+    assert await search(younger.line, 30) == 0b11, "a tracker past its deciding pass must match"
+    env.vcam = (0, 0, 0)
+    env.vcam_pass_trk = None
+    await env.run_until_idle()
+    env.check_clean()
+
+
+@cocotb.test()
 async def unexpected_completions(dut):
     """Completions for trackers that do not expect them pulse the protocol error and are dropped;
     the live transaction is not disturbed."""
