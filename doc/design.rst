@@ -48,8 +48,8 @@ Units
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
        retry table and PCrdGrant, the four reserved trackers, back-invalidation allocation.
    * - POC queue
-     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_arb``,
-       ``shn_age_matrix``
+     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_issue``,
+       ``shn_poc_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
@@ -136,8 +136,8 @@ For the SLC victim of a pass, the search skips younger trackers that have not ye
 deciding pass. The interlock holds such a tracker's pass until the evicting pass has written the
 set, so that pass simply misses. If we matched it, a steady stream of new requests for the victim
 line could hold the older miss back for as long as the stream lasts (protocol-model finding 18).
-The CAM keeps the age order of the trackers and one bit per tracker that is set by its first
-result without a replay. Back-invalidation and flush trackers count as decided from allocation,
+The CAM reads the age order of the pass arbiter, takes the row of the searching pass while that
+pass is in P2, and keeps one bit per tracker that is set by its first result without a replay. Back-invalidation and flush trackers count as decided from allocation,
 because each works on a line that the SF or the SLC already holds.
 
 The SF victim still matches every live tracker. Its back-invalidation would otherwise link behind
@@ -153,6 +153,18 @@ first commands, and every completion sets the next ones, so a tracker can have a
 write and a response in flight at once. It retires when nothing is pending or awaited. A line
 buffer is freed as soon as no pending command or pass needs it, which saves each flow from
 tracking that itself.
+
+Each command port towards the pipeline and the units (passes, snoops, memory, data-array and
+response commands) ends in an issue register. In each cycle the port picks one tracker, oldest
+first for passes and round robin for the others, and the register takes that tracker and its
+payload. The unit sees only the register, and the tracker learns of its grant when the unit takes
+the command. While a tracker waits in the register it is left out of the next pick. For the hazard
+CAM and the victim search it is still a tracker whose pass has not come back. We added these
+registers because the pick among 64 trackers and the payload multiplexer, in front of the SF
+lookup and the pipeline's first stage, were the worst paths of the node. Each command now reaches
+its unit one cycle after the tracker asks, which adds a cycle to the pass and one to the hit read.
+The line-buffer ports are granted in the cycle they ask and keep their plain arbiters
+(``shn_poc_arb``), and so does the atomics port.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
@@ -326,7 +338,8 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
+     - ingress 2, tracker and CAM 1, pass issue 1, pipeline 5, data-array command issue 1, data
+       read and ECC 3, DAT out 1: 14 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency

@@ -94,6 +94,10 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             da_gnt;
   logic          [N_TRK-1:0]             rsp_gnt;
   logic          [N_TRK-1:0]             atom_gnt;
+  logic          [N_TRK-1:0]             snp_held;
+  logic          [N_TRK-1:0]             mem_held;
+  logic          [N_TRK-1:0]             da_held;
+  logic          [N_TRK-1:0]             rsp_held;
 
   shn_pass_req_t [N_TRK-1:0]             pass_all;
   shn_snp_cmd_t  [N_TRK-1:0]             snp_all;
@@ -163,7 +167,7 @@ module shn_poc_queue
         .alloc_i         (alloc_onehot[t]),
         .alloc_data_i    (alloc_i),
         .head_i          (head[t]),
-        .pass_gnt_i      (pass_gnt[t] && pass_ready_i),
+        .pass_gnt_i      (pass_gnt[t]),
         .res_valid_i     (res_ok && res_i.trk == TRK_W'(t)),
         .res_i           (res_i),
         .wbq_release_i   (wbq_release_i),
@@ -171,10 +175,10 @@ module shn_poc_queue
         .lb_idx_i        (lb_alloc_idx_i),
         .lb_free_gnt_i   (lb_free_gnt[t]),
         .alt_free_gnt_i  (alt_free_gnt[t] && !main_free_valid),
-        .snp_gnt_i       (snp_gnt[t] && snp_cmd_ready_i),
-        .mem_gnt_i       (mem_gnt[t] && mem_cmd_ready_i),
-        .da_gnt_i        (da_gnt[t] && da_cmd_ready_i),
-        .rsp_gnt_i       (rsp_gnt[t] && rsp_cmd_ready_i),
+        .snp_gnt_i       (snp_gnt[t]),
+        .mem_gnt_i       (mem_gnt[t]),
+        .da_gnt_i        (da_gnt[t]),
+        .rsp_gnt_i       (rsp_gnt[t]),
         .snp_done_valid_i(snp_ok && snp_done_i.trk == TRK_W'(t)),
         .snp_done_i      (snp_done_i),
         .mem_done_valid_i(mem_ok && mem_done_i.trk == TRK_W'(t)),
@@ -259,23 +263,28 @@ module shn_poc_queue
       .decided_i      (decided)
   );
 
-  // Pipeline passes: completing passes, then replays, then first passes, oldest first
+  // Pipeline passes: completing passes, then replays, then first passes, oldest first. The
+  // tracker whose pass waits in the issue register is left out of the pick.
+  logic [N_TRK-1:0] pass_open;
+  logic [N_TRK-1:0] pass_held;
   logic [N_TRK-1:0] pass_complete;
   logic [N_TRK-1:0] pass_replay;
   logic [N_TRK-1:0] pass_class;
   logic [N_TRK-1:0] pass_oldest;
 
+  assign pass_open = pass_req & ~pass_held;
+
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      pass_complete[t] = pass_req[t] && pass_all[t].kind == PASS_COMPLETE;
-      pass_replay[t]   = pass_req[t] && pass_all[t].kind == PASS_REPLAY;
+      pass_complete[t] = pass_open[t] && pass_all[t].kind == PASS_COMPLETE;
+      pass_replay[t]   = pass_open[t] && pass_all[t].kind == PASS_REPLAY;
     end
     if (pass_complete != '0) begin
       pass_class = pass_complete;
     end else if (pass_replay != '0) begin
       pass_class = pass_replay;
     end else begin
-      pass_class = pass_req;
+      pass_class = pass_open;
     end
   end
 
@@ -290,65 +299,85 @@ module shn_poc_queue
       .older_o (trk_older)
   );
 
-  shn_poc_arb #(
+  shn_poc_issue #(
       .N        (N_TRK),
+      .W        ($bits(shn_pass_req_t)),
       .AGE_ORDER(1'b1)
-  ) u_pass_arb (
+  ) u_pass_issue (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (pass_req),
       .oldest_i(pass_oldest),
-      .ready_i (pass_ready_i),
+      .data_i  (pass_all),
+      .held_o  (pass_held),
       .valid_o (pass_valid_o),
+      .data_o  (pass_o),
+      .ready_i (pass_ready_i),
       .gnt_o   (pass_gnt)
   );
 
   // Unit command ports
-  shn_poc_arb #(
-      .N(N_TRK)
-  ) u_snp_arb (
+  shn_poc_issue #(
+      .N(N_TRK),
+      .W($bits(shn_snp_cmd_t))
+  ) u_snp_issue (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (snp_req),
       .oldest_i('0),
-      .ready_i (snp_cmd_ready_i),
+      .data_i  (snp_all),
+      .held_o  (snp_held),
       .valid_o (snp_cmd_valid_o),
+      .data_o  (snp_cmd_o),
+      .ready_i (snp_cmd_ready_i),
       .gnt_o   (snp_gnt)
   );
 
-  shn_poc_arb #(
-      .N(N_TRK)
-  ) u_mem_arb (
+  shn_poc_issue #(
+      .N(N_TRK),
+      .W($bits(shn_mem_cmd_t))
+  ) u_mem_issue (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (mem_req),
       .oldest_i('0),
-      .ready_i (mem_cmd_ready_i),
+      .data_i  (mem_all),
+      .held_o  (mem_held),
       .valid_o (mem_cmd_valid_o),
+      .data_o  (mem_cmd_o),
+      .ready_i (mem_cmd_ready_i),
       .gnt_o   (mem_gnt)
   );
 
-  shn_poc_arb #(
-      .N(N_TRK)
-  ) u_da_arb (
+  shn_poc_issue #(
+      .N(N_TRK),
+      .W($bits(shn_da_cmd_t))
+  ) u_da_issue (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (da_req),
       .oldest_i('0),
-      .ready_i (da_cmd_ready_i),
+      .data_i  (da_all),
+      .held_o  (da_held),
       .valid_o (da_cmd_valid_o),
+      .data_o  (da_cmd_o),
+      .ready_i (da_cmd_ready_i),
       .gnt_o   (da_gnt)
   );
 
-  shn_poc_arb #(
-      .N(N_TRK)
-  ) u_rsp_arb (
+  shn_poc_issue #(
+      .N(N_TRK),
+      .W($bits(shn_rsp_cmd_t))
+  ) u_rsp_issue (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (rsp_req),
       .oldest_i('0),
-      .ready_i (rsp_cmd_ready_i),
+      .data_i  (rsp_all),
+      .held_o  (rsp_held),
       .valid_o (rsp_cmd_valid_o),
+      .data_o  (rsp_cmd_o),
+      .ready_i (rsp_cmd_ready_i),
       .gnt_o   (rsp_gnt)
   );
 
@@ -392,20 +421,10 @@ module shn_poc_queue
 
   assign lb_free_valid_o = main_free_valid || alt_free_valid;
 
-  // Payload selection
+  // Freed buffer index
   always_comb begin
-    pass_o = '0;
-    snp_cmd_o = '0;
-    mem_cmd_o = '0;
-    da_cmd_o = '0;
-    rsp_cmd_o = '0;
     lb_free_idx_o = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      pass_o |= pass_gnt[t] ? pass_all[t] : '0;
-      snp_cmd_o |= snp_gnt[t] ? snp_all[t] : '0;
-      mem_cmd_o |= mem_gnt[t] ? mem_all[t] : '0;
-      da_cmd_o |= da_gnt[t] ? da_all[t] : '0;
-      rsp_cmd_o |= rsp_gnt[t] ? rsp_all[t] : '0;
       lb_free_idx_o |= lb_free_gnt[t] ? trk_lb_o[t] : '0;
       lb_free_idx_o |= (alt_free_gnt[t] && !main_free_valid) ? alt_lb[t] : '0;
     end
@@ -458,7 +477,7 @@ module shn_poc_queue
   assign busy_o = (busy != '0) || proto_err_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, node_id_i};
+  assign unused_inputs = ^{cfg_i, node_id_i, snp_held, mem_held, da_held, rsp_held};
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_poc_pass_hold, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)

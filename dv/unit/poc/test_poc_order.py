@@ -115,7 +115,8 @@ async def completing_pass_before_replay_before_first(dut):
         return dict(fwded=1, data_rcvd=1, data_dirty=1, delay=12)
 
     env = PocEnv(dut, plan, snoop_reply=reply)
-    env.gate["pass"] = lambda cycle: cycle < 15 or cycle >= 44
+    # Tracker 39 asks in cycle 15 and is in the issue register from cycle 16, when the stall begins
+    env.gate["pass"] = lambda cycle: cycle < 16 or cycle >= 44
     await env.start()
     env.add(Request(trk=43, line=LINE))
     env.add(Request(trk=42, line=LINE))
