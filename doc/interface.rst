@@ -1638,13 +1638,16 @@ set, every other entry's bit is cleared. A new entry starts with the bit set, an
 entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
-retires. A locked way is never a victim, never scrubbed and never flushed. A victim whose line is
-the line of any live tracker is not taken either: the pass replays instead. A request that is
-still in the REQ buffer holds no tracker, so its line can be taken, and the request then waits
-behind the back-invalidation. A request that arrived before the deciding one, and was not
-retried, already holds a tracker. Locks depend on timing, so a model predicts the victim by
-applying the rules above with some subset of the ways that other live trackers may lock left out,
-and accepts the node's choice if one such subset gives it.
+retires. A locked way is never a victim, never scrubbed and never flushed. An SF victim whose line
+is the line of any live tracker is not taken either, and the pass replays instead. The same holds
+for an SLC victim whose line is the line of a live tracker that was allocated before the request
+or has had its deciding pass. An SLC victim whose line belongs only to younger trackers without
+their deciding pass is taken, and their passes then miss the SLC. A request that is still in the
+REQ buffer holds no tracker, so its line can be taken, and the request then waits behind the
+back-invalidation. A request that arrived before the deciding one, and was not retried, already
+holds a tracker. Locks depend on timing, so a model predicts the victim by applying the rules
+above with some subset of the ways that other live trackers may lock left out, and accepts the
+node's choice if one such subset gives it. Replays never change the outcome, only its timing.
 
 **Order of passes.** The ports do not show in which order the deciding passes of requests for
 different lines run while the requests are in the node together, and a replay can change that
@@ -1761,7 +1764,8 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
      - A hit and a fill never use one way at once, because the fill's way is locked and a locked
        way is never a victim. Scrub and flush skip locked ways.
    * - SLC and SF victims
-     - Never a locked way, never the line of a live tracker (see Locks).
+     - Never a locked way, and never the line of a live tracker, except an SLC victim whose line
+       only younger trackers without their deciding pass hold (see Locks).
    * - Way-group power-down
      - No fill is allocated in a group from the cycle ``OFF_REQ`` is set. A pass whose victim
        is in a group that closed after the victim was chosen replays. An instruction fill that
