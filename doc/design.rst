@@ -48,8 +48,8 @@ Units
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
        retry table and PCrdGrant, the four reserved trackers, back-invalidation allocation.
    * - POC queue
-     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_arb``,
-       ``shn_age_matrix``
+     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_issue``,
+       ``shn_poc_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
@@ -94,18 +94,19 @@ Pipeline
 Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo
 8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
-buffered write takes the buffered row. A write is registered once before it enters the buffer,
-because the decision in P3 is too deep to be merged into a buffer row in the same cycle. A pass
-that reads the set while the write sits in that register still gets the new row, since the
-buffer is searched in the cycle after the read. The rows are registered at the end of P1, the compare and
-the victim choice take P2, and the decision is made in P3, after which the rows are written back.
-The result goes to the trackers one cycle later (P4), from a register, because the decision and
-the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
-The lock that a result records is still in place before any younger pass of the same set compares
-locks in P1, because the interlock holds that pass in P0 until the older one has left P3.
-A younger pass to a set that an older pass still in the pipeline will write waits until the write
-is done. This interlock costs well under
-1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
+buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
+the victim choice take P2, and the decision is made in P3. The updated rows are registered once
+and enter the write buffers in the next cycle (P4), because the decision is too deep to be merged
+into a buffer row in the same cycle. The result goes to the trackers in P4 too, from a register,
+because the decision and the exclusive-monitor check do not fit in one cycle together with the
+fan-out to 64 trackers.
+
+A younger pass to a set that an older pass in P1 to P3 will write waits in P0 until the older
+pass has left P3. It may then read the set while the older pass is in P4, and it still gets the
+new row, because the buffer is searched in the cycle after the read, when the write has reached
+it. The lock that the older result records is in place by then as well, since the trackers take
+the result in P4 and the younger pass compares locks in P1. This interlock costs well under 1%
+of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
 which would not close at 2.5 ns.
 
 Arbitration into the pipeline, highest first: completing passes, replays (oldest first), new
@@ -133,11 +134,20 @@ Victims and locks
 A victim must never be a line that some tracker is working on. Every tracker records the SLC and
 SF ways its pass used or allocated, and each pass masks the ways of its sets that are recorded.
 A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
-hazard CAM one stage later, and a match replays the pass. Replays go in age order, but a pass
-that replayed on a busy victim goes after every first pass, so a steady stream of new requests
-holds it back for as long as the stream lasts. The protocol models' fix for this (a victim search
-that matches only older trackers and those that have had their pass) is not built yet. The same
-locks keep the scrubber and the flush walk away from ways in use.
+hazard CAM in P3, and a match replays the pass. Replays go oldest first, ahead of first passes.
+
+For the SLC victim of a pass, the search skips younger trackers that have not yet had their
+deciding pass. The interlock holds such a tracker's pass until the evicting pass has written the
+set, so that pass simply misses. If we matched it, a steady stream of new requests for the victim
+line could hold the older miss back for as long as the stream lasts (protocol-model finding 18).
+The CAM reads the age order of the pass arbiter, takes the row of the searching pass while that
+pass is in P2, and keeps one bit per tracker that is set by its first result without a replay. Back-invalidation and flush trackers count as decided from allocation,
+because each works on a line that the SF or the SLC already holds.
+
+The SF victim still matches every live tracker. Its back-invalidation would otherwise link behind
+the younger tracker in the hazard chain, and that tracker's pass would find no SF entry while
+clusters still hold the line. The flush walk's search also matches every tracker. The same locks
+keep the scrubber and the flush walk away from ways in use.
 
 Trackers
 --------
@@ -147,6 +157,18 @@ first commands, and every completion sets the next ones, so a tracker can have a
 write and a response in flight at once. It retires when nothing is pending or awaited. A line
 buffer is freed as soon as no pending command or pass needs it, which saves each flow from
 tracking that itself.
+
+Each command port towards the pipeline and the units (passes, snoops, memory, data-array and
+response commands) ends in an issue register. In each cycle the port picks one tracker, oldest
+first for passes and round robin for the others, and the register takes that tracker and its
+payload. The unit sees only the register, and the tracker learns of its grant when the unit takes
+the command. While a tracker waits in the register it is left out of the next pick. For the hazard
+CAM and the victim search it is still a tracker whose pass has not come back. We added these
+registers because the pick among 64 trackers and the payload multiplexer, in front of the SF
+lookup and the pipeline's first stage, were the worst paths of the node. Each command now reaches
+its unit one cycle after the tracker asks, which adds a cycle to the pass and one to the hit read.
+The line-buffer ports are granted in the cycle they ask and keep their plain arbiters
+(``shn_poc_arb``), and so does the atomics port.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
@@ -277,10 +299,9 @@ A request takes three cycles from its slot to the wire, and one request can leav
      - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
        two beats are read from the line buffer after this and follow on ``mem_dat_out``.
 
-The credit counters (``shn_mem_req_tx``) sit on the free-running clock. Whether a node has a
-credit for the next pick is worked out a cycle ahead and registered, so the pick starts from one
-flop a node. The counters are cleared while link-up is low, so no port input reaches the pick. A
-request picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
+directly. They are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its
 tracker waits.
 
 Read data that returns to the node is registered once on its way to the line buffer. The slot is
@@ -354,7 +375,8 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 4, DAT out 1: 13 cycles
+     - ingress 2, tracker and CAM 1, pass issue 1, pipeline 5, data-array command issue 1, data
+       read and ECC 3, DAT out 1: 14 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency

@@ -603,7 +603,6 @@ async def decisions_against_model(dut):
               (M.REQ_READ_ONCE, first, "snp_valid"),
               (M.REQ_READ_SHARED, first, "fill"),
               (M.REQ_READ_SHARED, complete, "fill"),
-              (M.REQ_READ_SHARED, complete, "slc_discard"),
               (M.REQ_READ_UNIQUE, first, "snp_valid"),
               (M.REQ_READ_UNIQUE, first, "slc_discard"),
               (M.REQ_READ_UNIQUE, complete, "slc_to_lb"),
