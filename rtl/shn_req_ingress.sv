@@ -166,6 +166,19 @@ module shn_req_ingress
   assign bi_pick = gen_any ? gen_high : rsv_high;
   assign req_yield = bi_possible && ((req_cb && rsv_any) ? (!gen_any && rsv_single) : gen_single);
 
+  // A grant is offered whenever a waiter can use a free tracker, which we know from the waiter
+  // types without the retry table's choice. It then has the response register, and a request
+  // that needs a RetryAck waits a cycle behind it, so that a stream of retried requests cannot
+  // keep a freed tracker from its grant.
+  logic gen_avail;
+  logic cb_avail;
+  logic gnt_offer;
+
+  // A back-invalidation that found no tracker stops grants until it gets one
+  assign gen_avail = !bi_wait_q && !bi_possible && !head_stuck && gen_any;
+  assign cb_avail  = !bi_wait_q && !bi_possible && !head_stuck && (gen_any || rsv_any);
+  assign gnt_offer = (rt_wait_gen && gen_avail) || (rt_wait_cb && cb_avail);
+
   // A request without retry and without a held credit of its type is out of protocol;
   // it waits at the head of the buffer for a free tracker rather than being dropped.
   logic             req_alloc;
@@ -192,7 +205,7 @@ module shn_req_ingress
       end else if (free_pick != '0 && !bi_wait_q && !(grant_first && rt_ins_ready)) begin
         req_alloc = 1'b1;
         req_pick  = free_pick;
-      end else if (rsp_free && rt_ins_ready) begin
+      end else if (rsp_free && rt_ins_ready && !gnt_offer) begin
         req_retry = 1'b1;
       end
     end
@@ -200,7 +213,7 @@ module shn_req_ingress
 
   assign req_ready_o = req_alloc || req_retry || req_drop;
 
-  // Credit grant. RetryAck takes the response register first, so a grant waits a cycle behind it.
+  // Credit grant
   logic                  rt_gnt_valid;
   logic      [NID_W-1:0] rt_gnt_src;
   logic      [QOS_W-1:0] rt_gnt_qos;
@@ -208,14 +221,9 @@ module shn_req_ingress
   logic                  rt_waiting;
   logic                  gnt_fire;
   logic      [N_TRK-1:0] gnt_pick;
-  logic                  gen_avail;
-  logic                  cb_avail;
 
-  // A back-invalidation that found no tracker stops grants until it gets one
-  assign gen_avail = !bi_wait_q && !bi_possible && !head_stuck && gen_any;
-  assign cb_avail  = !bi_wait_q && !bi_possible && !head_stuck && (gen_any || rsv_any);
-  assign gnt_pick  = (rt_gnt_type == PCRD_COPY_BACK && rsv_any) ? rsv_high : gen_high;
-  assign gnt_fire  = rt_gnt_valid && rsp_free && !req_retry && (gnt_pick & req_pick) == '0;
+  assign gnt_pick = (rt_gnt_type == PCRD_COPY_BACK && rsv_any) ? rsv_high : gen_high;
+  assign gnt_fire = gnt_offer && rsp_free && (gnt_pick & req_pick) == '0;
 
   shn_retry_table u_retry (
       .clk_i          (clk_i),
@@ -457,6 +465,7 @@ module shn_req_ingress
   `SHN_ASSERT(a_ing_gnt_holds, gnt_fire |-> $onehot(gnt_pick) && (gnt_pick & req_pick) == '0,
               clk_i, rst_ni)
   `SHN_ASSERT(a_ing_load_free, alloc_load |-> !alloc_valid_q || alloc_leave, clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_gnt_offer, gnt_offer == rt_gnt_valid, clk_i, rst_ni)
   `SHN_ASSERT(a_ing_bi_searched, bi_req_valid_i |-> bi_possible, clk_i, rst_ni)
   `SHN_ASSERT(
       a_ing_bi_apart,

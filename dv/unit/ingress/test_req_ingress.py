@@ -298,6 +298,27 @@ async def grant_before_new_request_on_last_tracker(dut):
 
 
 @cocotb.test()
+async def grant_not_held_back_by_retried_stream(dut):
+    """A copy-back waiter's grant for a freed reserved tracker goes out while a stream of reads is
+    being retried, not after the stream."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    env.send(Req(src=20, txn=1, op="REQ_WRITE_BACK_FULL"))
+    await env.run(4)
+    for i in range(12):
+        env.send(Req(src=i, txn=2, qos=i))
+    env.free_at(env.cycle_no + 3, 61)
+    await env.run(24)
+    grants = env.grants()
+    assert [(f["tgt_id"], f["pcrd_type"]) for _, f in grants] == [(20, P["PCRD_COPY_BACK"])]
+    read_acks = [cycle for cycle, f in env.retry_acks() if f["tgt_id"] != 20]
+    assert len(read_acks) == 12
+    assert grants[0][0] < read_acks[-1] - 4, f"grant in cycle {grants[0][0]}, reads retried until {read_acks[-1]}"
+
+
+@cocotb.test()
 async def no_credit_request_waits(dut):
     """A request with allow_retry = 0 and no held credit is not retried: it waits for a tracker."""
     env = IngressEnv(dut)
