@@ -3,23 +3,217 @@
 # This module runs on the simulator of make test like every other. Neither dv/run/run.py nor the
 # Makefile chooses a simulator per suite or module, so a faster one is not an option here yet.
 
+import collections
+
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from hnf_accept import RequestLog, made_by
 from hnf_common import expect, finish, start
+from hnf_flits import PKG, REQ, REQ_OP, P
+from hnf_links import value_of
 from test_acceptance import BUDGET_MIX, HIT_TARGET, RATE_TARGET, READ_MIX, MixSource, fill_slc, spread_lines
 
 PASS_BUDGET = 0.95
 PASS_EVENTS = ("PIPE_PASS", "PIPE_REPLAY", "PIPE_COMPLETE")
+ALLOC = PKG.structs["shn_trk_alloc_t"]
+DA_CMD = PKG.structs["shn_da_cmd_t"]
+DA_OPS = {code: name for name, code in PKG.enums["shn_da_op_e"].items()}
+OPCODE_NAMES = {code: name for name, code in REQ_OP.items()}
+N_TRK = P["N_TRK"]
+
+
+def field_of(struct, name):
+    """A reader of one field of a packed word, cheaper than unpacking every field each cycle."""
+    field = struct.fields[name]
+    mask = (1 << field.width) - 1
+    return lambda word: (word >> field.lsb) & mask
+
+
+DA_OP_OF = field_of(DA_CMD, "op")
+DA_WAY_OF = field_of(DA_CMD, "way")
+
+# Handshakes inside the node whose stalls we count: (label, valid, ready or grant)
+STALLS = (
+    ("REQ buffer to ingress", "req_valid", "req_ready"),
+    ("tracker pass requests", "pass_valid", "pass_ready"),
+    ("data-array commands", "da_cmd_valid", "da_cmd_ready"),
+    ("line-buffer allocations", "lb_alloc_req", "lb_alloc_gnt"),
+    ("memory commands", "mem_cmd_valid", "mem_cmd_ready"),
+    ("snoop commands", "snp_cmd_valid", "snp_cmd_ready"),
+    ("response commands", "rsp_cmd_valid", "rsp_cmd_ready"),
+    ("SLC hit data to DAT out", "da_dat_valid", "da_dat_ready"),
+)
+# Port strobes whose busy fraction we report
+STROBES = (
+    ("DAT out", "dat_out_flitv_o"),
+    ("DAT in", "dat_in_flitv_i"),
+    ("RSP out", "rsp_out_flitv_o"),
+    ("memory REQ out", "mem_req_flitv_o"),
+)
+
+
+class Limiters:
+    """Per-cycle counts of what holds requests back, read at the ports and at the node's unit
+    handshakes, and the tracker lifetime of each opcode from allocation to free."""
+
+    def __init__(self, env):
+        self.env = env
+        top = env.dut.u_dut
+        self.top = top
+        self.stalls = [(label, getattr(top, valid), getattr(top, ready)) for label, valid, ready in STALLS]
+        self.strobes = [(label, getattr(env.dut, name)) for label, name in STROBES]
+        self.trk_free = top.trk_free
+        self.alloc_valid = top.alloc_valid
+        self.alloc_trk = top.alloc_trk
+        self.alloc = top.alloc
+        self.wbq_full = top.wbq_full
+        self.da_valid = top.da_cmd_valid
+        self.da_ready = top.da_cmd_ready
+        self.da_cmd = top.da_cmd
+        self.da_queues = (("hit queue", top.u_data.out_q_count), ("line-buffer queue", top.u_data.lb_q_count))
+        data = top.u_data
+        self.hit_want = data.o_want
+        self.hit_go = data.o_go
+        self.hit_queued = data.out_q_valid
+        self.hit_credit = data.out_credit_ok
+        self.hit_head = data.o_head
+        self.taken_ws = data.taken_ws
+        self.taken_fix = data.taken_fix
+        self.lb_go = data.l_go
+        self.lb_way = data.l_way
+        self.hit_counts = collections.Counter()
+        self.hit_ways = collections.Counter()
+        self.da_issued = collections.Counter()
+        self.da_stalled = collections.Counter()
+        self.da_queue_sum = collections.Counter()
+        self.cycles = 0
+        self.stall_counts = collections.Counter()
+        self.valid_counts = collections.Counter()
+        self.strobe_counts = collections.Counter()
+        self.busy_sum = 0
+        self.busy_hist = collections.Counter()
+        self.credit_stall = 0
+        self.cap_stall = 0
+        self.wbq_full_cycles = 0
+        self.outstanding_sum = 0
+        self.issue_cycles = 0
+        self.started = {}
+        self.lifetimes = collections.defaultdict(list)
+        self.running = False
+
+    def start(self):
+        self.running = True
+        cocotb.start_soon(self._sample())
+
+    def stop(self):
+        self.running = False
+
+    async def _sample(self):
+        previous_free = (1 << N_TRK) - 1
+        link = self.env.req_link
+        while self.running:
+            await RisingEdge(self.env.clock)
+            await ReadOnly()
+            self.cycles += 1
+            for label, valid, ready in self.stalls:
+                if value_of(valid) == 1:
+                    self.valid_counts[label] += 1
+                    if value_of(ready) != 1:
+                        self.stall_counts[label] += 1
+            for label, strobe in self.strobes:
+                if value_of(strobe) == 1:
+                    self.strobe_counts[label] += 1
+            if value_of(self.da_valid) == 1:
+                op = DA_OPS.get(DA_OP_OF(value_of(self.da_cmd)), "?")
+                if value_of(self.da_ready) == 1:
+                    self.da_issued[op] += 1
+                else:
+                    self.da_stalled[op] += 1
+            # The hit engine's way reads: issued, held by another access to the way, or held for
+            # room in its output buffer
+            if value_of(self.hit_queued) == 1:
+                if value_of(self.hit_go) == 1:
+                    self.hit_counts["read issued"] += 1
+                    self.hit_ways[DA_WAY_OF(value_of(self.hit_head))] += 1
+                elif value_of(self.hit_want) == 1:
+                    way = DA_WAY_OF(value_of(self.hit_head))
+                    if (value_of(self.taken_ws) >> way) & 1:
+                        self.hit_counts["way taken by a line-buffer write"] += 1
+                    elif (value_of(self.taken_fix) >> way) & 1:
+                        self.hit_counts["way taken by an ECC fix-up"] += 1
+                    elif value_of(self.lb_go) == 1 and value_of(self.lb_way) == way:
+                        self.hit_counts["way taken by a line-buffer engine read"] += 1
+                    else:
+                        self.hit_counts["way taken, other"] += 1
+                elif value_of(self.hit_credit) != 1:
+                    self.hit_counts["output buffer full"] += 1
+            for name, count in self.da_queues:
+                self.da_queue_sum[name] += value_of(count) or 0
+            if value_of(self.wbq_full) == 1:
+                self.wbq_full_cycles += 1
+            if link.queue and link.credits == 0:
+                self.credit_stall += 1
+
+            # A tracker allocated in this cycle shows busy in the next one
+            free = value_of(self.trk_free) or 0
+            freed = free & ~previous_free
+            previous_free = free
+            busy = N_TRK - bin(free).count("1")
+            self.busy_sum += busy
+            self.busy_hist[min(busy // 8, 7)] += 1
+            now = self.cycles
+            while freed:
+                trk = (freed & -freed).bit_length() - 1
+                freed &= freed - 1
+                if trk in self.started:
+                    began, name = self.started.pop(trk)
+                    self.lifetimes[name].append(now - began)
+            if value_of(self.alloc_valid) == 1:
+                fields = ALLOC.unpack(value_of(self.alloc))
+                if fields["kind"] == P["TRK_REQ"] and fields["cls"] != P["CLS_ILLEGAL"]:
+                    opcode = REQ.unpack(fields["req"])["opcode"]
+                    self.started[value_of(self.alloc_trk)] = (now, OPCODE_NAMES.get(opcode, str(opcode)))
+                else:
+                    self.started[value_of(self.alloc_trk)] = (now, "back-invalidation or flush")
+
+    def report(self, label, log, requests):
+        cycles = max(1, self.cycles)
+        log.info(f"{label}: limiters over {cycles} cycles: trackers busy {self.busy_sum / cycles:.1f} on average "
+                 f"of {N_TRK}, cycles by busy trackers (0-7, 8-15, ... 56-64) "
+                 f"{[self.busy_hist[band] for band in range(8)]}")
+        issuing = max(1, self.issue_cycles)
+        log.info(f"{label}: REQ flit waiting for a link credit in {self.credit_stall} cycles, write-back queue "
+                 f"full in {self.wbq_full_cycles}; while issuing ({issuing} cycles) the testbench was at its "
+                 f"outstanding cap in {self.cap_stall} and had {self.outstanding_sum / issuing:.1f} requests "
+                 f"outstanding on average")
+        for name, _, _ in STALLS:
+            log.info(f"{label}: {name}: valid {self.valid_counts[name]} cycles, not ready or granted "
+                     f"{self.stall_counts[name]} ({self.stall_counts[name] / cycles:.3f} of cycles)")
+        log.info(f"{label}: data-array commands taken by operation {dict(self.da_issued)}, held at the port "
+                 f"{dict(self.da_stalled)}; mean queue depth " + ", ".join(
+                     f"{name} {total / cycles:.2f}" for name, total in self.da_queue_sum.items()))
+        log.info(f"{label}: hit engine with a queued command, by cycle: {dict(self.hit_counts)}; hit reads "
+                 f"by way {[self.hit_ways[way] for way in range(P['SLC_WAYS'])]}")
+        log.info(f"{label}: busy fraction " + ", ".join(
+            f"{name} {self.strobe_counts[name] / cycles:.3f}" for name, _ in STROBES))
+        occupancy = 0.0
+        for name in sorted(self.lifetimes, key=lambda n: -sum(self.lifetimes[n])):
+            times = self.lifetimes[name]
+            share = sum(times) / cycles
+            occupancy += share
+            log.info(f"{label}: tracker lifetime {name}: {len(times)} allocations, mean {sum(times) / len(times):.1f} "
+                     f"cycles, {share:.1f} trackers busy on average")
+        log.info(f"{label}: {occupancy:.1f} trackers busy on average from the lifetimes, for {requests} requests")
 
 
 async def pass_counts(env):
     return {name: await env.apb.read(env.regs.SHN_EVT_CNT(counter)) for counter, name in enumerate(PASS_EVENTS)}
 
 
-async def rate(env, mix, requests, label, check_passes):
-    """Issue the mix as fast as the node takes it; returns the problems found, with the figures logged."""
+async def rate(env, mix, requests, label, check_passes, probe=False):
+    """Issue the mix as fast as the node takes it; returns the problems found, with the figures logged.
+    The per-cycle limiter probe costs simulation time, so only the mix run takes it."""
     for node in env.memory:
         node.latency = (100, 100)
     hot = spread_lines(env, 1024, 2)
@@ -30,6 +224,9 @@ async def rate(env, mix, requests, label, check_passes):
     source = MixSource(env, mix, hot)
     log = RequestLog(env)
     events = dict(env.model.events)
+    limiters = Limiters(env)
+    if probe:
+        limiters.start()
     cap = 56
     issued = 0
     while issued < requests:
@@ -38,9 +235,14 @@ async def rate(env, mix, requests, label, check_passes):
             if source.issue() is not None:
                 issued += 1
                 outstanding += 1
+        limiters.outstanding_sum += outstanding
+        limiters.issue_cycles += 1
+        if outstanding >= cap:
+            limiters.cap_stall += 1
         await RisingEdge(env.clock)
     while len(log.sent) < requests + log.retried:
         await RisingEdge(env.clock)
+    limiters.stop()
     passes = await pass_counts(env)
 
     first, last = log.sent[0], log.sent[-1]
@@ -61,6 +263,8 @@ async def rate(env, mix, requests, label, check_passes):
                  f"({passes['PIPE_PASS'] / accepted:.3f} a request): {deciding} deciding or other, "
                  f"{passes['PIPE_COMPLETE']} completing, {passes['PIPE_REPLAY']} replays; budget {PASS_BUDGET} "
                  f"a cycle at {RATE_TARGET} requests a cycle")
+    if probe:
+        limiters.report(label, env.log, accepted)
     expect(abs(hit_ratio - HIT_TARGET) <= 0.05, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
            f"figure is not at the requirement's conditions")
     problems = []
@@ -84,7 +288,7 @@ async def rate(env, mix, requests, label, check_passes):
 async def random_mix_rate(dut):
     """The budgets' mix of reads, copy-backs, upgrades and I/O writes."""
     env = await start(dut, watchdog=2_000_000)
-    problems = await rate(env, BUDGET_MIX, 20_000, "random_mix_rate", check_passes=True)
+    problems = await rate(env, BUDGET_MIX, 20_000, "random_mix_rate", check_passes=True, probe=True)
     expect(not problems, "; ".join(problems))
 
 
