@@ -48,8 +48,8 @@ Units
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
        retry table and PCrdGrant, the four reserved trackers, back-invalidation allocation.
    * - POC queue
-     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_arb``,
-       ``shn_age_matrix``
+     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_issue``,
+       ``shn_poc_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
@@ -61,8 +61,8 @@ Units
      - The SF rows, compare and NRU victim, merged into the pipeline's stages.
    * - SLC data array
      - ``shn_slc_data``, ``shn_scrubber``, ``shn_slc_data_err``, ``shn_secded_pkg``
-     - Sixteen way RAMs, SECDED, poison, the hit-read and line-buffer engines, the patrol
-       scrubber and the ECC error reports.
+     - Sixteen way RAMs, SECDED, poison, the hit-read, line-buffer read and line-buffer write
+       engines, the patrol scrubber and the ECC error reports.
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
@@ -95,14 +95,18 @@ Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by
 8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
 buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
-the victim choice take P2, and the decision is made in P3, after which the rows are written back.
-The result goes to the trackers one cycle later (P4), from a register, because the decision and
-the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
-The lock that a result records is still in place before any younger pass of the same set compares
-locks in P1, because the interlock holds that pass in P0 until the older one has left P3.
-A younger pass to a set that an older pass still in the pipeline will write waits until the write
-is done. This interlock costs well under
-1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
+the victim choice take P2, and the decision is made in P3. The updated rows are registered once
+and enter the write buffers in the next cycle (P4), because the decision is too deep to be merged
+into a buffer row in the same cycle. The result goes to the trackers in P4 too, from a register,
+because the decision and the exclusive-monitor check do not fit in one cycle together with the
+fan-out to 64 trackers.
+
+A younger pass to a set that an older pass in P1 to P3 will write waits in P0 until the older
+pass has left P3. It may then read the set while the older pass is in P4, and it still gets the
+new row, because the buffer is searched in the cycle after the read, when the write has reached
+it. The lock that the older result records is in place by then as well, since the trackers take
+the result in P4 and the younger pass compares locks in P1. This interlock costs well under 1%
+of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
 which would not close at 2.5 ns.
 
 Arbitration into the pipeline, highest first: completing passes, replays (oldest first), new
@@ -130,11 +134,20 @@ Victims and locks
 A victim must never be a line that some tracker is working on. Every tracker records the SLC and
 SF ways its pass used or allocated, and each pass masks the ways of its sets that are recorded.
 A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
-hazard CAM one stage later, and a match replays the pass. Replays go in age order, but a pass
-that replayed on a busy victim goes after every first pass, so a steady stream of new requests
-holds it back for as long as the stream lasts. The protocol models' fix for this (a victim search
-that matches only older trackers and those that have had their pass) is not built yet. The same
-locks keep the scrubber and the flush walk away from ways in use.
+hazard CAM in P3, and a match replays the pass. Replays go oldest first, ahead of first passes.
+
+For the SLC victim of a pass, the search skips younger trackers that have not yet had their
+deciding pass. The interlock holds such a tracker's pass until the evicting pass has written the
+set, so that pass simply misses. If we matched it, a steady stream of new requests for the victim
+line could hold the older miss back for as long as the stream lasts (protocol-model finding 18).
+The CAM reads the age order of the pass arbiter, takes the row of the searching pass while that
+pass is in P2, and keeps one bit per tracker that is set by its first result without a replay. Back-invalidation and flush trackers count as decided from allocation,
+because each works on a line that the SF or the SLC already holds.
+
+The SF victim still matches every live tracker. Its back-invalidation would otherwise link behind
+the younger tracker in the hazard chain, and that tracker's pass would find no SF entry while
+clusters still hold the line. The flush walk's search also matches every tracker. The same locks
+keep the scrubber and the flush walk away from ways in use.
 
 Trackers
 --------
@@ -144,6 +157,18 @@ first commands, and every completion sets the next ones, so a tracker can have a
 write and a response in flight at once. It retires when nothing is pending or awaited. A line
 buffer is freed as soon as no pending command or pass needs it, which saves each flow from
 tracking that itself.
+
+Each command port towards the pipeline and the units (passes, snoops, memory, data-array and
+response commands) ends in an issue register. In each cycle the port picks one tracker, oldest
+first for passes and round robin for the others, and the register takes that tracker and its
+payload. The unit sees only the register, and the tracker learns of its grant when the unit takes
+the command. While a tracker waits in the register it is left out of the next pick. For the hazard
+CAM and the victim search it is still a tracker whose pass has not come back. We added these
+registers because the pick among 64 trackers and the payload multiplexer, in front of the SF
+lookup and the pipeline's first stage, were the worst paths of the node. Each command now reaches
+its unit one cycle after the tracker asks, which adds a cycle to the pass and one to the hit read.
+The line-buffer ports are granted in the cycle they ask and keep their plain arbiters
+(``shn_poc_arb``), and so does the atomics port.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
@@ -166,12 +191,14 @@ outcome depends on data the deciding pass could not see:
      - a snoop returns dirty data, or the SLC line is dirty
    * - WriteUnique, WriteNoSnp
      - the requester sends WriteDataCancel
-   * - CleanShared, CleanInvalid
+   * - CleanShared
+     - a snoop returns dirty data
+   * - CleanInvalid
      - a snoop returns dirty data, or the SLC line is dirty while snoops are out
    * - ReadShared, ReadClean, ReadUnique
      - the unique holder passes dirty data, or a dirty SLC line must go to memory
    * - Instruction fill
-     - the memory read returned an error, and the allocated way is dropped again
+     - always, once CompData has left and the data had no error, to choose the way
 
 The deciding pass of a copy-back already places the line as the request implies, and the data is
 then written into the kept or allocated way with no further pass. When the data disagrees, the
@@ -190,16 +217,32 @@ the POC queue), and the line-buffer pool then lets the data-array port fill only
 not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
 completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
 
+A partial write that hits therefore costs two line-buffer operations of the data array, the old
+line in and the merged line out. Old-line reads, swaps and scrub steps share one engine, and
+writes from a line buffer into a way have their own, so a burst of partial writes runs the two
+halves side by side. A swap and a write both read the line buffers, so they take turns when both
+are waiting. In the line buffers only a write that must keep valid bytes of its row reads the
+row first and holds the bank for two cycles. Write data that lands in an empty buffer is written
+in one cycle, which leaves the banks to the old lines. For example, the 16 WriteUniquePtl of
+``test_acceptance.py::clock_enables_low_when_idle`` leave the node idle 58 cycles after their
+last write data (``make test``). With one engine and a read-modify-write of every partial beat
+it was 74 cycles, because the inbound write data, which has fixed priority on the banks, kept
+both banks busy for the whole burst.
+
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
 of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
 (see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
 same path without ``wait_comp`` and retires once the write is queued, with no response.
 
-Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
-that found no way queues its memory write at the deciding pass, so clean data for it is still
-written (memory holds the same bytes), and data in state I is written as a partial write with no
-byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
-write-back queue has no way to drop a held entry, which these cases would need.
+CleanShared of a dirty SLC line with a unique holder makes two writes of the same line. We write
+the SLC line at the deciding pass and send SnpCleanShared only once memory has answered that
+write, so the holder's dirty data, written by the completing pass, always reaches memory last.
+
+A WriteBackFull or WriteCleanFull that found no way queues its memory write at the deciding pass,
+before the data shows whether memory needs it. When the data comes clean or in state I, the
+tracker sends the write command with ``drop`` set instead, and the write-back queue frees the
+entry and its line buffer without a request to memory. A WriteDataCancel on a miss without dirty
+snoop data drops its entry in the same way.
 
 Atomics and stashing writes
 ---------------------------
@@ -260,6 +303,11 @@ directly. They are cleared while link-up is low, so no port input reaches the pi
 picked in the two cycles before link-up falls is dropped like any flit in flight, and its
 tracker waits.
 
+Read data that returns to the node is registered once on its way to the line buffer. The slot is
+done when the line buffer has taken the last beat, so a tracker never reads its buffer before the
+data is in it. This adds a cycle to reads into the node and none to reads by direct memory
+transfer.
+
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.
 The limit only orders requests, so nothing else changes.
@@ -279,6 +327,10 @@ wait for memory itself, so its tracker sets ``wait_comp`` in the command. The wr
 only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
 unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
 sends its Comp when the MEM_WRITE done comes back.
+
+A command with ``drop`` set retires its held entry at once with OK and sends nothing, which frees
+the line buffer as a completed write would. It is used where the data shows that a queued write is
+not needed after all.
 
 RAMs
 ----
@@ -303,6 +355,11 @@ RAMs
      - two banks (one per beat) of 32 x 256 bits, byte enables and poison in flops
      - ``shn_ram_1r1w``, two reads and two writes a cycle
 
+The data array drives every way RAM from registers (request, write enable, address and write
+data). The way arbitration is several levels deep and each address bit fans out to all macros of
+its way, and the two together do not fit in one cycle. A hit read therefore returns its first beat
+four cycles after the data array takes the command.
+
 The full-size arrays come to about 24 Mbit and are used for synthesis only. The layout run builds
 with ``SHN_SMALL_ARRAYS`` (64 SLC sets, 128 SF sets), which keeps every width rule. The wrappers
 map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in flops.
@@ -317,12 +374,13 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
+     - ingress 2, tracker and CAM 1, pass issue 1, pipeline 5, data-array command issue 1, data
+       read and ECC 3, DAT out 1: 14 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
    * - Streaming hit reads keep DAT out 85% busy
-     - two data-array engines and a one-cycle DAT-out arbiter
+     - a hit-read engine of its own in the data array and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
      - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
        for the enable register
@@ -380,16 +438,32 @@ The clock gate wrapper builds the gate from a latch that is open while the clock
 AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
 the layout may not touch could not be resized for the load of a unit's clock tree.
 
+Synthesis flags every registered enable as clocking logic that reads registers of the same edge.
+This is not a race in simulation. The wrapper's model derives the gated clock with a latch and a
+continuous assignment, so the gated edge happens in the same time step as the ``clk_i`` edge and
+before any nonblocking update, and a register behind the gate reads what the registers on
+``clk_i`` held before the edge. The unit test in ``dv/unit/clk_gate`` checks this with a register
+on each side of the gate under random enables, and it fails when the model delays the gated clock
+through a nonblocking assignment. In the netlist the latch and the AND delay the gated clock,
+which the clock tree and the hold check at the fast corner cover like any other clock skew.
+
 Way groups are flushed through the pipeline before they go down, which reuses the locks and the
 write-back queue and needs no second path into the data array. A group closes to allocation in
-the cycle software asks, but a fill that the pipeline allocated just before can still be on its
-way. The flush walk catches it, because the walk starts after the close and a pass that finds a
-valid or locked way of the group marks its set as not whole. The group then goes OFF only from
-the drain state, once no tracker holds one of its ways, no write-back queue entry still has its
-data there and the data array has no command, fix-up or scrub step that may touch it. The data
-array checks that every fill it accepts goes to a group whose RAMs are ON. The write-back queue
-reports a held entry against every group, because it does not record the way, so a write-back
-held for another group also keeps a draining group from going OFF. A node reset in the middle of
+the cycle software asks. A pass that chose its victim in P2 just before the close checks the
+victim's group again in P3 and replays if it has closed, so no fill is allocated in a closing
+group. An instruction fill would otherwise hold a way for the whole memory latency, so it takes
+its way only in a completing pass after CompData has left, and a group that starts going down
+while memory answers never receives the line. A copy-back that was allocated before the close can
+still be on its way. The closing state waits one extra cycle, because the lock of a pass decided
+just before the close reaches the registered lock map only then, and the flush walk catches
+anything later, since a pass that finds a valid or locked way of the group marks its set as not
+whole. The group then goes OFF only from the drain state, once no tracker holds one of its ways,
+no write-back queue entry still has its data there and the data array has no command, fix-up or
+scrub step that may touch it. The data array checks that every fill it accepts goes to a group
+whose RAMs are ON. Each write-back queue entry records the group of its data (a dirty victim or
+a line dropped on a hit) until the data has been moved to a line buffer, so only write-backs of
+the draining group hold it back, and the power controller checks that a group that is OFF has no
+such entry. A node reset in the middle of
 a flush returns every group to ON with the RAMs powered, and the pipeline's initialization then
 writes every tag invalid, so no way of a group that was going down is left valid. Note that a group
 that was OFF at the reset is powered at once, without ``PWR_UP_DELAY``, because the power state
@@ -399,7 +473,7 @@ The scrub interval timer sits in the power controller, on the free-running clock
 machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
 raises a due flag, which opens the data array's clock. The scrubber then asks the pipeline for
 its set, gets back the valid ways that are neither locked nor in a group that is OFF or waking,
-and reads and rewrites them in the line-buffer engine as one operation. Between steps the
+and reads and rewrites them in the line-buffer read engine as one operation. Between steps the
 scrubber is idle and every unit clock falls as usual, which is why the timer cannot live behind
 a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
 is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in

@@ -73,6 +73,7 @@ module shn_req_ingress
   logic           [    TRK_W-1:0] alloc_trk_q;
   shn_trk_alloc_t                 alloc_q;
   logic                           alloc_drop_q;
+  logic                           alloc_bad_q;
   logic           [          3:0] alloc_code_q;
   logic                           bi_valid_q;
   logic           [    N_TRK-1:0] bi_pick_q;
@@ -288,6 +289,11 @@ module shn_req_ingress
 
   // Registered allocation. A back-invalidation goes first and the request waits a cycle.
   logic alloc_load;
+  logic atomic_bad;
+
+  assign atomic_bad = req_alloc && req_cls == CLS_ATOMIC && !shn_atomic_legal(
+      req_flit_i.opcode, req_flit_i.atomic_op, req_flit_i.size, req_flit_i.addr[LINE_OFS_W-1:0]
+  );
 
   assign alloc_leave = alloc_valid_q && !bi_valid_q;
   assign alloc_load  = req_alloc || req_drop;
@@ -298,13 +304,15 @@ module shn_req_ingress
       alloc_pick_q  <= '0;
       alloc_trk_q   <= '0;
       alloc_drop_q  <= 1'b0;
+      alloc_bad_q   <= 1'b0;
       alloc_code_q  <= '0;
     end else if (alloc_load) begin
       alloc_valid_q <= 1'b1;
       alloc_pick_q  <= req_pick;
       alloc_trk_q   <= index_of(req_pick);
       alloc_drop_q  <= req_drop;
-      alloc_code_q  <= (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
+      alloc_bad_q   <= atomic_bad;
+      alloc_code_q  <= atomic_bad ? 4'd6 : (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
     end else if (alloc_leave) begin
       alloc_valid_q <= 1'b0;
     end
@@ -414,7 +422,8 @@ module shn_req_ingress
 
   // Protocol error of a dropped request: 1 for an illegal opcode, 4 for a cluster-only request
   // from an I/O requester. It follows the drop's cycle at the POC queue, in step with the POC
-  // queue's own report.
+  // queue's own report. An illegal atomic (6) is reported when it takes its tracker, since it is
+  // answered, not dropped.
   logic       err_valid_q;
   logic [3:0] err_code_q;
 
@@ -423,7 +432,7 @@ module shn_req_ingress
       err_valid_q <= 1'b0;
       err_code_q  <= '0;
     end else begin
-      err_valid_q <= alloc_leave && alloc_drop_q;
+      err_valid_q <= alloc_leave && (alloc_drop_q || alloc_bad_q);
       err_code_q  <= alloc_code_q;
     end
   end
