@@ -16,6 +16,9 @@ from test_acceptance import BUDGET_MIX, HIT_TARGET, RATE_TARGET, READ_MIX, MixSo
 
 PASS_BUDGET = 0.95
 PASS_EVENTS = ("PIPE_PASS", "PIPE_REPLAY", "PIPE_COMPLETE")
+# The limiter probe samples this many cycles, from the request of this number on
+PROBE_START = 4000
+PROBE_WINDOW = 6000
 ALLOC = PKG.structs["shn_trk_alloc_t"]
 DA_CMD = PKG.structs["shn_da_cmd_t"]
 DA_OPS = {code: name for name, code in PKG.enums["shn_da_op_e"].items()}
@@ -55,10 +58,13 @@ STROBES = (
 
 class Limiters:
     """Per-cycle counts of what holds requests back, read at the ports and at the node's unit
-    handshakes, and the tracker lifetime of each opcode from allocation to free."""
+    handshakes, and the tracker lifetime of each opcode from allocation to free. Reading the node
+    every cycle costs simulation time, so only a window of the run is sampled, and lifetimes count
+    the trackers allocated and freed inside it."""
 
-    def __init__(self, env):
+    def __init__(self, env, window):
         self.env = env
+        self.window = window
         top = env.dut.u_dut
         self.top = top
         self.stalls = [(label, getattr(top, valid), getattr(top, ready)) for label, valid, ready in STALLS]
@@ -109,10 +115,14 @@ class Limiters:
     def stop(self):
         self.running = False
 
+    @property
+    def active(self):
+        return self.running and self.cycles < self.window
+
     async def _sample(self):
         previous_free = (1 << N_TRK) - 1
         link = self.env.req_link
-        while self.running:
+        while self.active:
             await RisingEdge(self.env.clock)
             await ReadOnly()
             self.cycles += 1
@@ -177,9 +187,9 @@ class Limiters:
                 else:
                     self.started[value_of(self.alloc_trk)] = (now, "back-invalidation or flush")
 
-    def report(self, label, log, requests):
+    def report(self, label, log):
         cycles = max(1, self.cycles)
-        log.info(f"{label}: limiters over {cycles} cycles: trackers busy {self.busy_sum / cycles:.1f} on average "
+        log.info(f"{label}: limiters over {cycles} cycles from request {PROBE_START} on: trackers busy {self.busy_sum / cycles:.1f} on average "
                  f"of {N_TRK}, cycles by busy trackers (0-7, 8-15, ... 56-64) "
                  f"{[self.busy_hist[band] for band in range(8)]}")
         issuing = max(1, self.issue_cycles)
@@ -204,7 +214,8 @@ class Limiters:
             occupancy += share
             log.info(f"{label}: tracker lifetime {name}: {len(times)} allocations, mean {sum(times) / len(times):.1f} "
                      f"cycles, {share:.1f} trackers busy on average")
-        log.info(f"{label}: {occupancy:.1f} trackers busy on average from the lifetimes, for {requests} requests")
+        log.info(f"{label}: {occupancy:.1f} trackers busy on average from these lifetimes, which leave out trackers "
+                 f"that crossed an end of the window")
 
 
 async def pass_counts(env):
@@ -224,21 +235,22 @@ async def rate(env, mix, requests, label, check_passes, probe=False):
     source = MixSource(env, mix, hot)
     log = RequestLog(env)
     events = dict(env.model.events)
-    limiters = Limiters(env)
-    if probe:
-        limiters.start()
+    limiters = Limiters(env, window=PROBE_WINDOW)
     cap = 56
     issued = 0
     while issued < requests:
+        if probe and issued >= PROBE_START and not limiters.running:
+            limiters.start()
         outstanding = sum(len(agent.outstanding) for agent in env.requesters.values())
         while outstanding < cap and issued < requests and len(env.req_link.queue) < 6:
             if source.issue() is not None:
                 issued += 1
                 outstanding += 1
-        limiters.outstanding_sum += outstanding
-        limiters.issue_cycles += 1
-        if outstanding >= cap:
-            limiters.cap_stall += 1
+        if limiters.active:
+            limiters.outstanding_sum += outstanding
+            limiters.issue_cycles += 1
+            if outstanding >= cap:
+                limiters.cap_stall += 1
         await RisingEdge(env.clock)
     while len(log.sent) < requests + log.retried:
         await RisingEdge(env.clock)
@@ -264,7 +276,7 @@ async def rate(env, mix, requests, label, check_passes, probe=False):
                  f"{passes['PIPE_COMPLETE']} completing, {passes['PIPE_REPLAY']} replays; budget {PASS_BUDGET} "
                  f"a cycle at {RATE_TARGET} requests a cycle")
     if probe:
-        limiters.report(label, env.log, accepted)
+        limiters.report(label, env.log)
     expect(abs(hit_ratio - HIT_TARGET) <= 0.05, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
            f"figure is not at the requirement's conditions")
     problems = []
