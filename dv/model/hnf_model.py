@@ -555,6 +555,30 @@ class HomeModel:
                 and self.geo.slc_line(slc_set, e.tag) == victim_line]
         if not ways:
             return None
+        withdrawn = self._undo_fill(plan)
+        data, poison, dirty, base_locked = undo["args"]
+        try:
+            self._fill(plan, data, poison, dirty, possibly_locked & ~base_locked, ways[0], base_locked)
+        except ModelError:
+            return None
+        return withdrawn
+
+    def redo_fill_locked(self, plan, locked):
+        """The node kept a line that the model's fill evicted: choose again with its way locked.
+
+        Returns the lines whose predicted write-backs are withdrawn, or None if the fill is not the
+        set's latest."""
+        undo = getattr(plan, "fill_undo", None)
+        if undo is None or undo["seq"] != self.fill_seq[undo["set"]] - 1:
+            return None
+        withdrawn = self._undo_fill(plan)
+        data, poison, dirty, base_locked = undo["args"]
+        self._fill(plan, data, poison, dirty, 0, None, base_locked | locked)
+        return withdrawn
+
+    def _undo_fill(self, plan):
+        undo = plan.fill_undo
+        slc_set = undo["set"]
         self.slc.sets[slc_set] = [e.copy() for e in undo["rows"]]
         for way in range(16):
             for table, key in ((self.slc.data, "data"), (self.slc_poison, "poison")):
@@ -573,11 +597,6 @@ class HomeModel:
         self.events = undo["events"]
         plan.mem_writes = [line for line in plan.mem_writes if line not in withdrawn]
         self.fill_seq[slc_set] -= 1
-        data, poison, dirty, base_locked = undo["args"]
-        try:
-            self._fill(plan, data, poison, dirty, possibly_locked & ~base_locked, ways[0], base_locked)
-        except ModelError:
-            return None
         return withdrawn
 
     def redo_sf_victim(self, plan, line, possibly_locked, base_locked=0):

@@ -862,12 +862,41 @@ class Scoreboard:
         if head is not txn:
             self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
         origin = txn.data_origin
+        if origin == "node":
+            self._keep_evicted_line(txn)
 
         def evidence(plan):
             source = plan.expected_data_source()
             return source is None or (origin == "node") == (source not in ("dmt", "owner"))
 
         return self.plan_for(txn, evidence)
+
+    def _keep_evicted_line(self, txn):
+        """The node serves a line that an earlier fill of the model evicted. A request that came after
+        the fill's own may already hold a tracker at that pass, which locks its line, so the fill
+        chooses again with that way locked."""
+        slc_set = self.model.geo.slc_set(txn.line)
+        if self.model.slc.lookup(txn.line)[1] is not None:
+            return
+        for other, plan in self._near(self.by_slc_set, slc_set):
+            undo = getattr(plan, "fill_undo", None)
+            if other is txn or not plan.fill or plan.fill[0] != "fill" or plan.fill[3] != txn.line or undo is None:
+                continue
+            ways = [way for way, entry in enumerate(undo["rows"])
+                    if entry.valid and self.model.geo.slc_line(slc_set, entry.tag) == txn.line]
+            if undo["rows"][ways[0]].dirty and not any(entry[0] == txn.line for entry in self.write_log):
+                # Its write-back already reached memory, so the node did evict it
+                continue
+            withdrawn = self.model.redo_fill_locked(plan, 1 << ways[0])
+            if withdrawn is None:
+                continue
+            for gone in withdrawn:
+                for index, entry in enumerate(self.write_log):
+                    if entry[0] == gone:
+                        del self.write_log[index]
+                        break
+            self.notes.append(f"SLC victim of {other} is not {txn.line:#x}, which {txn} kept locked")
+            return
 
     def comp_data(self, txn, cycle):
         plan = self.plans.get(txn)
@@ -932,7 +961,8 @@ class Scoreboard:
             if origin != "cluster" and flit["poison"] != want_poison:
                 self.fail(f"{txn}: beat {beat} poison {flit['poison']:#x}, expected {want_poison:#x}")
         if plan.fill_clean and source == "mem_node":
-            self.defer(plan, lambda extra: self.model.complete(plan, base_locked=extra))
+            sure, _ = self.slc_locks(self.model.geo.slc_set(plan.request.line), plan.txn)
+            self.defer(plan, lambda extra: self.model.complete(plan, base_locked=sure | extra))
         if txn.first_beat_cycle is not None and txn.sent_cycle is not None:
             self.latencies.append((txn, plan.source, txn.first_beat_cycle - txn.sent_cycle))
         self.checked_responses += 1
