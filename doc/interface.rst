@@ -1647,7 +1647,8 @@ REQ buffer holds no tracker, so its line can be taken, and the request then wait
 back-invalidation. A request that arrived before the deciding one, and was not retried, already
 holds a tracker. Locks depend on timing, so a model predicts the victim by applying the rules
 above with some subset of the ways that other live trackers may lock left out, and accepts the
-node's choice if one such subset gives it. Replays never change the outcome, only its timing.
+node's choice if one such subset gives it. Apart from the order of passes below, replays change
+only the timing.
 
 **Order of passes.** The ports do not show in which order the deciding passes of requests for
 different lines run while the requests are in the node together, and a replay can change that

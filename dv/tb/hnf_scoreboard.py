@@ -905,7 +905,9 @@ class Scoreboard:
         if head is not txn:
             self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
         origin = txn.data_origin
-        if origin == "node":
+        entry = self.model.sf.entry(txn.line)
+        if origin == "node" and self.model.cfg.dmt_en and not txn.instr and not (entry and entry.unique):
+            # With direct transfer on, only an SLC hit brings such a read's data from the node
             self._keep_evicted_line(txn)
 
         def evidence(plan):
@@ -915,9 +917,9 @@ class Scoreboard:
         return self.plan_for(txn, evidence)
 
     def _keep_evicted_line(self, txn):
-        """The node serves a line that an earlier fill of the model evicted. A request that came after
-        the fill's own may already hold a tracker at that pass, which locks its line, so the fill
-        chooses again with that way locked."""
+        """The node serves a line from the SLC that an earlier fill of the model evicted. The read's
+        own pass must then have come first and locked the line, so the fill chooses again with that
+        way locked."""
         slc_set = self.model.geo.slc_set(txn.line)
         if self.model.slc.lookup(txn.line)[1] is not None:
             return
