@@ -94,7 +94,10 @@ Pipeline
 Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo
 8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
-buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
+buffered write takes the buffered row. A write is registered once before it enters the buffer,
+because the decision in P3 is too deep to be merged into a buffer row in the same cycle. A pass
+that reads the set while the write sits in that register still gets the new row, since the
+buffer is searched in the cycle after the read. The rows are registered at the end of P1, the compare and
 the victim choice take P2, and the decision is made in P3, after which the rows are written back.
 The result goes to the trackers one cycle later (P4), from a register, because the decision and
 the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
@@ -154,17 +157,17 @@ write and a response in flight at once. It retires when nothing is pending or aw
 buffer is freed as soon as no pending command or pass needs it, which saves each flow from
 tracking that itself.
 
-Each command port towards the pipeline and the units (passes, snoops, memory, data-array and
-response commands) ends in an issue register. In each cycle the port picks one tracker, oldest
-first for passes and round robin for the others, and the register takes that tracker and its
-payload. The unit sees only the register, and the tracker learns of its grant when the unit takes
-the command. While a tracker waits in the register it is left out of the next pick. For the hazard
-CAM and the victim search it is still a tracker whose pass has not come back. We added these
-registers because the pick among 64 trackers and the payload multiplexer, in front of the SF
-lookup and the pipeline's first stage, were the worst paths of the node. Each command now reaches
-its unit one cycle after the tracker asks, which adds a cycle to the pass and one to the hit read.
-The line-buffer ports are granted in the cycle they ask and keep their plain arbiters
-(``shn_poc_arb``), and so does the atomics port.
+The pass, snoop, memory and response ports of the POC queue end in issue registers. In each
+cycle such a port picks one tracker, oldest first for passes and round robin for the others, and
+the register takes that tracker and its payload. The unit sees only the register, and the tracker
+learns of its grant when the unit takes the command. While a tracker waits in the register it is
+left out of the next pick. For the hazard CAM and the victim search it is still a tracker whose
+pass has not come back. We added these registers because the pick among 64 trackers and the
+payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst
+paths of the node. Each such command now reaches its unit one cycle after the tracker asks, which
+adds a cycle to every pass. The data-array port keeps its plain arbiter (``shn_poc_arb``), because
+a register there as well would bring the idle hit latency to 15 cycles. So do the line-buffer
+ports, which are granted in the cycle they ask, and the atomics port.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
@@ -187,12 +190,14 @@ outcome depends on data the deciding pass could not see:
      - a snoop returns dirty data, or the SLC line is dirty
    * - WriteUnique, WriteNoSnp
      - the requester sends WriteDataCancel
-   * - CleanShared, CleanInvalid
+   * - CleanShared
+     - a snoop returns dirty data
+   * - CleanInvalid
      - a snoop returns dirty data, or the SLC line is dirty while snoops are out
    * - ReadShared, ReadClean, ReadUnique
      - the unique holder passes dirty data, or a dirty SLC line must go to memory
    * - Instruction fill
-     - the memory read returned an error, and the allocated way is dropped again
+     - always, once CompData has left and the data had no error, to choose the way
 
 The deciding pass of a copy-back already places the line as the request implies, and the data is
 then written into the kept or allocated way with no further pass. When the data disagrees, the
@@ -216,11 +221,15 @@ of CleanShared and CleanInvalid waits for memory, so their memory write carries 
 (see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
 same path without ``wait_comp`` and retires once the write is queued, with no response.
 
-Two cases write memory where the specification writes nothing. A WriteBackFull or WriteCleanFull
-that found no way queues its memory write at the deciding pass, so clean data for it is still
-written (memory holds the same bytes), and data in state I is written as a partial write with no
-byte enables. A WriteDataCancel on a miss without dirty snoop data ends the same way. The
-write-back queue has no way to drop a held entry, which these cases would need.
+CleanShared of a dirty SLC line with a unique holder makes two writes of the same line. We write
+the SLC line at the deciding pass and send SnpCleanShared only once memory has answered that
+write, so the holder's dirty data, written by the completing pass, always reaches memory last.
+
+A WriteBackFull or WriteCleanFull that found no way queues its memory write at the deciding pass,
+before the data shows whether memory needs it. When the data comes clean or in state I, the
+tracker sends the write command with ``drop`` set instead, and the write-back queue frees the
+entry and its line buffer without a request to memory. A WriteDataCancel on a miss without dirty
+snoop data drops its entry in the same way.
 
 Atomics and stashing writes
 ---------------------------
@@ -276,10 +285,16 @@ A request takes three cycles from its slot to the wire, and one request can leav
      - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
        two beats are read from the line buffer after this and follow on ``mem_dat_out``.
 
-The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
-directly. They are cleared while link-up is low, so no port input reaches the pick. A request
-picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock. Whether a node has a
+credit for the next pick is worked out a cycle ahead and registered, so the pick starts from one
+flop a node. The counters are cleared while link-up is low, so no port input reaches the pick. A
+request picked in the two cycles before link-up falls is dropped like any flit in flight, and its
 tracker waits.
+
+Read data that returns to the node is registered once on its way to the line buffer. The slot is
+done when the line buffer has taken the last beat, so a tracker never reads its buffer before the
+data is in it. This adds a cycle to reads into the node and none to reads by direct memory
+transfer.
 
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.
@@ -300,6 +315,10 @@ wait for memory itself, so its tracker sets ``wait_comp`` in the command. The wr
 only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
 unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
 sends its Comp when the MEM_WRITE done comes back.
+
+A command with ``drop`` set retires its held entry at once with OK and sends nothing, which frees
+the line buffer as a completed write would. It is used where the data shows that a queued write is
+not needed after all.
 
 RAMs
 ----
@@ -324,6 +343,11 @@ RAMs
      - two banks (one per beat) of 32 x 256 bits, byte enables and poison in flops
      - ``shn_ram_1r1w``, two reads and two writes a cycle
 
+The data array drives every way RAM from registers (request, write enable, address and write
+data). The way arbitration is several levels deep and each address bit fans out to all macros of
+its way, and the two together do not fit in one cycle. A hit read therefore returns its first beat
+four cycles after the data array takes the command.
+
 The full-size arrays come to about 24 Mbit and are used for synthesis only. The layout run builds
 with ``SHN_SMALL_ARRAYS`` (64 SLC sets, 128 SF sets), which keeps every width rule. The wrappers
 map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in flops.
@@ -338,8 +362,8 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pass issue 1, pipeline 5, data-array command issue 1, data
-       read and ECC 3, DAT out 1: 14 cycles
+     - ingress 2, tracker and CAM 1, pass issue 1, pipeline 5, data read and ECC 4, DAT out 1:
+       14 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
@@ -402,16 +426,32 @@ The clock gate wrapper builds the gate from a latch that is open while the clock
 AND gate. The ASAP7 platform marks every integrated clock-gating cell as don't-use, and a cell
 the layout may not touch could not be resized for the load of a unit's clock tree.
 
+Synthesis flags every registered enable as clocking logic that reads registers of the same edge.
+This is not a race in simulation. The wrapper's model derives the gated clock with a latch and a
+continuous assignment, so the gated edge happens in the same time step as the ``clk_i`` edge and
+before any nonblocking update, and a register behind the gate reads what the registers on
+``clk_i`` held before the edge. The unit test in ``dv/unit/clk_gate`` checks this with a register
+on each side of the gate under random enables, and it fails when the model delays the gated clock
+through a nonblocking assignment. In the netlist the latch and the AND delay the gated clock,
+which the clock tree and the hold check at the fast corner cover like any other clock skew.
+
 Way groups are flushed through the pipeline before they go down, which reuses the locks and the
 write-back queue and needs no second path into the data array. A group closes to allocation in
-the cycle software asks, but a fill that the pipeline allocated just before can still be on its
-way. The flush walk catches it, because the walk starts after the close and a pass that finds a
-valid or locked way of the group marks its set as not whole. The group then goes OFF only from
-the drain state, once no tracker holds one of its ways, no write-back queue entry still has its
-data there and the data array has no command, fix-up or scrub step that may touch it. The data
-array checks that every fill it accepts goes to a group whose RAMs are ON. The write-back queue
-reports a held entry against every group, because it does not record the way, so a write-back
-held for another group also keeps a draining group from going OFF. A node reset in the middle of
+the cycle software asks. A pass that chose its victim in P2 just before the close checks the
+victim's group again in P3 and replays if it has closed, so no fill is allocated in a closing
+group. An instruction fill would otherwise hold a way for the whole memory latency, so it takes
+its way only in a completing pass after CompData has left, and a group that starts going down
+while memory answers never receives the line. A copy-back that was allocated before the close can
+still be on its way. The closing state waits one extra cycle, because the lock of a pass decided
+just before the close reaches the registered lock map only then, and the flush walk catches
+anything later, since a pass that finds a valid or locked way of the group marks its set as not
+whole. The group then goes OFF only from the drain state, once no tracker holds one of its ways,
+no write-back queue entry still has its data there and the data array has no command, fix-up or
+scrub step that may touch it. The data array checks that every fill it accepts goes to a group
+whose RAMs are ON. Each write-back queue entry records the group of its data (a dirty victim or
+a line dropped on a hit) until the data has been moved to a line buffer, so only write-backs of
+the draining group hold it back, and the power controller checks that a group that is OFF has no
+such entry. A node reset in the middle of
 a flush returns every group to ON with the RAMs powered, and the pipeline's initialization then
 writes every tag invalid, so no way of a group that was going down is left valid. Note that a group
 that was OFF at the reset is powered at once, without ``PWR_UP_DELAY``, because the power state

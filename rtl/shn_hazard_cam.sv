@@ -15,6 +15,8 @@ module shn_hazard_cam
     input  logic [ N_TRK-1:0]             retire_i,
     input  logic [ N_TRK-1:0][LINE_W-1:0] line_i,
     output logic [ N_TRK-1:0]             head_o,
+    // The tracker allocated now heads its line from the next cycle
+    output logic                          alloc_head_o,
     // Victim search
     input  logic [       1:0]             vcam_valid_i,
     input  logic [       1:0][LINE_W-1:0] vcam_line_i,
@@ -50,6 +52,7 @@ module shn_hazard_cam
   end
 
   assign link = alloc_valid_i && (tail_match != '0);
+  assign alloc_head_o = (tail_match == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,6 +145,8 @@ module shn_hazard_cam
   `SHN_ASSERT(a_cam_alloc_idle, alloc_valid_i |-> !busy_i[alloc_trk_i], clk_i, rst_ni)
   `SHN_ASSERT(a_cam_one_tail, $onehot0(tail_match), clk_i, rst_ni)
   `SHN_ASSERT(a_cam_retire_head, (retire_i & ~head_o) == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_cam_alloc_head, alloc_valid_i && alloc_head_o |=> head_o[$past(alloc_trk_i)],
+              clk_i, rst_ni)
   `SHN_ASSERT(a_cam_decided_busy, (decided_i & ~busy_i) == '0, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

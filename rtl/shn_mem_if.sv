@@ -25,6 +25,7 @@ module shn_mem_if
     output logic                          wbq_search_hit_o,
     input  logic                          wbq_alloc_valid_i,
     input  shn_wbq_alloc_t                wbq_alloc_i,
+    input  logic           [N_WAYGRP-1:0] wbq_alloc_grp_i,
     output logic           [   WBQ_W-1:0] wbq_alloc_idx_o,
     output logic                          wbq_full_o,
     output logic                          wbq_empty_o,
@@ -54,7 +55,10 @@ module shn_mem_if
     output logic                          lb_rd_valid_o,
     output shn_lb_rd_t                    lb_rd_o,
     input  logic                          lb_rd_ready_i,
+    // A beat's read error means nothing to a write
+    /* verilator lint_off UNUSEDSIGNAL */
     input  shn_lb_data_t                  lb_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          lb_free_valid_o,
     output logic           [    LB_W-1:0] lb_free_idx_o,
     output logic                          bw_evt_valid_o,
@@ -204,7 +208,6 @@ module shn_mem_if
   logic          [N_WBQ-1:0][ QOS_W-1:0] wbq_qos;
   logic          [N_WBQ-1:0][  LB_W-1:0] wbq_lb;
   logic          [N_WBQ-1:0]             wbq_ptl;
-  logic          [N_WBQ-1:0]             wbq_held;
   logic          [N_WBQ-1:0]             wbq_sent;
   logic                                  wbq_data_done;
   logic          [WBQ_W-1:0]             wbq_data_done_idx;
@@ -220,6 +223,7 @@ module shn_mem_if
       .rst_ni           (rst_ni),
       .alloc_valid_i    (wbq_alloc_valid_i),
       .alloc_i          (wbq_alloc_i),
+      .alloc_grp_i      (wbq_alloc_grp_i),
       .alloc_idx_o      (wbq_alloc_idx_o),
       .full_o           (wbq_full_o),
       .empty_o          (wbq_empty_o),
@@ -233,6 +237,7 @@ module shn_mem_if
       .write_notify_i   (apply_q.wait_comp),
       .write_trk_i      (apply_q.trk),
       .write_mapped_i   (apply_mapped),
+      .write_drop_i     (apply_q.drop),
       .write_node_i     (apply_node),
       .write_ok_o       (wbq_write_ok),
       .send_req_o       (wbq_send_req),
@@ -254,13 +259,10 @@ module shn_mem_if
       .release_notify_o (wbq_notify),
       .release_trk_o    (wbq_notify_trk),
       .release_err_o    (wbq_notify_err),
-      .held_o           (wbq_held)
+      .grp_pending_o    (wbq_grp_pending_o)
   );
 
-  assign lb_free_valid_o   = wbq_release_o;
-
-  // The data of a held entry may still sit in any way group of the data array
-  assign wbq_grp_pending_o = {N_WAYGRP{wbq_held != '0}};
+  assign lb_free_valid_o = wbq_release_o;
 
   // Bandwidth state per slot and entry, a cycle old. A late over-limit flag only changes which
   // request goes first, and it takes the 64-way partition lookup off the pick.
@@ -596,17 +598,48 @@ module shn_mem_if
   assign dat_last = (dat_beats == 2'b11);
   assign dat_err_beat = dat_flit_i.resp_err inside {ERR_DERR, ERR_NDERR};
 
-  assign lb_wr_valid_o = dat_valid_i && dat_expected;
-  assign lb_wr_o.lb = rd_slot_q[dat_trk].lb;
-  assign lb_wr_o.beat = dat_flit_i.data_id;
-  assign lb_wr_o.merge = 1'b0;
-  assign lb_wr_o.be = dat_flit_i.be;
-  assign lb_wr_o.data = dat_flit_i.data;
-  assign lb_wr_o.poison = dat_flit_i.poison;
+  // A beat is registered before it goes to the line buffer, because finding its slot and the
+  // line buffer's own port arbitration do not fit in one cycle together. Its slot is done only
+  // once the line buffer took the last beat.
+  logic             lbw_valid_q;
+  logic [TRK_W-1:0] lbw_trk_q;
+  logic             lbw_last_q;
+  logic             lbw_fire;
 
-  assign dat_ready_o = !dat_expected || lb_wr_ready_i;
-  assign dat_take = dat_valid_i && dat_expected && lb_wr_ready_i;
-  assign dat_read_err = dat_take && dat_last && (dat_err_beat || (rd_err_q[dat_trk] != ERR_OK));
+  assign lbw_fire = lbw_valid_q && lb_wr_ready_i;
+  assign dat_ready_o = !dat_expected || !lbw_valid_q || lb_wr_ready_i;
+  assign dat_take = dat_valid_i && dat_expected && (!lbw_valid_q || lb_wr_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lbw_valid_q <= 1'b0;
+      lbw_trk_q   <= '0;
+      lbw_last_q  <= 1'b0;
+    end else begin
+      if (dat_take) begin
+        lbw_valid_q <= 1'b1;
+        lbw_trk_q   <= dat_trk;
+        lbw_last_q  <= dat_last;
+      end else if (lb_wr_ready_i) begin
+        lbw_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_take) begin
+      lb_wr_o.lb     <= rd_slot_q[dat_trk].lb;
+      lb_wr_o.beat   <= dat_flit_i.data_id;
+      lb_wr_o.merge  <= 1'b0;
+      lb_wr_o.be     <= dat_flit_i.be;
+      lb_wr_o.data   <= dat_flit_i.data;
+      lb_wr_o.poison <= dat_flit_i.poison;
+      lb_wr_o.err    <= dat_err_beat ? dat_flit_i.resp_err : ERR_OK;
+    end
+  end
+
+  assign lb_wr_valid_o  = lbw_valid_q;
+  assign dat_read_err   = dat_take && dat_last && (dat_err_beat || (rd_err_q[dat_trk] != ERR_OK));
   assign dat_unexpected = dat_valid_i && !dat_expected;
 
   // Responses from memory: write completions, and read receipts that need no action
@@ -634,8 +667,8 @@ module shn_mem_if
       mem_err_valid_o  <= 1'b0;
       unmapped_valid_o <= 1'b0;
     end else begin
-      mem_err_valid_o  <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
-      unmapped_valid_o <= cmd_take && !apply_mapped && (!cmd_write || wbq_write_ok);
+      mem_err_valid_o <= dat_read_err || dat_unexpected || rsp_err_comp || rsp_unexpected;
+      unmapped_valid_o <= cmd_take && !apply_mapped && (!cmd_write || (wbq_write_ok && !apply_q.drop));
     end
   end
 
@@ -715,9 +748,10 @@ module shn_mem_if
           end else if (dat_err_beat) begin
             rd_err_q[t] <= ERR_DERR;
           end
-          if (dat_last) begin
-            rd_state_q[t] <= RD_DONE;
-          end
+        end
+
+        if (lbw_fire && lbw_last_q && (lbw_trk_q == TRK_W'(t))) begin
+          rd_state_q[t] <= RD_DONE;
         end
 
         if (wbq_notify && (wbq_notify_trk == TRK_W'(t))) begin
@@ -731,7 +765,7 @@ module shn_mem_if
           rd_beats_q[t] <= '0;
           if (cmd_write) begin
             rd_state_q[t] <= apply_q.wait_comp ? RD_WRITE : RD_DONE;
-            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped) ? ERR_NDERR : ERR_OK;
+            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped && !apply_q.drop) ? ERR_NDERR : ERR_OK;
           end else if (!apply_mapped) begin
             rd_state_q[t] <= RD_DONE;
             rd_err_q[t]   <= ERR_NDERR;
@@ -761,7 +795,7 @@ module shn_mem_if
 
   assign busy_o = cmd_valid_q || cmd_take || (rd_state_q != {N_TRK{RD_IDLE}}) || pick_valid_q || req_valid_o
                 || done_valid_o || !wbq_empty_o || wd_head_valid || rd_inflight_q || wdat_valid_o
-                || mem_err_valid_o || unmapped_valid_o;
+                || mem_err_valid_o || unmapped_valid_o || lbw_valid_q;
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_mem_wdat_stable, wdat_valid_o, wdat_ready_i, wdat_flit_o, clk_i, rst_ni)

@@ -326,6 +326,8 @@ package shn_pkg;
     logic              prior_hit;
     logic              prior_dirty;
     logic              data_placed;
+    // An instruction fill whose way is chosen by this completing pass
+    logic              fill_unplaced;
     // Size, alignment and atomic_op of an atomic pass the check
     logic              atomic_legal;
     // Stashing write: the target cluster, and its answer for the completing pass
@@ -447,6 +449,8 @@ package shn_pkg;
     shn_resp_t         grant;
     // A write reports done only once memory has answered Comp for it
     logic              wait_comp;
+    // A write that releases its held queue entry and line buffer and sends nothing
+    logic              drop;
   } shn_mem_cmd_t;
 
   typedef struct packed {
@@ -511,7 +515,8 @@ package shn_pkg;
     logic [LB_W-1:0]  lb;
   } shn_rsp_cmd_t;
 
-  // Line buffer ports
+  // Line buffer ports. A row keeps the read error its data came with (memory resp_err, or DERR
+  // for a double-bit error found in the SLC), and CompData from the row carries it on that beat.
   typedef struct packed {
     logic [LB_W-1:0]           lb;
     logic                      beat;
@@ -519,6 +524,7 @@ package shn_pkg;
     logic [BE_W-1:0]           be;
     logic [DATA_W-1:0]         data;
     logic [WORDS_PER_BEAT-1:0] poison;
+    shn_resp_err_e             err;
   } shn_lb_wr_t;
 
   typedef struct packed {
@@ -530,6 +536,7 @@ package shn_pkg;
     logic [BE_W-1:0]           be;
     logic [DATA_W-1:0]         data;
     logic [WORDS_PER_BEAT-1:0] poison;
+    shn_resp_err_e             err;
   } shn_lb_data_t;
 
   // Inbound events routed to the POC queue

@@ -13,6 +13,10 @@ module shn_poc_issue #(
     // Oldest requester among req_i & ~held_o, used when AGE_ORDER is set
     input  logic [N-1:0]        oldest_i,
     input  logic [N-1:0][W-1:0] data_i,
+    // A requester that is not in req_i yet, taken when no other one asks
+    input  logic                fast_valid_i,
+    input  logic [N-1:0]        fast_sel_i,
+    input  logic [W-1:0]        fast_data_i,
     output logic [N-1:0]        held_o,
     output logic                valid_o,
     output logic [W-1:0]        data_o,
@@ -32,6 +36,7 @@ module shn_poc_issue #(
   logic [        N-1:0] pick;
   logic [        W-1:0] pick_data;
   logic                 load;
+  logic                 use_fast;
 
   // The held tracker still asks until the unit takes its command
   assign open_req = req_i & ~held_q;
@@ -58,15 +63,17 @@ module shn_poc_issue #(
     end
   end
 
+  assign use_fast = fast_valid_i && (pick == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       held_q  <= '0;
       data_q  <= '0;
     end else if (load) begin
-      valid_q <= (pick != '0);
-      held_q  <= pick;
-      data_q  <= pick_data;
+      valid_q <= (pick != '0) || fast_valid_i;
+      held_q  <= use_fast ? fast_sel_i : pick;
+      data_q  <= use_fast ? fast_data_i : pick_data;
     end
   end
 
@@ -80,6 +87,8 @@ module shn_poc_issue #(
   `SHN_ASSERT(a_issue_valid, valid_q == (held_q != '0), clk_i, rst_ni)
   `SHN_ASSERT(a_issue_pick_asked, (pick & ~open_req) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_issue_held_asks, (held_q & ~req_i) == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_issue_fast_new, fast_valid_i |-> (fast_sel_i & (req_i | held_q)) == '0, clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
   // The registered payload must still be what its tracker asks for

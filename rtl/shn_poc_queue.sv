@@ -96,7 +96,6 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             atom_gnt;
   logic          [N_TRK-1:0]             snp_held;
   logic          [N_TRK-1:0]             mem_held;
-  logic          [N_TRK-1:0]             da_held;
   logic          [N_TRK-1:0]             rsp_held;
 
   shn_pass_req_t [N_TRK-1:0]             pass_all;
@@ -177,7 +176,7 @@ module shn_poc_queue
         .alt_free_gnt_i  (alt_free_gnt[t] && !main_free_valid),
         .snp_gnt_i       (snp_gnt[t]),
         .mem_gnt_i       (mem_gnt[t]),
-        .da_gnt_i        (da_gnt[t]),
+        .da_gnt_i        (da_gnt[t] && da_cmd_ready_i),
         .rsp_gnt_i       (rsp_gnt[t]),
         .snp_done_valid_i(snp_ok && snp_done_i.trk == TRK_W'(t)),
         .snp_done_i      (snp_done_i),
@@ -238,6 +237,7 @@ module shn_poc_queue
   end
 
   // Same-line chains and victim search
+  logic                        alloc_head;
   logic [N_TRK-1:0][N_TRK-1:0] trk_older;
   logic [N_TRK-1:0]            decided;
 
@@ -253,6 +253,7 @@ module shn_poc_queue
       .retire_i       (retire),
       .line_i         (line),
       .head_o         (head),
+      .alloc_head_o   (alloc_head),
       .vcam_valid_i   (vcam_valid_i),
       .vcam_line_i    (vcam_line_i),
       .vcam_pass_i    (vcam_pass_i),
@@ -299,6 +300,32 @@ module shn_poc_queue
       .older_o (trk_older)
   );
 
+  // A request allocated while no tracker asks for a pass goes into the issue register in its
+  // allocation cycle, with the payload its tracker will show, so the register costs an idle hit
+  // no cycle. Requests that take a line buffer first, and those behind another tracker of their
+  // line, wait for the ordinary pick.
+  logic          fast_pass_valid;
+  shn_pass_req_t fast_pass;
+
+  assign fast_pass_valid = alloc_take && alloc_i.kind == TRK_REQ && alloc_head
+      && !(alloc_i.cls inside {CLS_COPY_BACK, CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP, CLS_CMO, CLS_ATOMIC});
+
+  always_comb begin
+    fast_pass = '0;
+    fast_pass.trk = alloc_trk_i;
+    fast_pass.kind = PASS_FIRST;
+    fast_pass.cls = alloc_i.cls;
+    fast_pass.opcode = alloc_i.req.opcode;
+    fast_pass.line = alloc_i.req.addr[PA_W-1:LINE_OFS_W];
+    fast_pass.src_id = alloc_i.req.src_id;
+    fast_pass.part_id = alloc_i.req.part_id;
+    fast_pass.excl = alloc_i.req.excl;
+    fast_pass.instr = alloc_i.req.instr;
+    fast_pass.stash_target = alloc_i.req.stash_nid[CL_W-1:0];
+    fast_pass.atomic_legal = shn_atomic_legal(alloc_i.req.opcode, alloc_i.req.atomic_op,
+                                              alloc_i.req.size, alloc_i.req.addr[LINE_OFS_W-1:0]);
+  end
+
   shn_poc_issue #(
       .N        (N_TRK),
       .W        ($bits(shn_pass_req_t)),
@@ -309,6 +336,9 @@ module shn_poc_queue
       .req_i   (pass_req),
       .oldest_i(pass_oldest),
       .data_i  (pass_all),
+      .fast_valid_i(fast_pass_valid),
+      .fast_sel_i (alloc_onehot),
+      .fast_data_i(fast_pass),
       .held_o  (pass_held),
       .valid_o (pass_valid_o),
       .data_o  (pass_o),
@@ -326,6 +356,9 @@ module shn_poc_queue
       .req_i   (snp_req),
       .oldest_i('0),
       .data_i  (snp_all),
+      .fast_valid_i(1'b0),
+      .fast_sel_i ('0),
+      .fast_data_i('0),
       .held_o  (snp_held),
       .valid_o (snp_cmd_valid_o),
       .data_o  (snp_cmd_o),
@@ -342,6 +375,9 @@ module shn_poc_queue
       .req_i   (mem_req),
       .oldest_i('0),
       .data_i  (mem_all),
+      .fast_valid_i(1'b0),
+      .fast_sel_i ('0),
+      .fast_data_i('0),
       .held_o  (mem_held),
       .valid_o (mem_cmd_valid_o),
       .data_o  (mem_cmd_o),
@@ -349,22 +385,19 @@ module shn_poc_queue
       .gnt_o   (mem_gnt)
   );
 
-  shn_poc_issue #(
-      .N(N_TRK),
-      .W($bits(shn_da_cmd_t))
-  ) u_da_issue (
+  // The data-array port keeps a plain arbiter. An issue register here would bring the SLC hit
+  // on an idle node to 15 cycles, past the 14 that the node must meet.
+  shn_poc_arb #(
+      .N(N_TRK)
+  ) u_da_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (da_req),
       .oldest_i('0),
-      .data_i  (da_all),
-      .held_o  (da_held),
-      .valid_o (da_cmd_valid_o),
-      .data_o  (da_cmd_o),
       .ready_i (da_cmd_ready_i),
+      .valid_o (da_cmd_valid_o),
       .gnt_o   (da_gnt)
   );
-
   shn_poc_issue #(
       .N(N_TRK),
       .W($bits(shn_rsp_cmd_t))
@@ -374,6 +407,9 @@ module shn_poc_queue
       .req_i   (rsp_req),
       .oldest_i('0),
       .data_i  (rsp_all),
+      .fast_valid_i(1'b0),
+      .fast_sel_i ('0),
+      .fast_data_i('0),
       .held_o  (rsp_held),
       .valid_o (rsp_cmd_valid_o),
       .data_o  (rsp_cmd_o),
@@ -421,10 +457,12 @@ module shn_poc_queue
 
   assign lb_free_valid_o = main_free_valid || alt_free_valid;
 
-  // Freed buffer index
+  // Data-array command and freed buffer index
   always_comb begin
+    da_cmd_o = '0;
     lb_free_idx_o = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
+      da_cmd_o |= da_gnt[t] ? da_all[t] : '0;
       lb_free_idx_o |= lb_free_gnt[t] ? trk_lb_o[t] : '0;
       lb_free_idx_o |= (alt_free_gnt[t] && !main_free_valid) ? alt_lb[t] : '0;
     end
@@ -477,7 +515,7 @@ module shn_poc_queue
   assign busy_o = (busy != '0) || proto_err_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, node_id_i, snp_held, mem_held, da_held, rsp_held};
+  assign unused_inputs = ^{cfg_i, node_id_i, snp_held, mem_held, rsp_held};
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_poc_pass_hold, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)

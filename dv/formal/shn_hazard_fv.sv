@@ -23,6 +23,7 @@ module shn_hazard_fv
   logic [ N_TRK-1:0][ N_TRK-1:0] older_q;
   logic [ N_TRK-1:0]             head;
   logic [       1:0]             vcam_hit;
+  logic                          alloc_head;
   logic [LINE_W-1:0]             alloc_line;
 
   // Two distinct line addresses are enough for every collision
@@ -38,6 +39,7 @@ module shn_hazard_fv
       .retire_i       (retire_i),
       .line_i         (line_q),
       .head_o         (head),
+      .alloc_head_o   (alloc_head),
       .vcam_valid_i   (2'b00),
       .vcam_line_i    ('0),
       .vcam_pass_i    (1'b0),
