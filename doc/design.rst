@@ -61,8 +61,8 @@ Units
      - The SF rows, compare and NRU victim, merged into the pipeline's stages.
    * - SLC data array
      - ``shn_slc_data``, ``shn_scrubber``, ``shn_slc_data_err``, ``shn_secded_pkg``
-     - Sixteen way RAMs, SECDED, poison, the hit-read and line-buffer engines, the patrol
-       scrubber and the ECC error reports.
+     - Sixteen way RAMs, SECDED, poison, the hit-read, line-buffer read and line-buffer write
+       engines, the patrol scrubber and the ECC error reports.
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
@@ -94,18 +94,19 @@ Pipeline
 Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo
 8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
-buffered write takes the buffered row. A write is registered once before it enters the buffer,
-because the decision in P3 is too deep to be merged into a buffer row in the same cycle. A pass
-that reads the set while the write sits in that register still gets the new row, since the
-buffer is searched in the cycle after the read. The rows are registered at the end of P1, the compare and
-the victim choice take P2, and the decision is made in P3, after which the rows are written back.
-The result goes to the trackers one cycle later (P4), from a register, because the decision and
-the exclusive-monitor check do not fit in one cycle together with the fan-out to 64 trackers.
-The lock that a result records is still in place before any younger pass of the same set compares
-locks in P1, because the interlock holds that pass in P0 until the older one has left P3.
-A younger pass to a set that an older pass still in the pipeline will write waits until the write
-is done. This interlock costs well under
-1% of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
+buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
+the victim choice take P2, and the decision is made in P3. The updated rows are registered once
+and enter the write buffers in the next cycle (P4), because the decision is too deep to be merged
+into a buffer row in the same cycle. The result goes to the trackers in P4 too, from a register,
+because the decision and the exclusive-monitor check do not fit in one cycle together with the
+fan-out to 64 trackers.
+
+A younger pass to a set that an older pass in P1 to P3 will write waits in P0 until the older
+pass has left P3. It may then read the set while the older pass is in P4, and it still gets the
+new row, because the buffer is searched in the cycle after the read, when the write has reached
+it. The lock that the older result records is in place by then as well, since the trackers take
+the result in P4 and the younger pass compares locks in P1. This interlock costs well under 1%
+of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
 which would not close at 2.5 ns.
 
 Arbitration into the pipeline, highest first: completing passes, replays (oldest first), new
@@ -216,6 +217,18 @@ the POC queue), and the line-buffer pool then lets the data-array port fill only
 not yet valid. An unmarked buffer is overwritten whole, which victim swaps and drops need. The
 completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
 
+A partial write that hits therefore costs two line-buffer operations of the data array, the old
+line in and the merged line out. Old-line reads, swaps and scrub steps share one engine, and
+writes from a line buffer into a way have their own, so a burst of partial writes runs the two
+halves side by side. A swap and a write both read the line buffers, so they take turns when both
+are waiting. In the line buffers only a write that must keep valid bytes of its row reads the
+row first and holds the bank for two cycles. Write data that lands in an empty buffer is written
+in one cycle, which leaves the banks to the old lines. For example, the 16 WriteUniquePtl of
+``test_acceptance.py::clock_enables_low_when_idle`` leave the node idle 58 cycles after their
+last write data (``make test``). With one engine and a read-modify-write of every partial beat
+it was 74 cycles, because the inbound write data, which has fixed priority on the banks, kept
+both banks busy for the whole burst.
+
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
 of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
 (see Memory interface below) and Comp follows its done. A flush tracker drops its line through the
@@ -285,10 +298,9 @@ A request takes three cycles from its slot to the wire, and one request can leav
      - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
        two beats are read from the line buffer after this and follow on ``mem_dat_out``.
 
-The credit counters (``shn_mem_req_tx``) sit on the free-running clock. Whether a node has a
-credit for the next pick is worked out a cycle ahead and registered, so the pick starts from one
-flop a node. The counters are cleared while link-up is low, so no port input reaches the pick. A
-request picked in the two cycles before link-up falls is dropped like any flit in flight, and its
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
+directly. They are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its
 tracker waits.
 
 Read data that returns to the node is registered once on its way to the line buffer. The slot is
@@ -368,7 +380,7 @@ Budgets
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
    * - Streaming hit reads keep DAT out 85% busy
-     - two data-array engines and a one-cycle DAT-out arbiter
+     - a hit-read engine of its own in the data array and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
      - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
        for the enable register
@@ -461,7 +473,7 @@ The scrub interval timer sits in the power controller, on the free-running clock
 machine (``shn_scrubber``) stays in the data array. When the timer has counted the interval it
 raises a due flag, which opens the data array's clock. The scrubber then asks the pipeline for
 its set, gets back the valid ways that are neither locked nor in a group that is OFF or waking,
-and reads and rewrites them in the line-buffer engine as one operation. Between steps the
+and reads and rewrites them in the line-buffer read engine as one operation. Between steps the
 scrubber is idle and every unit clock falls as usual, which is why the timer cannot live behind
 a gate (it would stop with the clock it is meant to wake). The timer stands still while the node
 is stopped, and the due flag is hidden while a Q-channel request waits, so a step never starts in

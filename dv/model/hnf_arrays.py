@@ -47,17 +47,19 @@ class Geometry:
 
 
 class TagEntry:
-    __slots__ = ("valid", "dirty", "tag", "part_id", "rrip")
+    __slots__ = ("valid", "dirty", "tag", "part_id", "rrip", "aged")
 
-    def __init__(self, valid=0, dirty=0, tag=0, part_id=0, rrip=0):
+    def __init__(self, valid=0, dirty=0, tag=0, part_id=0, rrip=0, aged=()):
         self.valid = valid
         self.dirty = dirty
         self.tag = tag
         self.part_id = part_id
         self.rrip = rrip
+        # Aging steps since the line was filled or hit, which a lock at the time may have skipped
+        self.aged = aged
 
     def copy(self):
-        return TagEntry(self.valid, self.dirty, self.tag, self.part_id, self.rrip)
+        return TagEntry(self.valid, self.dirty, self.tag, self.part_id, self.rrip, self.aged)
 
     def key(self):
         if not self.valid:
@@ -71,17 +73,19 @@ class TagEntry:
 
 
 class SfEntry:
-    __slots__ = ("valid", "tag", "presence", "unique", "nru")
+    __slots__ = ("valid", "tag", "presence", "unique", "nru", "open")
 
-    def __init__(self, valid=0, tag=0, presence=0, unique=0, nru=0):
+    def __init__(self, valid=0, tag=0, presence=0, unique=0, nru=0, open=False):
         self.valid = valid
         self.tag = tag
         self.presence = presence
         self.unique = unique
         self.nru = nru
+        # Set where the order of passes, which the ports do not show, may have left the other NRU value
+        self.open = open
 
     def copy(self):
-        return SfEntry(self.valid, self.tag, self.presence, self.unique, self.nru)
+        return SfEntry(self.valid, self.tag, self.presence, self.unique, self.nru, self.open)
 
     def key(self):
         if not self.valid:
@@ -143,6 +147,8 @@ class Slc:
         step = 3 - oldest
         for way in candidates:
             row[way].rrip += step
+            if step:
+                row[way].aged += (step,)
         for way in candidates:
             if row[way].rrip == 3:
                 return way
@@ -150,6 +156,7 @@ class Slc:
 
     def hit(self, set_index, way):
         self.row(set_index)[way].rrip = 0
+        self.row(set_index)[way].aged = ()
 
     def fill(self, set_index, way, line, data, dirty, part_id):
         self.row(set_index)[way] = TagEntry(1, dirty, self.geo.slc_tag(line), part_id, 2)
@@ -167,6 +174,7 @@ class SnoopFilter:
     def __init__(self, geometry):
         self.geo = geometry
         self.sets = {}
+        self.clears = {}
 
     def row(self, set_index):
         if set_index not in self.sets:
@@ -208,6 +216,7 @@ class SnoopFilter:
         row = self.row(set_index)
         row[way].nru = 1
         if all(entry.nru for entry in row if entry.valid):
+            self.clears[set_index] = self.clears.get(set_index, 0) + 1
             for other, entry in enumerate(row):
                 if other != way:
                     entry.nru = 0

@@ -279,6 +279,9 @@ class HomeModel:
                 if (byte_enables >> byte) & 1:
                     mask = 0xFF << (8 * byte)
                     old = (old & ~mask) | (data & mask)
+            for word in range(LINE_BYTES // 8):
+                if (byte_enables >> (8 * word)) & 0xFF:
+                    old_poison = (old_poison & ~(1 << word)) | (poison & (1 << word))
             data, poison = old, old_poison
         self.memory[line] = (data, poison)
         self.events["MEM_WRITE"] += 1
@@ -577,7 +580,7 @@ class HomeModel:
             return None
         return withdrawn
 
-    def redo_sf_victim(self, plan, line, possibly_locked):
+    def redo_sf_victim(self, plan, line, possibly_locked, base_locked=0):
         """The node took another SF victim than predicted; accept it if some set of locks explains it."""
         sf_set = plan.sf_set
         pre = plan.sf_pre
@@ -586,9 +589,9 @@ class HomeModel:
             return False
         way = ways[0]
         trial = SnoopFilter(self.geo)
-        for locked in lock_subsets(possibly_locked):
+        for locked in lock_subsets(possibly_locked & ~base_locked):
             trial.sets[sf_set] = [e.copy() for e in pre]
-            if trial.choose_victim(sf_set, locked) == way:
+            if trial.choose_victim(sf_set, locked | base_locked) == way:
                 break
         else:
             return False
