@@ -165,10 +165,15 @@ learns of its grant when the unit takes the command. While a tracker waits in th
 left out of the next pick. For the hazard CAM and the victim search it is still a tracker whose
 pass has not come back. We added these registers because the pick among 64 trackers and the
 payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst
-paths of the node. Each such command now reaches its unit one cycle after the tracker asks, which
-adds a cycle to every pass. The data-array port keeps its plain arbiter (``shn_poc_arb``), because
-a register there as well would bring the idle hit latency to 15 cycles. So do the line-buffer
-ports, which are granted in the cycle they ask, and the atomics port.
+paths of the node. Each such command now reaches its unit one cycle after the tracker asks.
+
+On an idle node that cycle would land on every SLC hit, so the pass port has a second way in. A
+request that is allocated while no tracker asks for a pass, heads its line and needs no line
+buffer first is put into the register in its allocation cycle, with the payload that its tracker
+will show from the next cycle. The register checks in simulation that the two agree. The
+data-array port keeps its plain arbiter (``shn_poc_arb``), because a register there would add a
+cycle to every hit. So do the line-buffer ports, which are granted in the cycle they ask, and the
+atomics port.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
@@ -374,8 +379,7 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pass issue 1, pipeline 5, data read and ECC 4, DAT out 1:
-       14 cycles
+     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 4, DAT out 1: 13 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
