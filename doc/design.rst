@@ -158,17 +158,22 @@ write and a response in flight at once. It retires when nothing is pending or aw
 buffer is freed as soon as no pending command or pass needs it, which saves each flow from
 tracking that itself.
 
-Each command port towards the pipeline and the units (passes, snoops, memory, data-array and
-response commands) ends in an issue register. In each cycle the port picks one tracker, oldest
-first for passes and round robin for the others, and the register takes that tracker and its
-payload. The unit sees only the register, and the tracker learns of its grant when the unit takes
-the command. While a tracker waits in the register it is left out of the next pick. For the hazard
-CAM and the victim search it is still a tracker whose pass has not come back. We added these
-registers because the pick among 64 trackers and the payload multiplexer, in front of the SF
-lookup and the pipeline's first stage, were the worst paths of the node. Each command now reaches
-its unit one cycle after the tracker asks, which adds a cycle to the pass and one to the hit read.
-The line-buffer ports are granted in the cycle they ask and keep their plain arbiters
-(``shn_poc_arb``), and so does the atomics port.
+The pass, snoop, memory and response ports of the POC queue end in issue registers. In each
+cycle such a port picks one tracker, oldest first for passes and round robin for the others, and
+the register takes that tracker and its payload. The unit sees only the register, and the tracker
+learns of its grant when the unit takes the command. While a tracker waits in the register it is
+left out of the next pick. For the hazard CAM and the victim search it is still a tracker whose
+pass has not come back. We added these registers because the pick among 64 trackers and the
+payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst
+paths of the node. Each such command now reaches its unit one cycle after the tracker asks.
+
+On an idle node that cycle would land on every SLC hit, so the pass port has a second way in. A
+request that is allocated while no tracker asks for a pass, heads its line and needs no line
+buffer first is put into the register in its allocation cycle, with the payload that its tracker
+will show from the next cycle. The register checks in simulation that the two agree. The
+data-array port keeps its plain arbiter (``shn_poc_arb``), because a register there would add a
+cycle to every hit. So do the line-buffer ports, which are granted in the cycle they ask, and the
+atomics port.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
@@ -375,8 +380,7 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pass issue 1, pipeline 5, data-array command issue 1, data
-       read and ECC 3, DAT out 1: 14 cycles
+     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 4, DAT out 1: 13 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
