@@ -314,8 +314,9 @@ RAMs
 
 The data array drives every way RAM from registers (request, write enable, address and write
 data). The way arbitration is several levels deep and each address bit fans out to all macros of
-its way, and the two together do not fit in one cycle. A hit read therefore returns its first beat
-four cycles after the data array takes the command.
+its way, and the two together do not fit in one cycle. The read pipeline gets the cycle back by
+computing the syndrome and correcting the words in the cycle the RAM returns the row, so a hit
+read still returns its first beat three cycles after the data array takes the command.
 
 The full-size arrays come to about 24 Mbit and are used for synthesis only. The layout run builds
 with ``SHN_SMALL_ARRAYS`` (64 SLC sets, 128 SF sets), which keeps every width rule. The wrappers
@@ -331,7 +332,7 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 4, DAT out 1: 13 cycles
+     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency

@@ -55,11 +55,9 @@ module shn_slc_data
   localparam int unsigned RAM_W = WORDS_PER_BEAT * SEC_CODE_W;
   localparam int unsigned OUT_Q_DEPTH = 8;
   localparam int unsigned LB_Q_DEPTH = 8;
-  // Each holds the three reads a pipeline has in flight plus two, so that a hit stream and a fill
-  // stream each keep one read a cycle
-  localparam int unsigned OUT_BUF_DEPTH = 5;
-  localparam int unsigned LBW_BUF_DEPTH = 5;
-  localparam int unsigned FIX_DEPTH = 5;
+  localparam int unsigned OUT_BUF_DEPTH = 4;
+  localparam int unsigned LBW_BUF_DEPTH = 4;
+  localparam int unsigned FIX_DEPTH = 4;
   localparam int unsigned N_PIPE = 2;
   localparam int unsigned P_OUT = 0;
   localparam int unsigned P_LB = 1;
@@ -223,7 +221,9 @@ module shn_slc_data
   always_ff @(posedge clk_i) begin
     for (int unsigned w = 0; w < SLC_WAYS; w++) begin
       if (way_req[w]) begin
-        way_addr_q[w]  <= way_addr[w];
+        way_addr_q[w] <= way_addr[w];
+      end
+      if (way_we[w]) begin
         way_wdata_q[w] <= way_wdata[w];
       end
     end
@@ -250,7 +250,7 @@ module shn_slc_data
   logic    [N_PIPE-1:0][               1:0]                  pipe_inflight;
   logic    [N_PIPE-1:0]                                      c2_valid_q;
   rd_ctx_t [N_PIPE-1:0]                                      c2_ctx_q;
-  logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0][SEC_CHECK_W-1:0] c2_syn_q;
+  logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0][SEC_CHECK_W-1:0] c2_syn;
   logic    [N_PIPE-1:0][        DATA_W-1:0]                  c2_data;
   logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_poison;
   logic    [N_PIPE-1:0][WORDS_PER_BEAT-1:0]                  c2_ce;
@@ -275,7 +275,7 @@ module shn_slc_data
         .poison_o     (c2_poison[p]),
         .ce_o         (c2_ce[p]),
         .ue_o         (c2_ue[p]),
-        .syndrome_o   (c2_syn_q[p]),
+        .syndrome_o   (c2_syn[p]),
         .line_poison_o(c2_line_poison[p])
     );
   end
@@ -870,8 +870,8 @@ module shn_slc_data
   for (genvar p = 0; p < N_PIPE; p++) begin : g_rec
     assign rec_ce[p] = c2_valid_q[p] && (c2_ce[p] != '0);
     assign rec_ue[p] = c2_valid_q[p] && (c2_ue[p] != '0);
-    assign rec_ce_info[p] = make_rec(c2_ctx_q[p], c2_ce[p], c2_syn_q[p]);
-    assign rec_ue_info[p] = make_rec(c2_ctx_q[p], c2_ue[p], c2_syn_q[p]);
+    assign rec_ce_info[p] = make_rec(c2_ctx_q[p], c2_ce[p], c2_syn[p]);
+    assign rec_ue_info[p] = make_rec(c2_ctx_q[p], c2_ue[p], c2_syn[p]);
   end
 
   shn_slc_data_err u_ce_rec (

@@ -272,11 +272,7 @@ async def test_fill_then_hit(dut):
 
 @cocotb.test()
 async def test_hit_latency(dut):
-    """An idle array returns the first beat four cycles after the command is taken.
-
-    The way RAMs are driven from registers, which costs one cycle over the plan's three. The
-    node's own bound of 14 cycles is checked end to end in dv/tb/test_hit_latency.py.
-    """
+    """An idle array returns the first beat three cycles after the command is taken."""
     bench = Bench(dut)
     await bench.start()
     await bench.fill(7, 3, 2)
@@ -286,7 +282,7 @@ async def test_hit_latency(dut):
     await bench.wait_dones(2)
     latency = bench.dat_valid_cycles[0] - bench.accepted[-1]
     dut._log.info("command taken to first beat valid: %d cycles", latency)
-    assert latency <= 4, latency
+    assert latency <= 3, latency
 
 
 @cocotb.test()
