@@ -17,8 +17,7 @@ module shn_set_array
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned ROWS = SETS / BANKS,
     localparam int unsigned ROW_IDX_W = (ROWS > 1) ? $clog2(ROWS) : 1,
-    localparam int unsigned FLY = WR_LAT + 1,
-    localparam int unsigned OCC_W = $clog2(WB_DEPTH + FLY + 1)
+    localparam int unsigned OCC_W = $clog2(WB_DEPTH + WR_LAT + 2)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -57,12 +56,11 @@ module shn_set_array
 
   assign init_done_o = init_done_q;
 
-  // Reads in flight, each owing at most one write WR_LAT cycles after its read, which then spends
-  // a cycle in the write register
-  logic  [FLY-1:0] fly_valid_q;
-  bank_t [FLY-1:0] fly_bank_q;
-  logic            rd_fire;
-  bank_t           rd_bank;
+  // Reads in flight, each owing at most one write WR_LAT cycles after its read
+  logic  [WR_LAT-1:0] fly_valid_q;
+  bank_t [WR_LAT-1:0] fly_bank_q;
+  logic               rd_fire;
+  bank_t              rd_bank;
 
   assign rd_bank = rd_set_i[BANK_W-1:0];
   assign rd_fire = rd_valid_i && rd_ready_o;
@@ -72,8 +70,8 @@ module shn_set_array
       fly_valid_q <= '0;
       fly_bank_q  <= '0;
     end else begin
-      fly_valid_q <= {fly_valid_q[FLY-2:0], rd_fire};
-      fly_bank_q  <= {fly_bank_q[FLY-2:0], rd_bank};
+      fly_valid_q <= {fly_valid_q[WR_LAT-2:0], rd_fire};
+      fly_bank_q  <= {fly_bank_q[WR_LAT-2:0], rd_bank};
     end
   end
 
@@ -115,17 +113,20 @@ module shn_set_array
   logic     [BANKS-1:0]                          bank_drain;
   logic     [BANKS-1:0][WB_DEPTH-1:0]            drain_slot;
   logic     [BANKS-1:0][   OCC_W-1:0]            bank_claim;
+  logic     [BANKS-1:0]                          wr_new;
   logic     [BANKS-1:0][   ROW_W-1:0]            bank_rdata;
 
+  // A bank's claim: its buffered rows, the writes still owed by its reads in flight, and the
+  // registered write if that one needs a slot of its own
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
       bank_read[b]  = rd_fire && (rd_bank == bank_t'(b));
       bank_drain[b] = init_done_q && (pwr_i == PWR_ON) && (wb_valid_q[b] != '0) && !bank_read[b];
-      bank_claim[b] = '0;
+      bank_claim[b] = OCC_W'(wr_new[b]);
       for (int unsigned d = 0; d < WB_DEPTH; d++) begin
         bank_claim[b] = bank_claim[b] + OCC_W'(wb_valid_q[b][d]);
       end
-      for (int unsigned k = 0; k < FLY; k++) begin
+      for (int unsigned k = 0; k < WR_LAT; k++) begin
         bank_claim[b] = bank_claim[b] + OCC_W'(fly_valid_q[k] && (fly_bank_q[k] == bank_t'(b)));
       end
     end
@@ -148,6 +149,7 @@ module shn_set_array
 
   always_comb begin
     wr_slot     = '0;
+    wr_new      = '0;
     wb_overflow = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
       logic [WB_DEPTH-1:0] match;
@@ -158,6 +160,7 @@ module shn_set_array
         for (int unsigned d = 0; d < WB_DEPTH; d++) begin
           match[d] = wb_valid_q[b][d] && (wb_row_q[b][d] == wr_row_idx);
         end
+        wr_new[b] = (match == '0);
         if (match != '0) begin
           wr_slot[b] = match;
         end else begin
