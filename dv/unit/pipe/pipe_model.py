@@ -120,10 +120,16 @@ class SfModel:
         row = self.row(self.geo.sf_set(line))
         row[way] = dict(entry)
         if entry["valid"] and entry["nru"]:
-            if all(e["nru"] for e in row if e["valid"]):
-                for w in range(SF_WAYS):
-                    if w != way:
-                        row[w]["nru"] = 0
+            self.mark_used(line, way)
+
+    def mark_used(self, line, way):
+        """Set the entry's bit, and clear every other one once every valid bit is set."""
+        row = self.row(self.geo.sf_set(line))
+        row[way]["nru"] = 1
+        if all(e["nru"] for e in row if e["valid"]):
+            for w in range(SF_WAYS):
+                if w != way:
+                    row[w]["nru"] = 0
 
 
 class SlcModel:
@@ -191,6 +197,7 @@ class Outcome:
         self.excl = None
         self.slc_change = None
         self.touch_only = False
+        self.sf_used = None
         self.sf_row_before = None
         self.nru_cleared = []
 
@@ -302,10 +309,9 @@ class PipeModel:
         if s.complete:
             if p["data_in_lb"] and p["data_dirty"]:
                 s.keep = "dirty"
-            elif s.slc_hit and not p["prior_hit"]:
-                # An instruction fill whose memory read failed gives its way up again
-                s.lock_hit()
-                s.discard = True
+            elif p["data_in_lb"] and p["fill_unplaced"]:
+                # The fill's way is chosen here, with the tables of this cycle
+                s.keep = "clean"
             return
         res["grant"] = ST_SC
         if p["excl"]:
@@ -320,9 +326,9 @@ class PipeModel:
             if s.slc_row[s.slc_way]["rrip"] != 0:
                 s.slc_change = ("touch", s.slc_way)
         elif p["instr"] and self.instr_alloc_en:
-            # Through a line buffer and never by DMT, and SC because the SLC keeps a copy
-            res["dsrc"] = DSRC_MEM_NODE
-            s.keep = "clean"
+            # Through a line buffer and never by DMT, and SC because the SLC keeps a copy. No way
+            # is taken until the completing pass, once the data is in.
+            res.update(dsrc=DSRC_MEM_NODE, fill=1)
         else:
             res["dsrc"] = s.mem_src
             if not s.shared_other and p["opcode"] == REQ_READ_SHARED:
@@ -591,8 +597,8 @@ class PipeModel:
 
     def decide(self, p, env):
         """p: pass fields; env: locks, partition, groups, searches, resources. Applies the changes."""
-        p = dict(dict(prior_hit=0, prior_dirty=0, data_placed=0, data_fwded=0, atomic_legal=0,
-                      stash_target=0, stash_accepted=0), **p)
+        p = dict(dict(prior_hit=0, prior_dirty=0, data_placed=0, data_fwded=0, fill_unplaced=0,
+                      atomic_legal=0, stash_target=0, stash_accepted=0), **p)
         geo = self.geo
         s = PassState(self, p, env)
         res = s.res
@@ -688,6 +694,10 @@ class PipeModel:
                 res.update(sf_lock=1, sf_way=s.sf_way)
                 out.sf_update = (s.sf_way, dict(s.sf_entry, nru=1))
                 out.touch_only = cls not in (CLS_READ_ONCE, CLS_EVICT, CLS_CMO)
+            else:
+                # The bit is set already, but an invalidation may have left every valid bit of
+                # the set on, and then this pass clears the others all the same
+                out.sf_used = s.sf_way
 
 
         out.sf_row_before = [dict(entry) for entry in self.sf.row(s.sf_set)]
@@ -719,6 +729,8 @@ class PipeModel:
             out.res = {k: 0 for k in res}
             out.res.update(trk=p["trk"], kind=p["kind"], replay=replay)
             out.sf_update = None
+            out.sf_used = None
+            out.touch_only = False
             out.part_inc = out.part_dec = None
             return out
 
@@ -737,8 +749,11 @@ class PipeModel:
         out.slc_change = s.slc_change
 
         # Apply
-        if out.sf_update is not None:
-            self.sf.update(line, *out.sf_update)
+        if out.sf_update is not None or out.sf_used is not None:
+            if out.sf_update is not None:
+                self.sf.update(line, *out.sf_update)
+            else:
+                self.sf.mark_used(line, out.sf_used)
             row = self.sf.row(s.sf_set)
             out.nru_cleared = [w for w in range(SF_WAYS)
                                if out.sf_row_before[w]["nru"] and not row[w]["nru"]]

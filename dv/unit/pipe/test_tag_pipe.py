@@ -153,10 +153,18 @@ class Bench:
         fields = dict(trk=trk, kind=kind, cls=cls, opcode=opcode, line=line, src_id=src_id,
                       part_id=part_id, excl=excl, instr=instr, has_lb=has_lb, lb=lb,
                       data_in_lb=data_in_lb, data_dirty=data_dirty, data_poison=0,
-                      data_fwded=0, prior_hit=0, prior_dirty=0, data_placed=0,
+                      data_fwded=0, prior_hit=0, prior_dirty=0, data_placed=0, fill_unplaced=0,
                       atomic_legal=atomic_legal, stash_target=stash_target, stash_accepted=0)
         fields.update(outcome)
         return fields
+
+    async def instr_fill(self, trk, line, src_id, opcode=M.REQ_READ_SHARED):
+        """An instruction read: its deciding pass, then the completing pass that takes the way.
+        Returns the completing pass, or the deciding pass where that planned no fill."""
+        out = await self.run_pass(Bench.make_pass(trk, line, src_id, opcode=opcode, instr=1))
+        if out.replay != M.RPL_NONE or not out.res["fill"]:
+            return out
+        return await self.run_pass(Bench.make_pass(trk, line, src_id, opcode=opcode, **FILL_PASS))
 
     def sample_side(self):
         """Side requests of the pass in P3; its result follows a cycle later."""
@@ -188,6 +196,8 @@ class Bench:
         # the entry back as it was, so that the rest of the run is still checked.
         if out.touch_only and side["sf_upd"] is None and res["sf_lock"] == 0:
             self.nru_misses.append(p)
+            self.dut._log.warning("NRU bit left clear by %s\nmodel found %s\nearlier passes:\n%s",
+                                  p, out.found, self.recent(p))
             row = self.model.sf.row(GEO.sf_set(p["line"]))
             way = out.sf_update[0]
             for w, nru in [(way, 0)] + [(w, 1) for w in out.nru_cleared]:
@@ -354,6 +364,10 @@ class Bench:
         self.locks[trk] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
 
 
+# Completing pass of an instruction fill whose memory data came in without an error
+FILL_PASS = dict(instr=1, kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1, fill_unplaced=1)
+
+
 def check_nru(bench):
     misses = bench.nru_misses
     classes = sorted({(p["cls"], p["opcode"]) for p in misses})
@@ -387,13 +401,13 @@ def follow_up(p, out):
         return dict(base, data_in_lb=data, data_dirty=data, stash_accepted=accepted)
     if p["cls"] in (M.CLS_WRITE_UNIQUE, M.CLS_WRITE_NOSNP):
         # WriteDataCancel of a partial write; dirty snoop data may still be in the buffer
-        if op not in (M.REQ_WRITE_UNIQUE_PTL, M.REQ_WRITE_NO_SNP_PTL) or roll >= 0.4:
+        if op not in (M.REQ_WRITE_UNIQUE_PTL, M.REQ_WRITE_NO_SNP_PTL) or roll >= 0.5:
             return None
         dirty_snoop = int(res["snp_valid"] and random.random() < 0.5)
         return dict(base, data_in_lb=dirty_snoop, data_dirty=dirty_snoop)
     if p["cls"] == M.CLS_READ and res["fill"] and not res["complete_pass"]:
-        # An instruction fill whose memory read came back with an error
-        return dict(base) if roll < 0.2 else None
+        # An instruction fill takes its way once the data is in. Data with an error takes no pass.
+        return dict(base, data_in_lb=1, fill_unplaced=1) if roll >= 0.15 else None
     if op in (M.REQ_CLEAN_SHARED, M.REQ_CLEAN_INVALID, M.REQ_CLEAN_UNIQUE) and \
             res["snp_valid"] and not res["complete_pass"]:
         # Dirty snoop data makes the tracker ask for the completing pass
@@ -459,7 +473,7 @@ async def decisions_against_model(dut):
     clusters = [1, 2, 3, 7]
     pending = []  # (kind, pass) waiting for another pass
     done = []
-    for step in range(8000):
+    for step in range(12000):
         if step % 1000 == 0:
             bench.model.dmt_en = random.randrange(2)
             bench.model.dct_en = random.randrange(2)
@@ -544,9 +558,13 @@ async def decisions_against_model(dut):
         holder = 1 if state in ("self_only", "unique_self") else 2
         setup = []
         if state == "miss" and hit:
-            setup = [dict(src=3, opcode=M.REQ_READ_CLEAN, instr=1), dict(src=3, opcode=M.REQ_EVICT)]
+            setup = [dict(src=3, opcode=M.REQ_READ_CLEAN, instr=1),
+                     dict(src=3, opcode=M.REQ_READ_CLEAN, **FILL_PASS),
+                     dict(src=3, opcode=M.REQ_EVICT)]
         elif state in ("self_only", "shared_other"):
             setup = [dict(src=holder, opcode=M.REQ_READ_CLEAN, instr=int(hit))]
+            if hit:
+                setup.append(dict(src=holder, opcode=M.REQ_READ_CLEAN, **FILL_PASS))
         elif state in ("unique_self", "unique_other"):
             setup = [dict(src=holder, opcode=M.REQ_READ_SHARED)]
             if hit:
@@ -554,12 +572,16 @@ async def decisions_against_model(dut):
                 setup.append(dict(src=holder, opcode=M.REQ_WRITE_CLEAN_FULL))
                 setup.append(dict(src=holder, opcode=M.REQ_WRITE_CLEAN_FULL,
                                   kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1, data_dirty=1))
-        for step in setup + [dict(src=1, opcode=opcode)]:
+        steps = setup + [dict(src=1, opcode=opcode)]
+        for index, step in enumerate(steps):
             bench.busy[0] = line
             src = step.pop("src")
             out = await bench.run_pass(Bench.make_pass(0, line, src, **step))
             assert out.replay == M.RPL_NONE
-            if not out.res["complete_pass"]:
+
+            # The tracker stays for a completing pass that comes next
+            following = steps[index + 1] if index + 1 < len(steps) else {}
+            if not out.res["complete_pass"] and following.get("kind") != M.PASS_COMPLETE:
                 bench.retire(0)
         bench.retire(0)
     missing = expected - bench.coverage
@@ -583,7 +605,6 @@ async def decisions_against_model(dut):
               (M.REQ_READ_ONCE, first, "snp_valid"),
               (M.REQ_READ_SHARED, first, "fill"),
               (M.REQ_READ_SHARED, complete, "fill"),
-              (M.REQ_READ_SHARED, complete, "slc_discard"),
               (M.REQ_READ_UNIQUE, first, "snp_valid"),
               (M.REQ_READ_UNIQUE, first, "slc_discard"),
               (M.REQ_READ_UNIQUE, complete, "slc_to_lb"),
@@ -717,6 +738,48 @@ async def full_sf_set_back_invalidates(dut):
 
 
 @cocotb.test()
+async def nru_after_an_invalidation(dut):
+    """An invalidation can leave every valid entry of an SF set with its NRU bit set. The next
+    pass that finds a line of the set then clears every other bit, even though its own bit was
+    set already, and bits set after that survive the next allocation."""
+    bench = Bench(dut)
+    await bench.start()
+    set_index = 654
+    lines = await fill_sf_set(bench, set_index, 16)
+    row = bench.model.sf.row(set_index)
+
+    # Way 0 holds the only clear bit, and MakeInvalid removes its entry
+    bench.busy[0] = lines[0]
+    out = await bench.run_pass(Bench.make_pass(0, lines[0], IO_NODE, opcode=M.REQ_MAKE_INVALID,
+                                               has_lb=1))
+    assert out.sf_update is not None and out.sf_update[0] == 0 and not out.sf_update[1]["valid"]
+    bench.retire(0)
+    assert all(row[way]["nru"] for way in range(1, 16))
+
+    # A hit on way 5 clears the rest, and a hit on way 1 sets its bit again
+    for trk, way in ((1, 5), (2, 1)):
+        bench.busy[trk] = lines[way]
+        out = await bench.run_pass(Bench.make_pass(trk, lines[way], 2, opcode=M.REQ_READ_CLEAN))
+        assert out.replay == M.RPL_NONE and out.res["sf_way"] == way
+        bench.retire(trk)
+    assert [way for way in range(16) if row[way]["nru"]] == [1, 5]
+
+    # The free way is taken, which leaves ways 2 to 4 as the oldest
+    fresh = GEO.sf_line(set_index, 800)
+    bench.busy[3] = fresh
+    out = await bench.run_pass(Bench.make_pass(3, fresh, 3, opcode=M.REQ_READ_UNIQUE))
+    assert out.replay == M.RPL_NONE and out.res["sf_way"] == 0
+    bench.retire(3)
+
+    newer = GEO.sf_line(set_index, 801)
+    bench.busy[4] = newer
+    out = await bench.run_pass(Bench.make_pass(4, newer, 3, opcode=M.REQ_READ_CLEAN))
+    assert out.replay == M.RPL_NONE and out.bi is not None and out.res["sf_way"] == 2
+    bench.retire(4)
+    check_nru(bench)
+
+
+@cocotb.test()
 async def set_lock_livelock(dut):
     """Two head trackers on different lines miss in one full SF set before either had its pass.
 
@@ -782,7 +845,7 @@ async def rrip_victims(dut):
     for tag in range(16):
         line = GEO.slc_line(set_index, 10 + tag)
         bench.busy[trk] = line
-        out = await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+        out = await bench.instr_fill(trk, line, 1)
         assert out.res["fill"] == 1 and out.res["slc_way"] == tag
         bench.retire(trk)
     for tag in range(0, 16, 2):
@@ -795,7 +858,7 @@ async def rrip_victims(dut):
     for tag in range(40, 46):
         line = GEO.slc_line(set_index, tag)
         bench.busy[trk] = line
-        out = await bench.run_pass(Bench.make_pass(trk, line, 3, instr=1))
+        out = await bench.instr_fill(trk, line, 3)
         ways.append(out.res["slc_way"])
         bench.retire(trk)
     assert ways == [1, 3, 5, 7, 9, 11], f"victims {ways}"
@@ -811,7 +874,7 @@ async def scrub_and_flush(dut):
     for tag in range(6):
         line = GEO.slc_line(set_index, 10 + tag)
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     bench.locks[5] = dict(slc_valid=1, slc_set=set_index, slc_way=2, sf_valid=0, sf_set=0,
                           sf_way=0)
@@ -896,7 +959,7 @@ async def flush_hands_dirty_lines_to_trackers(dut):
     dirty = GEO.slc_line(set_index, 40)
     for line in clean:
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     # The dirty line is set up without the reference model, so that the test does not depend on
     # which pass of a copy-back places its line: a read, then the copy-back with its data
@@ -973,7 +1036,7 @@ async def scrub_skips_locked_ways_and_groups_off(dut):
     for tag in range(8):
         line = GEO.slc_line(set_index, 60 + tag)
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     bench.locks[9] = dict(slc_valid=1, slc_set=set_index, slc_way=5, sf_valid=0, sf_set=0,
                           sf_way=0)
@@ -1152,7 +1215,7 @@ async def reset_in_mid_traffic(dut):
         bench.busy[trk] = line
     bench.drive_env()
     for trk, line in enumerate(lines[:6]):
-        await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+        await bench.instr_fill(trk, line, 1)
 
     # Reset while passes stream in
     stream = [Bench.make_pass(6 + i, line, 2, instr=1) for i, line in enumerate(lines[6:])]
@@ -1194,3 +1257,65 @@ async def reset_in_mid_traffic(dut):
         out = await bench.run_pass(Bench.make_pass(trk, line, 3))
         assert out.res["slc_hit"] == 0 and out.res["snp_valid"] == 0
         bench.retire(trk)
+
+
+@cocotb.test()
+async def fill_replays_when_its_group_closes_after_p2(dut):
+    """Group 0 closes while an instruction fill's completing pass is between its victim choice (P2)
+    and its decision (P3). The pass replays and allocates nothing, and run again it takes a way of
+    an open group."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    line = GEO.slc_line(321, 5)
+    bench.busy[0] = line
+    first = await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+    assert first.replay == M.RPL_NONE and first.res["fill"] == 1 and first.res["slc_lock"] == 0, \
+        f"deciding pass {first.res}"
+    fill = Bench.make_pass(0, line, 1, **FILL_PASS)
+
+    # With every group open the victim is way 0, in group 0
+    expected = bench.model.slc.victim(line, ALL_WAYS)[0]
+    assert expected == 0
+
+    bench.drive_env()
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 1
+    dut.pass_i.value = PASS.pack(fill)
+    for _ in range(INIT_CYCLES):
+        await ReadOnly()
+        if int(dut.pass_ready_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("the completing pass was never taken")
+    accepted = bench.cycle
+
+    # Taken at the next edge: P1, then P2 with the group open, then P3 with it closed
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.grp_closed_i.value = 1
+    allocated = False
+    for _ in range(4):
+        await ReadOnly()
+        allocated = allocated or bool(int(dut.wbq_alloc_valid_o.value)) or \
+            bool(int(dut.part_inc_valid_o.value)) or bool(int(dut.sf_upd_valid_o.value))
+        if int(dut.res_valid_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("no result for the completing pass")
+    assert bench.cycle - accepted == 4, f"result {bench.cycle - accepted} cycles after the pass"
+    res = RES.unpack(dut.res_o.value)
+    assert res["replay"] == M.RPL_VICTIM_BUSY, f"result {res}, expected a victim-busy replay"
+    assert res["fill"] == 0 and res["slc_lock"] == 0, f"the replayed pass kept a way: {res}"
+    assert not allocated, "the replayed pass still allocated"
+    await FallingEdge(dut.clk_i)
+
+    # Run again with group 0 closed, checked against the model
+    bench.closed = 1
+    again = await bench.run_pass(fill)
+    assert again.replay == M.RPL_NONE and again.res["fill"] == 1 and again.res["slc_way"] == 4, \
+        f"second try {again.res}"
