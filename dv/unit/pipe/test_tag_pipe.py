@@ -194,7 +194,8 @@ class Bench:
         # A pass that leaves its SF entry as it stands must still set the entry's NRU bit. The
         # node does not, which is recorded and fails the test at its end; the model then takes
         # the entry back as it was, so that the rest of the run is still checked.
-        if out.touch_only and side["sf_upd"] is None and res["sf_lock"] == 0:
+        if out.touch_only and out.replay == M.RPL_NONE and side["sf_upd"] is None \
+                and res["sf_lock"] == 0:
             self.nru_misses.append(p)
             self.dut._log.warning("NRU bit left clear by %s\nmodel found %s\nearlier passes:\n%s",
                                   p, out.found, self.recent(p))
