@@ -3,11 +3,11 @@
 // Hit reads (DA_READ_OUT), line-buffer reads and swaps with the scrub steps (DA_READ_LB,
 // DA_SWAP_LB), and line-buffer writes (DA_WRITE_LB) run in three engines with their own queues, so
 // hits, old lines coming in and merged lines going out proceed together as long as they use
-// different ways in a cycle. Each read pipeline is
-// RAM read, syndrome, correct; a corrected or poisoned word is written back through a small fix-up
-// queue that has priority on its way. Line-buffer data for a way write is registered once and then
-// written with priority over every other access. The way arbitration is registered in front of
-// the RAMs, so every access reaches its RAM one cycle after it wins.
+// different ways in a cycle. Each read pipeline is RAM read, syndrome, correct; a corrected or
+// poisoned word is written back through a small fix-up queue that has priority on its way.
+// Line-buffer data for a way write is registered once and then written with priority over every
+// other access. The way arbitration is registered in front of the RAMs, so every access reaches
+// its RAM one cycle after it wins.
 module shn_slc_data
   import shn_pkg::*;
   import shn_secded_pkg::*;
@@ -689,6 +689,7 @@ module shn_slc_data
       end
     end
   end
+
   assign scr_step_ready = lbe_take_scrub;
   assign lbe_drained = (pipe_inflight[P_LB] == '0) && !fix_valid[P_LB];
   assign scr_step_done = (lbe_state_q == LBE_DRAIN) && lbe_drained;
@@ -1018,7 +1019,8 @@ module shn_slc_data
 
   assign scrub_busy_o = scr_busy;
 
-  assign busy_o = out_q_valid || lb_q_valid || wr_q_valid || we_active_q || (lbe_state_q != LBE_IDLE) || (pipe_inflight != '0)
+  assign busy_o = out_q_valid || lb_q_valid || wr_q_valid || we_active_q
+               || (lbe_state_q != LBE_IDLE) || (pipe_inflight != '0)
                || (c2_valid_q != '0) || (fix_valid != '0) || out_buf_valid || lbw_valid
                || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid
                || done_out_q.valid || done_valid_o || ce_valid_o || ue_valid_o || scr_busy

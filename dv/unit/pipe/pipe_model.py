@@ -302,6 +302,8 @@ class PipeModel:
         if s.complete:
             if p["data_in_lb"] and p["data_dirty"]:
                 s.keep = "dirty"
+            elif p["data_in_lb"] and p.get("fill_unplaced"):
+                s.keep = "clean"
             elif s.slc_hit and not p["prior_hit"]:
                 # An instruction fill whose memory read failed gives its way up again
                 s.lock_hit()
@@ -320,9 +322,10 @@ class PipeModel:
             if s.slc_row[s.slc_way]["rrip"] != 0:
                 s.slc_change = ("touch", s.slc_way)
         elif p["instr"] and self.instr_alloc_en:
-            # Through a line buffer and never by DMT, and SC because the SLC keeps a copy
+            # Through a line buffer and never by DMT, and SC because the SLC keeps a copy. The way is
+            # taken by the completing pass once the data is in.
             res["dsrc"] = DSRC_MEM_NODE
-            s.keep = "clean"
+            res["fill"] = 1
         else:
             res["dsrc"] = s.mem_src
             if not s.shared_other and p["opcode"] == REQ_READ_SHARED:

@@ -158,6 +158,16 @@ class Bench:
         fields.update(outcome)
         return fields
 
+    async def instr_fill(self, trk, line, src_id, opcode=M.REQ_READ_SHARED):
+        """An instruction read: the deciding pass plans the fill, and once the memory data is in the
+        completing pass takes the way. Returns the pass that placed the line, or the deciding pass
+        if it planned no fill."""
+        out = await self.run_pass(Bench.make_pass(trk, line, src_id, opcode=opcode, instr=1))
+        if out.replay != M.RPL_NONE or not out.res["fill"]:
+            return out
+        return await self.run_pass(Bench.make_pass(trk, line, src_id, opcode=opcode, kind=M.PASS_COMPLETE,
+                                                   instr=1, has_lb=1, data_in_lb=1, fill_unplaced=1))
+
     def sample_side(self):
         """Side requests of the pass in P3; its result follows a cycle later."""
         dut = self.dut
@@ -186,7 +196,8 @@ class Bench:
         # A pass that leaves its SF entry as it stands must still set the entry's NRU bit. The
         # node does not, which is recorded and fails the test at its end; the model then takes
         # the entry back as it was, so that the rest of the run is still checked.
-        if out.touch_only and side["sf_upd"] is None and res["sf_lock"] == 0:
+        if out.touch_only and out.replay == M.RPL_NONE and side["sf_upd"] is None \
+                and res["sf_lock"] == 0:
             self.nru_misses.append(p)
             row = self.model.sf.row(GEO.sf_set(p["line"]))
             way = out.sf_update[0]
@@ -354,6 +365,11 @@ class Bench:
         self.locks[trk] = dict(slc_valid=0, slc_set=0, slc_way=0, sf_valid=0, sf_set=0, sf_way=0)
 
 
+# The completing pass of an instruction fill once its memory data is in
+FILL_PASS = dict(opcode=M.REQ_READ_CLEAN, instr=1, kind=M.PASS_COMPLETE, has_lb=1, data_in_lb=1,
+                 fill_unplaced=1)
+
+
 def check_nru(bench):
     misses = bench.nru_misses
     classes = sorted({(p["cls"], p["opcode"]) for p in misses})
@@ -392,8 +408,9 @@ def follow_up(p, out):
         dirty_snoop = int(res["snp_valid"] and random.random() < 0.5)
         return dict(base, data_in_lb=dirty_snoop, data_dirty=dirty_snoop)
     if p["cls"] == M.CLS_READ and res["fill"] and not res["complete_pass"]:
-        # An instruction fill whose memory read came back with an error
-        return dict(base) if roll < 0.2 else None
+        # An instruction fill takes its way once good memory data is in; data with an error takes
+        # no pass
+        return dict(base, data_in_lb=1, fill_unplaced=1) if roll >= 0.2 else None
     if op in (M.REQ_CLEAN_SHARED, M.REQ_CLEAN_INVALID, M.REQ_CLEAN_UNIQUE) and \
             res["snp_valid"] and not res["complete_pass"]:
         # Dirty snoop data makes the tracker ask for the completing pass
@@ -544,9 +561,12 @@ async def decisions_against_model(dut):
         holder = 1 if state in ("self_only", "unique_self") else 2
         setup = []
         if state == "miss" and hit:
-            setup = [dict(src=3, opcode=M.REQ_READ_CLEAN, instr=1), dict(src=3, opcode=M.REQ_EVICT)]
+            setup = [dict(src=3, opcode=M.REQ_READ_CLEAN, instr=1), dict(src=3, **FILL_PASS),
+                     dict(src=3, opcode=M.REQ_EVICT)]
         elif state in ("self_only", "shared_other"):
             setup = [dict(src=holder, opcode=M.REQ_READ_CLEAN, instr=int(hit))]
+            if hit:
+                setup.append(dict(src=holder, **FILL_PASS))
         elif state in ("unique_self", "unique_other"):
             setup = [dict(src=holder, opcode=M.REQ_READ_SHARED)]
             if hit:
@@ -583,7 +603,6 @@ async def decisions_against_model(dut):
               (M.REQ_READ_ONCE, first, "snp_valid"),
               (M.REQ_READ_SHARED, first, "fill"),
               (M.REQ_READ_SHARED, complete, "fill"),
-              (M.REQ_READ_SHARED, complete, "slc_discard"),
               (M.REQ_READ_UNIQUE, first, "snp_valid"),
               (M.REQ_READ_UNIQUE, first, "slc_discard"),
               (M.REQ_READ_UNIQUE, complete, "slc_to_lb"),
@@ -782,7 +801,7 @@ async def rrip_victims(dut):
     for tag in range(16):
         line = GEO.slc_line(set_index, 10 + tag)
         bench.busy[trk] = line
-        out = await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+        out = await bench.instr_fill(trk, line, 1)
         assert out.res["fill"] == 1 and out.res["slc_way"] == tag
         bench.retire(trk)
     for tag in range(0, 16, 2):
@@ -795,7 +814,7 @@ async def rrip_victims(dut):
     for tag in range(40, 46):
         line = GEO.slc_line(set_index, tag)
         bench.busy[trk] = line
-        out = await bench.run_pass(Bench.make_pass(trk, line, 3, instr=1))
+        out = await bench.instr_fill(trk, line, 3)
         ways.append(out.res["slc_way"])
         bench.retire(trk)
     assert ways == [1, 3, 5, 7, 9, 11], f"victims {ways}"
@@ -811,7 +830,7 @@ async def scrub_and_flush(dut):
     for tag in range(6):
         line = GEO.slc_line(set_index, 10 + tag)
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     bench.locks[5] = dict(slc_valid=1, slc_set=set_index, slc_way=2, sf_valid=0, sf_set=0,
                           sf_way=0)
@@ -896,7 +915,7 @@ async def flush_hands_dirty_lines_to_trackers(dut):
     dirty = GEO.slc_line(set_index, 40)
     for line in clean:
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     # The dirty line is set up without the reference model, so that the test does not depend on
     # which pass of a copy-back places its line: a read, then the copy-back with its data
@@ -973,7 +992,7 @@ async def scrub_skips_locked_ways_and_groups_off(dut):
     for tag in range(8):
         line = GEO.slc_line(set_index, 60 + tag)
         bench.busy[0] = line
-        await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+        await bench.instr_fill(0, line, 1)
         bench.retire(0)
     bench.locks[9] = dict(slc_valid=1, slc_set=set_index, slc_way=5, sf_valid=0, sf_set=0,
                           sf_way=0)
@@ -1152,7 +1171,7 @@ async def reset_in_mid_traffic(dut):
         bench.busy[trk] = line
     bench.drive_env()
     for trk, line in enumerate(lines[:6]):
-        await bench.run_pass(Bench.make_pass(trk, line, 1, instr=1))
+        await bench.instr_fill(trk, line, 1)
 
     # Reset while passes stream in
     stream = [Bench.make_pass(6 + i, line, 2, instr=1) for i, line in enumerate(lines[6:])]
@@ -1194,3 +1213,55 @@ async def reset_in_mid_traffic(dut):
         out = await bench.run_pass(Bench.make_pass(trk, line, 3))
         assert out.res["slc_hit"] == 0 and out.res["snp_valid"] == 0
         bench.retire(trk)
+
+
+@cocotb.test()
+async def fill_replays_when_its_group_closes_after_p2(dut):
+    """Group 0 closes while an instruction fill's completing pass is between its victim choice (P2)
+    and its decision (P3). The pass must replay and allocate nothing, and when it runs again it
+    takes a way of an open group."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    line = GEO.slc_line(321, 5)
+    bench.busy[0] = line
+    first = await bench.run_pass(Bench.make_pass(0, line, 1, instr=1))
+    assert first.res["fill"] == 1 and first.res["slc_lock"] == 0, f"deciding pass {first.res}"
+    fill = Bench.make_pass(0, line, 1, kind=M.PASS_COMPLETE, instr=1, has_lb=1, data_in_lb=1,
+                           fill_unplaced=1)
+
+    bench.drive_env()
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 1
+    dut.pass_i.value = PASS.pack(fill)
+    for _ in range(INIT_CYCLES):
+        await ReadOnly()
+        if int(dut.pass_ready_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("the completing pass was never taken")
+    # Taken at the next edge: P1, then P2 with the group open, then P3 with it closed
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.grp_closed_i.value = 1
+    filled = False
+    for _ in range(4):
+        await ReadOnly()
+        filled = filled or (int(dut.wbq_alloc_valid_o.value) == 1) or (int(dut.part_inc_valid_o.value) == 1)
+        if int(dut.res_valid_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("no result for the completing pass")
+    res = RES.unpack(dut.res_o.value)
+    assert res["replay"] == M.RPL_VICTIM_BUSY, f"result {res}, expected a replay"
+    assert not filled, "the replayed pass still allocated"
+    await FallingEdge(dut.clk_i)
+
+    bench.closed = 1
+    again = await bench.run_pass(fill)
+    assert again.replay == M.RPL_NONE and again.res["fill"] == 1 and again.res["slc_way"] >= 4, \
+        f"second try {again.res}"
