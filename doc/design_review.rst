@@ -26,8 +26,9 @@ fix. A row that names no passing test says so.
        ``dv/tb/test_back_invalidation.py::two_misses_in_one_full_set`` (SF),
        ``dv/tb/test_murphi_cases.py::murphi_pipe_victim_replay_livelock``, ``make model``. The
        livelock came back at the top level under random traffic (two passes replaying on each
-       other's victim); passes that replay on a busy victim now go after first passes, and
-       ``dv/tb/test_random_reads.py`` covers it.
+       other's victim). The SLC victim search now skips younger trackers that have not had their
+       pass (protocol-model finding 18), and ``dv/tb/test_random_reads.py`` and
+       ``dv/tb/test_pipe_cases.py::victim_busy_replay_under_new_requests`` cover it.
    * - 2
      - A way-group flush meets a hit that holds a dirty way of the closing group (DAT-out credits
        at zero), skips it, and the group goes OFF with a valid dirty tag.

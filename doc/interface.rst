@@ -930,9 +930,9 @@ Retry and protocol credits
 --------------------------
 
 A request is decoded when it reaches the head of the REQ buffer. A request with ``allow_retry`` = 1
-takes a free tracker of its type in the same cycle. General requests use trackers 0 to 59. Copy-
-backs use a reserved tracker (60 to 63) if one is free and a general one otherwise. Trackers held
-for a granted credit are not free. With no tracker of its type free, the node sends RetryAck
+takes a free tracker of its type. General requests use trackers 0 to 59. Copy-backs use a
+reserved tracker (60 to 63) if one is free and a general one otherwise. Trackers held for a
+granted credit are not free. With no tracker of its type free, the node sends RetryAck
 (``pcrd_type`` = the request's type, ``qos`` = the request's QoS) and counts the requester as a
 waiter of that QoS class and type in the retry table. If the retry table has no room the request
 waits at the head of the buffer until it has.

@@ -428,8 +428,12 @@ in the model.
        help, because the younger tracker needs its first pass. Fix: the victim
        search matches only trackers older than the pass or that have had their
        pass. A younger tracker's first pass reads the set after the eviction
-       (interlock) and misses.
-     - ``murphi_pipe_victim_younger_stream``
+       (interlock) and misses. The node applies this to the SLC victim only. An
+       SF victim still matches every live tracker, because a back-invalidation
+       queued behind a younger tracker would let that tracker's pass find no SF
+       entry while clusters still hold the line.
+     - ``murphi_pipe_victim_younger_stream``,
+       ``test_pipe_cases.py::victim_busy_replay_under_new_requests``
    * - 19
      - decision
      - A pass whose victim matches an older tracker that has not had its pass
