@@ -65,7 +65,9 @@ unit_tests := $(sort $(wildcard $(UNIT_DIR)/*/test_*.py))
 tb_tests := $(sort $(wildcard $(TB_DIR)/test_*.py))
 tests := $(strip $(or $(TESTS),$(unit_tests) $(tb_tests)))
 
-test_runs = $(foreach test,$(tests),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
+# Under coverage the top level's build is the longest step, so its suite starts first
+run_order = $(if $(filter coverage,$(1)),$(filter $(TB_DIR)/%,$(tests)) $(filter-out $(TB_DIR)/%,$(tests)),$(tests))
+test_runs = $(foreach test,$(call run_order,$(1)),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
 check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_ISSUES) \
   --timeout $(TEST_TIMEOUT) $(tests) | tee $(BUILD_DIR)/$(1)/summary.txt
 
@@ -75,7 +77,8 @@ test coverage:
 	@mkdir -p $(BUILD_DIR)/$@
 	@$(if $(tests),$(MAKE) --no-print-directory -j$(JOBS) $(call test_runs,$@))
 	@status=0; $(call check_runs,$@) || status=$$?; \
-	  $(if $(filter coverage,$@),$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET) $(tests) || status=1;) \
+	  $(if $(filter coverage,$@),$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET) $(tests) \
+	    | tee $(BUILD_DIR)/coverage/report.txt || status=1;) \
 	  exit $$status
 
 # A path below BUILD_DIR starts with the mode (test or coverage) and goes on with the suite or module.
@@ -84,7 +87,8 @@ run_mode = $(firstword $(subst /, ,$(1)))
 run_path = $(patsubst $(call run_mode,$(1))/%,%,$(1))
 run_env = SEED=$(SEED) TB_TOPLEVEL=$(TB_TOPLEVEL) \
   SIM_COMMAND='$(if $(filter test,$(call run_mode,$(1))),$(DEFAULT_SIM_COMMAND))' \
-  LINE_COVERAGE=$(if $(filter coverage,$(call run_mode,$(1))),1,0)
+  LINE_COVERAGE=$(if $(filter coverage,$(call run_mode,$(1))),1,0) \
+  BUILD_JOBS=$(if $(filter $(TB_DIR)%,$(call run_path,$(1))),$(JOBS),2)
 
 $(BUILD_DIR)/%/build.rc: FORCE
 	@mkdir -p $(@D)

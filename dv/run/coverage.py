@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Merge the coverage of every test run and report line and branch coverage of the RTL, counting
-each source point once over every instance of its module."""
+each source point once over every instance of its module, and the RTL's cover properties."""
 
 import argparse
 import collections
@@ -99,6 +99,25 @@ def read_points(data, exclusions):
     return points
 
 
+def read_cover_points(data):
+    """Hit counts of the RTL's cover properties by (file, line, name), summed over instances and runs."""
+    covers = collections.Counter()
+    for path in data:
+        for text in path.read_text(errors="replace").splitlines():
+            if not text.startswith("C '"):
+                continue
+            key, _, count = text[3:].rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") != "user":
+                continue
+            source = Path(fields["f"]).resolve()
+            if not source.is_relative_to(ROOT / "rtl"):
+                continue
+            name = fields.get("o") or fields.get("h", "?").rsplit(".", 1)[-1]
+            covers[(str(source.relative_to(ROOT)), int(fields["l"]), name)] += int(count)
+    return covers
+
+
 def write_report(points, out):
     """Per file: line and branch points hit, and the lines that still have a point missed."""
     rows = []
@@ -150,6 +169,9 @@ def main() -> int:
         print(f"error: {problem}")
         failed = True
     points = read_points(data, exclusions)
+    covers = read_cover_points(data)
+    for exclusion in exclusions:
+        exclusion.used += sum(1 for (file, line, _) in covers if exclusion.covers(file, line))
     for exclusion in exclusions:
         if not exclusion.used:
             print(f"error: {EXCLUSIONS.name}:{exclusion.number} excludes no point of {exclusion.pattern}")
@@ -187,8 +209,22 @@ def main() -> int:
             verdict = "not judged, because runs or design files are missing from the figures"
         print(f"{name} coverage: {percent:.1f}% ({hit} of {found}), target {args.target:g}% {verdict}")
         failed |= percent < args.target
+    # Cover properties: every one must be hit at least once, unless excluded with its reason
+    judged = {point: count for point, count in covers.items()
+              if not any(exclusion.covers(point[0], point[1]) for exclusion in exclusions)}
+    missed = sorted(point for point, count in judged.items() if count == 0)
+    if not covers:
+        print("cover points: none found in rtl/, so none were judged")
+        failed = True
+    else:
+        hit = len(judged) - len(missed)
+        print(f"cover points: {hit} of {len(judged)} hit, {len(covers) - len(judged)} excluded")
+        for file, line, name in missed:
+            print(f"  never hit: {name} ({file}:{line})")
+        failed |= bool(missed)
+
     excluded = sum(exclusion.used for exclusion in exclusions)
-    print(f"{len(exclusions)} exclusions ({EXCLUSIONS.name}) took {excluded} lines out")
+    print(f"{len(exclusions)} exclusions ({EXCLUSIONS.name}) took {excluded} lines and cover points out")
     print(f"merged data: {info}, missed lines by file: {report}")
     return 1 if failed else 0
 

@@ -82,14 +82,25 @@ def test_env(config: dict, suite: Path, module: str, results: Path) -> dict:
     return env
 
 
-def verilator_runner(config: dict):
-    from cocotb_tools.runner import get_runner
+def build_jobs() -> int:
+    return int(os.environ.get("BUILD_JOBS") or os.cpu_count() or 1)
 
-    runner = get_runner("verilator")
+
+def verilator_runner(config: dict):
+    import cocotb_tools.runner
+
+    # The runner caps the C++ build at four jobs, which leaves the top level's build half idle
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = build_jobs()
+    runner = cocotb_tools.runner.get_runner("verilator")
     args = ["--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
     args += ["--x-assign", "unique", "--x-initial", "unique"]
     if os.environ.get("LINE_COVERAGE") == "1":
         args += ["--coverage-line", "--coverage-user"]
+        # Build time over run time. Small files and functions spread the C++ build over every
+        # core and keep gcc out of its slow paths on huge functions, and -O1 is enough for runs
+        # that are short next to the build.
+        args += ["--output-split", "4000", "--output-split-cfuncs", "400"]
+        args += ["--verilate-jobs", str(build_jobs()), "-CFLAGS", "-O1"]
         exclusions = ROOT / "dv" / "run" / "coverage_exclusions.vlt"
         if exclusions.is_file():
             args.append(str(exclusions))
