@@ -326,6 +326,8 @@ package shn_pkg;
     logic              prior_hit;
     logic              prior_dirty;
     logic              data_placed;
+    // An instruction fill whose way is chosen by this completing pass
+    logic              fill_unplaced;
     // Size, alignment and atomic_op of an atomic pass the check
     logic              atomic_legal;
     // Stashing write: the target cluster, and its answer for the completing pass
@@ -447,6 +449,8 @@ package shn_pkg;
     shn_resp_t         grant;
     // A write reports done only once memory has answered Comp for it
     logic              wait_comp;
+    // A write that releases its held queue entry and line buffer and sends nothing
+    logic              drop;
   } shn_mem_cmd_t;
 
   typedef struct packed {

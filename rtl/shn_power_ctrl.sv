@@ -255,25 +255,31 @@ module shn_power_ctrl
 
   assign flush_active_o = walk_q;
 
-  // Way-group sequences, frozen while stopped
+  // Way-group sequences, frozen while stopped. A pass decided in the cycle before the close
+  // shows its lock in grp_locked_q only in the second cycle of G_CLOSE, so the lock check waits
+  // for that cycle.
   logic [N_WAYGRP-1:0][15:0] wake_count_q;
+  logic [N_WAYGRP-1:0]       close_settle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grp_state_q  <= {N_WAYGRP{G_ON}};
-      wake_count_q <= '0;
+      grp_state_q    <= {N_WAYGRP{G_ON}};
+      wake_count_q   <= '0;
+      close_settle_q <= '0;
     end else if (!stopped) begin
       for (int unsigned g = 0; g < N_WAYGRP; g++) begin
         unique case (grp_state_q[g])
           G_ON: begin
+            close_settle_q[g] <= 1'b1;
             if (cfg_i.waygrp_off_req[g]) begin
               grp_state_q[g] <= G_CLOSE;
             end
           end
           G_CLOSE: begin
+            close_settle_q[g] <= 1'b0;
             if (!cfg_i.waygrp_off_req[g]) begin
               grp_state_q[g] <= G_ON;
-            end else if (!grp_locked_q[g]) begin
+            end else if (!close_settle_q[g] && !grp_locked_q[g]) begin
               grp_state_q[g] <= G_FLUSH_WAIT;
             end
           end
@@ -488,6 +494,8 @@ module shn_power_ctrl
     `SHN_ASSERT(a_off_closed, grp_off_o[g] |-> grp_closed_o[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_ram, (ram_pwr_o[RG_DATA0+g] == PWR_OFF) |-> grp_off_o[g], clk_i, rst_ni)
     `SHN_ASSERT(a_off_unlocked, grp_off_o[g] |-> !grp_locked[g], clk_i, rst_ni)
+    `SHN_ASSERT(a_off_no_write_back, (grp_state_q[g] == G_OFF) |-> !wbq_grp_pending_i[g], clk_i,
+                rst_ni)
     `SHN_ASSERT(a_off_after_drain,
                 $rose(grp_off_o[g]) |-> $past(!wbq_grp_pending_i[g] && !da_grp_pending_i[g]), clk_i,
                 rst_ni)

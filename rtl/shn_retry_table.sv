@@ -26,7 +26,9 @@ module shn_retry_table
     output logic      [QOS_W-1:0] gnt_qos_o,
     output shn_pcrd_e             gnt_type_o,
     input  logic                  gnt_take_i,
-    output logic                  waiting_o
+    output logic                  waiting_o,
+    output logic                  wait_gen_o,
+    output logic                  wait_cb_o
 );
 
   `include "shn_assert.svh"
@@ -98,6 +100,8 @@ module shn_retry_table
     end
   end
 
+  logic [ENTRIES-1:0][ENTRIES-1:0] unused_order;
+
   shn_age_matrix #(
       .N(ENTRIES)
   ) u_order (
@@ -105,7 +109,8 @@ module shn_retry_table
       .rst_ni  (rst_ni),
       .enter_i (ins_new | requeue),
       .req_i   (candidates),
-      .oldest_o(gnt)
+      .oldest_o(gnt),
+      .older_o (unused_order)
   );
 
   always_comb begin
@@ -124,6 +129,20 @@ module shn_retry_table
   assign gnt_valid_o = (gnt != '0);
   assign take = gnt_take_i ? gnt : '0;
   assign waiting_o = (valid_q != '0);
+
+  // Waiters by credit type
+  always_comb begin
+    wait_gen_o = 1'b0;
+    wait_cb_o  = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (valid_q[e] && entry_q[e].pcrd == PCRD_COPY_BACK) begin
+        wait_cb_o = 1'b1;
+      end
+      if (valid_q[e] && entry_q[e].pcrd != PCRD_COPY_BACK) begin
+        wait_gen_o = 1'b1;
+      end
+    end
+  end
 
   // A granted entry with waiters left goes to the back of the order
   always_comb begin

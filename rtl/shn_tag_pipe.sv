@@ -23,6 +23,8 @@ module shn_tag_pipe
     input  shn_trk_lock_t  [    N_TRK-1:0]             trk_lock_i,
     output logic           [          1:0]             vcam_valid_o,
     output logic           [          1:0][LINE_W-1:0] vcam_line_o,
+    output logic                                       vcam_pass_o,
+    output logic           [    TRK_W-1:0]             vcam_next_trk_o,
     input  logic           [          1:0]             vcam_hit_i,
     output logic                                       sf_lk_valid_o,
     input  logic                                       sf_lk_ready_i,
@@ -51,6 +53,7 @@ module shn_tag_pipe
     input  logic                                       wbq_search_hit_i,
     output logic                                       wbq_alloc_valid_o,
     output shn_wbq_alloc_t                             wbq_alloc_o,
+    output logic           [ N_WAYGRP-1:0]             wbq_alloc_grp_o,
     input  logic           [    WBQ_W-1:0]             wbq_alloc_idx_i,
     input  logic                                       wbq_full_i,
     output logic                                       bi_req_valid_o,
@@ -94,6 +97,7 @@ module shn_tag_pipe
 
   localparam int unsigned TAG_ROW_W = $bits(shn_tag_row_t);
   localparam int unsigned N_STAGE = 3;
+  localparam int unsigned GRP_W = $clog2(N_WAYGRP);
 
   typedef enum logic [1:0] {
     CLIENT_POC   = 2'd0,
@@ -443,12 +447,21 @@ module shn_tag_pipe
   assign p3_vic_entry = p3_q.row[p3_q.vic_way];
   assign p3_hit_entry = p3_q.row[p3_q.hit_way];
 
+  // A group can close between the victim choice in P2 and the decision, and a fill must then
+  // replay rather than land in it
+  logic p3_vic_shut;
+
+  assign p3_vic_shut = grp_closed_i[p3_q.vic_way[WAY_W-1-:GRP_W]]
+                     || grp_off_i[p3_q.vic_way[WAY_W-1-:GRP_W]];
+
   // Victim search in the hazard CAM
   assign vcam_valid_o[0] = (p3_poc && !p3_q.hit && p3_q.vic_found && p3_vic_entry.valid)
                          || (p3_flush && p3_q.dirty_any);
   assign vcam_line_o[0] = p3_q.vic_line;
   assign vcam_valid_o[1] = p3_poc && !p3_q.sf_hit && p3_q.sf_vic_valid && !p3_q.sf_vic_none;
   assign vcam_line_o[1] = p3_q.sf_vic_line;
+  assign vcam_pass_o = p3_poc;
+  assign vcam_next_trk_o = p2_pass_q.trk;
 
   shn_pass_res_t             dec_res;
   logic                      dec_touch;
@@ -482,6 +495,7 @@ module shn_tag_pipe
       .slc_hit_entry_i (p3_hit_entry),
       .slc_vic_found_i (p3_q.vic_found),
       .slc_vic_way_i   (p3_q.vic_way),
+      .slc_vic_shut_i  (p3_vic_shut),
       .slc_vic_entry_i (p3_vic_entry),
       .sf_hit_i        (p3_q.sf_hit),
       .sf_way_i        (p3_q.sf_way),
@@ -639,6 +653,16 @@ module shn_tag_pipe
       wbq_alloc_o.part_id = p3_vic_entry.part_id;
     end else if (p3_q.hit) begin
       wbq_alloc_o.part_id = p3_hit_entry.part_id;
+    end
+  end
+
+  // Way group that still holds the entry's data: a dirty victim, or a line dropped on a hit
+  always_comb begin
+    wbq_alloc_grp_o = '0;
+    if (dec_wbq_victim) begin
+      wbq_alloc_grp_o[p3_q.vic_way[WAY_W-1-:GRP_W]] = 1'b1;
+    end else if (p3_q.hit) begin
+      wbq_alloc_grp_o[p3_q.hit_way[WAY_W-1-:GRP_W]] = 1'b1;
     end
   end
 

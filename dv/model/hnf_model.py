@@ -279,6 +279,9 @@ class HomeModel:
                 if (byte_enables >> byte) & 1:
                     mask = 0xFF << (8 * byte)
                     old = (old & ~mask) | (data & mask)
+            for word in range(LINE_BYTES // 8):
+                if (byte_enables >> (8 * word)) & 0xFF:
+                    old_poison = (old_poison & ~(1 << word)) | (poison & (1 << word))
             data, poison = old, old_poison
         self.memory[line] = (data, poison)
         self.events["MEM_WRITE"] += 1
@@ -351,10 +354,18 @@ class HomeModel:
             if request.src < N_CLUSTER:
                 self.monitors[request.src] = line
 
+        # A UC grant lets R write without asking again, so every other monitor on the line goes
+        if plan.grant == ST_UC:
+            for cluster, held in list(self.monitors.items()):
+                if held == line and cluster != request.src:
+                    del self.monitors[cluster]
+
         # Events of the deciding pass
         self.events["SLC_HIT" if plan.slc_hit else "SLC_MISS"] += 1
         self.events["SLC_READ_HIT" if plan.slc_hit else "SLC_READ_MISS"] += 1
-        if plan.slc_hit:
+        # Only a read served from the SLC at this pass makes the line young; a snooped owner
+        # leaves its RRIP value alone
+        if plan.source == "slc":
             self.slc.hit(slc_set, slc_way)
 
         # Snoop filter: the final state is written now
@@ -569,7 +580,7 @@ class HomeModel:
             return None
         return withdrawn
 
-    def redo_sf_victim(self, plan, line, possibly_locked):
+    def redo_sf_victim(self, plan, line, possibly_locked, base_locked=0):
         """The node took another SF victim than predicted; accept it if some set of locks explains it."""
         sf_set = plan.sf_set
         pre = plan.sf_pre
@@ -578,9 +589,9 @@ class HomeModel:
             return False
         way = ways[0]
         trial = SnoopFilter(self.geo)
-        for locked in lock_subsets(possibly_locked):
+        for locked in lock_subsets(possibly_locked & ~base_locked):
             trial.sets[sf_set] = [e.copy() for e in pre]
-            if trial.choose_victim(sf_set, locked) == way:
+            if trial.choose_victim(sf_set, locked | base_locked) == way:
                 break
         else:
             return False
@@ -601,9 +612,20 @@ class HomeModel:
         if outcome.cluster in back_inv.outcomes:
             raise ModelError(f"second back-invalidation answer from cluster {outcome.cluster}")
         back_inv.outcomes[outcome.cluster] = outcome
-        if outcome.pass_dirty and outcome.data is not None:
-            self.mem_write(back_inv.line, outcome.data, outcome.poison)
-            back_inv.mem_writes.append(back_inv.line)
+        if not (outcome.pass_dirty and outcome.data is not None):
+            return
+
+        # Dirty data goes into an SLC copy of the line, which may be older (left by WriteCleanFull)
+        slc_set, way = self.slc.lookup(back_inv.line)
+        if way is not None:
+            self.slc.data[(slc_set, way)] = outcome.data
+            self.slc_poison[(slc_set, way)] = outcome.poison
+            self.corrupt.pop((slc_set, way), None)
+            self.slc.row(slc_set)[way].dirty = 1
+            back_inv.slc_update = (slc_set, way)
+            return
+        self.mem_write(back_inv.line, outcome.data, outcome.poison)
+        back_inv.mem_writes.append(back_inv.line)
 
     # Array contents in the form the RAMs hold them
     def slc_row(self, set_index):

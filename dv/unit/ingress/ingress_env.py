@@ -17,6 +17,8 @@ RSP = S["shn_rsp_flit_t"]
 ALLOC = S["shn_trk_alloc_t"]
 CFG = S["shn_cfg_t"]
 NODE_ID = 0x50
+# A victim line that no request of these tests uses
+VICTIM_LINE = 0x3FFFFF
 COPY_BACK_OPS = ("REQ_WRITE_BACK_FULL", "REQ_WRITE_BACK_PTL", "REQ_WRITE_CLEAN_FULL",
                  "REQ_WRITE_EVICT_FULL", "REQ_EVICT")
 
@@ -55,6 +57,9 @@ class IngressEnv:
         self.queue = deque()
         self.bi = deque()
         self.allocs = []
+        self.taken = deque()
+        self.bi_taken = deque()
+        self.vcam = None
         self.errors = []
         self.rsps = []
         self.retried = []
@@ -70,7 +75,8 @@ class IngressEnv:
         dut.rst_ni.value = 0
         dut.cfg_i.value = CFG.pack(starve_thresh=self.starve_thresh)
         dut.node_id_i.value = NODE_ID
-        for name in ("req_valid_i", "req_flit_i", "bi_req_valid_i", "bi_req_i", "rsp_ready_i"):
+        for name in ("req_valid_i", "req_flit_i", "bi_req_valid_i", "bi_req_i", "rsp_ready_i", "vcam_valid_i",
+                     "vcam_line_i"):
             getattr(dut, name).value = 0
         dut.trk_free_i.value = (1 << N_TRK) - 1
         await ClockCycles(dut.clk_i, 3)
@@ -108,6 +114,10 @@ class IngressEnv:
                                         req=REQ.pack(qos=15), bi_presence=bi[1]) if bi else 0
         ready = self.rsp_ready(now)
         dut.rsp_ready_i.value = ready
+        # The pipeline asks for a back-invalidation only while it searches the CAM for a victim
+        searching = self.vcam is not None or bi is not None
+        dut.vcam_valid_i.value = (1 << 1) if searching else 0
+        dut.vcam_line_i.value = (VICTIM_LINE if self.vcam is None else self.vcam) << P["LINE_W"]
         await ReadOnly()
 
         self.busy_trace.append(int(dut.busy_o.value))
@@ -115,7 +125,9 @@ class IngressEnv:
             self.errors.append((now, int(dut.err_code_o.value)))
         self.bi_avail_trace.append(int(dut.bi_avail_o.value))
         accepted = head is not None and int(dut.req_ready_o.value)
+        retried = accepted and int(dut.evt_retry_o.value)
         self.req_ready_trace.append(int(dut.req_ready_o.value) if head else None)
+        # A taken request reaches the tracker port in a later cycle, in the order taken
         if int(dut.alloc_valid_o.value):
             trk = int(dut.alloc_trk_o.value)
             alloc = ALLOC.unpack(dut.alloc_o.value)
@@ -125,19 +137,28 @@ class IngressEnv:
             else:
                 assert not (self.busy >> trk) & 1, f"cycle {now}: busy tracker {trk} allocated"
                 self.busy |= 1 << trk
-            self.allocs.append((now, kind, trk, alloc, head if kind == "req" else None))
+            req = None
             if kind == "bi":
-                self.bi.popleft()
+                assert self.bi_taken, f"cycle {now}: back-invalidation allocated that was never taken"
+                taken_cycle, presence = self.bi_taken.popleft()
+                assert taken_cycle == now - 1, f"cycle {now}: back-invalidation taken in cycle {taken_cycle}"
+                assert alloc["bi_presence"] == presence
             else:
-                assert accepted, f"cycle {now}: allocation without taking the request"
+                assert self.taken, f"cycle {now}: allocation of a request that was never taken"
+                taken_cycle, req = self.taken.popleft()
+                assert taken_cycle < now, f"cycle {now}: allocation in the cycle the request was taken"
+            self.allocs.append((now, kind, trk, alloc, req if kind == "req" else None))
+        # A back-invalidation is taken in the cycle the node offers a tracker and reaches the
+        # tracker port in the next one
         if bi is not None and int(dut.bi_avail_o.value):
-            assert self.allocs and self.allocs[-1][0] == now and self.allocs[-1][1] == "bi", (
-                f"cycle {now}: back-invalidation not taken while a tracker was available")
+            self.bi.popleft()
+            self.bi_taken.append((now, bi[1]))
         if accepted:
             self.queue.popleft()
-            took = self.allocs and self.allocs[-1][0] == now and self.allocs[-1][1] in ("req", "drop")
-            if not took:
+            if retried:
                 self.retried.append((now, head))
+            else:
+                self.taken.append((now, head))
         if int(dut.rsp_valid_o.value) and ready:
             flit = RSP.unpack(dut.rsp_flit_o.value)
             self.rsps.append((now, flit))
