@@ -5,6 +5,7 @@ each source point once over every instance of its module, and the RTL's cover pr
 import argparse
 import collections
 import fnmatch
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -28,8 +29,26 @@ class Exclusion:
         return self.lines is None or self.lines[0] <= line <= self.lines[1]
 
 
+def function_lines(pattern, name):
+    """First and last line of function name in the one RTL file that pattern names, or None."""
+    files = [path for path in ROOT.glob(pattern) if path.is_file()]
+    if len(files) != 1:
+        return None
+    lines = files[0].read_text().splitlines()
+    start = re.compile(rf"\bfunction\b.*\b{re.escape(name)}\s*\(")
+    for first, text in enumerate(lines, 1):
+        if start.search(text):
+            for last in range(first, len(lines) + 1):
+                if re.search(r"\bendfunction\b", lines[last - 1]):
+                    return first, last
+    return None
+
+
 def read_exclusions(path):
-    """Lines of 'file<TAB>first-last or *<TAB>reason'; every entry needs its reason."""
+    """Lines of 'file<TAB>span<TAB>reason', the span being first-last, 'function NAME' or *.
+
+    Every entry needs its reason. A function is found by name, so that its entry survives edits
+    above it in the file."""
     exclusions = []
     problems = []
     if not path.is_file():
@@ -44,6 +63,11 @@ def read_exclusions(path):
         pattern, span, reason = (field.strip() for field in fields)
         if span == "*":
             lines = None
+        elif span.startswith("function "):
+            lines = function_lines(pattern, span.split()[1])
+            if lines is None:
+                problems.append(f"{path.name}:{number}: no {span} in exactly one file {pattern}")
+                continue
         else:
             first, _, last = span.partition("-")
             lines = (int(first), int(last or first))
