@@ -30,8 +30,8 @@ BUILDS := full small
 .PHONY: help lint test coverage elab model formal mutants synth pnr eq clean check-filelist FORCE
 
 help:
-	@echo "CI:      make lint test elab"
-	@echo "Others:  make coverage model formal mutants synth pnr eq"
+	@echo "CI:      make lint test elab formal coverage mutants"
+	@echo "Others:  make model synth pnr eq"
 	@echo "Tools and which one runs each step: tools/README.rst"
 
 check-filelist:
