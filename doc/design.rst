@@ -381,7 +381,8 @@ Budgets
    * - Target
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
-     - ingress 2, tracker and CAM 1, pipeline 5, data read and ECC 3, DAT out 1: 12 cycles
+     - ingress 3 (the tracker pick is registered), tracker and CAM 1, pipeline 5, data read and
+       ECC 3, DAT out 1: 13 cycles, measured by ``make test`` (``dv/tb/test_hit_latency.py``)
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
