@@ -118,10 +118,23 @@ module shn_req_ingress
   assign req_cls = shn_classify(req_flit_i.opcode);
   assign req_cb = shn_is_copy_back(req_flit_i.opcode);
   assign req_type = req_cb ? PCRD_COPY_BACK : PCRD_GENERAL;
-  assign held_pick = first_set(held_q & (req_cb ? held_cb_q : ~held_cb_q));
+  // Both held-credit picks are found before the request's type is known, so the head flit's
+  // decode only selects between them
+  logic [N_TRK-1:0] held_pick_cb;
+  logic [N_TRK-1:0] held_pick_gen;
+  logic             held_any;
+  logic             free_any;
+  logic             free_rsv;
+
+  assign held_pick_cb = first_set(held_q & held_cb_q);
+  assign held_pick_gen = first_set(held_q & ~held_cb_q);
+  assign held_pick = req_cb ? held_pick_cb : held_pick_gen;
+  assign held_any = req_cb ? (held_pick_cb != '0) : (held_pick_gen != '0);
 
   // Copy-backs take a reserved tracker first, then a general one
-  assign free_pick = (req_cb && rsv_any) ? rsv_low : gen_low;
+  assign free_rsv = req_cb && rsv_any;
+  assign free_pick = free_rsv ? rsv_low : gen_low;
+  assign free_any = free_rsv || gen_any;
 
   // Illegal opcodes, and requests that only a cluster may send when they come from an I/O
   // requester, are dropped without an answer. They still go to the POC queue, without a
@@ -138,7 +151,7 @@ module shn_req_ingress
   logic rt_ins_ready;
 
   assign head_stuck = req_valid_i && !req_drop_case && (req_flit_i.allow_retry ? !rt_ins_ready
-                                                                                : held_pick == '0);
+                                                                                : !held_any);
 
   // A freed tracker goes to a grant before a new request. Grants pick from the top of each pool
   // and requests from the bottom, so the two meet only on the last tracker of a pool. We look
@@ -186,26 +199,33 @@ module shn_req_ingress
   logic             req_retry;
   logic             req_drop;
   logic [N_TRK-1:0] req_pick;
+  logic             req_from_held;
+  logic             req_from_free;
 
   always_comb begin
-    req_alloc = 1'b0;
-    req_retry = 1'b0;
-    req_drop  = 1'b0;
-    req_pick  = '0;
+    req_alloc     = 1'b0;
+    req_retry     = 1'b0;
+    req_drop      = 1'b0;
+    req_pick      = '0;
+    req_from_held = 1'b0;
+    req_from_free = 1'b0;
     if (req_valid_i && !(alloc_valid_q && bi_valid_q) && !req_yield) begin
       if (req_drop_case) begin
         req_drop = 1'b1;
       end else if (!req_flit_i.allow_retry) begin
-        if (held_pick != '0) begin
-          req_alloc = 1'b1;
-          req_pick  = held_pick;
-        end else if (free_pick != '0) begin
-          req_alloc = 1'b1;
-          req_pick  = free_pick;
+        if (held_any) begin
+          req_alloc     = 1'b1;
+          req_pick      = held_pick;
+          req_from_held = 1'b1;
+        end else if (free_any) begin
+          req_alloc     = 1'b1;
+          req_pick      = free_pick;
+          req_from_free = 1'b1;
         end
-      end else if (free_pick != '0 && !bi_wait_q && !(grant_first && rt_ins_ready)) begin
-        req_alloc = 1'b1;
-        req_pick  = free_pick;
+      end else if (free_any && !bi_wait_q && !(grant_first && rt_ins_ready)) begin
+        req_alloc     = 1'b1;
+        req_pick      = free_pick;
+        req_from_free = 1'b1;
       end else if (rsp_free && rt_ins_ready && !gnt_offer) begin
         req_retry = 1'b1;
       end
@@ -224,7 +244,19 @@ module shn_req_ingress
   logic      [N_TRK-1:0] gnt_pick;
 
   assign gnt_pick = (rt_gnt_type == PCRD_COPY_BACK && rsv_any) ? rsv_high : gen_high;
-  assign gnt_fire = gnt_offer && rsp_free && (gnt_pick & req_pick) == '0;
+  // The grant's clash with the request's tracker, compared for every candidate ahead of the decode
+  logic gnt_clash;
+
+  always_comb begin
+    gnt_clash = 1'b0;
+    if (req_from_held) begin
+      gnt_clash = req_cb ? ((gnt_pick & held_pick_cb) != '0) : ((gnt_pick & held_pick_gen) != '0);
+    end else if (req_from_free) begin
+      gnt_clash = free_rsv ? ((gnt_pick & rsv_low) != '0) : ((gnt_pick & gen_low) != '0);
+    end
+  end
+
+  assign gnt_fire = gnt_offer && rsp_free && !gnt_clash;
 
   shn_retry_table u_retry (
       .clk_i          (clk_i),
