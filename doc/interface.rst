@@ -947,6 +947,11 @@ waiters whose type can use the free tracker (reserved trackers serve copy-back w
 3. Within that class, the waiter entry that was counted or granted longest ago, so requesters of
    one class take turns.
 
+A waiter can be granted from the cycle after the one in which it is counted, and its starvation
+wait counts from that cycle too. Each grant is chosen with the effect of every earlier grant
+already applied (the waiter's count, its turn within its class and its starvation wait), so the
+order above holds grant by grant, also on back-to-back grants.
+
 The node holds the tracker and sends PCrdGrant to the waiter with the waiter's QoS and type. A
 PCrdGrant never overtakes the RetryAck it answers. The requester then sends the request again with
 ``allow_retry`` = 0 and ``pcrd_type`` set to the granted type, and it takes a held tracker of that
@@ -1535,7 +1540,8 @@ poisoned word are not defined. CompData carries the old line with its poison bit
 double-bit error found in the SLC on the way sets ``resp_err`` DERR on its beat as for a read.
 When the memory read of the old line returns DERR or NDERR, the atomic is not performed and
 nothing is written. CompData then carries the memory data and ``resp_err`` of each beat (zero
-data on an NDERR beat), and Comp of an AtomicStore carries the first error. The memory-error
+data on an NDERR beat, and the memory data with ``resp_err`` OK on a beat without error), and
+Comp of an AtomicStore carries the error of beat 0 if it has one, else that of beat 1. The memory-error
 record is made as for any read.
 
 Exclusive monitors
@@ -1761,6 +1767,10 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
        or later write overtakes a write-back. A pass, a flush pass included, takes an entry only
        when a line buffer for the data is already allocated, and one that finds the queue full
        replays. The queue drains on its own.
+   * - Data-array RAMs
+     - Each RAM serves its own commands in pass order, and a hit to an idle RAM does not wait
+       for a busy one. CompData of two transactions may therefore leave in either order, also
+       for two hits.
    * - Data-array ways
      - A hit and a fill never use one way at once, because the fill's way is locked and a locked
        way is never a victim. Scrub and flush skip locked ways.
@@ -1839,7 +1849,10 @@ bits [5:0] an index:
      - 0, ``txn_id[5:0]``
 
 Read data with errors is passed to the requester with the same ``resp_err`` per beat and is not
-filled into the SLC. The node does not see DMT data, so errors in it are the requester's. The
+filled into the SLC. A CleanShared or CleanInvalid waits for memory's Comp of each write it
+causes, and its own Comp carries DERR if any of those Comps carried DERR, else NDERR if any
+carried NDERR. Other writes get their Comp before memory answers, so a write error on them is a
+record only. The node does not see DMT data, so errors in it are the requester's. The
 unexpected memory flits of cases 2 and 3 are dropped.
 
 **Protocol errors.** The node drops what it did not expect and makes a protocol-error record with
