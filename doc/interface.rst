@@ -934,8 +934,10 @@ takes a free tracker of its type. General requests use trackers 0 to 59. Copy-ba
 reserved tracker (60 to 63) if one is free and a general one otherwise. Trackers held for a
 granted credit are not free. With no tracker of its type free, the node sends RetryAck
 (``pcrd_type`` = the request's type, ``qos`` = the request's QoS) and counts the requester as a
-waiter of that QoS class and type in the retry table. If the retry table has no room the request
-waits at the head of the buffer until it has.
+waiter of that QoS class and type in the retry table. The table has 32 entries, and each counts
+the waiters of one requester, QoS class and type. A request that would need a new entry while all
+32 are taken gets no RetryAck. It waits at the head of the buffer, and the next tracker of its
+type that becomes free goes to it, ahead of any PCrdGrant. Requests behind it wait too.
 
 When a tracker becomes free it goes, in this order, to a back-invalidation that waits for one, to
 a PCrdGrant, and to a new request. A grant goes to the waiter chosen as follows, among the
