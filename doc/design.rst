@@ -48,8 +48,9 @@ Units
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
        retry table and PCrdGrant, the four reserved trackers, back-invalidation allocation.
    * - POC queue
-     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_issue``,
-       ``shn_poc_arb``, ``shn_age_matrix``
+     - ``shn_poc_queue``, ``shn_trk_entry`` (with ``shn_trk_plan``, ``shn_trk_done``,
+       ``shn_trk_steps``, ``shn_trk_place`` and ``shn_trk_pkg``), ``shn_hazard_cam``,
+       ``shn_poc_issue``, ``shn_poc_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
@@ -157,6 +158,32 @@ first commands, and every completion sets the next ones, so a tracker can have a
 write and a response in flight at once. It retires when nothing is pending or awaited. A line
 buffer is freed as soon as no pending command or pass needs it, which saves each flow from
 tracking that itself.
+
+The tracker's next state is worked out in four combinational stages, in this order, and each stage
+starts from what the one before it left. A later stage can override an earlier one, so the order
+matters when two events meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Stage
+   * - ``shn_trk_plan``
+     - Grants, the write-back queue's release and the pass result. A deciding pass records the
+       plan and sets the first commands, and a completing pass places what it decided.
+   * - ``shn_trk_done``
+     - Snoop summaries, memory and data-array dones, CompAck and write data.
+   * - ``shn_trk_steps``
+     - The placement of a write's new line, the fill after a read's CompData has left, the offer
+       of a stashing write's line, and the atomic's steps around the ALU.
+   * - ``shn_trk_place``
+     - The start of a data path to the requester, the placement of line-buffer data, Comp and
+       DBIDResp, and the request for a completing pass.
+
+``shn_trk_entry`` holds the state register, decodes the request kind for the stages, frees the
+line buffer, retires and allocates. The state and the steps that one stage asks of a later one
+are types of ``shn_trk_pkg``.
 
 The pass, snoop, memory and response ports of the POC queue end in issue registers. In each
 cycle such a port picks one tracker, oldest first for passes and round robin for the others, and

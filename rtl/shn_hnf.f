@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/shn_pkg.sv
 rtl/shn_secded_pkg.sv
+rtl/shn_trk_pkg.sv
 rtl/shn_age_matrix.sv
 rtl/shn_atomic_alu.sv
 rtl/shn_atomics.sv
@@ -40,6 +41,10 @@ rtl/shn_snoop_engine.sv
 rtl/shn_snoop_filter.sv
 rtl/shn_sync.sv
 rtl/shn_tag_pipe.sv
+rtl/shn_trk_plan.sv
+rtl/shn_trk_done.sv
+rtl/shn_trk_steps.sv
+rtl/shn_trk_place.sv
 rtl/shn_trk_entry.sv
 rtl/shn_wbq.sv
 rtl/shn_hnf_top.sv
