@@ -292,6 +292,13 @@ in the POC queue, in cycles in which no other buffer is freed. An illegal atomic
 the request alone, so its deciding pass sends only DBIDResp and the tracker answers with NDERR
 once the data is in.
 
+When the memory read of the old line is done with an error, the tracker still takes the second
+buffer for the operand, but it skips the ALU and the placement. AtomicStore gets Comp with the
+done's error. The others get CompData from the old line's buffer with DERR in the response
+command, which tells the data buffers that every beat carries its own error. A beat without one
+goes out with the memory data and OK, an NDERR beat with zero data, and a beat that never got any
+data (an unmapped line) with zero data and NDERR.
+
 A stashing write builds its new line in one buffer like a WriteUnique, but it places nothing at
 its deciding pass. When the write data, every snoop answer and any old line are in, the tracker
 sends SnpStash to the target. An accept is answered with CompData UD to the target and Comp to
@@ -340,6 +347,12 @@ Read data that returns to the node is registered once on its way to the line buf
 done when the line buffer has taken the last beat, so a tracker never reads its buffer before the
 data is in it. This adds a cycle to reads into the node and none to reads by direct memory
 transfer.
+
+Each beat's ``resp_err`` is stored with the beat in the line buffer. The done carries beat 0's
+error if it has one, else beat 1's, whatever order the beats arrive in, and NDERR for an unmapped
+line, which sends nothing. That one code is what an AtomicStore's Comp needs, and any other error
+response takes its beats' own errors from the buffer. For example, a read answered OK on beat 0
+and NDERR on beat 1 is done with NDERR, and its buffer holds beat 0 with OK and beat 1 with NDERR.
 
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.

@@ -338,7 +338,8 @@ module shn_data_buf
     lbcd_flit.be       = '1;
     // A data error belongs to its beat. The tracker's DERR only says that some beat of the line
     // has one, so a clean beat goes out with OK. Poison alone is no error, and an NDERR beat
-    // carries zero data.
+    // carries zero data. Under DERR a beat that never got data (an atomic's old line read from
+    // an unmapped address) goes out as NDERR with zero data.
     if (from_lb) begin
       lbcd_flit.data_id  = lbcd_rd_beat_q;
       lbcd_flit.data     = pool_rd_data[P_OWN].data;
@@ -346,6 +347,10 @@ module shn_data_buf
       lbcd_flit.resp_err = hdr.resp_err;
       if (pool_rd_data[P_OWN].err != ERR_OK) begin
         lbcd_flit.resp_err = pool_rd_data[P_OWN].err;
+      end else if ((hdr.resp_err == ERR_DERR) && (pool_rd_data[P_OWN].be == '0)) begin
+        lbcd_flit.resp_err = ERR_NDERR;
+        lbcd_flit.data     = '0;
+        lbcd_flit.poison   = '0;
       end else if (hdr.resp_err == ERR_DERR) begin
         lbcd_flit.resp_err = ERR_OK;
       end

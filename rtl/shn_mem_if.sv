@@ -742,11 +742,10 @@ module shn_mem_if
 
         if (dat_take && (dat_trk == TRK_W'(t))) begin
           rd_beats_q[t] <= dat_beats;
-          // NDERR for the whole access outranks DERR on a beat
-          if ((dat_flit_i.resp_err == ERR_NDERR) || (rd_err_q[t] == ERR_NDERR)) begin
-            rd_err_q[t] <= ERR_NDERR;
-          end else if (dat_err_beat) begin
-            rd_err_q[t] <= ERR_DERR;
+          // The done carries beat 0's error if it has one, else beat 1's, whatever order the
+          // beats come in. Each beat's own error goes to the line buffer.
+          if (dat_err_beat && ((dat_flit_i.data_id == 1'b0) || (rd_err_q[t] == ERR_OK))) begin
+            rd_err_q[t] <= dat_flit_i.resp_err;
           end
         end
 

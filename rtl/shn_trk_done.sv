@@ -132,17 +132,12 @@ module shn_trk_done
           if (kind_i.stash) begin
             step.send_dbid = 1'b1;
           end else if (kind_i.atomic) begin
-            // An old line read with an error is not used, and a DERR line goes back as it came
-            if (mem_done_i.err == ERR_OK) begin
-              d.alt_need = 1'b1;
-            end else if (mem_done_i.err == ERR_DERR) begin
+            // An old line read with an error is not used. The buffer keeps each beat's error for
+            // CompData, and the done carries the error that AtomicStore's Comp takes.
+            d.alt_need = 1'b1;
+            if (mem_done_i.err inside {ERR_DERR, ERR_NDERR}) begin
               d.atom_skip = 1'b1;
-              d.resp_err  = ERR_DERR;
-              d.alt_need  = 1'b1;
-            end else begin
-              d.atom_skip    = 1'b1;
-              d.resp_err     = ERR_NDERR;
-              step.send_dbid = 1'b1;
+              d.resp_err  = mem_done_i.err;
             end
           end else begin
             d.rsp_pend   = 1'b1;

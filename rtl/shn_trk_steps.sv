@@ -162,9 +162,12 @@ module shn_trk_steps
       end
     end
 
+    // After a memory read error the old line's buffer goes back as it came, with DERR marking
+    // that each beat carries its own error. An illegal atomic holds no old line.
     if (step.atom_refuse && kind_i.atomic_store) begin
       step.send_comp = 1'b1;
-    end else if (step.atom_refuse && (d.resp_err == ERR_DERR)) begin
+      d.alt_free     = d.alt_valid;
+    end else if (step.atom_refuse && q.atom_skip && d.alt_valid) begin
       d.lb       = q.alt;
       d.alt      = q.lb;
       d.alt_free = 1'b1;

@@ -558,6 +558,46 @@ async def test_dat_out(dut):
 
 
 @cocotb.test()
+async def test_dat_out_atomic_read_errors(dut):
+    """CompData of an atomic whose old-line read failed, from the buffer memory filled, with the
+    tracker's DERR. Each beat carries its own error: zero data on an NDERR beat, the memory data
+    with OK on a beat without one. A buffer that memory never filled (an unmapped address) goes
+    out as zero data with NDERR on both beats."""
+    bench = Bench(dut, ready_prob=0.7)
+    await bench.start()
+    ok, derr, nderr = P["ERR_OK"], P["ERR_DERR"], P["ERR_NDERR"]
+    cases = [(ok, nderr), (nderr, ok), (derr, nderr), (nderr, derr), (nderr, nderr), (derr, ok), None]
+    lbs = await bench.allocate(len(cases))
+    expect = {}
+    for index, (lb, errs) in enumerate(zip(lbs, cases)):
+        if errs is None:
+            expect[index] = ([0, 0], [0, 0], [nderr, nderr])
+        else:
+            data, poison = [], []
+            for beat, err in enumerate(errs):
+                beat_data, beat_poison = random.getrandbits(256), random.choice([0, 0b0010])
+                bench.wr_q[0].append(dict(lb=lb, beat=beat, merge=0, be=ALL_BE, data=beat_data,
+                                          poison=beat_poison, err=err))
+                data.append(0 if err == nderr else beat_data)
+                poison.append(beat_poison)
+            expect[index] = (data, poison, list(errs))
+    await bench.drain()
+    for index, lb in enumerate(lbs):
+        bench.rsp_cmds.append(dict(trk=index, kind=P["RC_COMP_DATA_LB"], tgt_id=9, txn_id=index,
+                                   qos=3, resp=0, resp_err=derr, lb=lb))
+    await bench.drain()
+    flits = [f for _, f in bench.dat_out]
+    assert len(flits) == 2 * len(cases)
+    for flit in flits:
+        data, poison, errs = expect[flit["txn_id"]]
+        beat = flit["data_id"]
+        case = (cases[flit["txn_id"]], beat)
+        assert flit["resp_err"] == errs[beat], (case, flit["resp_err"])
+        assert flit["data"] == data[beat], case
+        assert flit["poison"] == poison[beat], case
+
+
+@cocotb.test()
 async def test_back_to_back_beats(dut):
     """With DAT out always ready, a data-array stream keeps DAT out busy every cycle."""
     bench = Bench(dut, ready_prob=1.0)

@@ -95,7 +95,7 @@ def random_line(regions, unmapped_prob=0.0):
 
 class Read:
     def __init__(self, trk, kind, line, lb=0, return_nid=0, return_txn_id=0, qos=0, part=0, excl=0,
-                 data_err=ERR_OK, grant=0, wait_comp=0):
+                 data_err=ERR_OK, grant=0, wait_comp=0, beat_order=None):
         self.trk = trk
         self.wait_comp = wait_comp
         self.grant = grant
@@ -109,7 +109,11 @@ class Read:
         self.excl = excl
         # Per beat: an error code for beat 1 alone, or a pair for beats 0 and 1
         self.beat_err = data_err if isinstance(data_err, tuple) else (ERR_OK, data_err)
-        self.data_err = ERR_NDERR if ERR_NDERR in self.beat_err else max(self.beat_err)
+        # The done carries beat 0's error if it has one, else beat 1's: the error of an
+        # AtomicStore's Comp. Each beat's own error goes to the line buffer.
+        self.data_err = self.beat_err[0] if self.beat_err[0] != ERR_OK else self.beat_err[1]
+        # Order in which memory sends the beats, random when not given
+        self.beat_order = beat_order
         self.sent_cycle = None
         self.accept_cycle = None
         self.wbq_idx = 0
@@ -273,7 +277,7 @@ class Bench:
             receipt = RSP.pack(tgt_id=NODE_ID, src_id=node, txn_id=read.trk, opcode=P["RSP_READ_RECEIPT"])
             self.rsp_queue.append((self.cycle + 2, receipt))
         if not dmt:
-            beats = [0, 1] if random.random() < 0.7 else [1, 0]
+            beats = read.beat_order or ([0, 1] if random.random() < 0.7 else [1, 0])
             for order, beat in enumerate(beats):
                 err = read.beat_err[beat]
                 word = DAT.pack(tgt_id=NODE_ID, src_id=node, txn_id=read.trk, opcode=P["DAT_COMP_DATA"],
@@ -360,7 +364,8 @@ class Bench:
             self.error(f"tracker {read.trk}: beat {beat} written twice")
         read.beats_written.add(beat)
         self.check_fields(f"line buffer write of tracker {read.trk}", wr, dict(
-            merge=0, be=FULL_BE, data=line_data(read.line, beat), poison=0b0010 if read.beat_err[beat] else 0))
+            merge=0, be=FULL_BE, data=line_data(read.line, beat), poison=0b0010 if read.beat_err[beat] else 0,
+            err=read.beat_err[beat]))
         self.lb[(wr["lb"], beat)] = (wr["be"], wr["data"], wr["poison"])
 
     def on_release(self, lb):
@@ -726,6 +731,27 @@ async def errors(dut):
     read_err = [rec for rec in bench.mem_err if rec["info"] == 3][0]
     assert read_err["addr"] == good << 6 and read_err["info"] & 0x3F == 3
     assert [rec["addr"] for rec in bench.unmapped] == [unmapped_line << 6]
+
+
+@cocotb.test()
+async def read_errors_per_beat(dut):
+    """Node reads with every pair of beat errors, beats in both orders. Each beat's error goes to
+    the line buffer with it, and the done carries beat 0's error if it has one, else beat 1's."""
+    random.seed(18)
+    bench = Bench(dut)
+    await bench.reset()
+    codes = (ERR_OK, ERR_DERR, ERR_NDERR)
+    trk = 0
+    for first in codes:
+        for second in codes:
+            for order in ([0, 1], [1, 0]):
+                bench.cmd_queue.append(Read(trk, READ_NODE, random_line(bench.regions), lb=trk,
+                                            data_err=(first, second), beat_order=order))
+                trk += 1
+    await bench.drain()
+    bench.finish()
+    records = [rec for rec in bench.mem_err if rec["info"] >> 6 == 0]
+    assert len(records) == 2 * 8, f"{len(records)} read-data error records, expected 16"
 
 
 @cocotb.test()

@@ -16,6 +16,8 @@ N_LB = P["N_LB"]
 PIPE_DEPTH = 3
 COPY_BACK_OPS = (P["REQ_WRITE_BACK_FULL"], P["REQ_WRITE_BACK_PTL"], P["REQ_WRITE_CLEAN_FULL"],
                  P["REQ_WRITE_EVICT_FULL"])
+ATOMIC_OPS = (P["REQ_ATOMIC_STORE"], P["REQ_ATOMIC_LOAD"], P["REQ_ATOMIC_SWAP"],
+              P["REQ_ATOMIC_COMPARE"])
 
 ALLOC = S["shn_trk_alloc_t"]
 REQ = S["shn_req_flit_t"]
@@ -84,6 +86,8 @@ class Request:
             cls = P["CLS_WRITE_UNIQUE"]
         elif self.opcode in (P["REQ_CLEAN_SHARED"], P["REQ_CLEAN_INVALID"], P["REQ_MAKE_INVALID"]):
             cls = P["CLS_CMO"]
+        elif self.opcode in ATOMIC_OPS:
+            cls = P["CLS_ATOMIC"]
         else:
             cls = P["CLS_READ"]
         return ALLOC.pack(kind=self.kind, cls=cls, req=req, bi_presence=self.presence)
