@@ -372,7 +372,9 @@ later request for the line waiting until memory has answered. A cache maintenanc
 wait for memory itself, so its tracker sets ``wait_comp`` in the command. The write is then done
 only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
 unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
-sends its Comp when the MEM_WRITE done comes back.
+sends its Comp when the MEM_WRITE done comes back. The tracker keeps the worst error of all its
+writes for that Comp, DERR over NDERR, because CleanShared of a dirty SLC line with a unique
+holder writes twice.
 
 A command with ``drop`` set retires its held entry at once with OK and sends nothing, which frees
 the line buffer as a completed write would. It is used where the data shows that a queued write is

@@ -157,7 +157,10 @@ module shn_trk_done
           d.lb_valid   = 1'b0;
           d.data_in_lb = 1'b0;
           d.mem_drop   = 1'b0;
-          if (mem_done_i.err == ERR_NDERR) begin
+          // DERR from any write outranks NDERR from another (CleanShared writes twice)
+          if (mem_done_i.err == ERR_DERR) begin
+            d.resp_err = ERR_DERR;
+          end else if ((mem_done_i.err == ERR_NDERR) && (d.resp_err != ERR_DERR)) begin
             d.resp_err = ERR_NDERR;
           end
           if (q.snp_after_mem) begin

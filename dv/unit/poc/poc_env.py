@@ -97,11 +97,13 @@ class PocEnv:
     """Cycle-stepped stand-ins around the DUT. Each cycle the inputs are driven after the
     falling edge, and the settled outputs are sampled before the next rising edge."""
 
-    def __init__(self, dut, plan, snoop_reply=None, mem_err=None, ready=1.0, seed=1):
+    def __init__(self, dut, plan, snoop_reply=None, mem_err=None, ready=1.0, seed=1, write_err=None):
         self.dut = dut
         self.plan = plan
         self.snoop_reply = snoop_reply or (lambda req, cmd: {})
         self.mem_err = mem_err or (lambda req, cmd: P["ERR_OK"])
+        # Memory's answer to a write that waits for it; other writes are done when queued
+        self.write_err = write_err or (lambda req, cmd: P["ERR_OK"])
         self.ready = ready
         self.rng = random.Random(seed)
         self.cycle_no = 0
@@ -326,6 +328,8 @@ class PocEnv:
             write = cmd["kind"] in (P["MEM_WRITE"], P["MEM_WRITE_PTL"])
             if not write:
                 err = self.mem_err(self.requests[trk], cmd)
+            elif cmd["wait_comp"]:
+                err = self.write_err(self.requests[trk], cmd)
             delay = 1 if write else {P["MEM_READ_DMT"]: 1, P["MEM_READ_NODE"]: 6}[cmd["kind"]]
             # A write that waits for memory is done one cycle after its entry retires
             if write and cmd["wait_comp"]:

@@ -1,4 +1,4 @@
-"""POC queue: memory errors on an atomic's old line."""
+"""POC queue: memory errors on an atomic's old line and on the writes of a CMO."""
 
 import cocotb
 
@@ -79,3 +79,61 @@ async def atomic_store_read_error_in_comp(dut, err):
     _, last = await atomic_with_read_error(dut, P["REQ_ATOMIC_STORE"], ERR[err])
     assert last["kind"] == P["RC_COMP"], last
     assert last["resp_err"] == ERR[err], ERR_NAME.get(last["resp_err"])
+
+
+def clean_shared_plan(request, word):
+    """CleanShared of a dirty SLC line with a unique holder: the SLC line goes to memory first,
+    and the holder's dirty data goes in the completing pass."""
+    if word["kind"] == P["PASS_COMPLETE"]:
+        return dict(slc_set=0x31, slc_way=2, slc_lock=1, mem_write=1, wbq_idx=8)
+    return dict(slc_set=0x31, slc_way=2, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                mem_write=1, wbq_idx=7, sf_set=0x1C, sf_way=4, sf_lock=1, snp_valid=1,
+                snp_op=P["SNP_CLEAN_SHARED"], snp_targets=1 << 6)
+
+
+@cocotb.test()
+@cocotb.parametrize(first=["OK", "DERR", "NDERR"], second=["OK", "DERR", "NDERR"])
+async def clean_shared_two_write_errors(dut, first, second):
+    """Memory answers the two writes of a CleanShared with `first` and `second`. Comp carries
+    DERR if either write got DERR, else NDERR if either got NDERR, and follows both writes."""
+    errors = (ERR[first], ERR[second])
+    want = ERR_DERR if ERR_DERR in errors else ERR_NDERR if ERR_NDERR in errors else ERR_OK
+    answers = list(errors)
+    env = PocEnv(dut, clean_shared_plan,
+                 snoop_reply=lambda request, cmd: dict(data_rcvd=1, data_dirty=1),
+                 write_err=lambda request, cmd: answers.pop(0))
+    await env.start()
+    request = env.add(Request(trk=5, line=LINE, opcode=P["REQ_CLEAN_SHARED"], src_id=40))
+    await env.run_until_idle()
+    writes = [(c, i["cmd"]) for c, i in env.events_of("mem", 5)]
+    assert [w["kind"] for _, w in writes] == [P["MEM_WRITE"]] * 2, writes
+    assert all(w["wait_comp"] for _, w in writes), "a write does not wait for memory's Comp"
+    assert not answers, "the memory stand-in answered fewer writes than expected"
+    snoop_cycle, _ = only(env.events_of("snp", 5), "snoop command")
+    assert writes[0][0] < snoop_cycle < writes[1][0]
+    rsp_cycle, rsp = only(env.events_of("rsp", 5), "response command")
+    assert rsp["cmd"]["kind"] == P["RC_COMP"]
+    assert rsp["cmd"]["resp_err"] == want, (ERR_NAME.get(rsp["cmd"]["resp_err"]), ERR_NAME[want])
+    assert rsp_cycle > writes[1][0] + 10, "Comp before memory answered the second write"
+    assert request.retired_at is not None
+    env.check_clean()
+
+
+@cocotb.test()
+@cocotb.parametrize(err=["DERR", "NDERR"])
+async def clean_invalid_write_error(dut, err):
+    """CleanInvalid dropping a dirty SLC line: Comp carries memory's DERR or NDERR for the write."""
+
+    def plan(request, word):
+        return dict(slc_set=0x31, slc_way=2, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                    mem_write=1, wbq_idx=7)
+
+    env = PocEnv(dut, plan, write_err=lambda request, cmd: ERR[err])
+    await env.start()
+    request = env.add(Request(trk=6, line=LINE, opcode=P["REQ_CLEAN_INVALID"], src_id=40))
+    await env.run_until_idle()
+    _, rsp = only(env.events_of("rsp", 6), "response command")
+    assert rsp["cmd"]["kind"] == P["RC_COMP"]
+    assert rsp["cmd"]["resp_err"] == ERR[err], ERR_NAME.get(rsp["cmd"]["resp_err"])
+    assert request.retired_at is not None
+    env.check_clean()
