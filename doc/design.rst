@@ -48,8 +48,9 @@ Units
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
        retry table and PCrdGrant, the four reserved trackers, back-invalidation allocation.
    * - POC queue
-     - ``shn_poc_queue``, ``shn_trk_entry``, ``shn_hazard_cam``, ``shn_poc_issue``,
-       ``shn_poc_arb``, ``shn_age_matrix``
+     - ``shn_poc_queue``, ``shn_trk_entry`` (with ``shn_trk_plan``, ``shn_trk_done``,
+       ``shn_trk_steps``, ``shn_trk_place`` and ``shn_trk_pkg``), ``shn_hazard_cam``,
+       ``shn_poc_issue``, ``shn_poc_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
@@ -158,6 +159,32 @@ write and a response in flight at once. It retires when nothing is pending or aw
 buffer is freed as soon as no pending command or pass needs it, which saves each flow from
 tracking that itself.
 
+The tracker's next state is worked out in four combinational stages, in this order, and each stage
+starts from what the one before it left. A later stage can override an earlier one, so the order
+matters when two events meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Stage
+   * - ``shn_trk_plan``
+     - Grants, the write-back queue's release and the pass result. A deciding pass records the
+       plan and sets the first commands, and a completing pass places what it decided.
+   * - ``shn_trk_done``
+     - Snoop summaries, memory and data-array dones, CompAck and write data.
+   * - ``shn_trk_steps``
+     - The placement of a write's new line, the fill after a read's CompData has left, the offer
+       of a stashing write's line, and the atomic's steps around the ALU.
+   * - ``shn_trk_place``
+     - The start of a data path to the requester, the placement of line-buffer data, Comp and
+       DBIDResp, and the request for a completing pass.
+
+``shn_trk_entry`` holds the state register, decodes the request kind for the stages, frees the
+line buffer, retires and allocates. The state and the steps that one stage asks of a later one
+are types of ``shn_trk_pkg``.
+
 The pass, snoop, memory and response ports of the POC queue end in issue registers. In each
 cycle such a port picks one tracker, oldest first for passes and round robin for the others, and
 the register takes that tracker and its payload. The unit sees only the register, and the tracker
@@ -265,6 +292,13 @@ in the POC queue, in cycles in which no other buffer is freed. An illegal atomic
 the request alone, so its deciding pass sends only DBIDResp and the tracker answers with NDERR
 once the data is in.
 
+When the memory read of the old line is done with an error, the tracker still takes the second
+buffer for the operand, but it skips the ALU and the placement. AtomicStore gets Comp with the
+done's error. The others get CompData from the old line's buffer with DERR in the response
+command, which tells the data buffers that every beat carries its own error. A beat without one
+goes out with the memory data and OK, an NDERR beat with zero data, and a beat that never got any
+data (an unmapped line) with zero data and NDERR.
+
 A stashing write builds its new line in one buffer like a WriteUnique, but it places nothing at
 its deciding pass. When the write data, every snoop answer and any old line are in, the tracker
 sends SnpStash to the target. An accept is answered with CompData UD to the target and Comp to
@@ -314,6 +348,12 @@ done when the line buffer has taken the last beat, so a tracker never reads its 
 data is in it. This adds a cycle to reads into the node and none to reads by direct memory
 transfer.
 
+Each beat's ``resp_err`` is stored with the beat in the line buffer. The done carries beat 0's
+error if it has one, else beat 1's, whatever order the beats arrive in, and NDERR for an unmapped
+line, which sends nothing. That one code is what an AtomicStore's Comp needs, and any other error
+response takes its beats' own errors from the buffer. For example, a read answered OK on beat 0
+and NDERR on beat 1 is done with NDERR, and its buffer holds beat 0 with OK and beat 1 with NDERR.
+
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.
 The limit only orders requests, so nothing else changes.
@@ -332,7 +372,9 @@ later request for the line waiting until memory has answered. A cache maintenanc
 wait for memory itself, so its tracker sets ``wait_comp`` in the command. The write is then done
 only when its entry retires, with the ``resp_err`` of memory's Comp, or NDERR if the line is
 unmapped. For example, CleanShared of a dirty line sends MEM_WRITE with ``wait_comp`` set and
-sends its Comp when the MEM_WRITE done comes back.
+sends its Comp when the MEM_WRITE done comes back. The tracker keeps the worst error of all its
+writes for that Comp, DERR over NDERR, because CleanShared of a dirty SLC line with a unique
+holder writes twice.
 
 A command with ``drop`` set retires its held entry at once with OK and sends nothing, which frees
 the line buffer as a completed write would. It is used where the data shows that a queued write is

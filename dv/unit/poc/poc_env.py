@@ -16,6 +16,8 @@ N_LB = P["N_LB"]
 PIPE_DEPTH = 3
 COPY_BACK_OPS = (P["REQ_WRITE_BACK_FULL"], P["REQ_WRITE_BACK_PTL"], P["REQ_WRITE_CLEAN_FULL"],
                  P["REQ_WRITE_EVICT_FULL"])
+ATOMIC_OPS = (P["REQ_ATOMIC_STORE"], P["REQ_ATOMIC_LOAD"], P["REQ_ATOMIC_SWAP"],
+              P["REQ_ATOMIC_COMPARE"])
 
 ALLOC = S["shn_trk_alloc_t"]
 REQ = S["shn_req_flit_t"]
@@ -84,6 +86,8 @@ class Request:
             cls = P["CLS_WRITE_UNIQUE"]
         elif self.opcode in (P["REQ_CLEAN_SHARED"], P["REQ_CLEAN_INVALID"], P["REQ_MAKE_INVALID"]):
             cls = P["CLS_CMO"]
+        elif self.opcode in ATOMIC_OPS:
+            cls = P["CLS_ATOMIC"]
         else:
             cls = P["CLS_READ"]
         return ALLOC.pack(kind=self.kind, cls=cls, req=req, bi_presence=self.presence)
@@ -93,11 +97,13 @@ class PocEnv:
     """Cycle-stepped stand-ins around the DUT. Each cycle the inputs are driven after the
     falling edge, and the settled outputs are sampled before the next rising edge."""
 
-    def __init__(self, dut, plan, snoop_reply=None, mem_err=None, ready=1.0, seed=1):
+    def __init__(self, dut, plan, snoop_reply=None, mem_err=None, ready=1.0, seed=1, write_err=None):
         self.dut = dut
         self.plan = plan
         self.snoop_reply = snoop_reply or (lambda req, cmd: {})
         self.mem_err = mem_err or (lambda req, cmd: P["ERR_OK"])
+        # Memory's answer to a write that waits for it; other writes are done when queued
+        self.write_err = write_err or (lambda req, cmd: P["ERR_OK"])
         self.ready = ready
         self.rng = random.Random(seed)
         self.cycle_no = 0
@@ -322,6 +328,8 @@ class PocEnv:
             write = cmd["kind"] in (P["MEM_WRITE"], P["MEM_WRITE_PTL"])
             if not write:
                 err = self.mem_err(self.requests[trk], cmd)
+            elif cmd["wait_comp"]:
+                err = self.write_err(self.requests[trk], cmd)
             delay = 1 if write else {P["MEM_READ_DMT"]: 1, P["MEM_READ_NODE"]: 6}[cmd["kind"]]
             # A write that waits for memory is done one cycle after its entry retires
             if write and cmd["wait_comp"]:
