@@ -484,6 +484,7 @@ module shn_hnf_top
   logic                                       sf_lk_hit;
   logic           [    WAY_W-1:0]             sf_lk_way;
   shn_sf_entry_t                              sf_lk_entry;
+  logic                                       sf_lk_all_used;
   logic                                       sf_vic_valid;
   logic                                       sf_vic_none;
   logic           [    WAY_W-1:0]             sf_vic_way;
@@ -671,6 +672,7 @@ module shn_hnf_top
       .sf_lk_hit_i       (sf_lk_hit),
       .sf_lk_way_i       (sf_lk_way),
       .sf_lk_entry_i     (sf_lk_entry),
+      .sf_lk_all_used_i  (sf_lk_all_used),
       .sf_vic_valid_i    (sf_vic_valid),
       .sf_vic_none_i     (sf_vic_none),
       .sf_vic_way_i      (sf_vic_way),
@@ -743,6 +745,7 @@ module shn_hnf_top
       .lk_hit_o   (sf_lk_hit),
       .lk_way_o   (sf_lk_way),
       .lk_entry_o (sf_lk_entry),
+      .lk_all_used_o (sf_lk_all_used),
       .vic_valid_o(sf_vic_valid),
       .vic_none_o (sf_vic_none),
       .vic_way_o  (sf_vic_way),

@@ -27,6 +27,7 @@ module shn_pipe_decide
     input  shn_tag_entry_t                 slc_vic_entry_i,
     input  shn_sf_entry_t                  sf_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           sf_all_used_i,
     input  logic                           sf_vic_valid_i,
     input  logic                           sf_vic_none_i,
     input  logic           [    WAY_W-1:0] sf_vic_way_i,
@@ -656,14 +657,14 @@ module shn_pipe_decide
         sf_entry.presence = others;
         sf_entry.nru      = 1'b1;
       end
-    end else if ((sf_touch || (!complete && !sf_entry_i.nru
+    end else if ((sf_touch || (!complete && (!sf_entry_i.nru || sf_all_used_i)
                                && !(pass_i.cls inside {CLS_READ_NOSNP, CLS_WRITE_NOSNP, CLS_BACK_INV, CLS_FLUSH})
                                && !((pass_i.cls == CLS_ATOMIC) && !pass_i.atomic_legal)))
                  && sf_hit_i && !sf_write) begin
       // A coherent deciding pass that finds the line marks its entry used, even when it leaves the
-      // entry alone otherwise (a copy-back or CleanUnique from a cluster not in it). The touching
-      // classes write even when the bit is already set, because the write is what clears the other
-      // bits once every entry is used.
+      // entry alone otherwise (a copy-back or CleanUnique from a cluster not in it). A set bit is
+      // written again when every valid entry has it (an invalidation took the last clear one),
+      // because the write is what clears the other bits. The touching classes always write.
       sf_write     = 1'b1;
       plan.sf_lock = 1'b1;
       plan.sf_way  = sf_way_i;

@@ -18,6 +18,7 @@ module shn_snoop_filter
     output logic                        lk_hit_o,
     output logic          [  WAY_W-1:0] lk_way_o,
     output shn_sf_entry_t               lk_entry_o,
+    output logic                        lk_all_used_o,
     output logic                        vic_valid_o,
     output logic                        vic_none_o,
     output logic          [  WAY_W-1:0] vic_way_o,
@@ -134,6 +135,9 @@ module shn_snoop_filter
   assign lk_hit_o   = s2_valid_q && (hit_vec != '0);
   assign lk_way_o   = hit_way;
   assign lk_entry_o = s2_row_q[hit_way];
+
+  // Every valid entry has its bit set, so rewriting any of them clears the others
+  assign lk_all_used_o = s2_valid_q && ((valid_vec & ~nru_vec) == '0);
 
   // Victim: a free way, else the lowest unlocked way with nru clear, else the lowest unlocked way
   logic [SF_WAYS-1:0] free_vec;

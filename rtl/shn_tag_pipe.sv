@@ -33,6 +33,7 @@ module shn_tag_pipe
     input  logic                                       sf_lk_hit_i,
     input  logic           [    WAY_W-1:0]             sf_lk_way_i,
     input  shn_sf_entry_t                              sf_lk_entry_i,
+    input  logic                                       sf_lk_all_used_i,
     input  logic                                       sf_vic_valid_i,
     input  logic                                       sf_vic_none_i,
     input  logic           [    WAY_W-1:0]             sf_vic_way_i,
@@ -394,6 +395,7 @@ module shn_tag_pipe
     logic                     sf_hit;
     logic [WAY_W-1:0]         sf_way;
     shn_sf_entry_t            sf_entry;
+    logic                     sf_all_used;
     logic                     sf_vic_valid;
     logic                     sf_vic_none;
     logic [WAY_W-1:0]         sf_vic_way;
@@ -424,6 +426,7 @@ module shn_tag_pipe
       p3_q.sf_hit       <= sf_lk_hit_i;
       p3_q.sf_way       <= sf_lk_way_i;
       p3_q.sf_entry     <= sf_lk_entry_i;
+      p3_q.sf_all_used  <= sf_lk_all_used_i;
       p3_q.sf_vic_valid <= sf_vic_valid_i;
       p3_q.sf_vic_none  <= sf_vic_none_i;
       p3_q.sf_vic_way   <= sf_vic_way_i;
@@ -500,6 +503,7 @@ module shn_tag_pipe
       .sf_hit_i        (p3_q.sf_hit),
       .sf_way_i        (p3_q.sf_way),
       .sf_entry_i      (p3_q.sf_entry),
+      .sf_all_used_i   (p3_q.sf_all_used),
       .sf_vic_valid_i  (p3_q.sf_vic_valid),
       .sf_vic_none_i   (p3_q.sf_vic_none),
       .sf_vic_way_i    (p3_q.sf_vic_way),

@@ -694,9 +694,10 @@ class PipeModel:
                 res.update(sf_lock=1, sf_way=s.sf_way)
                 out.sf_update = (s.sf_way, dict(s.sf_entry, nru=1))
                 out.touch_only = cls not in (CLS_READ_ONCE, CLS_EVICT, CLS_CMO)
-            else:
-                # The bit is set already, but an invalidation may have left every valid bit of
-                # the set on, and then this pass clears the others all the same
+            elif all(e["nru"] for e in self.sf.row(s.sf_set) if e["valid"]):
+                # The bit is set already, but an invalidation left every valid bit of the set
+                # on, so the pass writes its entry as it stands to clear the others, and locks it
+                res.update(sf_lock=1, sf_way=s.sf_way)
                 out.sf_used = s.sf_way
 
 

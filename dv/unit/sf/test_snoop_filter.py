@@ -49,6 +49,7 @@ class Driver:
         self.checked = 0
         self.full_seen = 0
         self.none_seen = 0
+        self.all_used_seen = 0
         self.fwd_cases = 0
         self.stalls = 0
 
@@ -93,6 +94,10 @@ class Driver:
         line = stage["line"]
         hit, way, entry = self.model.lookup(line)
         assert int(dut.lk_hit_o.value) == int(hit), f"line {line:#x}: hit {dut.lk_hit_o.value}"
+        all_used = all(e["nru"] for e in self.model.row(stage["set"]) if e["valid"])
+        assert int(dut.lk_all_used_o.value) == int(all_used), \
+            f"line {line:#x}: every valid bit set {dut.lk_all_used_o.value}, model {all_used}"
+        self.all_used_seen += int(all_used and hit)
         if hit:
             assert int(dut.lk_way_o.value) == way
             assert ENTRY.unpack(dut.lk_entry_o.value) == entry
@@ -191,9 +196,10 @@ async def random_lookups_and_updates(dut):
         pending = None if fired else line
     for _ in range(4):
         await drv.cycle(None, 0, decide)
-    dut._log.info("checked %d lookups, %d full, %d all locked, %d stalls", drv.checked,
-                  drv.full_seen, drv.none_seen, drv.stalls)
-    assert drv.full_seen > 200 and drv.none_seen > 10
+    dut._log.info("checked %d lookups, %d full, %d all locked, %d hits with every bit set, "
+                  "%d stalls", drv.checked, drv.full_seen, drv.none_seen, drv.all_used_seen,
+                  drv.stalls)
+    assert drv.full_seen > 200 and drv.none_seen > 10 and drv.all_used_seen >= 5
 
 
 @cocotb.test()
