@@ -1,8 +1,9 @@
 // Address hazard CAM of the POC queue. Trackers of one line form a chain in arrival
 // order: a new tracker links behind the tail of its line and sleeps until that tracker
-// retires, so only the head of each chain acts. A second port searches victim lines
-// chosen by the pipeline against the busy trackers, and for an SLC victim of a pass it
-// skips younger trackers that have not yet had their deciding pass.
+// retires, so only the head of each chain acts. A back-invalidation goes to the front of
+// its line's chain instead, and the head it displaces sleeps until it retires. A second
+// port searches victim lines chosen by the pipeline against the busy trackers, skipping
+// younger trackers that have not yet had their deciding pass.
 module shn_hazard_cam
   import shn_pkg::*;
 (
@@ -25,6 +26,8 @@ module shn_hazard_cam
     // Tracker of the pass whose search comes in the next cycle
     input  logic [ TRK_W-1:0]             vcam_next_trk_i,
     output logic [       1:0]             vcam_hit_o,
+    // The tracker named by vcam_next_trk_i in the cycle before sleeps now
+    output logic                          pass_demoted_o,
     // Arrival order and deciding passes
     input  logic [ N_TRK-1:0][ N_TRK-1:0] older_i,
     input  logic                          alloc_decided_i,
@@ -36,23 +39,39 @@ module shn_hazard_cam
   logic [N_TRK-1:0]            tail_q;
   logic [N_TRK-1:0]            wait_q;
   logic [N_TRK-1:0][TRK_W-1:0] pred_q;
+  logic [N_TRK-1:0]            line_match;
   logic [N_TRK-1:0]            tail_match;
+  logic [N_TRK-1:0]            head_match;
   logic                        link;
   logic [TRK_W-1:0]            link_trk;
+  logic                        front;
+  logic                        demote;
+  logic [TRK_W-1:0]            demote_trk;
 
-  // The tail of the line, unless it leaves in this cycle
+  // The tail and the head of the line, unless they leave in this cycle
   always_comb begin
-    link_trk = '0;
+    link_trk   = '0;
+    demote_trk = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      tail_match[t] = busy_i[t] && !retire_i[t] && tail_q[t] && line_i[t] == alloc_line_i;
+      line_match[t] = busy_i[t] && !retire_i[t] && line_i[t] == alloc_line_i;
+      tail_match[t] = line_match[t] && tail_q[t];
+      head_match[t] = line_match[t] && !wait_q[t];
       if (tail_match[t]) begin
         link_trk = TRK_W'(t);
+      end
+      if (head_match[t]) begin
+        demote_trk = TRK_W'(t);
       end
     end
   end
 
-  assign link = alloc_valid_i && (tail_match != '0);
-  assign alloc_head_o = (tail_match == '0);
+  // A tracker that is decided from allocation (a back-invalidation) goes in front of its line.
+  // The victim search took it only if the line's trackers are all younger than the deciding pass
+  // and undecided, so the head it displaces has not acted yet.
+  assign front = alloc_valid_i && alloc_decided_i;
+  assign link = alloc_valid_i && !front && (tail_match != '0);
+  assign demote = front && (head_match != '0);
+  assign alloc_head_o = front || (tail_match == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,8 +90,12 @@ module shn_hazard_cam
       if (link) begin
         tail_q[link_trk] <= 1'b0;
       end
+      if (demote) begin
+        wait_q[demote_trk] <= 1'b1;
+        pred_q[demote_trk] <= alloc_trk_i;
+      end
       if (alloc_valid_i) begin
-        tail_q[alloc_trk_i] <= 1'b1;
+        tail_q[alloc_trk_i] <= (tail_match == '0);
         wait_q[alloc_trk_i] <= link;
         pred_q[alloc_trk_i] <= link_trk;
       end
@@ -99,12 +122,12 @@ module shn_hazard_cam
   // The pipeline searches in the cycle of its back-invalidation request, which wins that
   // cycle's allocation, so no new tracker of the victim line is missed.
   //
-  // A younger tracker without its deciding pass does not block an SLC victim (port 0). The
-  // interlock holds its pass until the evicting pass has written the set, so that pass simply
-  // misses. Matching it let a stream of younger requests for the victim line starve the older miss.
-  //
-  // The SF victim (port 1) still matches every tracker. Its back-invalidation would link behind
-  // the younger tracker, whose pass would then find no SF entry while clusters still hold the line.
+  // A younger tracker without its deciding pass blocks neither victim of a pass. Matching it let
+  // a stream of younger requests for the victim line starve the older miss. For an SLC victim the
+  // interlock holds that tracker's pass until the evicting pass has written the set, so the pass
+  // simply misses. For an SF victim the back-invalidation goes in front of the line's chain, and
+  // a pass of the displaced head that is already on its way is replayed by the pipeline. The
+  // flush walk's search matches every tracker.
   //
   // The age row of the searching pass is taken one cycle ahead, which keeps its 64-way select off
   // the search. A tracker that retires and is allocated again in between may keep the old row's
@@ -112,20 +135,27 @@ module shn_hazard_cam
   // in between is still seen.
   logic [N_TRK-1:0] older_row_q;
   logic [N_TRK-1:0] slc_blocker;
+  logic [N_TRK-1:0] sf_blocker;
+  logic             demoted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       older_row_q <= '0;
+      demoted_q   <= 1'b0;
     end else begin
       for (int unsigned t = 0; t < N_TRK; t++) begin
         older_row_q[t] <= older_i[t][vcam_next_trk_i];
       end
+      demoted_q <= wait_q[vcam_next_trk_i];
     end
   end
 
+  assign pass_demoted_o = demoted_q;
+
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      slc_blocker[t] = busy_i[t] && (!vcam_pass_i || decided_q[t] || older_row_q[t]);
+      sf_blocker[t]  = busy_i[t] && (decided_q[t] || older_row_q[t]);
+      slc_blocker[t] = sf_blocker[t] || (busy_i[t] && !vcam_pass_i);
     end
   end
 
@@ -135,7 +165,7 @@ module shn_hazard_cam
       if (vcam_valid_i[0] && slc_blocker[t] && line_i[t] == vcam_line_i[0]) begin
         vcam_hit_o[0] = 1'b1;
       end
-      if (vcam_valid_i[1] && busy_i[t] && line_i[t] == vcam_line_i[1]) begin
+      if (vcam_valid_i[1] && sf_blocker[t] && line_i[t] == vcam_line_i[1]) begin
         vcam_hit_o[1] = 1'b1;
       end
     end
@@ -148,6 +178,9 @@ module shn_hazard_cam
   `SHN_ASSERT(a_cam_alloc_head, alloc_valid_i && alloc_head_o |=> head_o[$past(alloc_trk_i)],
               clk_i, rst_ni)
   `SHN_ASSERT(a_cam_decided_busy, (decided_i & ~busy_i) == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_cam_one_head_match, $onehot0(head_match), clk_i, rst_ni)
+  // The victim search let the back-invalidation through, so the head it displaces is undecided
+  `SHN_ASSERT(a_cam_demote_undecided, demote |-> !decided_q[demote_trk], clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   logic [N_TRK-1:0] head_clash;

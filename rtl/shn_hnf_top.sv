@@ -430,6 +430,7 @@ module shn_hnf_top
   logic           [          1:0]             vcam_valid;
   logic           [          1:0][LINE_W-1:0] vcam_line;
   logic           [          1:0]             vcam_hit;
+  logic                                       pass_demoted;
   logic                                       vcam_pass;
   logic           [    TRK_W-1:0]             vcam_next_trk;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
@@ -608,6 +609,7 @@ module shn_hnf_top
       .vcam_pass_i      (vcam_pass),
       .vcam_next_trk_i  (vcam_next_trk),
       .vcam_hit_o       (vcam_hit),
+      .pass_demoted_o   (pass_demoted),
       .trk_lb_o         (trk_lb),
       .lb_fill_o        (lb_fill),
       .snp_cmd_valid_o  (snp_cmd_valid),
@@ -665,6 +667,7 @@ module shn_hnf_top
       .vcam_pass_o       (vcam_pass),
       .vcam_next_trk_o   (vcam_next_trk),
       .vcam_hit_i        (vcam_hit),
+      .pass_demoted_i    (pass_demoted),
       .sf_lk_valid_o     (sf_lk_valid),
       .sf_lk_ready_i     (sf_lk_ready),
       .sf_lk_line_o      (sf_lk_line),

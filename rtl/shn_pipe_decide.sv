@@ -32,6 +32,7 @@ module shn_pipe_decide
     input  logic                           sf_vic_none_i,
     input  logic           [    WAY_W-1:0] sf_vic_way_i,
     input  logic           [          1:0] vcam_hit_i,
+    input  logic                           demoted_i,
     input  logic                           wbq_hit_i,
     input  logic                           wbq_full_i,
     input  logic           [    WBQ_W-1:0] wbq_idx_i,
@@ -727,9 +728,13 @@ module shn_pipe_decide
 
   assign sf_alloc_full = need_sf_alloc && sf_vic_valid_i;
 
+  // A pass of a tracker that a back-invalidation displaced from the head of its line is replayed,
+  // because the back-invalidation must act on the line first
   always_comb begin
     replay = RPL_NONE;
-    if (!complete && (pass_i.cls != CLS_EVICT) && wbq_hit_i) begin
+    if (demoted_i) begin
+      replay = RPL_DEMOTED;
+    end else if (!complete && (pass_i.cls != CLS_EVICT) && wbq_hit_i) begin
       replay = RPL_WBQ_HIT;
     end else if (sf_alloc_full && sf_vic_none_i) begin
       replay = RPL_WAYS_LOCKED;

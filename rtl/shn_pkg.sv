@@ -353,7 +353,8 @@ package shn_pkg;
     RPL_WBQ_HIT     = 3'd3,
     RPL_WBQ_FULL    = 3'd4,
     RPL_NO_BI_TRK   = 3'd5,
-    RPL_NO_LB       = 3'd6
+    RPL_NO_LB       = 3'd6,
+    RPL_DEMOTED     = 3'd7
   } shn_replay_e;
 
   // Pass result: the whole plan of a tracker, written by the deciding pass

@@ -25,6 +25,7 @@ module shn_poc_queue
     input  logic                                   vcam_pass_i,
     input  logic           [TRK_W-1:0]             vcam_next_trk_i,
     output logic           [      1:0]             vcam_hit_o,
+    output logic                                   pass_demoted_o,
     output logic           [N_TRK-1:0][  LB_W-1:0] trk_lb_o,
     output logic           [ N_LB-1:0]             lb_fill_o,
     output logic                                   snp_cmd_valid_o,
@@ -259,13 +260,17 @@ module shn_poc_queue
       .vcam_pass_i    (vcam_pass_i),
       .vcam_next_trk_i(vcam_next_trk_i),
       .vcam_hit_o     (vcam_hit_o),
+      .pass_demoted_o (pass_demoted_o),
       .older_i        (trk_older),
       .alloc_decided_i(alloc_i.kind != TRK_REQ),
       .decided_i      (decided)
   );
 
   // Pipeline passes: completing passes, then replays, then first passes, oldest first. The
-  // tracker whose pass waits in the issue register is left out of the pick.
+  // tracker whose pass waits in the issue register is left out of the pick. A tracker that a
+  // back-invalidation displaces from the head of its line stops asking, but a pass already in
+  // the register stays there until the pipeline takes it, and the pipeline then replays it.
+  logic [N_TRK-1:0] pass_ask;
   logic [N_TRK-1:0] pass_open;
   logic [N_TRK-1:0] pass_held;
   logic [N_TRK-1:0] pass_complete;
@@ -273,6 +278,7 @@ module shn_poc_queue
   logic [N_TRK-1:0] pass_class;
   logic [N_TRK-1:0] pass_oldest;
 
+  assign pass_ask  = pass_req | pass_held;
   assign pass_open = pass_req & ~pass_held;
 
   always_comb begin
@@ -333,7 +339,7 @@ module shn_poc_queue
   ) u_pass_issue (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (pass_req),
+      .req_i   (pass_ask),
       .oldest_i(pass_oldest),
       .data_i  (pass_all),
       .fast_valid_i(fast_pass_valid),

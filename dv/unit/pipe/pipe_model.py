@@ -25,7 +25,8 @@ SNP_SHARED, SNP_ONCE, SNP_UNIQUE, SNP_CLEAN_SHARED = 0x1, 0x3, 0x4, 0x5
 SNP_CLEAN_INVALID, SNP_MAKE_INVALID = 0x6, 0x7
 SNP_SHARED_FWD, SNP_UNIQUE_FWD = 0x8, 0x9
 DSRC_NONE, DSRC_SLC, DSRC_MEM_DMT, DSRC_MEM_NODE, DSRC_SNOOP = 0, 1, 2, 3, 4
-RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB = range(7)
+RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB, \
+    RPL_DEMOTED = range(8)
 EXCL_SET, EXCL_CHECK, EXCL_CLEAR, EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE = range(5)
 CLS_FLUSH = 12
 REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH = 0x12, 0x13
@@ -712,7 +713,9 @@ class PipeModel:
             else None
         busy = env["busy_lines"]
         replay = RPL_NONE
-        if not s.complete and cls != CLS_EVICT and line in env["wbq_lines"]:
+        if env.get("demoted"):
+            replay = RPL_DEMOTED
+        elif not s.complete and cls != CLS_EVICT and line in env["wbq_lines"]:
             replay = RPL_WBQ_HIT
         elif sf_none:
             replay = RPL_WAYS_LOCKED

@@ -68,6 +68,7 @@ class Bench:
         self.wbq_full = 0
         self.bi_avail = 1
         self.excl_pass = 0
+        self.demoted = 0
         self.coverage = set()
         self.outcomes = set()
         self.excl_ops = set()
@@ -124,6 +125,7 @@ class Bench:
         dut.wbq_full_i.value = self.wbq_full
         dut.bi_avail_i.value = self.bi_avail
         dut.excl_pass_i.value = self.excl_pass
+        dut.pass_demoted_i.value = self.demoted
 
     def lock_masks(self, p):
         slc_set, sf_set = GEO.slc_set(p["line"]), GEO.sf_set(p["line"])
@@ -143,7 +145,8 @@ class Bench:
         return dict(slc_lock=slc, sf_lock=sf, way_mask=self.way_mask, at_limit=self.at_limit,
                     shut_groups=self.closed, own_lock=self.locks[p["trk"]], busy_lines=busy,
                     wbq_lines=set(self.wbq_lines), wbq_full=self.wbq_full,
-                    bi_avail=self.bi_avail, wbq_idx=WBQ_IDX, excl_pass=self.excl_pass)
+                    bi_avail=self.bi_avail, wbq_idx=WBQ_IDX, excl_pass=self.excl_pass,
+                    demoted=self.demoted)
 
     @staticmethod
     def make_pass(trk, line, src_id, opcode=M.REQ_READ_SHARED, kind=M.PASS_FIRST, excl=0,
@@ -513,7 +516,10 @@ async def decisions_against_model(dut):
             if random.random() < 0.4:
                 pending.append((kind, p))
                 continue
+        # Now and then a back-invalidation has displaced the tracker from the head of its line
+        bench.demoted = int(p["kind"] != M.PASS_COMPLETE and random.random() < 0.05)
         out = await bench.run_pass(p)
+        bench.demoted = 0
         if out.replay != M.RPL_NONE:
             p = dict(p, kind=M.PASS_REPLAY if p["kind"] != M.PASS_COMPLETE else M.PASS_COMPLETE)
             if out.replay == M.RPL_WBQ_HIT:
