@@ -47,14 +47,15 @@ module shn_hazard_cam
   logic                        front;
   logic                        demote;
   logic [TRK_W-1:0]            demote_trk;
+  logic [N_TRK-1:0]            decided_q;
 
-  // The tail and the head of the line, unless they leave in this cycle
+  // The tail of the line, unless it leaves in this cycle, and its head
   always_comb begin
     link_trk   = '0;
     demote_trk = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      line_match[t] = busy_i[t] && !retire_i[t] && line_i[t] == alloc_line_i;
-      tail_match[t] = line_match[t] && tail_q[t];
+      line_match[t] = busy_i[t] && line_i[t] == alloc_line_i;
+      tail_match[t] = line_match[t] && !retire_i[t] && tail_q[t];
       head_match[t] = line_match[t] && !wait_q[t];
       if (tail_match[t]) begin
         link_trk = TRK_W'(t);
@@ -66,9 +67,10 @@ module shn_hazard_cam
   end
 
   // A tracker that is decided from allocation (a back-invalidation) goes in front of its line.
-  // The victim search took it only if the line's trackers are all younger than the deciding pass
-  // and undecided, so the head it displaces has not acted yet.
-  assign front = alloc_valid_i && alloc_decided_i;
+  // The victim search lets one through only if the line's trackers are all younger than the
+  // deciding pass and undecided, so the head it displaces has not acted yet. Should the head be
+  // decided all the same, the new tracker links behind the tail as any other.
+  assign front = alloc_valid_i && alloc_decided_i && ((head_match & decided_q) == '0);
   assign link = alloc_valid_i && !front && (tail_match != '0);
   assign demote = front && (head_match != '0);
   assign alloc_head_o = front || (tail_match == '0);
@@ -95,7 +97,7 @@ module shn_hazard_cam
         pred_q[demote_trk] <= alloc_trk_i;
       end
       if (alloc_valid_i) begin
-        tail_q[alloc_trk_i] <= (tail_match == '0);
+        tail_q[alloc_trk_i] <= !front || (tail_match == '0);
         wait_q[alloc_trk_i] <= link;
         pred_q[alloc_trk_i] <= link_trk;
       end
@@ -105,8 +107,6 @@ module shn_hazard_cam
   assign head_o = busy_i & ~wait_q;
 
   // Trackers past their deciding pass
-  logic [N_TRK-1:0] decided_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decided_q <= '0;
@@ -134,8 +134,7 @@ module shn_hazard_cam
   // bit, which only costs a replay. Decided bits are read live, so a back-invalidation allocated
   // in between is still seen.
   logic [N_TRK-1:0] older_row_q;
-  logic [N_TRK-1:0] slc_blocker;
-  logic [N_TRK-1:0] sf_blocker;
+  logic [N_TRK-1:0] blocker;
   logic             demoted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -154,18 +153,17 @@ module shn_hazard_cam
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      sf_blocker[t]  = busy_i[t] && (decided_q[t] || older_row_q[t]);
-      slc_blocker[t] = sf_blocker[t] || (busy_i[t] && !vcam_pass_i);
+      blocker[t] = busy_i[t] && (!vcam_pass_i || decided_q[t] || older_row_q[t]);
     end
   end
 
   always_comb begin
     vcam_hit_o = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      if (vcam_valid_i[0] && slc_blocker[t] && line_i[t] == vcam_line_i[0]) begin
+      if (vcam_valid_i[0] && blocker[t] && line_i[t] == vcam_line_i[0]) begin
         vcam_hit_o[0] = 1'b1;
       end
-      if (vcam_valid_i[1] && sf_blocker[t] && line_i[t] == vcam_line_i[1]) begin
+      if (vcam_valid_i[1] && blocker[t] && line_i[t] == vcam_line_i[1]) begin
         vcam_hit_o[1] = 1'b1;
       end
     end
@@ -179,8 +177,9 @@ module shn_hazard_cam
               clk_i, rst_ni)
   `SHN_ASSERT(a_cam_decided_busy, (decided_i & ~busy_i) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_cam_one_head_match, $onehot0(head_match), clk_i, rst_ni)
-  // The victim search let the back-invalidation through, so the head it displaces is undecided
   `SHN_ASSERT(a_cam_demote_undecided, demote |-> !decided_q[demote_trk], clk_i, rst_ni)
+  `SHN_ASSERT(a_cam_front_heads, alloc_valid_i && front |=> head_o[$past(alloc_trk_i)], clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
   logic [N_TRK-1:0] head_clash;

@@ -128,6 +128,10 @@ class PocEnv:
         # Chance that a request with no tracker named is allocated in a cycle with one free
         self.alloc_rate = 0.7
         self.vcam_hits = []
+        # A function of the request at the head of the allocation queue that may hold it back
+        self.alloc_check = None
+        # Whether the tracker named by vcam_next_trk in the cycle before waits behind another
+        self.demoted_seen = []
 
     async def start(self):
         dut = self.dut
@@ -183,7 +187,8 @@ class PocEnv:
                 choices = [t for t in range(N_TRK) if (free >> t) & 1]
                 if choices and self.rng.random() < self.alloc_rate:
                     head.trk = self.rng.choice(choices)
-            if head is not None and head.trk is not None and (free >> head.trk) & 1:
+            if head is not None and head.trk is not None and (free >> head.trk) & 1 and (
+                    self.alloc_check is None or self.alloc_check(head)):
                 alloc = self.alloc_queue.popleft()
         dut.alloc_valid_i.value = int(alloc is not None)
         dut.alloc_trk_i.value = alloc.trk if alloc else 0
@@ -273,8 +278,9 @@ class PocEnv:
             self.requests[alloc.trk] = alloc
             self.all_requests.append(alloc)
             alloc.alloc_at = now
-            self.note("alloc", trk=alloc.trk)
+            self.note("alloc", trk=alloc.trk, request=alloc)
         self.vcam_hits.append(int(dut.vcam_hit_o.value))
+        self.demoted_seen.append(int(dut.pass_demoted_o.value))
         if int(dut.proto_err_o.value):
             self.proto_errs += 1
 
@@ -414,3 +420,99 @@ class PocEnv:
         assert not self.errors, "\n".join(self.errors)
         assert self.proto_errs == 0, f"{self.proto_errs} protocol error pulses"
         assert not self.lb_owner, f"line buffers not returned: {sorted(self.lb_owner)}"
+
+
+class LineOrder:
+    """Same-line order as the specification gives it, kept beside a PocEnv: requests in arrival
+    order, and a back-invalidation in front of the trackers of its line when the head of the line
+    has not had its deciding pass (the victim search lets it through only then), else behind them.
+    It stands in for the pipeline's replay of a pass whose tracker is not the head of its line."""
+
+    def __init__(self, env, plan):
+        self.env = env
+        self.plan = plan
+        self.live = {}
+        self.order = {}
+        self.decided_at = {}
+        self.demoted = []
+        self.deciding = set()
+        self.seen = 0
+        env.plan = self.decide
+        env.alloc_check = self.may_allocate
+
+    def sync(self):
+        log = self.env.log
+        fresh = log[self.seen:]
+        self.seen = len(log)
+        # A retirement shows in the cycle the tracker is free, ahead of that cycle's allocation
+        fresh.sort(key=lambda entry: (entry[0], entry[1] != "retire"))
+        for cycle, what, info in fresh:
+            if what == "retire":
+                for chain in self.live.values():
+                    for request in chain:
+                        if request.trk == info["trk"] and request.retired_at is not None:
+                            chain.remove(request)
+                            break
+            elif what == "alloc":
+                request = info["request"]
+                chain = self.live.setdefault(request.line, [])
+                order = self.order.setdefault(request.line, [])
+                head = chain[0] if chain else None
+                if request.kind == P["TRK_BACK_INV"]:
+                    self.decided_at[id(request)] = cycle
+                in_front = request.kind == P["TRK_BACK_INV"] and head is not None and not (
+                    id(head) in self.decided_at and self.decided_at[id(head)] <= cycle)
+                if in_front:
+                    chain.insert(0, request)
+                    order.insert(order.index(head), request)
+                else:
+                    chain.append(request)
+                    order.append(request)
+
+    def may_allocate(self, request):
+        """A back-invalidation comes from a pass whose victim search found no tracker of the line
+        that had, or was having, its deciding pass. The interlock keeps every pass of the line out of
+        the pipeline at that time, so no such pass is in flight either."""
+        if request.kind != P["TRK_BACK_INV"]:
+            return True
+        self.sync()
+        return all(id(other) not in self.decided_at and not self.in_flight(other)
+                   for other in self.live.get(request.line, []))
+
+    def in_flight(self, request):
+        passes = [c for c, i in self.env.events_of("pass", request.trk) if c >= request.alloc_at]
+        return bool(passes) and passes[-1] + PIPE_DEPTH >= self.env.cycle_no
+
+    def decide(self, request, word):
+        self.sync()
+        chain = self.live.get(request.line, [])
+        if not chain or chain[0] is not request:
+            self.demoted.append((self.env.cycle_no, request.trk))
+            return dict(replay=P["RPL_DEMOTED"])
+        fields = self.plan(request, word)
+        if fields.get("replay", 0) == 0:
+            self.deciding.add((self.env.cycle_no, request.trk))
+        if fields.get("replay", 0) == 0 and id(request) not in self.decided_at:
+            # The deciding result reaches the tracker PIPE_DEPTH cycles on, and the CAM a cycle later
+            self.decided_at[id(request)] = self.env.cycle_no + PIPE_DEPTH + 1
+        return fields
+
+    def acted(self, request):
+        """First cycle a tracker acted on its line: a pass that was not replayed, or a snoop."""
+        env = self.env
+        span = (request.alloc_at, request.retired_at)
+        passes = [c for c, i in env.events_of("pass", request.trk)
+                  if span[0] <= c <= span[1] and (c, request.trk) in self.deciding]
+        snoops = [c for c, i in env.events_of("snp", request.trk) if span[0] <= c <= span[1]]
+        return min(passes + snoops)
+
+    def check(self):
+        self.sync()
+        for line, order in self.order.items():
+            for ahead, behind in zip(order, order[1:]):
+                assert ahead.retired_at is not None, f"tracker {ahead.trk} never retired"
+                assert self.acted(behind) >= ahead.retired_at, (
+                    f"line {line:#x}: tracker {behind.trk} acted at {self.acted(behind)} before "
+                    f"tracker {ahead.trk} retired at {ahead.retired_at}; the line's order "
+                    f"(tracker, back-invalidation, allocated, acted, retired): "
+                    f"{[(r.trk, int(r.kind == P['TRK_BACK_INV']), r.alloc_at, self.acted(r), r.retired_at) for r in order]}")

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 
-from poc_env import ALLOC, DA_DONE, EV, MEM_DONE, P, SNP_DONE, PocEnv, Request, resp
+from poc_env import ALLOC, DA_DONE, EV, MEM_DONE, P, SNP_DONE, LineOrder, PocEnv, Request, resp
 
 ST_SC, ST_UC = 1, 2
 LINE = 0x3_0000_1000
@@ -205,9 +205,9 @@ async def victim_search(dut):
 
 @cocotb.test()
 async def victim_search_skips_younger_trackers(dut):
-    """For a pass, the SLC victim port matches trackers older than the pass and those past their
+    """For a pass, both victim ports match trackers older than the pass and those past their
     deciding pass, but not a younger tracker whose pass has not come back, even once that pass is
-    granted. The SF port and the flush walk's search match every busy tracker."""
+    granted. The flush walk's search matches every busy tracker."""
 
     def plan(request, word):
         if request.trk == 5:
@@ -237,7 +237,7 @@ async def victim_search_skips_younger_trackers(dut):
         return env.vcam_hits[-1]
 
     assert await search(older.line, 30) == 0b11, "an older tracker must block the victim"
-    assert await search(younger.line, 30) == 0b10, "a younger tracker without its pass matched"
+    assert await search(younger.line, 30) == 0b00, "a younger tracker without its pass matched"
     assert await search(younger.line, None) == 0b11, "the flush walk must see every tracker"
 
     # Once the younger tracker's deciding pass is back, it blocks like any other. Its snoop
@@ -356,9 +356,10 @@ async def random_mix_few_line_buffers(dut):
 
 async def random_mix(dut, seed, line_buffers):
     rng = random.Random(seed)
-    env = PocEnv(dut, random_plan(rng), snoop_reply=random_reply,
+    env = PocEnv(dut, None, snoop_reply=random_reply,
                  mem_err=lambda r, c: P["ERR_NDERR"] if r.flow == "unmapped" else P["ERR_OK"],
                  ready=0.6, seed=rng.randrange(1 << 30))
+    order = LineOrder(env, random_plan(rng))
     env.lb_pool = list(range(line_buffers))
     await env.start()
     hot = [LINE + 64 * i for i in range(4)]
@@ -397,20 +398,13 @@ async def random_mix(dut, seed, line_buffers):
         else:
             assert len(sent) == 1, (request.trk, request.flow, sent)
         assert request.retired_at is not None
-    by_line = {}
-    for request in env.all_requests:
-        by_line.setdefault(request.line, []).append(request)
-    for line, chain in by_line.items():
-        chain.sort(key=lambda r: r.alloc_at)
-        for older, younger in zip(chain, chain[1:]):
-            passes = [c for c, i in env.events_of("pass")
-                      if i["trk"] == younger.trk and younger.alloc_at <= c <= younger.retired_at]
-            snoops = [c for c, i in env.events_of("snp")
-                      if i["trk"] == younger.trk and younger.alloc_at <= c <= younger.retired_at]
-            acted = min(passes + snoops)
-            assert acted >= older.retired_at, (
-                f"line {line:#x}: tracker {younger.trk} acted at {acted} before tracker "
-                f"{older.trk} retired at {older.retired_at}")
+    # Arrival order on each line, but a back-invalidation whose line's head had not decided
+    # goes in front of the line's trackers
+    order.check()
+    fronts = sum(1 for line in order.order.values() for a, b in zip(line, line[1:])
+                 if a.kind == P["TRK_BACK_INV"] and a.alloc_at > b.alloc_at)
+    cocotb.log.info("%d back-invalidations went in front, %d passes replayed as displaced",
+                    fronts, len(order.demoted))
     env.check_clean()
 
 
