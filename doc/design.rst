@@ -136,18 +136,40 @@ SF ways its pass used or allocated, and each pass masks the ways of its sets tha
 A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
 hazard CAM in P3, and a match replays the pass. Replays go oldest first, ahead of first passes.
 
-For the SLC victim of a pass, the search skips younger trackers that have not yet had their
-deciding pass. The interlock holds such a tracker's pass until the evicting pass has written the
-set, so that pass simply misses. If we matched it, a steady stream of new requests for the victim
-line could hold the older miss back for as long as the stream lasts (protocol-model finding 18).
-The CAM reads the age order of the pass arbiter, takes the row of the searching pass while that
-pass is in P2, and keeps one bit per tracker that is set by its first result without a replay. Back-invalidation and flush trackers count as decided from allocation,
-because each works on a line that the SF or the SLC already holds.
+For both victims of a pass, the search skips younger trackers that have not yet had their
+deciding pass. If we matched them, a steady stream of new requests for the victim line could hold
+the older miss back for as long as the stream lasts (protocol-model finding 18). The CAM reads the
+age order of the pass arbiter, takes the row of the searching pass while that pass is in P2, and
+keeps one bit per tracker that is set by its first result without a replay. Back-invalidation and
+flush trackers count as decided from allocation, because each works on a line that the SF or the
+SLC already holds. The flush walk's search matches every tracker.
 
-The SF victim still matches every live tracker. Its back-invalidation would otherwise link behind
-the younger tracker in the hazard chain, and that tracker's pass would find no SF entry while
-clusters still hold the line. The flush walk's search also matches every tracker. The same locks
-keep the scrubber and the flush walk away from ways in use.
+For an SLC victim nothing more is needed. The interlock holds the younger tracker's pass until
+the evicting pass has written the set, so that pass simply misses.
+
+For an SF victim the younger tracker must not act before the back-invalidation, or its pass would
+find no SF entry while clusters still hold the line. So the CAM puts the back-invalidation at the
+head of the line's chain in the cycle it is allocated. The tracker that headed the line is made to
+wait for the back-invalidation's retirement, and the rest of the chain stays behind it as it was.
+The tail does not move, so later requests still link behind the youngest tracker. For example, with
+reads A and B of line L waiting for their first pass (A at the head), a miss that takes L's SF
+entry gives the chain BI, A, B, and a read C that arrives afterwards makes it BI, A, B, C.
+
+The displaced head has decided nothing, but it may hold a line buffer (a write takes one before its
+first pass) and its first pass may already sit in the pass issue register. That pass cannot be in
+P1 to P4, because it works on the evicting pass's SF set and the interlock keeps it out. The
+register keeps it, the pipeline takes it later, and the CAM flags in P3 that its tracker is not a
+head, so the pass is replayed with nothing written. The tracker asks again only once it heads the
+line again. DBIDResp and every other response follow the deciding pass, so a displaced tracker has
+sent none.
+
+A back-invalidation needs a line buffer for the snoop data, and a displaced write keeps its own.
+Every other holder of a buffer makes progress, and each back-invalidation displaces at most one
+tracker, so the buffers can only run out for good if all 32 are held by displaced trackers. That
+takes 32 back-invalidations live at once, each in front of a write, copy-back, CMO or atomic that
+had not decided, which fills all 64 trackers. It is not prevented.
+
+The same locks keep the scrubber and the flush walk away from ways in use.
 
 Trackers
 --------

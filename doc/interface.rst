@@ -1644,16 +1644,20 @@ set, every other entry's bit is cleared. A new entry starts with the bit set, an
 entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
-retires. A locked way is never a victim, never scrubbed and never flushed. An SF victim whose line
-is the line of any live tracker is not taken either, and the pass replays instead. The same holds
-for an SLC victim whose line is the line of a live tracker that was allocated before the request
-or has had its deciding pass. An SLC victim whose line belongs only to younger trackers without
-their deciding pass is taken, and their passes then miss the SLC. A request that is still in the
-REQ buffer holds no tracker, so its line can be taken, and the request then waits behind the
-back-invalidation. A request that arrived before the deciding one, and was not retried, already
-holds a tracker. Locks depend on timing, so a model predicts the victim by applying the rules
-above with some subset of the ways that other live trackers may lock left out, and accepts the
-node's choice if one such subset gives it. Apart from the order of passes below, replays change
+retires. A locked way is never a victim, never scrubbed and never flushed. An SLC or SF victim
+whose line is the line of a live tracker that was allocated before the request or has had its
+deciding pass is not taken either, and the pass replays instead. A victim whose line belongs only
+to younger trackers without their deciding pass is taken. For an SLC victim their passes then miss
+the SLC. For an SF victim the back-invalidation goes first: it is placed ahead of those trackers,
+which keep their order behind it and act only once it has retired, so their deciding passes miss
+the SF. A pass of theirs that was already on its way to the pipeline is replayed. A request that
+is still in the REQ buffer holds no tracker, so its line can be taken, and the request then waits
+behind the back-invalidation. A request that arrived before the deciding one, and was not retried,
+already holds a tracker. The oldest live tracker therefore replays only on ways and lines held by
+trackers that have had their deciding pass, and these retire without waiting for it. Locks
+depend on timing, so a model predicts the victim by applying the rules above with some subset of
+the ways that other live trackers may lock left out, and accepts the node's choice if one such
+subset gives it. Apart from the order of passes below, replays change
 only the timing.
 
 **Order of passes.** The ports do not show in which order the deciding passes of requests for

@@ -428,10 +428,13 @@ in the model.
        help, because the younger tracker needs its first pass. Fix: the victim
        search matches only trackers older than the pass or that have had their
        pass. A younger tracker's first pass reads the set after the eviction
-       (interlock) and misses. The node applies this to the SLC victim only. An
-       SF victim still matches every live tracker, because a back-invalidation
-       queued behind a younger tracker would let that tracker's pass find no SF
-       entry while clusters still hold the line.
+       (interlock) and misses. For an SF victim that is not enough, because a
+       back-invalidation queued behind the younger tracker would let its pass
+       find no SF entry while clusters still hold the line. The node therefore
+       puts the back-invalidation at the head of the line's chain, and replays a
+       pass of the displaced head that was already on its way. The models
+       still have the SLC fix only, so the SF change has been checked in
+       simulation and not by a model.
      - ``murphi_pipe_victim_younger_stream``,
        ``test_pipe_cases.py::victim_busy_replay_under_new_requests``
    * - 19
