@@ -13,6 +13,8 @@ module shn_inclusion_tb;
   logic                 sf_vic_none;
   logic [          1:0] vcam_hit;
   logic [          3:0] misc;
+  logic                 all_used;
+  logic                 demoted;
   logic [    WAY_W-1:0] ways              [4];
   shn_pass_req_t        pass;
   shn_trk_lock_t        own_lock;
@@ -40,10 +42,12 @@ module shn_inclusion_tb;
       .slc_hit_entry_i (slc_hit_entry),
       .slc_vic_entry_i (slc_vic_entry),
       .sf_entry_i      (sf_entry),
+      .sf_all_used_i   (all_used),
       .sf_vic_valid_i  (sf_vic_valid),
       .sf_vic_none_i   (sf_vic_none),
       .sf_vic_way_i    (ways[3]),
       .vcam_hit_i      (vcam_hit),
+      .demoted_i       (demoted),
       .wbq_hit_i       (misc[0]),
       .wbq_full_i      (misc[1]),
       .wbq_idx_i       ('0),
@@ -74,6 +78,8 @@ module shn_inclusion_tb;
       vcam_hit = ($urandom_range(0, 3) == 0) ? 2'($urandom) : 2'b00;
       slc_vic_shut = ($urandom_range(0, 7) == 0);
       misc = 4'($urandom) | 4'b0100;
+      all_used = 1'($urandom);
+      demoted = ($urandom_range(0, 15) == 0);
       for (int w = 0; w < 4; w++) begin
         ways[w] = WAY_W'($urandom);
       end
