@@ -153,7 +153,12 @@ head of the line's chain in the cycle it is allocated. The tracker that headed t
 wait for the back-invalidation's retirement, and the rest of the chain stays behind it as it was.
 The tail does not move, so later requests still link behind the youngest tracker. For example, with
 reads A and B of line L waiting for their first pass (A at the head), a miss that takes L's SF
-entry gives the chain BI, A, B, and a read C that arrives afterwards makes it BI, A, B, C.
+entry gives the chain BI, A, B, and a read C that arrives afterwards makes it BI, A, B, C. The CAM
+goes by its own decided bits here too: should the head of the line be decided, the
+back-invalidation links behind the tail instead, although the search never lets that happen.
+
+The oldest live tracker now replays only on ways and lines of trackers that have had their
+deciding pass. Those retire without waiting for it, so it progresses.
 
 The displaced head has decided nothing, but it may hold a line buffer (a write takes one before its
 first pass) and its first pass may already sit in the pass issue register. That pass cannot be in
