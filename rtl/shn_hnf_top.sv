@@ -430,6 +430,7 @@ module shn_hnf_top
   logic           [          1:0]             vcam_valid;
   logic           [          1:0][LINE_W-1:0] vcam_line;
   logic           [          1:0]             vcam_hit;
+  logic                                       pass_demoted;
   logic                                       vcam_pass;
   logic           [    TRK_W-1:0]             vcam_next_trk;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
@@ -484,6 +485,7 @@ module shn_hnf_top
   logic                                       sf_lk_hit;
   logic           [    WAY_W-1:0]             sf_lk_way;
   shn_sf_entry_t                              sf_lk_entry;
+  logic                                       sf_lk_all_used;
   logic                                       sf_vic_valid;
   logic                                       sf_vic_none;
   logic           [    WAY_W-1:0]             sf_vic_way;
@@ -607,6 +609,7 @@ module shn_hnf_top
       .vcam_pass_i      (vcam_pass),
       .vcam_next_trk_i  (vcam_next_trk),
       .vcam_hit_o       (vcam_hit),
+      .pass_demoted_o   (pass_demoted),
       .trk_lb_o         (trk_lb),
       .lb_fill_o        (lb_fill),
       .snp_cmd_valid_o  (snp_cmd_valid),
@@ -664,6 +667,7 @@ module shn_hnf_top
       .vcam_pass_o       (vcam_pass),
       .vcam_next_trk_o   (vcam_next_trk),
       .vcam_hit_i        (vcam_hit),
+      .pass_demoted_i    (pass_demoted),
       .sf_lk_valid_o     (sf_lk_valid),
       .sf_lk_ready_i     (sf_lk_ready),
       .sf_lk_line_o      (sf_lk_line),
@@ -671,6 +675,7 @@ module shn_hnf_top
       .sf_lk_hit_i       (sf_lk_hit),
       .sf_lk_way_i       (sf_lk_way),
       .sf_lk_entry_i     (sf_lk_entry),
+      .sf_lk_all_used_i  (sf_lk_all_used),
       .sf_vic_valid_i    (sf_vic_valid),
       .sf_vic_none_i     (sf_vic_none),
       .sf_vic_way_i      (sf_vic_way),
@@ -743,6 +748,7 @@ module shn_hnf_top
       .lk_hit_o   (sf_lk_hit),
       .lk_way_o   (sf_lk_way),
       .lk_entry_o (sf_lk_entry),
+      .lk_all_used_o (sf_lk_all_used),
       .vic_valid_o(sf_vic_valid),
       .vic_none_o (sf_vic_none),
       .vic_way_o  (sf_vic_way),

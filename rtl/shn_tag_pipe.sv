@@ -26,6 +26,7 @@ module shn_tag_pipe
     output logic                                       vcam_pass_o,
     output logic           [    TRK_W-1:0]             vcam_next_trk_o,
     input  logic           [          1:0]             vcam_hit_i,
+    input  logic                                       pass_demoted_i,
     output logic                                       sf_lk_valid_o,
     input  logic                                       sf_lk_ready_i,
     output logic           [   LINE_W-1:0]             sf_lk_line_o,
@@ -33,6 +34,7 @@ module shn_tag_pipe
     input  logic                                       sf_lk_hit_i,
     input  logic           [    WAY_W-1:0]             sf_lk_way_i,
     input  shn_sf_entry_t                              sf_lk_entry_i,
+    input  logic                                       sf_lk_all_used_i,
     input  logic                                       sf_vic_valid_i,
     input  logic                                       sf_vic_none_i,
     input  logic           [    WAY_W-1:0]             sf_vic_way_i,
@@ -394,6 +396,7 @@ module shn_tag_pipe
     logic                     sf_hit;
     logic [WAY_W-1:0]         sf_way;
     shn_sf_entry_t            sf_entry;
+    logic                     sf_all_used;
     logic                     sf_vic_valid;
     logic                     sf_vic_none;
     logic [WAY_W-1:0]         sf_vic_way;
@@ -424,6 +427,7 @@ module shn_tag_pipe
       p3_q.sf_hit       <= sf_lk_hit_i;
       p3_q.sf_way       <= sf_lk_way_i;
       p3_q.sf_entry     <= sf_lk_entry_i;
+      p3_q.sf_all_used  <= sf_lk_all_used_i;
       p3_q.sf_vic_valid <= sf_vic_valid_i;
       p3_q.sf_vic_none  <= sf_vic_none_i;
       p3_q.sf_vic_way   <= sf_vic_way_i;
@@ -500,10 +504,12 @@ module shn_tag_pipe
       .sf_hit_i        (p3_q.sf_hit),
       .sf_way_i        (p3_q.sf_way),
       .sf_entry_i      (p3_q.sf_entry),
+      .sf_all_used_i   (p3_q.sf_all_used),
       .sf_vic_valid_i  (p3_q.sf_vic_valid),
       .sf_vic_none_i   (p3_q.sf_vic_none),
       .sf_vic_way_i    (p3_q.sf_vic_way),
       .vcam_hit_i      (vcam_hit_i & vcam_valid_o),
+      .demoted_i       (pass_demoted_i),
       .wbq_hit_i       (p3_q.wbq_hit),
       .wbq_full_i      (wbq_full_i),
       .wbq_idx_i       (wbq_alloc_idx_i),

@@ -402,10 +402,13 @@ module shn_trk_entry
   `SHN_ASSERT(a_trk_retire_unlocks, retire_o |=> !q.lock.slc_valid && !q.lock.sf_valid, clk_i,
               rst_ni)
   `SHN_ASSERT(a_trk_retire_head, retire_o |-> head_i, clk_i, rst_ni)
-  `SHN_ASSERT(
-      a_trk_sleeper_quiet,
-      q.busy && !head_i |-> !q.pass_fly && !q.lb_valid && !q.snp_wait && !q.mem_wait && !q.da_wait && !q.rsp_wait,
-      clk_i, rst_ni)
+  // A head displaced by a back-invalidation may keep its buffer and a pass in flight, which
+  // then replays, because it has not decided
+  `SHN_ASSERT(a_trk_sleeper_quiet,
+              q.busy && !head_i |-> !q.snp_wait && !q.mem_wait && !q.da_wait && !q.rsp_wait,
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_sleeper_undecided, res_valid_i && !head_i |-> res_i.replay != RPL_NONE,
+              clk_i, rst_ni)
   `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o |-> !lb_in_use, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_pass, !(q.pass_want && q.pass_fly), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_first_pass_lb,

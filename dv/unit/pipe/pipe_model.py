@@ -25,7 +25,8 @@ SNP_SHARED, SNP_ONCE, SNP_UNIQUE, SNP_CLEAN_SHARED = 0x1, 0x3, 0x4, 0x5
 SNP_CLEAN_INVALID, SNP_MAKE_INVALID = 0x6, 0x7
 SNP_SHARED_FWD, SNP_UNIQUE_FWD = 0x8, 0x9
 DSRC_NONE, DSRC_SLC, DSRC_MEM_DMT, DSRC_MEM_NODE, DSRC_SNOOP = 0, 1, 2, 3, 4
-RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB = range(7)
+RPL_NONE, RPL_WAYS_LOCKED, RPL_VICTIM_BUSY, RPL_WBQ_HIT, RPL_WBQ_FULL, RPL_NO_BI_TRK, RPL_NO_LB, \
+    RPL_DEMOTED = range(8)
 EXCL_SET, EXCL_CHECK, EXCL_CLEAR, EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE = range(5)
 CLS_FLUSH = 12
 REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH = 0x12, 0x13
@@ -694,9 +695,10 @@ class PipeModel:
                 res.update(sf_lock=1, sf_way=s.sf_way)
                 out.sf_update = (s.sf_way, dict(s.sf_entry, nru=1))
                 out.touch_only = cls not in (CLS_READ_ONCE, CLS_EVICT, CLS_CMO)
-            else:
-                # The bit is set already, but an invalidation may have left every valid bit of
-                # the set on, and then this pass clears the others all the same
+            elif all(e["nru"] for e in self.sf.row(s.sf_set) if e["valid"]):
+                # The bit is set already, but an invalidation left every valid bit of the set
+                # on, so the pass writes its entry as it stands to clear the others, and locks it
+                res.update(sf_lock=1, sf_way=s.sf_way)
                 out.sf_used = s.sf_way
 
 
@@ -711,7 +713,9 @@ class PipeModel:
             else None
         busy = env["busy_lines"]
         replay = RPL_NONE
-        if not s.complete and cls != CLS_EVICT and line in env["wbq_lines"]:
+        if env.get("demoted"):
+            replay = RPL_DEMOTED
+        elif not s.complete and cls != CLS_EVICT and line in env["wbq_lines"]:
             replay = RPL_WBQ_HIT
         elif sf_none:
             replay = RPL_WAYS_LOCKED

@@ -16,6 +16,7 @@ module shn_tag_pipe_tb
     input  logic           [    N_TRK-1:0][LINE_W-1:0] trk_line_i,
     output logic           [          1:0]             vcam_valid_o,
     output logic           [          1:0]             vcam_hit_o,
+    input  logic                                       pass_demoted_i,
     output logic           [   PART_W-1:0]             part_lk_id_o,
     input  shn_part_info_t                             part_lk_info_i,
     output logic                                       part_inc_valid_o,
@@ -64,6 +65,7 @@ module shn_tag_pipe_tb
   logic                                    sf_lk_hit;
   logic          [  WAY_W-1:0]             sf_lk_way;
   shn_sf_entry_t                           sf_lk_entry;
+  logic                                    sf_lk_all_used;
   logic                                    sf_vic_valid;
   logic                                    sf_vic_none;
   logic          [  WAY_W-1:0]             sf_vic_way;
@@ -112,6 +114,7 @@ module shn_tag_pipe_tb
       .vcam_valid_o      (vcam_valid_o),
       .vcam_line_o       (vcam_line),
       .vcam_hit_i        (vcam_hit_o),
+      .pass_demoted_i    (pass_demoted_i),
       .sf_lk_valid_o     (sf_lk_valid),
       .sf_lk_ready_i     (sf_lk_ready),
       .sf_lk_line_o      (sf_lk_line),
@@ -119,6 +122,7 @@ module shn_tag_pipe_tb
       .sf_lk_hit_i       (sf_lk_hit),
       .sf_lk_way_i       (sf_lk_way),
       .sf_lk_entry_i     (sf_lk_entry),
+      .sf_lk_all_used_i  (sf_lk_all_used),
       .sf_vic_valid_i    (sf_vic_valid),
       .sf_vic_none_i     (sf_vic_none),
       .sf_vic_way_i      (sf_vic_way),
@@ -189,6 +193,7 @@ module shn_tag_pipe_tb
       .lk_hit_o   (sf_lk_hit),
       .lk_way_o   (sf_lk_way),
       .lk_entry_o (sf_lk_entry),
+      .lk_all_used_o (sf_lk_all_used),
       .vic_valid_o(sf_vic_valid),
       .vic_none_o (sf_vic_none),
       .vic_way_o  (sf_vic_way),
