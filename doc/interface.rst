@@ -1659,8 +1659,7 @@ already holds a tracker. The oldest live tracker therefore replays only on ways 
 trackers that have had their deciding pass, and these retire without waiting for it. Locks
 depend on timing, so a model predicts the victim by applying the rules above with some subset of
 the ways that other live trackers may lock left out, and accepts the node's choice if one such
-subset gives it. Apart from the order of passes below, replays change
-only the timing.
+subset gives it. Apart from the order of passes below, replays change only the timing.
 
 **Order of passes.** The ports do not show in which order the deciding passes of requests for
 different lines run while the requests are in the node together, and a replay can change that
@@ -1781,8 +1780,9 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
      - A hit and a fill never use one way at once, because the fill's way is locked and a locked
        way is never a victim. Scrub and flush skip locked ways.
    * - SLC and SF victims
-     - Never a locked way, and never the line of a live tracker, except an SLC victim whose line
-       only younger trackers without their deciding pass hold (see Locks).
+     - Never a locked way, and never the line of a live tracker, except a victim whose line only
+       younger trackers without their deciding pass hold (see Locks). An SF victim's
+       back-invalidation then goes ahead of those trackers.
    * - Way-group power-down
      - No fill is allocated in a group from the cycle ``OFF_REQ`` is set. A pass whose victim
        is in a group that closed after the victim was chosen replays. An instruction fill that
