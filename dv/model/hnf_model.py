@@ -440,6 +440,23 @@ class HomeModel:
         plan.poison = poison
         plan.beat_err = beat_err
 
+    def read_out_poison(self, slc_set, way, line):
+        """Poison of a line read out of its way to leave it (victim or drop): errors are found as on a hit,
+        but a double-bit error poisons the outgoing copy only."""
+        poison = self.slc_poison.get((slc_set, way), 0)
+        corrupt = self.corrupt.pop((slc_set, way), {})
+        single = [word for word, bits in sorted(corrupt.items()) if bits == 1]
+        double = [word for word, bits in sorted(corrupt.items()) if bits == 2]
+        if single:
+            self.record_error(ERRK_ECC_CE, (line << 6) + 8 * single[0])
+            self.events["ECC_CE"] += 1
+        if double:
+            for word in double:
+                poison |= 1 << word
+            self.record_error(ERRK_ECC_UE, (line << 6) + 8 * double[0])
+            self.events["ECC_UE"] += 1
+        return poison
+
     def _data_from_memory(self, plan):
         plan.data, plan.poison = self.mem_read(plan.request.line)
         plan.beat_err = [plan.resp_err, plan.resp_err]
@@ -532,7 +549,7 @@ class HomeModel:
             self.occupancy[victim.part_id] -= 1
             if victim.dirty:
                 victim_data = self.slc.data[(slc_set, way)]
-                victim_poison = self.slc_poison.get((slc_set, way), 0)
+                victim_poison = self.read_out_poison(slc_set, way, victim_line)
                 self.mem_write(victim_line, victim_data, victim_poison)
                 plan.mem_writes.append(victim_line)
         self.slc.fill(slc_set, way, request.line, data, dirty, request.part_id)

@@ -209,7 +209,7 @@ class ProtocolModel(HomeModel):
             return
         entry = self.slc.row(slc_set)[way]
         if write_dirty and entry.dirty:
-            self.mem_write(line, self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0))
+            self.mem_write(line, self.slc.data[(slc_set, way)], self.read_out_poison(slc_set, way, line))
             plan.mem_writes.append(line)
         self.occupancy[entry.part_id] -= 1
         self.slc.invalidate(slc_set, way)

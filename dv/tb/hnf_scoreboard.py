@@ -750,10 +750,12 @@ class Scoreboard:
             for index, entry in enumerate(self.write_log):
                 want_line, want_data, want_poison = entry
                 if want_line == line:
-                    if want_data != data or want_poison != poison:
+                    # Data of a poisoned word is not specified
+                    if want_poison != poison or not hnf_atomics.masked_equal(data, want_data, want_poison):
                         # Two queued writes of one line may leave in either order; the final memory
                         # check still sees which one memory kept
-                        later = [i for i, e in enumerate(self.write_log) if e[0] == line and e[1:] == (data, poison)]
+                        later = [i for i, e in enumerate(self.write_log) if e[0] == line and e[2] == poison
+                                 and hnf_atomics.masked_equal(data, e[1], poison)]
                         if not later:
                             self.fail(f"memory write of {line:#x}: data {data:#x} poison {poison:#x}, expected "
                                       f"{want_data:#x} poison {want_poison:#x} ({self.writes_matched[line]} "
@@ -1150,7 +1152,7 @@ class Scoreboard:
         store = self.env.store
         for line, (data, poison) in self.model.memory.items():
             got = store.read(line)
-            if got != (data, poison):
+            if got[1] != poison or not hnf_atomics.masked_equal(got[0], data, poison):
                 problems.append(f"memory line {line:#x} holds {got[0]:#x}/{got[1]:#x}, expected {data:#x}/{poison:#x}")
         for line, (data, poison) in store.lines.items():
             if line not in self.model.memory:

@@ -2,7 +2,9 @@
 
 import cocotb
 
-from hnf_common import ST_UC, expect, fill_slc_set, finish, own_line, put_in_slc, read, start, step
+from hnf_common import (ST_UC, expect, fill_slc_set, finish, flip_data_bits, own_line, put_in_slc, read,
+                        set_way_mask, start, step)
+from hnf_model import ERR_DERR, ERR_OK
 
 
 def twin_lines(env, base, count):
@@ -118,4 +120,144 @@ async def clean_unique_leaves_requester_alone_and_unique(dut):
         env.requesters[1].store(line, data)
         reader = await step(env, 4, "ReadShared", addr)
         expect(reader.data == data, f"the reader got {reader.data:#x}, the writer wrote {data:#x}")
+    await finish(env)
+
+
+async def lines_in_ways(env, slc_set, count, tag_base, dirty=True):
+    """Lines placed in ways 0 to count - 1 of an empty SLC set, in that order (lowest invalid way first)."""
+    geo = env.model.geo
+    lines = []
+    for index in range(count):
+        addr = geo.slc_line(slc_set, tag_base + index) << 6
+        await put_in_slc(env, addr, dirty=dirty, keeper=20 + index % 10)
+        where = env.model.slc.lookup(addr >> 6)
+        expect(where == (slc_set, index), f"{addr:#x} went to {where}, not way {index} of set {slc_set:#x}")
+        lines.append(addr)
+    return lines
+
+
+@cocotb.test()
+async def hits_to_two_idle_rams_back_to_back(dut):
+    """Finding 13: read hits to two ways of one set, sent in consecutive cycles or a cycle or two apart,
+    with and without held DAT-out credits. Two ways of one set are always in two RAMs, however the ways
+    of a group are spread over its RAMs. Each CompData must come whole, with the line's data."""
+    env = await start(dut, dmt=True, dct=True)
+    slc_set = 0x2C5
+    lines = await lines_in_ways(env, slc_set, 16, 0x4100)
+    pairs = [(0, 4), (1, 2), (5, 13), (8, 9), (3, 15), (12, 6), (7, 10), (11, 14)]
+    hits_before = env.model.events["SLC_READ_HIT"]
+    rounds = 0
+    for withhold in (0.0, 0.4):
+        env.dat_out.withhold = withhold
+        for gap in (0, 1, 2):
+            for first, second in pairs:
+                expected = [env.model.slc.data[(slc_set, way)] for way in (first, second)]
+                txns = [env.requesters[32].read("ReadOnce", lines[first])]
+                if gap:
+                    await env.wait_cycles(gap)
+                txns.append(env.requesters[33].read("ReadOnce", lines[second]))
+                await env.wait_done(txns, limit=2_000)
+                for txn, data in zip(txns, expected):
+                    expect(sorted(txn.beats) == [0, 1], f"{txn}: beats {sorted(txn.beats)}")
+                    expect(txn.data == data, f"{txn}: data {txn.data:#x}, the line holds {data:#x}")
+                    expect(all(beat["poison"] == 0 and beat["resp_err"] == ERR_OK for beat in txn.beats.values()),
+                           f"{txn}: poison or an error on a clean hit")
+                rounds += 1
+        env.dat_out.withhold = 0.0
+        await env.drain()
+    hits = env.model.events["SLC_READ_HIT"] - hits_before
+    expect(hits == 2 * rounds, f"{hits} SLC read hits for {2 * rounds} reads")
+    await finish(env)
+
+
+async def double_bit_error_then_fill(env, slc_set, way, victim_tag, new_tag, outgoing, gap):
+    """Line A, dirty in one way, gets a double-bit error in beat 1 word 2, and the outgoing request reads
+    it out of the way. B's partition may use that way only. For a WriteBackFull of B the victim read and
+    the fill are one swap; otherwise a WriteBackFull of B follows gap cycles after the outgoing request
+    is done, when A's way is no longer locked. Returns the outgoing request, A, B and B's data."""
+    geo = env.model.geo
+    victim = geo.slc_line(slc_set, victim_tag) << 6
+    new = geo.slc_line(slc_set, new_tag) << 6
+    await put_in_slc(env, victim, dirty=True, keeper=21, part_id=1)
+    expect(env.model.slc.lookup(victim >> 6) == (slc_set, way), f"{victim:#x} is not in way {way}")
+    if outgoing == "ReadUnique":
+        # A sharer makes the ReadUnique snoop, so the dirty line may also leave for memory
+        await step(env, 25, "ReadShared", victim)
+    await own_line(env, 22, new, dirty=True)
+    new_data = env.requesters[22].lines[new >> 6][1]
+    flip_data_bits(env, slc_set, way, 1, 2, 2)
+    if outgoing == "WriteBackFull":
+        first = env.requesters[22].request("WriteBackFull", new, part_id=1)
+        await env.wait_done([first], limit=5_000)
+    else:
+        agent = env.requesters[23]
+        first = agent.read(outgoing, victim) if outgoing.startswith("Read") else agent.request(outgoing, victim)
+        await env.wait_done([first], limit=5_000)
+        await env.wait_cycles(gap)
+        fill = env.requesters[22].request("WriteBackFull", new, part_id=1)
+        await env.wait_done([fill], limit=5_000)
+    await env.drain()
+    return first, victim, new, new_data
+
+
+POISONED_WORD = 1 * 4 + 2
+
+
+@cocotb.test()
+async def double_bit_error_in_a_way_filled_next(dut):
+    """Finding 14: a double-bit error found by a victim read (a WriteBackFull swapping out dirty A) or by a
+    read that drops A (ReadUnique of a line with a sharer, CleanInvalid), with B filled into A's way
+    next. The outgoing copy of A carries the poison, the record holds A's word, and B reads back clean."""
+    env = await start(dut, dmt=True, dct=True)
+    await set_way_mask(env, 1, 1 << 5)
+    regs = env.regs
+    filled = {}
+    problems = []
+
+    def check(condition, text):
+        if not condition:
+            problems.append(text)
+            env.log.error(text)
+
+    cases = [("WriteBackFull", 0)] + [(op, gap) for op in ("ReadUnique", "CleanInvalid") for gap in (0, 2, 5, 10, 20)]
+    for index, (outgoing, gap) in enumerate(cases):
+        slc_set = 0x3A0 + index
+        await env.apb.write(regs.SHN_ERR_STATUS(regs.SHN_ERR_ECC_UE), regs.SHN_ERR_STATUS_VALID)
+        first, victim, new, new_data = await double_bit_error_then_fill(env, slc_set, 5, 0x6100, 0x6200, outgoing, gap)
+        label = f"{outgoing} gap {gap}"
+        if outgoing == "ReadUnique":
+            env.log.info(f"{label}: the requester's data came from {first.plan.source_final}")
+
+        # The outgoing copy of A
+        if outgoing == "ReadUnique" and first.plan.source_final == "slc":
+            check(first.beats[1]["poison"] == 1 << 2 and first.beats[1]["resp_err"] == ERR_DERR,
+                  f"{label}: beat 1 poison {first.beats[1]['poison']:#x} resp_err {first.beats[1]['resp_err']}")
+            check(first.beats[0]["resp_err"] == ERR_OK, f"{label}: beat 0 resp_err {first.beats[0]['resp_err']}")
+        else:
+            poison = env.store.read(victim >> 6)[1]
+            check(poison == 1 << POISONED_WORD, f"{label}: memory holds A with poison {poison:#x}, expected "
+                  f"word {POISONED_WORD} poisoned")
+            reader = await step(env, 24, "ReadClean", victim)
+            check(reader.beats[1]["poison"] == 1 << 2 and reader.beats[1]["resp_err"] == ERR_OK,
+                  f"{label}: A read back from memory with beat 1 poison {reader.beats[1]['poison']:#x} resp_err "
+                  f"{reader.beats[1]['resp_err']}")
+        status = await env.apb.read(regs.SHN_ERR_STATUS(regs.SHN_ERR_ECC_UE))
+        address = await env.apb.read(regs.SHN_ERR_ADDR_LO(regs.SHN_ERR_ECC_UE))
+        check(status & regs.SHN_ERR_STATUS_VALID and address == (victim & 0xFFFF_FFC0) + 8 * POISONED_WORD,
+               f"{label}: uncorrected-error record status {status:#x} address {address:#x}, expected A's word at "
+               f"{(victim & 0xFFFF_FFC0) + 8 * POISONED_WORD:#x} (B is {new:#x})")
+
+        # B, clean wherever it went
+        where = env.model.slc.lookup(new >> 6)
+        filled[label] = where == (slc_set, 5)
+        txn = await step(env, 32, "ReadOnce", new)
+        check(txn.data == new_data, f"{label}: B read back as {txn.data:#x}, written {new_data:#x}")
+        check(all(beat["poison"] == 0 and beat["resp_err"] == ERR_OK for beat in txn.beats.values()),
+               f"{label}: B read back with poison {[b['poison'] for b in txn.beats.values()]} resp_err "
+               f"{[b['resp_err'] for b in txn.beats.values()]}")
+    env.log.info("B filled into A's way: " + ", ".join(f"{label} {hit}" for label, hit in filled.items()))
+    for outgoing, _ in cases:
+        expect(any(hit for label, hit in filled.items() if label.startswith(outgoing)),
+               f"B never took A's way after {outgoing}, so the fill after the error was not exercised")
+    expect(not problems, "; ".join(problems))
     await finish(env)
