@@ -266,6 +266,9 @@ class Scoreboard:
                               txn.part_id, txn.opcode)
             sure, possible = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
             locked = sure | possible
+            if possible and locked & 0xFFFF == 0xFFFF:
+                # A pass was seen, so a way only possibly held (by a tracker that retired about then) was free
+                locked = sure
             request.stash_valid = 1 if txn.stash_nid is not None else 0
             request.stash_nid = txn.stash_nid or 0
             request.size = getattr(txn, "size", 6)
