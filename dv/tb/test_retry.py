@@ -318,7 +318,7 @@ async def grant_many_top_class_waiters_of_one_requester(dut):
 @cocotb.test()
 async def grant_back_to_back_both_credit_types(dut):
     """Trackers free one a cycle under general and copy-back waiters of several classes. Reserved trackers
-    serve copy-back waiters only."""
+    serve copy-back waiters only, so no retried read may show a reserved tracker in its CompData."""
     env = await start(dut, dmt=True, dct=True)
     await set_threshold(env, 0xFFFF)
     rules = GrantRules(env, 0xFFFF)
@@ -330,6 +330,8 @@ async def grant_back_to_back_both_credit_types(dut):
     expect(kinds == {GENERAL, COPY_BACK}, f"grants of credit types {kinds} only")
     gaps = [b[0] - a[0] for a, b in zip(rules.grants, rules.grants[1:])]
     expect(min(gaps) == 1, f"no two grants left in consecutive cycles (gaps {gaps})")
+    reserved = [txn for txn in late if txn.pcrd_type == GENERAL and txn.dbid >= 60]
+    expect(not reserved, f"general requests served by reserved trackers: {reserved}")
     rules.check_done(late)
     await finish(env)
 
