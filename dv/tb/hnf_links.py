@@ -133,6 +133,7 @@ class Outbound:
         self.to_return = [collections.deque() for _ in range(pools)]
         self.initial = [0] * pools
         self.withhold = 0.0
+        self.held = set()  # pools whose credits the testbench keeps back
         self.pool_of = None
         self.pend_q = 0
         self.received = 0
@@ -210,7 +211,7 @@ class Outbound:
                     self.initial[pool] -= 1
                     self.outstanding[pool] += 1
                     bits |= 1 << pool
-                elif self.to_return[pool] and min(self.to_return[pool]) <= cycle:
+                elif pool not in self.held and self.to_return[pool] and min(self.to_return[pool]) <= cycle:
                     self.to_return[pool].remove(min(self.to_return[pool]))
                     self.outstanding[pool] += 1
                     bits |= 1 << pool

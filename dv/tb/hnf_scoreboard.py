@@ -504,6 +504,8 @@ class Scoreboard:
         old = plan.back_inv
         if any(other.request.line in (line, old.line) for other in later):
             return False
+        if any(other.back_inv is not None and other.back_inv.line == line for other in later):
+            return False
         row = self.model.sf.row(sf_set)
         lines = [geo.sf_line(sf_set, entry.tag) if entry.valid else None for entry in row]
         if old.line in lines or line not in lines or lines[plan.sf_way] != plan.request.line:
@@ -512,6 +514,15 @@ class Scoreboard:
         entry = row[victim]
         row[victim] = row[plan.sf_way]
         row[plan.sf_way] = plan.sf_pre[old.sf_way].copy()
+
+        # Later passes of the set saw the row with the new entry in the predicted victim's way. Give
+        # them the row as the node had it, so that one of them can still take the predicted victim.
+        for other in later:
+            pre = getattr(other, "sf_pre", None)
+            if pre is None or len(pre) <= max(victim, plan.sf_way):
+                continue
+            pre[victim] = pre[plan.sf_way]
+            pre[plan.sf_way] = plan.sf_pre[old.sf_way].copy()
         plan.back_inv = BackInvalidation(line, entry.presence, entry.unique, sf_set, victim)
         plan.sf_way = victim
         return True
@@ -535,11 +546,17 @@ class Scoreboard:
             later = [other for other in every.values() if other.sf_set == sf_set and other.decided_seq > plan.decided_seq]
             others = ((1 << len(plan.sf_pre)) - 1) & ~(1 << ways[0])
             old = back_inv
+            before = self.model.sf.snapshot(sf_set)
             if later:
                 if not self._move_victim(plan, line, later):
                     continue
             elif not self.model.redo_sf_victim(plan, line, 0, base_locked=others):
                 continue
+
+            # The node's victim can change which pass found every bit set and cleared the others, so
+            # the bits of requests in the node together with this one are open
+            self._open_nru_bits(sf_set, before, txn, True)
+            self.sf_clearers[sf_set] = self.sf_clearers.get(sf_set, [])[-1:] + [txn]
             self.back_invs[old.line].remove(old)
             new = plan.back_inv
             new.retired = False

@@ -110,3 +110,71 @@ async def read_unique_of_sharers_and_dirty_slc_line(dut):
     expect(all(env.requesters[c].state(LINE) == ST_I for c in (4, 5)), "a sharer still holds the line")
     await later_reader_sees_the_data(env, txn)
     await finish(env)
+
+
+VICTIM_SET = 0x2A5
+
+
+def lines_at_node(env, sf_set, node, count, tag_base):
+    """Lines of one SF set (or of any set, with sf_set None) that memory node `node` serves."""
+    geo = env.model.geo
+    found = []
+    tag = tag_base
+    while len(found) < count:
+        line = geo.sf_line(sf_set, tag) if sf_set is not None else 0x3A5 << 24 | tag * 0x29
+        if env.config.mem_node(line << 6) == node and (sf_set is not None or geo.sf_set(line) != VICTIM_SET):
+            found.append(line)
+        tag += 1
+    return found
+
+
+@cocotb.test()
+async def back_invalidations_of_two_new_lines_with_a_request_for_the_victim(dut):
+    """Two new lines of a full SF set, and between them an I/O read of the line the first would take.
+
+    Random-read seed 3 reduced. The snoop credits and memory node 0's request credits are kept
+    back, and the memory credits are returned first, so that both reads show at the memory port
+    before either back-invalidation snoop. The I/O read arrives after the first pass, so the node
+    may take its line, and the second new line then takes the line that the first was predicted to
+    take. The I/O read allocates no SF entry, so no other pass can take that line instead."""
+    env = await start(dut, dmt=False, dct=False)
+    node = 0
+
+    # A full set, every NRU bit set but way 0's
+    held_lines = lines_at_node(env, VICTIM_SET, 1, 16, 0x3100)
+    for cluster, line in enumerate(held_lines):
+        await step(env, cluster, "ReadShared", line << 6)
+    first, second = lines_at_node(env, VICTIM_SET, node, 2, 0x3300)
+
+    # Use up the node's snoop credits and memory node 0's request credits
+    env.snp_out.held.add(0)
+    env.mem_req.held.add(node)
+    owned = lines_at_node(env, None, 2, 8, 0x40)
+    for index, line in enumerate(owned):
+        await own_line(env, 20 + index % 8, line << 6, dirty=False)
+    fillers = lines_at_node(env, None, node, 8, 0x80)
+    started = [env.requesters[28 + index % 4].read("ReadShared", line << 6) for index, line in enumerate(owned)]
+    started += [env.requesters[8 + index].read("ReadClean", line << 6) for index, line in enumerate(fillers)]
+    await env.wait_done(started)
+
+    # The two new lines and the read of way 0's line, with every snoop and memory read held
+    reads = [env.requesters[16].read("ReadShared", first << 6)]
+    await env.wait_cycles(40)
+    reads.append(env.requesters[33].read("ReadOnce", held_lines[0] << 6 | 0x24))
+    await env.wait_cycles(4)
+    reads.append(env.requesters[17].read("ReadShared", second << 6))
+    await env.wait_cycles(40)
+    expect(not any(txn.done.is_set() for txn in reads), "a read finished while its memory read was held")
+
+    # The memory reads first, so that the scoreboard decides both passes before it sees a snoop
+    env.mem_req.held.clear()
+    await env.wait_cycles(20)
+    env.snp_out.held.clear()
+
+    await env.wait_done(reads)
+    victims = [note for note in env.scoreboard.notes if "SF victim" in note]
+    env.log.info("victims other than predicted: " + ("; ".join(victims) or "none"))
+    holders = {16: first, 17: second}
+    missing = [cluster for cluster, line in holders.items() if env.requesters[cluster].state(line) == ST_I]
+    expect(not missing, f"clusters {missing} do not hold the lines they read")
+    await finish(env)
