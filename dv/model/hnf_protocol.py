@@ -616,6 +616,12 @@ class ProtocolModel(HomeModel):
                     self.slc_poison[(slc_set, way)] = outcome.poison
                     self.corrupt.pop((slc_set, way), None)
 
+    def cmo_write_answer(self, plan, resp_err):
+        """Memory's Comp of a write that a CleanShared or CleanInvalid caused: DERR outranks NDERR."""
+        rank = {ERR_OK: 0, ERR_NDERR: 1, ERR_DERR: 2}
+        if rank.get(resp_err, 0) > rank.get(plan.resp_err, 0):
+            plan.resp_err = resp_err
+
     # Atomics
     def decide_atomic(self, request):
         plan = self._plan(request, "DBIDResp", ST_I)

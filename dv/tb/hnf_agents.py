@@ -426,7 +426,10 @@ class MemoryNode:
         self.latency = (20, 20)
         self.write_latency = None
         self.write_error_rate = 0.0
+        self.write_error_codes = (3,)
         self.write_errors = 0
+        # write_answers[line] lists resp_err for the next writes of that line, in the order they arrive
+        self.write_answers = {}
         self.read_errors = {}
         self.writes = {}
         self.reads = 0
@@ -492,15 +495,16 @@ class MemoryNode:
         self.env.scoreboard.memory_write(self, request, data, poison, cycle, enables=enables)
         delay = self.env.rng.randint(*self.latency)
         resp_err = 0
-        if self.write_error_rate and self.env.rng.random() < self.write_error_rate:
-            # A memory error on a write is recorded by the node and changes nothing else
-            resp_err = 3
+        if self.write_answers.get(line):
+            resp_err = self.write_answers[line].pop(0)
+        elif self.write_error_rate and self.env.rng.random() < self.write_error_rate:
+            resp_err = self.env.rng.choice(self.write_error_codes)
         word = RSP.pack(qos=request["qos"], tgt_id=request["src_id"], src_id=self.number,
                         txn_id=request["txn_id"], opcode=RSP_OP["Comp"], resp_err=resp_err)
         delay = self.write_latency if self.write_latency is not None else delay
 
         def taken(cycle):
-            self.env.scoreboard.memory_write_done(line)
+            self.env.scoreboard.memory_write_done(line, resp_err)
             if resp_err:
                 self.write_errors += 1
 

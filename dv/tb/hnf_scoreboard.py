@@ -857,9 +857,16 @@ class Scoreboard:
             return True
         return False
 
-    def memory_write_done(self, line):
-        """The memory node sent Comp for a write of this line."""
+    def memory_write_done(self, line, resp_err=ERR_OK):
+        """The memory node sent Comp for a write of this line.
+
+        Writes of a line ahead of a CleanShared or CleanInvalid get their Comp before its pass, so a
+        Comp that comes while the CMO is decided and unanswered is for one of its own writes."""
         self.writes_in_memory[line] -= 1
+        txn = self.head(line, self.env.cycle)
+        plan = self.plans.get(txn) if txn is not None else None
+        if plan is not None and txn.opcode in ("CleanShared", "CleanInvalid") and not getattr(plan, "comp_seen", False):
+            self.model.cmo_write_answer(plan, resp_err)
 
     # Data to the requester
     def data_started(self, txn, cycle):

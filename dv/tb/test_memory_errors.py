@@ -1,28 +1,163 @@
-"""Memory nodes that answer a write with an error."""
+"""Memory nodes that answer a write or a read with an error."""
 
 import cocotb
 
-from hnf_common import expect, finish, put_in_slc, start, step
-from hnf_model import ERRK_MEM_ERR
+from hnf_common import ST_UC, expect, finish, own_line, put_in_slc, start, step
+from hnf_model import ERR_DERR, ERR_NDERR, ERR_OK, ERRK_MEM_ERR
+from test_atomics import atomic, line_addr, operand
 
 ADDR = 0x0000_0D1E_5A40
+LINE = ADDR >> 6
 REQUESTER = 33
+OWNER = 11
+ATOMIC_REQUESTER = 32
+ERROR_NAMES = {ERR_OK: "OK", ERR_DERR: "DERR", ERR_NDERR: "NDERR"}
+
+
+def answer_writes(env, answers):
+    """The memory node of ADDR answers the next writes of the line with these resp_err values."""
+    node = env.memory[env.model.cfg.mem_node(ADDR)]
+    node.write_answers[LINE] = list(answers)
+    return node
+
+
+async def memory_error_count(env):
+    return await env.apb.read(env.regs.SHN_ERR_COUNT(ERRK_MEM_ERR))
+
+
+def expect_comp(txn, resp_err):
+    got = None if txn.comp is None else txn.comp["resp_err"]
+    expect(got == resp_err, f"{txn}: Comp resp_err {ERROR_NAMES.get(got, got)}, expected {ERROR_NAMES[resp_err]}")
+
+
+async def dirty_slc_line_and_dirty_owner(env):
+    """The owner writes the line clean into the SLC and then stores again, so both are dirty."""
+    await own_line(env, OWNER, ADDR, dirty=True)
+    await step(env, OWNER, "WriteCleanFull", ADDR)
+    env.requesters[OWNER].store(LINE, env.rng.getrandbits(512))
+    slc_set, way = env.model.slc.lookup(LINE)
+    expect(way is not None and env.model.slc.row(slc_set)[way].dirty, "the model has no dirty SLC copy after the setup")
 
 
 @cocotb.test()
 async def clean_shared_write_answered_with_error(dut):
-    """CleanShared writes a dirty SLC line to memory, which answers NDERR.
-
-    The error makes a memory-error record, and the CleanShared's Comp carries what the model
-    predicts for a mapped address."""
+    """CleanShared writes a dirty SLC line to memory, which answers NDERR, so the Comp carries NDERR."""
     env = await start(dut)
     await put_in_slc(env, ADDR, dirty=True)
-    for node in env.memory:
-        node.write_error_rate = 1.0
+    node = answer_writes(env, [ERR_NDERR])
 
-    await step(env, REQUESTER, "CleanShared", ADDR)
-    errors = sum(node.write_errors for node in env.memory)
-    expect(errors == 1, f"the memory nodes answered {errors} writes with an error, expected the CleanShared's one")
-    count = await env.apb.read(env.regs.SHN_ERR_COUNT(ERRK_MEM_ERR))
+    txn = await step(env, REQUESTER, "CleanShared", ADDR)
+    expect_comp(txn, ERR_NDERR)
+    expect(node.write_errors == 1, f"the memory node answered {node.write_errors} writes with an error, expected 1")
+    count = await memory_error_count(env)
     expect(count == 1, f"ERR_COUNT of memory errors is {count}, expected 1")
+    await finish(env)
+
+
+@cocotb.test()
+async def clean_shared_two_writes_derr_and_nderr(dut):
+    """CleanShared of a dirty SLC line with a dirty owner writes the line twice. The first write to
+    reach memory is answered DERR and the second NDERR, and DERR wins in the Comp."""
+    env = await start(dut)
+    await dirty_slc_line_and_dirty_owner(env)
+    node = answer_writes(env, [ERR_DERR, ERR_NDERR])
+
+    txn = await step(env, REQUESTER, "CleanShared", ADDR)
+    expect_comp(txn, ERR_DERR)
+    expect(env.requesters[OWNER].state(LINE) == ST_UC, "the owner is not left in UC after CleanShared")
+    expect(node.write_errors == 2, f"the memory node answered {node.write_errors} writes with an error, expected 2")
+    count = await memory_error_count(env)
+    expect(count == 2, f"ERR_COUNT of memory errors is {count}, expected 2")
+    await finish(env)
+
+
+@cocotb.test()
+async def clean_shared_two_writes_ok_and_nderr(dut):
+    """The same two writes, the first answered OK and the second NDERR: the Comp carries NDERR."""
+    env = await start(dut)
+    await dirty_slc_line_and_dirty_owner(env)
+    answer_writes(env, [ERR_OK, ERR_NDERR])
+
+    txn = await step(env, REQUESTER, "CleanShared", ADDR)
+    expect_comp(txn, ERR_NDERR)
+    await finish(env)
+
+
+@cocotb.test()
+async def clean_invalid_two_writes_nderr_and_derr(dut):
+    """CleanInvalid of a dirty SLC line with a dirty owner: NDERR then DERR gives DERR."""
+    env = await start(dut)
+    await dirty_slc_line_and_dirty_owner(env)
+    answer_writes(env, [ERR_NDERR, ERR_DERR])
+
+    txn = await step(env, REQUESTER, "CleanInvalid", ADDR)
+    expect_comp(txn, ERR_DERR)
+    await finish(env)
+
+
+
+async def atomic_with_read_errors(env, opcode, index, errors):
+    """An atomic of a line that only memory holds, whose read answers `errors` on beats 0 and 1."""
+    addr = line_addr(900 + index) | 0x08
+    line = addr >> 6
+    node = env.memory[env.model.cfg.mem_node(addr)]
+    node.read_errors[line] = errors
+    env.model.memory_read_errors = {line: errors}
+    before = env.model.mem_read(line)[0]
+    size = 4 if opcode == "AtomicCompare" else 3
+    txn = await atomic(env, ATOMIC_REQUESTER, opcode, addr, size, 0, operand(env, opcode, size, addr))
+    del node.read_errors[line]
+    env.model.memory_read_errors = {}
+
+    # Not performed: memory keeps the line, and a later read sees it unchanged
+    expect(txn.plan.new_line is None, f"{txn}: the model performed the atomic")
+    again = await step(env, ATOMIC_REQUESTER, "ReadOnce", addr)
+    expect(again.data == before, f"{txn}: the line changed after its memory read answered an error")
+    return txn, before
+
+
+def expect_beats(txn, errors, before):
+    for beat, err in enumerate(errors):
+        flit = txn.beats[beat]
+        want = 0 if err == ERR_NDERR else (before >> (256 * beat)) & ((1 << 256) - 1)
+        expect(flit["resp_err"] == err, f"{txn}: beat {beat} resp_err {ERROR_NAMES.get(flit['resp_err'])}, "
+               f"expected {ERROR_NAMES[err]}")
+        expect(flit["data"] == want, f"{txn}: beat {beat} data {flit['data']:#x}, expected {want:#x}")
+
+
+@cocotb.test()
+async def atomic_load_read_nderr_on_beat_1(dut):
+    """AtomicLoad whose memory read answers OK then NDERR: beat 0 has the memory data, beat 1 is zero."""
+    env = await start(dut)
+    errors = (ERR_OK, ERR_NDERR)
+    txn, before = await atomic_with_read_errors(env, "AtomicLoad", 0, errors)
+    expect_beats(txn, errors, before)
+    await finish(env)
+
+
+@cocotb.test()
+async def atomic_swap_read_nderr_on_beat_0(dut):
+    """AtomicSwap whose memory read answers NDERR then OK."""
+    env = await start(dut)
+    errors = (ERR_NDERR, ERR_OK)
+    txn, before = await atomic_with_read_errors(env, "AtomicSwap", 1, errors)
+    expect_beats(txn, errors, before)
+    await finish(env)
+
+
+@cocotb.test()
+async def atomic_store_read_derr_then_nderr(dut):
+    """AtomicStore whose memory read answers DERR on beat 0 and NDERR on beat 1: Comp carries DERR."""
+    env = await start(dut)
+    txn, _ = await atomic_with_read_errors(env, "AtomicStore", 2, (ERR_DERR, ERR_NDERR))
+    expect_comp(txn, ERR_DERR)
+    await finish(env)
+
+
+@cocotb.test()
+async def atomic_store_read_nderr_then_derr(dut):
+    """AtomicStore whose memory read answers NDERR on beat 0 and DERR on beat 1: Comp carries NDERR."""
+    env = await start(dut)
+    txn, _ = await atomic_with_read_errors(env, "AtomicStore", 3, (ERR_NDERR, ERR_DERR))
+    expect_comp(txn, ERR_NDERR)
     await finish(env)
