@@ -498,7 +498,9 @@ class MemoryNode:
         if self.write_answers.get(line):
             resp_err = self.write_answers[line].pop(0)
         elif self.write_error_rate and self.env.rng.random() < self.write_error_rate:
-            resp_err = self.env.rng.choice(self.write_error_codes)
+            # One code takes no draw, so that seeds with NDERR alone keep their traffic
+            codes = self.write_error_codes
+            resp_err = codes[0] if len(codes) == 1 else self.env.rng.choice(codes)
         word = RSP.pack(qos=request["qos"], tgt_id=request["src_id"], src_id=self.number,
                         txn_id=request["txn_id"], opcode=RSP_OP["Comp"], resp_err=resp_err)
         delay = self.write_latency if self.write_latency is not None else delay

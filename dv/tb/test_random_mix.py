@@ -5,9 +5,10 @@ from cocotb.triggers import RisingEdge
 
 import hnf_common
 from hnf_common import ST_I, ST_SC, ST_UC, ST_UD, expect, finish, start
-from hnf_model import ERRK_MEM_ERR, ERRK_UNMAPPED, Region
+from hnf_atomics import operand_enables
+from hnf_model import ERR_DERR, ERR_NDERR, ERRK_MEM_ERR, ERRK_UNMAPPED, Region
 
-# Requests in percent; the local actions of the clusters (a store, a silent drop) come on top
+# Relative weights of the requests; the local actions of the clusters (a store, a silent drop) come on top
 WEIGHTS = {
     "ReadShared": 14, "ReadClean": 5, "ReadOnce": 5, "ReadNoSnp": 3, "ReadUnique": 7,
     "CleanUnique": 6, "MakeUnique": 4, "Evict": 4,
@@ -15,6 +16,10 @@ WEIGHTS = {
     "WriteUniqueFull": 6, "WriteUniquePtl": 6, "WriteNoSnpFull": 3, "WriteNoSnpPtl": 3,
     "CleanShared": 3, "CleanInvalid": 3, "MakeInvalid": 2,
 }
+# Every request kind, for the seeds that cover them all
+ALL_WEIGHTS = dict(WEIGHTS, AtomicStore=2, AtomicLoad=2, AtomicSwap=1, AtomicCompare=1, WriteUniqueFullStash=2,
+                   WriteUniquePtlStash=1)
+ATOMICS = ("AtomicStore", "AtomicLoad", "AtomicSwap", "AtomicCompare")
 IO = range(32, 36)
 HELD_STATES = {"CleanUnique": (ST_SC,), "Evict": (ST_SC, ST_UC), "WriteBackFull": (ST_UC, ST_UD),
                "WriteBackPtl": (ST_UD,), "WriteCleanFull": (ST_UD,), "WriteEvictFull": (ST_UC,)}
@@ -25,15 +30,16 @@ REGIONS = [Region(0, UNMAPPED_BASE - 0x1000, first_node=0, node_cnt_log2=3, gran
 
 
 class MixSource:
-    def __init__(self, env, unmapped=0.0, poison=0.0, cancel=0.2):
+    def __init__(self, env, unmapped=0.0, poison=0.0, cancel=0.2, weights=WEIGHTS, exclusive=0.0):
         self.env = env
         self.rng = env.rng
-        self.names = list(WEIGHTS)
-        self.weights = [WEIGHTS[name] for name in self.names]
+        self.names = list(weights)
+        self.weights = [weights[name] for name in self.names]
         self.unmapped = unmapped
         self.poison = poison
         self.cancel = cancel
-        self.counts = {name: 0 for name in WEIGHTS}
+        self.exclusive = exclusive
+        self.counts = {name: 0 for name in weights}
         geo = env.model.geo
         rng = self.rng
         # Two SLC sets with more lines than ways, so that copy-backs evict, and lines spread elsewhere
@@ -91,7 +97,8 @@ class MixSource:
         offset = rng.randrange(64)
         qos = rng.randrange(16)
         if name in ("ReadShared", "ReadClean", "ReadUnique"):
-            return cluster.read(name, addr | offset, qos=qos) if state == ST_I else None
+            excl = 1 if name != "ReadUnique" and self.exclusive and rng.random() < self.exclusive else 0
+            return cluster.read(name, addr | offset, qos=qos, excl=excl) if state == ST_I else None
         if name in ("ReadOnce", "ReadNoSnp"):
             return io.read(name, addr | offset, qos=qos) if io_free else None
         wanted = dict(HELD_STATES, MakeUnique=(ST_I, ST_SC))
@@ -103,14 +110,30 @@ class MixSource:
             return cluster.request(name, addr, qos=qos, data=data, be=enables)
         if not io_free:
             return None
+        if name in ATOMICS:
+            return self._atomic(io, name, addr, qos)
         if name.startswith("Write"):
             partial = name.endswith("Ptl")
             enables = rng.getrandbits(64) | 1 if partial else (1 << 64) - 1
             cancel = partial and rng.random() < self.cancel
             poison = rng.getrandbits(8) if not partial and rng.random() < self.poison else 0
+            stash = rng.randrange(32) if name.endswith("Stash") else None
             return io.request(name, addr, qos=qos, data=rng.getrandbits(512), be=enables, cancel=cancel,
-                              poison=poison)
+                              poison=poison, stash_nid=stash)
         return io.request(name, addr, qos=qos)
+
+    def _atomic(self, io, name, addr, qos):
+        rng = self.rng
+        size = rng.randrange(1, 6) if name == "AtomicCompare" else rng.randrange(4)
+        step = 1 << (size - 1 if name == "AtomicCompare" else size)
+        addr |= rng.randrange(0, 64, step)
+        operation = rng.randrange(8) if name in ("AtomicStore", "AtomicLoad") else 0
+        enables = operand_enables(name, size, addr)
+        data = 0
+        for byte in range(64):
+            if (enables >> byte) & 1:
+                data |= rng.getrandbits(8) << (8 * byte)
+        return io.request(name, addr, qos=qos, data=data, be=enables, size=size, atomic_op=operation)
 
 
 async def error_counts(env):
@@ -119,7 +142,8 @@ async def error_counts(env):
 
 
 async def mix(dut, seed, requests, dmt=True, dct=True, withhold=0.0, gap=0.0, unmapped=0.0, poison=0.0,
-              memory_errors=0.0, reset_at=None, check_every=0):
+              memory_errors=0.0, reset_at=None, check_every=0, weights=WEIGHTS, exclusive=0.0,
+              error_codes=(ERR_NDERR,)):
     env = await start(dut, watchdog=1_500_000, dmt=dmt, dct=dct, regions=REGIONS)
     env.rng.seed(seed)
     env.memory_errors_before = 0
@@ -127,7 +151,8 @@ async def mix(dut, seed, requests, dmt=True, dct=True, withhold=0.0, gap=0.0, un
     for node in env.memory:
         node.latency = (10, 80)
         node.write_error_rate = memory_errors
-    source = MixSource(env, unmapped=unmapped, poison=poison)
+        node.write_error_codes = error_codes
+    source = MixSource(env, unmapped=unmapped, poison=poison, weights=weights, exclusive=exclusive)
     issued = 0
     cap = 40
     last_progress = env.cycle
@@ -158,7 +183,7 @@ async def mix(dut, seed, requests, dmt=True, dct=True, withhold=0.0, gap=0.0, un
     expect(counts[ERRK_UNMAPPED] == unmapped_model, f"ERR_COUNT of unmapped addresses is "
            f"{counts[ERRK_UNMAPPED]}, the model reported {unmapped_model}")
     expect(counts[ERRK_MEM_ERR] == memory_errors_seen, f"ERR_COUNT of memory errors is {counts[ERRK_MEM_ERR]}, "
-           f"the memory nodes answered {memory_errors_seen} writes with NDERR")
+           f"the memory nodes answered {memory_errors_seen} writes with an error")
     expect(all(count for count in source.counts.values()), f"a request kind was never sent: {source.counts}")
 
 
@@ -187,3 +212,23 @@ async def seed_12_no_dmt_no_dct_errors(dut):
 async def seed_13_reset_in_mid_traffic(dut):
     await mix(dut, 13, 1200, withhold=0.2, gap=0.2, unmapped=0.02, poison=0.05, memory_errors=0.03,
               reset_at=500)
+
+
+# Every request kind, with backpressure on every channel, memory write errors of both kinds, unmapped
+# lines, poison, exclusive reads and a node reset in mid-traffic
+def every_kind(seed, dmt, dct, withhold, gap, reset_at):
+    async def run(dut):
+        await mix(dut, seed, 1500, dmt=dmt, dct=dct, withhold=withhold, gap=gap, unmapped=0.02, poison=0.05,
+                  memory_errors=0.04, reset_at=reset_at, weights=ALL_WEIGHTS, exclusive=0.1,
+                  error_codes=(ERR_DERR, ERR_NDERR))
+
+    run.__doc__ = (f"Seed {seed}: every request kind, DMT {'on' if dmt else 'off'}, DCT {'on' if dct else 'off'}, "
+                   f"credits withheld {withhold}, reset after {reset_at} requests")
+    return run
+
+
+for _seed, _dmt, _dct, _withhold, _gap, _reset_at in (
+        (21, True, True, 0.3, 0.2, 700), (22, False, False, 0.2, 0.1, 400), (23, True, False, 0.5, 0.3, 900),
+        (24, False, True, 0.3, 0.2, 600), (25, True, True, 0.7, 0.5, 300), (26, False, False, 0.4, 0.2, 1100)):
+    _name = f"seed_{_seed}_every_kind_reset"
+    globals()[_name] = cocotb.test(name=_name)(every_kind(_seed, _dmt, _dct, _withhold, _gap, _reset_at))
