@@ -96,6 +96,20 @@ async def clean_invalid_two_writes_nderr_and_derr(dut):
 
 
 
+@cocotb.test()
+async def clean_invalid_owner_write_answered_derr(dut):
+    """CleanInvalid snoops a UD owner out and writes its dirty data, which memory answers DERR, so the
+    Comp carries DERR (random-mix seed 25 reduced)."""
+    env = await start(dut)
+    await own_line(env, OWNER, ADDR, dirty=True)
+    node = answer_writes(env, [ERR_DERR])
+
+    txn = await step(env, REQUESTER, "CleanInvalid", ADDR)
+    expect_comp(txn, ERR_DERR)
+    expect(node.write_errors == 1, f"the memory node answered {node.write_errors} writes with an error, expected 1")
+    await finish(env)
+
+
 async def atomic_with_read_errors(env, opcode, index, errors):
     """An atomic of a line that only memory holds, whose read answers `errors` on beats 0 and 1."""
     addr = line_addr(900 + index) | 0x08
