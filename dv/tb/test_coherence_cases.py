@@ -128,15 +128,13 @@ def lines_at_node(env, sf_set, node, count, tag_base):
     return found
 
 
-@cocotb.test()
-async def back_invalidations_of_two_new_lines_with_a_request_for_the_victim(dut):
-    """Two new lines of a full SF set, and between them an I/O read of the line the first would take.
+async def two_new_lines_and_a_read_of_the_victim(dut, reader, opcode):
+    """Two new lines of a full SF set, and between them a read of the line the first would take.
 
-    Random-read seed 3 reduced. The snoop credits and memory node 0's request credits are kept
-    back, and the memory credits are returned first, so that both reads show at the memory port
-    before either back-invalidation snoop. The I/O read arrives after the first pass, so the node
-    may take its line, and the second new line then takes the line that the first was predicted to
-    take. The I/O read allocates no SF entry, so no other pass can take that line instead."""
+    The snoop credits and memory node 0's request credits are kept back, and the memory credits are
+    returned first, so that both reads show at the memory port before either back-invalidation snoop.
+    The read of the victim line arrives after the first pass, so the node may take its line, and the
+    second new line then takes the line that the first was predicted to take."""
     env = await start(dut, dmt=False, dct=False)
     node = 0
 
@@ -160,7 +158,7 @@ async def back_invalidations_of_two_new_lines_with_a_request_for_the_victim(dut)
     # The two new lines and the read of way 0's line, with every snoop and memory read held
     reads = [env.requesters[16].read("ReadShared", first << 6)]
     await env.wait_cycles(40)
-    reads.append(env.requesters[33].read("ReadOnce", held_lines[0] << 6 | 0x24))
+    reads.append(env.requesters[reader].read(opcode, held_lines[0] << 6 | 0x24))
     await env.wait_cycles(4)
     reads.append(env.requesters[17].read("ReadShared", second << 6))
     await env.wait_cycles(40)
@@ -175,6 +173,22 @@ async def back_invalidations_of_two_new_lines_with_a_request_for_the_victim(dut)
     victims = [note for note in env.scoreboard.notes if "SF victim" in note]
     env.log.info("victims other than predicted: " + ("; ".join(victims) or "none"))
     holders = {16: first, 17: second}
+    if env.requesters[reader].cache:
+        holders[reader] = held_lines[0]
     missing = [cluster for cluster, line in holders.items() if env.requesters[cluster].state(line) == ST_I]
     expect(not missing, f"clusters {missing} do not hold the lines they read")
     await finish(env)
+
+
+@cocotb.test()
+async def back_invalidations_of_two_new_lines_with_a_request_for_the_victim(dut):
+    """Random-read seed 3 reduced. An I/O ReadOnce of the victim line allocates no SF entry, so no
+    other pass can take the line that the first new line was predicted to take."""
+    await two_new_lines_and_a_read_of_the_victim(dut, 33, "ReadOnce")
+
+
+@cocotb.test()
+async def back_invalidations_of_two_new_lines_with_a_cluster_read_of_the_victim(dut):
+    """The same with a cluster's ReadShared of the victim line, which waits behind the
+    back-invalidation, misses the SF and takes an entry of its own."""
+    await two_new_lines_and_a_read_of_the_victim(dut, 18, "ReadShared")
