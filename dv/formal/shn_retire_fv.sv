@@ -4,7 +4,7 @@ module shn_retire_fv
 #(
     // Longest wait for a grant or an answer, counted from the cycle it may first come
     parameter int unsigned LAT = 2,
-    // Passes that may replay for want of a resource before the resources are free
+    // Replays for want of a resource, after which every resource is free
     parameter int unsigned REPLAYS = 1,
     // Retirement depth, proved below
     parameter int unsigned DEPTH = 50,
@@ -173,6 +173,8 @@ module shn_retire_fv
   assign da_done  = '{trk: '0, op: da_op_q, poison: 1'b0};
   assign alu_done = '{trk: '0, illegal: alu_illegal_i};
 
+  // The tracker heads its line from allocation. Its wait behind older trackers of the line is
+  // the hazard proof's bound.
   shn_trk_entry #(
       .IDX(0)
   ) u_trk (
@@ -315,7 +317,8 @@ module shn_retire_fv
       if ((slc_hit_i != slc_hit_q) || (sf_hit_i != sf_hit_q)) begin
         lookup_ok = 1'b0;
       end
-      if (slc_hit_q && ((slc_hit_way_i != slc_way_q) || (slc_hit_entry_i.dirty != slc_dirty_q))) begin
+      if (slc_hit_q
+          && ((slc_hit_way_i != slc_way_q) || (slc_hit_entry_i.dirty != slc_dirty_q))) begin
         lookup_ok = 1'b0;
       end
       // Other passes of the set may clear the NRU bit
@@ -529,7 +532,8 @@ module shn_retire_fv
              && (alloc_data_i.cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK}));
     unique case (alloc_data_i.kind)
       TRK_REQ:      alloc_legal = req_legal;
-      TRK_BACK_INV: alloc_legal = (alloc_data_i.cls == CLS_BACK_INV) && (alloc_data_i.bi_presence != '0);
+      TRK_BACK_INV:
+      alloc_legal = (alloc_data_i.cls == CLS_BACK_INV) && (alloc_data_i.bi_presence != '0);
       TRK_FLUSH:    alloc_legal = alloc_data_i.cls == CLS_FLUSH;
       default:      alloc_legal = 1'b0;
     endcase
@@ -555,8 +559,10 @@ module shn_retire_fv
           && (alloc_data_i.cls inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP});
       5: alloc_in_group = alloc_request && (alloc_data_i.cls == CLS_CMO);
       6: alloc_in_group = alloc_stash;
-      7: alloc_in_group = alloc_request && (alloc_data_i.cls == CLS_ATOMIC);
-      8: alloc_in_group = !alloc_request;
+      7: alloc_in_group = alloc_request && (alloc_data_i.cls == CLS_ATOMIC)
+          && (alloc_data_i.req.opcode != REQ_ATOMIC_STORE);
+      8: alloc_in_group = alloc_request && (alloc_data_i.req.opcode == REQ_ATOMIC_STORE);
+      9: alloc_in_group = !alloc_request;
       default: alloc_in_group = 1'b1;
     endcase
   end
@@ -584,7 +590,8 @@ module shn_retire_fv
   logic env_ok;
 
   always_comb begin
-    env_ok = (!alloc_i || (!busy && alloc_legal && alloc_in_group)) && (!snp_done_valid || snp_done_legal)
+    env_ok = (!alloc_i || (!busy && alloc_legal && alloc_in_group))
+        && (!snp_done_valid || snp_done_legal)
         && (!ev_valid[1] || wdata_legal) && (!res_valid || lookup_ok);
 `ifdef SHN_FV_STORE_READ_OK
     // Excluded in this variant: an AtomicStore's old line read from memory answered with DERR,

@@ -88,13 +88,14 @@ module shn_retire_tb;
     forever #1 clk = ~clk;
   end
 
-  localparam shn_req_op_e OPS[24] = '{
+  localparam shn_req_op_e OPS[25] = '{
       REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_ONCE, REQ_READ_NO_SNP, REQ_READ_UNIQUE,
       REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
       REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_BACK_FULL,
       REQ_WRITE_BACK_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
       REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_NO_SNP_FULL,
-      REQ_WRITE_NO_SNP_PTL, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_COMPARE
+      REQ_WRITE_NO_SNP_PTL, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+      REQ_ATOMIC_COMPARE
   };
 
   // A legal allocation: a request of any class, a back-invalidation or a flush
@@ -104,21 +105,22 @@ module shn_retire_tb;
     a = '0;
     a.req = {$urandom, $urandom, $urandom, $urandom};
     a.bi_presence = $urandom;
-    pick = $urandom_range(0, 29);
-    if (pick < 24) begin
+    pick = $urandom_range(0, 30);
+    if (pick < 25) begin
       a.kind = TRK_REQ;
       a.req.opcode = OPS[pick];
       a.cls = shn_classify(a.req.opcode);
       if ($urandom_range(0, 3) != 0) begin
         a.req.src_id = NID_W'($urandom_range(0, N_CLUSTER - 1));
       end
-      if (a.req.src_id >= NID_W'(N_CLUSTER) && (a.cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK})) begin
+      if ((a.req.src_id >= NID_W'(N_CLUSTER))
+          && (a.cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK})) begin
         a.req.src_id = '0;
       end
       if ($urandom_range(0, 1) == 0) begin
         a.req.stash_nid = NID_W'($urandom_range(0, N_CLUSTER - 1));
       end
-    end else if (pick < 27) begin
+    end else if (pick < 28) begin
       a.kind = TRK_BACK_INV;
       a.cls = CLS_BACK_INV;
       if (a.bi_presence == '0) begin
@@ -137,7 +139,7 @@ module shn_retire_tb;
   always @(posedge clk) begin
     if (rst_n && !u_fv.retires_in_time && !reported) begin
       reported = 1'b1;
-      $display("retire harness: tracker of kind %s, class %s, opcode %s still busy after %0d cycles",
+      $display("retire harness: %s tracker, class %s, opcode %s, still busy after %0d cycles",
                u_fv.alloc_q.kind.name(), u_fv.alloc_q.cls.name(), u_fv.alloc_q.req.opcode.name(),
                u_fv.live_q);
     end
@@ -207,7 +209,8 @@ module shn_retire_tb;
         snp_done.stash_accepted = 1'b0;
       end
       mem_err = ($urandom_range(0, 1) == 0) ? shn_resp_err_e'($urandom) : ERR_OK;
-      wdata_cancel = (u_fv.cls_q inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP}) && ($urandom_range(0, 3) == 0);
+      wdata_cancel = (u_fv.cls_q inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP})
+          && ($urandom_range(0, 3) == 0);
       wdata_resp = shn_resp_t'($urandom);
       wdata_poison = ($urandom_range(0, 7) == 0);
       alu_illegal = ($urandom_range(0, 7) == 0);
