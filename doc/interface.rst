@@ -1487,7 +1487,9 @@ Cache maintenance
 Dirty snoop data returned to a CMO is written to memory. For CleanShared it also replaces the
 data of the SLC line if the SLC holds the line, which stays clean, because a copy left by
 WriteCleanFull is older than the holder's data
-(``dv/tests/cases/murphi_write_clean_clean_shared.yaml``). "Complete" means that memory has
+(``dv/tests/cases/murphi_write_clean_clean_shared.yaml``). A CleanInvalid that gets dirty snoop
+data discards the SLC line instead of dropping it, for the same reason, so memory sees one write
+of the line. "Complete" means that memory has
 answered Comp for every write the CMO caused.
 CMOs do not change the exclusive monitors.
 
