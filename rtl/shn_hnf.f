@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/shn_pkg.sv
 rtl/shn_secded_pkg.sv
+rtl/shn_slc_data_pkg.sv
 rtl/shn_age_matrix.sv
 rtl/shn_atomic_alu.sv
 rtl/shn_atomics.sv
@@ -35,6 +36,8 @@ rtl/shn_scrubber.sv
 rtl/shn_set_array.sv
 rtl/shn_slc_data.sv
 rtl/shn_slc_data_err.sv
+rtl/shn_slc_hit_path.sv
+rtl/shn_slc_lb_engine.sv
 rtl/shn_slc_rd_pipe.sv
 rtl/shn_snoop_engine.sv
 rtl/shn_snoop_filter.sv

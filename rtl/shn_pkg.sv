@@ -480,6 +480,8 @@ package shn_pkg;
     logic [SLC_SET_W-1:0] set;
     logic [WAY_W-1:0]     way;
     logic [LB_W-1:0]      lb;
+    // DA_READ_LB of a line that leaves the SLC (flush, drop), so no corrected word is written back
+    logic                 line_leaves;
     logic [LINE_W-1:0]    line;
     // CompData header for DA_READ_OUT
     logic [NID_W-1:0]     tgt_id;

@@ -1,6 +1,6 @@
-// One read pipeline of the SLC data array: way RAM read, syndrome, correction
+// One read path of the SLC data array: RAM read, syndrome, correction
 //
-// The issuing cycle registers the way RAM's inputs, and the RAM is read in stage 1. The row comes
+// The issuing cycle registers the RAM's inputs, and the RAM is read in stage 1. The row comes
 // back in stage 2, where its syndromes are computed, single-bit errors are corrected and
 // uncorrectable words are marked as poisoned. The pipeline never stalls, so its issuer reserves
 // room for every read in flight.
@@ -13,10 +13,10 @@ module shn_slc_rd_pipe
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  logic                                                   iss_valid_i,
-    input  logic          [         WAY_W-1:0]                     iss_way_i,
+    input  logic          [         WAY_W-1:0]                     iss_ram_i,
     input  logic                                                   iss_beat_i,
     input  CTX_T                                                   iss_ctx_i,
-    input  shn_ecc_word_t [      SLC_WAYS-1:0][WORDS_PER_BEAT-1:0] way_rdata_i,
+    input  shn_ecc_word_t [      SLC_WAYS-1:0][WORDS_PER_BEAT-1:0] ram_rdata_i,
     output logic          [               1:0]                     inflight_o,
     output logic                                                   valid_o,
     output CTX_T                                                   ctx_o,
@@ -30,11 +30,11 @@ module shn_slc_rd_pipe
 
   logic             c1_valid_q;
   CTX_T             c1_ctx_q;
-  logic [WAY_W-1:0] c1_way_q;
+  logic [WAY_W-1:0] c1_ram_q;
   logic             c1_beat_q;
   logic             c2_valid_q;
   CTX_T             c2_ctx_q;
-  logic [WAY_W-1:0] c2_way_q;
+  logic [WAY_W-1:0] c2_ram_q;
   logic             c2_beat_q;
   logic             acc_poison_q;
 
@@ -55,12 +55,12 @@ module shn_slc_rd_pipe
   always_ff @(posedge clk_i) begin
     if (iss_valid_i) begin
       c1_ctx_q  <= iss_ctx_i;
-      c1_way_q  <= iss_way_i;
+      c1_ram_q  <= iss_ram_i;
       c1_beat_q <= iss_beat_i;
     end
     if (c1_valid_q) begin
       c2_ctx_q  <= c1_ctx_q;
-      c2_way_q  <= c1_way_q;
+      c2_ram_q  <= c1_ram_q;
       c2_beat_q <= c1_beat_q;
     end
   end
@@ -69,8 +69,8 @@ module shn_slc_rd_pipe
   always_comb begin
     for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
       shn_ecc_fix_t fix;
-      syndrome_o[w] = sec_syndrome(way_rdata_i[c2_way_q][w]);
-      fix = sec_correct(way_rdata_i[c2_way_q][w], syndrome_o[w]);
+      syndrome_o[w] = sec_syndrome(ram_rdata_i[c2_ram_q][w]);
+      fix = sec_correct(ram_rdata_i[c2_ram_q][w], syndrome_o[w]);
       data_o[w*WORD_W+:WORD_W] = fix.data;
       poison_o[w] = fix.poison || fix.ue;
       ce_o[w] = fix.ce;

@@ -13,9 +13,12 @@ ARRAY_PATHS = {"slc": ("u_dut.u_pipe.u_tag_array.g_bank[{bank}].u_ram.mem", 8),
                "sf": ("u_dut.u_sf.u_array.g_bank[{bank}].u_ram.mem", 16)}
 
 
-# The SLC data RAMs: (path of a way's storage array with {way} in it, row of (set, beat), bit width of
-# one stored word, offset of the data bits inside it), found the same way as ARRAY_PATHS.
-DATA_RAM = ("u_dut.u_data.g_way[{way}].u_ram.mem", lambda set_index, beat: 2 * set_index + beat, 73, 0)
+# The SLC data RAMs: (path of a RAM's storage array with {ram} in it, RAM of (set, way), row of
+# (set, beat), bit width of one stored word, offset of the data bits inside it). Way w of set s is
+# stored in RAM (w + s) mod 4 of its way group of four.
+DATA_RAM = ("u_dut.u_data.g_ram[{ram}].u_ram.mem",
+            lambda set_index, way: way // 4 * 4 + (way + set_index) % 4,
+            lambda set_index, beat: 2 * set_index + beat, 73, 0)
 
 
 def flip_data_bits(env, set_index, way, beat, word, count):
@@ -23,8 +26,8 @@ def flip_data_bits(env, set_index, way, beat, word, count):
     if DATA_RAM is None:
         raise AssertionError("the SLC data RAM instance names and word layout are not known yet, "
                              "so no error can be injected")
-    path, row_of, word_bits, data_lsb = DATA_RAM
-    handle = _row_handle(env.dut, path.format(way=way), row_of(set_index, beat))
+    path, ram_of, row_of, word_bits, data_lsb = DATA_RAM
+    handle = _row_handle(env.dut, path.format(ram=ram_of(set_index, way)), row_of(set_index, beat))
     value = int(handle.value)
     for bit in range(count):
         value ^= 1 << (word * word_bits + data_lsb + 7 + 13 * bit)

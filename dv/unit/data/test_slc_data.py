@@ -29,6 +29,12 @@ ERR_OK, ERR_EXOK, ERR_DERR = P["ERR_OK"], P["ERR_EXOK"], P["ERR_DERR"]
 SET_W = P["SLC_SET_W"]
 WAY_W = P["WAY_W"]
 MASK64 = (1 << 64) - 1
+GROUP = 4
+
+
+def ram_index(set_idx, way):
+    """Way w of set s is stored in RAM (w + s) mod 4 of its way group."""
+    return (way // GROUP) * GROUP + (way % GROUP + set_idx) % GROUP
 
 
 def random_beat(poison_prob=0.0):
@@ -86,17 +92,17 @@ class Bench:
         cocotb.start_soon(self.loop())
 
     # RAM model access
-    def ram(self, way):
-        return self.dut.g_way[way].u_ram.mem
+    def ram(self, set_idx, way):
+        return self.dut.g_ram[ram_index(set_idx, way)].u_ram.mem
 
     def row_index(self, set_idx, beat):
         return (set_idx << 1) | beat
 
     def read_row(self, way, set_idx, beat):
-        return int(self.ram(way)[self.row_index(set_idx, beat)].value)
+        return int(self.ram(set_idx, way)[self.row_index(set_idx, beat)].value)
 
     def write_row(self, way, set_idx, beat, value):
-        self.ram(way)[self.row_index(set_idx, beat)].value = value
+        self.ram(set_idx, way)[self.row_index(set_idx, beat)].value = value
 
     def stored_word(self, way, set_idx, beat, word):
         return (self.read_row(way, set_idx, beat) >> (73 * word)) & ((1 << 73) - 1)
