@@ -34,7 +34,6 @@ def field_of(struct, name):
 
 
 DA_OP_OF = field_of(DA_CMD, "op")
-DA_WAY_OF = field_of(DA_CMD, "way")
 
 # Handshakes inside the node whose stalls we count: (label, valid, ready or grant)
 STALLS = (
@@ -77,19 +76,22 @@ class Limiters:
         self.da_valid = top.da_cmd_valid
         self.da_ready = top.da_cmd_ready
         self.da_cmd = top.da_cmd
-        self.da_queues = (("hit queue", top.u_data.out_q_count), ("line-buffer queue", top.u_data.lb_q_count))
         data = top.u_data
-        self.hit_want = data.o_want
-        self.hit_go = data.o_go
-        self.hit_queued = data.out_q_valid
-        self.hit_credit = data.out_credit_ok
-        self.hit_head = data.o_head
+        self.hit_slots = data.u_hit.slot_valid_q
+        self.da_queues = (("fill queue", data.u_lb.wr_q_count), ("line-read queue", data.u_lb.lb_q_count))
+        self.hit_start = data.u_hit.start
+        self.hit_second = data.u_hit.cont_q
+        self.hit_room = data.u_hit.can_start
+        self.hit_ram = data.u_hit.pick_ram
+        self.slot_rams = data.u_hit.slot_ram_q
         self.taken_ws = data.taken_ws
+        self.ws_next = data.ws_next
+        self.taken_cont = data.taken_cont
         self.taken_fix = data.taken_fix
-        self.lb_go = data.l_go
-        self.lb_way = data.l_way
+        self.taken_lb = data.taken_lb
         self.hit_counts = collections.Counter()
-        self.hit_ways = collections.Counter()
+        self.hit_rams = collections.Counter()
+        self.hit_queue_sum = 0
         self.da_issued = collections.Counter()
         self.da_stalled = collections.Counter()
         self.da_queue_sum = collections.Counter()
@@ -140,24 +142,32 @@ class Limiters:
                     self.da_issued[op] += 1
                 else:
                     self.da_stalled[op] += 1
-            # The hit engine's way reads: issued, held by another access to the way, or held for
-            # room in its output buffer
-            if value_of(self.hit_queued) == 1:
-                if value_of(self.hit_go) == 1:
-                    self.hit_counts["read issued"] += 1
-                    self.hit_ways[DA_WAY_OF(value_of(self.hit_head))] += 1
-                elif value_of(self.hit_want) == 1:
-                    way = DA_WAY_OF(value_of(self.hit_head))
-                    if (value_of(self.taken_ws) >> way) & 1:
-                        self.hit_counts["way taken by a line-buffer write"] += 1
-                    elif (value_of(self.taken_fix) >> way) & 1:
-                        self.hit_counts["way taken by an ECC fix-up"] += 1
-                    elif value_of(self.lb_go) == 1 and value_of(self.lb_way) == way:
-                        self.hit_counts["way taken by a line-buffer engine read"] += 1
+            # The hit path with waiting hits: a hit started, the second beat of the last one, no
+            # room for two beats, or the RAM of every waiting hit taken (by what, for the lowest slot)
+            slots = value_of(self.hit_slots) or 0
+            if value_of(self.hit_start) == 1:
+                self.hit_rams[value_of(self.hit_ram)] += 1
+            if slots:
+                self.hit_queue_sum += bin(slots).count("1")
+                if value_of(self.hit_start) == 1:
+                    self.hit_counts["hit started"] += 1
+                elif value_of(self.hit_second) == 1:
+                    self.hit_counts["second beat of the last hit"] += 1
+                elif value_of(self.hit_room) != 1:
+                    self.hit_counts["no room for two beats"] += 1
+                else:
+                    slot = (slots & -slots).bit_length() - 1
+                    ram = (value_of(self.slot_rams) >> (4 * slot)) & 0xF
+                    if (value_of(self.taken_ws) >> ram) & 1 or (value_of(self.ws_next) >> ram) & 1:
+                        self.hit_counts["RAM taken by a fill write"] += 1
+                    elif (value_of(self.taken_cont) >> ram) & 1:
+                        self.hit_counts["RAM taken by a second beat"] += 1
+                    elif (value_of(self.taken_fix) >> ram) & 1:
+                        self.hit_counts["RAM taken by an ECC fix-up"] += 1
+                    elif (value_of(self.taken_lb) >> ram) & 1:
+                        self.hit_counts["RAM taken by a buffer-path read"] += 1
                     else:
-                        self.hit_counts["way taken, other"] += 1
-                elif value_of(self.hit_credit) != 1:
-                    self.hit_counts["output buffer full"] += 1
+                        self.hit_counts["RAM taken, other"] += 1
             for name, count in self.da_queues:
                 self.da_queue_sum[name] += value_of(count) or 0
             if value_of(self.wbq_full) == 1:
@@ -203,8 +213,9 @@ class Limiters:
         log.info(f"{label}: data-array commands taken by operation {dict(self.da_issued)}, held at the port "
                  f"{dict(self.da_stalled)}; mean queue depth " + ", ".join(
                      f"{name} {total / cycles:.2f}" for name, total in self.da_queue_sum.items()))
-        log.info(f"{label}: hit engine with a queued command, by cycle: {dict(self.hit_counts)}; hit reads "
-                 f"by way {[self.hit_ways[way] for way in range(P['SLC_WAYS'])]}")
+        log.info(f"{label}: hit path with waiting hits, by cycle: {dict(self.hit_counts)}; mean waiting hits "
+                 f"{self.hit_queue_sum / cycles:.2f}; hits started by RAM "
+                 f"{[self.hit_rams[ram] for ram in range(P['SLC_WAYS'])]}")
         log.info(f"{label}: busy fraction " + ", ".join(
             f"{name} {self.strobe_counts[name] / cycles:.3f}" for name, _ in STROBES))
         occupancy = 0.0

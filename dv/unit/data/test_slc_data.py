@@ -133,8 +133,8 @@ class Bench:
             row |= secded.word((data >> (64 * w)) & MASK64, (poison >> w) & 1) << (73 * w)
         return row
 
-    def cmd(self, trk, op, set_idx, way, lb=0, line=None, resp=1, resp_err=ERR_OK):
-        fields = dict(trk=trk, op=op, set=set_idx, way=way, lb=lb,
+    def cmd(self, trk, op, set_idx, way, lb=0, line=None, resp=1, resp_err=ERR_OK, line_leaves=0):
+        fields = dict(trk=trk, op=op, set=set_idx, way=way, lb=lb, line_leaves=line_leaves,
                       line=random.getrandbits(P["LINE_W"]) if line is None else line,
                       tgt_id=random.randrange(64), txn_id=random.getrandbits(8),
                       qos=random.randrange(16), resp=resp, resp_err=resp_err)
@@ -645,3 +645,169 @@ async def test_errors_in_both_pipelines(dut):
                          ((lb_cmd["line"] << 6) | (3 << 3), secded.syndrome(flipped_lb))])
         assert got == expect, (trial, got, expect)
     assert bench.evt_ce == len(bench.ce) == 16
+
+
+def way_in_ram(set_idx, ram):
+    """The way of set_idx that RAM ram holds."""
+    return (ram // GROUP) * GROUP + (ram % GROUP - set_idx) % GROUP
+
+
+async def preload_line(bench, set_idx, way, lb=31):
+    """A line filled through the array, because a row written behind the RAM model's back after a
+    power-down of its group reads as lost."""
+    bench.lb[lb] = [random_beat(), random_beat()]
+    await bench.fill(set_idx, way, lb, trk=60)
+
+
+def hit_order(flits):
+    """Transaction order on DAT out, checking that the two beats of a line leave together and in order."""
+    order = []
+    for index in range(0, len(flits), 2):
+        first, second = flits[index], flits[index + 1]
+        assert first["dbid"] == second["dbid"], "beats of two lines interleaved"
+        assert (first["data_id"], second["data_id"]) == (0, 1), "beats out of order"
+        order.append(first["dbid"])
+    return order
+
+
+@cocotb.test()
+async def test_way_rotation(dut):
+    """Way w of set s lands in RAM (w + s) mod 4 of its group and in no other RAM of the group."""
+    bench = Bench(dut)
+    await bench.start()
+    for set_idx in range(4):
+        for way in range(WAYS):
+            lb = (set_idx * WAYS + way) % 32
+            bench.lb[lb] = [random_beat(), random_beat()]
+            await bench.fill(set_idx, way, lb, trk=way)
+            group = way // GROUP
+            expected_ram = group * GROUP + (way % GROUP + set_idx) % GROUP
+            rows = [bench.expected_row(*bench.lb[lb][beat]) for beat in range(2)]
+            for ram in range(group * GROUP, group * GROUP + GROUP):
+                stored = [dut.g_ram[ram].u_ram.mem[2 * set_idx + beat].value for beat in range(2)]
+                found = [value.is_resolvable and int(value) == row for value, row in zip(stored, rows)]
+                assert all(found) if ram == expected_ram else not any(found), (set_idx, way, ram)
+    # Every line of the four sets reads back from its own RAM
+    for set_idx in range(4):
+        for way in range(WAYS):
+            start = len(bench.flits)
+            fields, _ = await bench.run_one(trk=9, op=READ_OUT, set_idx=set_idx, way=way)
+            bench.check_flits(fields, bench.flits[start:], bench.model[(set_idx, way)])
+    await bench.idle()
+
+
+@cocotb.test()
+async def test_hit_passes_busy_ram(dut):
+    """A hit to an idle RAM overtakes a hit that waits for a RAM busy with fills; hits to one RAM keep their order."""
+    bench = Bench(dut)
+    await bench.start()
+    busy_ram, idle_ram = 0, 1
+    first_wait = (20, way_in_ram(20, busy_ram))
+    second_wait = (24, way_in_ram(24, busy_ram))
+    passing = (21, way_in_ram(21, idle_ram))
+    for line in (first_wait, second_wait, passing):
+        await preload_line(bench, *line)
+    await bench.idle()
+    fills = [(set_idx, way_in_ram(set_idx, busy_ram)) for set_idx in range(40, 46)]
+    for index, (set_idx, way) in enumerate(fills):
+        bench.lb[index] = [random_beat(), random_beat()]
+        bench.cmd(trk=30 + index, op=WRITE_LB, set_idx=set_idx, way=way, lb=index)
+        bench.model[(set_idx, way)] = list(bench.lb[index])
+    hits = {}
+    for trk, line in ((1, first_wait), (2, passing), (3, second_wait)):
+        hits[trk] = bench.cmd(trk=trk, op=READ_OUT, set_idx=line[0], way=line[1])
+    start = len(bench.flits)
+    await bench.wait_dones(len(bench.dones) + len(fills) + len(hits))
+    flits = bench.flits[start:]
+    assert hit_order(flits) == [2, 1, 3], hit_order(flits)
+    for trk, fields in hits.items():
+        bench.check_flits(fields, [f for f in flits if f["dbid"] == trk],
+                          bench.model[(fields["set"], fields["way"])])
+    for set_idx, way in fills:
+        for beat in range(2):
+            assert bench.read_row(way, set_idx, beat) == bench.expected_row(*bench.model[(set_idx, way)][beat])
+    await bench.idle()
+
+
+@cocotb.test()
+async def test_two_paths_back_to_back(dut):
+    """Hits to two idle RAMs in consecutive cycles, beside a line read, lose no beat."""
+    bench = Bench(dut)
+    await bench.start()
+    for trial in range(24):
+        set_idx = random.randrange(SETS)
+        first_ram, second_ram, read_ram = random.sample(range(WAYS), 3)
+        lines = [(set_idx, way_in_ram(set_idx, ram)) for ram in (first_ram, second_ram, read_ram)]
+        for line in lines:
+            await preload_line(bench, *line)
+        await bench.idle()
+        before = len(bench.dones)
+        accepted = len(bench.accepted)
+        start = len(bench.flits)
+        first = bench.cmd(trk=1, op=READ_OUT, set_idx=lines[0][0], way=lines[0][1])
+        second = bench.cmd(trk=2, op=READ_OUT, set_idx=lines[1][0], way=lines[1][1])
+        lb = random.randrange(32)
+        if trial % 2:
+            bench.cmd(trk=3, op=READ_LB, set_idx=lines[2][0], way=lines[2][1], lb=lb)
+        await bench.wait_dones(before + 2 + trial % 2)
+        taken = bench.accepted[accepted:accepted + 2]
+        assert taken[1] == taken[0] + 1, taken
+        flits = bench.flits[start:]
+        assert hit_order(flits) == [1, 2], hit_order(flits)
+        bench.check_flits(first, flits[:2], bench.model[lines[0]])
+        bench.check_flits(second, flits[2:], bench.model[lines[1]])
+        if trial % 2:
+            assert bench.lb[lb] == bench.model[lines[2]]
+    await bench.idle()
+    assert not bench.ce and not bench.ue
+
+
+@cocotb.test()
+async def test_leaving_line_not_written_back(dut):
+    """A double-bit error in a drop or victim read poisons only the copy that leaves; the refilled way is clean."""
+    bench = Bench(dut, ready_prob=0.8)
+    await bench.start()
+    beat, word = 0, 1
+    # Drop read, then a fill of the same way
+    set_idx, way = 300 % SETS, 6
+    await preload_line(bench, set_idx, way)
+    await bench.idle()
+    flipped = bench.flip(way, set_idx, beat, word, [5, 50])
+    await bench.run_one(trk=4, op=READ_LB, set_idx=set_idx, way=way, lb=11, line_leaves=1)
+    assert (bench.lb[11][beat][1] >> word) & 1, "the outgoing copy is not poisoned"
+    await bench.idle()
+    assert bench.stored_word(way, set_idx, beat, word) == flipped, "a leaving line was written back"
+    assert len(bench.ue) == 1
+    bench.lb[12] = [random_beat(), random_beat()]
+    await bench.fill(set_idx, way, 12, trk=5)
+    start = len(bench.flits)
+    fields, done = await bench.run_one(trk=6, op=READ_OUT, set_idx=set_idx, way=way)
+    bench.check_flits(fields, bench.flits[start:], bench.model[(set_idx, way)])
+    assert all(flit["poison"] == 0 for flit in bench.flits[start:]) and done["poison"] == 0
+    # Swap: the victim leaves poisoned, the new line stays clean
+    set_idx, way = 301 % SETS, 6
+    await preload_line(bench, set_idx, way)
+    await bench.idle()
+    bench.flip(way, set_idx, beat, word, [7, 60])
+    new_line = [random_beat(), random_beat()]
+    bench.lb[13] = list(new_line)
+    await bench.run_one(trk=7, op=SWAP_LB, set_idx=set_idx, way=way, lb=13)
+    assert (bench.lb[13][beat][1] >> word) & 1, "the victim is not poisoned"
+    await bench.idle()
+    for index in range(2):
+        assert bench.read_row(way, set_idx, index) == bench.expected_row(*new_line[index])
+    bench.model[(set_idx, way)] = new_line
+    start = len(bench.flits)
+    fields, done = await bench.run_one(trk=8, op=READ_OUT, set_idx=set_idx, way=way)
+    bench.check_flits(fields, bench.flits[start:], new_line)
+    assert done["poison"] == 0
+    # A merge read leaves its line in place, so its poisoned word is written back
+    set_idx, way = 302 % SETS, 6
+    await preload_line(bench, set_idx, way)
+    await bench.idle()
+    raw = bench.flip(way, set_idx, beat, word, [9, 33]) & MASK64
+    await bench.run_one(trk=9, op=READ_LB, set_idx=set_idx, way=way, lb=14)
+    await bench.idle()
+    data, poison, kind = secded.decode(bench.stored_word(way, set_idx, beat, word))
+    assert kind == "ok" and poison == 1 and data == raw, (kind, poison)
+    assert len(bench.ue) == 3
