@@ -60,9 +60,10 @@ Units
      - ``shn_snoop_filter``
      - The SF rows, compare and NRU victim, merged into the pipeline's stages.
    * - SLC data array
-     - ``shn_slc_data``, ``shn_scrubber``, ``shn_slc_data_err``, ``shn_secded_pkg``
-     - Sixteen way RAMs, SECDED, poison, the hit-read, line-buffer read and line-buffer write
-       engines, the patrol scrubber and the ECC error reports.
+     - ``shn_slc_data``, ``shn_slc_hit_path``, ``shn_slc_lb_engine``, ``shn_slc_rd_pipe``,
+       ``shn_scrubber``, ``shn_slc_data_err``, ``shn_slc_data_pkg``, ``shn_secded_pkg``
+     - Sixteen RAMs with each group's ways rotated over its four, SECDED, poison, the hit path
+       with per-RAM waiting, the buffer path, fills, the patrol scrubber and the ECC error reports.
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
@@ -224,7 +225,7 @@ completing pass of a WriteBackPtl that hits reads the SLC line in the same way.
 
 A partial write that hits therefore costs two line-buffer operations of the data array, the old
 line in and the merged line out. Old-line reads, swaps and scrub steps share one engine, and
-writes from a line buffer into a way have their own, so a burst of partial writes runs the two
+fills from a line buffer into a RAM have their own, so a burst of partial writes runs the two
 halves side by side. A swap and a write both read the line buffers, so they take turns when both
 are waiting. In the line buffers only a write that must keep valid bytes of its row reads the
 row first and holds the bank for two cycles. Write data that lands in an empty buffer is written
@@ -338,6 +339,78 @@ A command with ``drop`` set retires its held entry at once with OK and sends not
 the line buffer as a completed write would. It is used where the data shows that a queued write is
 not needed after all.
 
+SLC data array
+--------------
+
+The data array holds the 16 ways of the SLC in 16 single-port RAMs, four to a way group. Within a
+group the ways are rotated over the group's RAMs by set: way w of set s is stored in RAM (w + s)
+mod 4 of its group. A cold SLC fills the lowest-numbered invalid way, so without the rotation
+nearly every hot line sat in way 0, one RAM, and every hit queued for it. With the rotation,
+way 0 of sets 0, 1, 2 and 3 lands in RAMs 0, 1, 2 and 3. A group still owns exactly its four
+RAMs, so way-group power-down, the flush walk and the SRAM power states see no difference, and a
+hit still reads exactly one RAM. Each RAM row holds one beat (four 64-bit words, each with its
+poison bit and 8 check bits), and row 2s + b holds beat b of set s.
+
+Every RAM access is one of five kinds, and each RAM takes at most one a cycle, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Access
+     - Source and rule
+   * - Fill write
+     - A line-buffer beat read two cycles earlier by the fill engine or a swap. It never waits.
+   * - Second beat of a read
+     - Beat 1 of a hit, a line read or a scrub read, in the cycle after beat 0. It never waits,
+       because beat 0 only starts on a RAM with no fill write due in the next cycle.
+   * - Fix-up write
+     - A corrected or poisoned beat written back from the fix-up queue of either read path.
+   * - First beat of a buffer read
+     - Beat 0 of a line read, a swap's victim or a scrub read.
+   * - First beat of a hit
+     - Beat 0 of the oldest waiting hit whose RAM is free in this cycle and the next.
+
+Hits wait in a pool of eight in the hit path (``shn_slc_hit_path``) rather than in one queue. In
+each cycle the oldest hit whose RAM is open starts, so a hit to a RAM that is busy with a fill, a
+victim read, a fix-up or another hit holds back nobody else, and hits to one RAM still start in
+the order they came. A hit that arrives at an idle hit path with an open RAM starts in the same
+cycle without entering the pool, which keeps the first beat three cycles after the command. The
+order of CompData between transactions is free, and the two beats of one line leave DAT out
+back to back and in order.
+
+Reads leave the RAMs on two paths, each one beat a cycle through its own SECDED decoders: the hit
+path to DAT out, and the buffer path (``shn_slc_lb_engine``) to the line buffers for line reads
+(merges, atomics, flushes, drops), swap victims and scrub reads. A path starts a line only when
+its output buffer and its fix-up queue have room for both beats, counting the beats still in the
+read path, and each path is fed by one issuer that reads one RAM a cycle. Two RAMs therefore never
+deliver to one path in the same cycle, which was the beat lost in review finding 17. The hit
+path's output buffer holds six beats, so a stream of hits to different RAMs keeps DAT out busy in
+every cycle.
+
+Commands for the line buffers keep their own order. Line reads and swaps run one at a time in the
+main engine, and fills have an engine of their own, so fills never wait behind reads. Trackers
+lock the ways they use, so commands of different trackers never touch one line and the engines
+need no order between them. A few rules of the former single queue are kept on purpose:
+
+* A fill or a swap starts only once every fix-up has reached its row, and never during a scrub
+  step, so a scrub step's reads and write-backs of one set are one uninterrupted operation.
+* A swap reads each victim beat before it reads the line-buffer beat that replaces it, and the
+  victim beat enters the line buffer only after that.
+* The done of a fill is sent after its last beat is written, so a later hit of the line (whose
+  tracker waits in the hazard chain until then) reads the new data.
+
+A single-bit error is corrected on the way out, counted and recorded. A double-bit error poisons
+the word in the outgoing data and is recorded with an interrupt. Only a read that leaves its line
+valid and in place (a hit, a merge, an atomic, a scrub step) writes the corrected or poisoned beat
+back. A victim, flush or drop read poisons the outgoing copy only, because by the time its check
+bits are known the row may already hold the next line (review finding 18). The command tells the
+two apart: ``line_leaves`` is set on a line read whose line leaves the SLC, and a swap never
+writes back. The tracker does not set ``line_leaves`` yet, so flush and drop reads still write
+back. That is harmless for now only because a fill waits for every fix-up, and the README lists
+it as a known issue. The patrol scrubber reads every way it is given in a set, one after the other, and
+waits until their fix-ups have drained before the step ends.
+
 RAMs
 ----
 
@@ -355,17 +428,18 @@ RAMs
      - 4,096 sets x 16 entries (valid, tag, presence, unique, NRU), 16 banks
      - ``shn_ram_sp`` per bank, write buffer in ``shn_set_array``
    * - SLC data
-     - 16 ways, each 4,096 rows of four 64-bit words with poison and 8 check bits
+     - 16 RAMs, each 4,096 rows of four 64-bit words with poison and 8 check bits, way w of set s
+       in RAM (w + s) mod 4 of its group
      - ``shn_ram_sp``, one RAM group per way group
    * - Line buffers
      - two banks (one per beat) of 32 x 256 bits, byte enables and poison in flops
      - ``shn_ram_1r1w``, two reads and two writes a cycle
 
-The data array drives every way RAM from registers (request, write enable, address and write
-data). The way arbitration is several levels deep and each address bit fans out to all macros of
-its way, and the two together do not fit in one cycle. The read pipeline gets the cycle back by
-computing the syndrome and correcting the words in the cycle the RAM returns the row, so a hit
-read still returns its first beat three cycles after the data array takes the command.
+The data array drives every RAM from registers (request, write enable, address and write data).
+The RAM arbitration is several levels deep and each address bit fans out to all macros of its
+RAM, and the two together do not fit in one cycle. The read paths get the cycle back by computing
+the syndrome and correcting the words in the cycle the RAM returns the row, so a hit read still
+returns its first beat three cycles after the data array takes the command.
 
 The full-size arrays come to about 24 Mbit and are used for synthesis only. The layout run builds
 with ``SHN_SMALL_ARRAYS`` (64 SLC sets, 128 SF sets), which keeps every width rule. The wrappers
@@ -387,7 +461,7 @@ Budgets
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
    * - Streaming hit reads keep DAT out 85% busy
-     - a hit-read engine of its own in the data array and a one-cycle DAT-out arbiter
+     - a hit path of its own in the data array and a one-cycle DAT-out arbiter
    * - Clock enables low within 32 idle cycles
      - hold of at most 15 cycles after the last activity of a unit or its feeders, plus one cycle
        for the enable register

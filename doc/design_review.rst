@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who read only the
 requirements and the plan. They worked concrete cases through it and recomputed its budgets, and
 every finding below comes with the case that fails. Rows 1 to 12 are from the first review of the
-plan, rows 13 to 16 from a second review of the plan as fixed. No requirement was eased by any
+plan, rows 13 to 16 from a second review of the plan as fixed, and rows 17 and 18 from a review of
+the data-array change (ways rotated over their group's RAMs, hits waiting per RAM). No requirement was eased by any
 fix. A row that names no passing test says so.
 
 .. list-table::
@@ -166,3 +167,27 @@ fix. A row that names no passing test says so.
      - ``make formal`` (``dv/formal/shn_credit.sby``: credit conservation across resets),
        ``dv/tb/test_links.py::reset_alone_in_mid_traffic``,
        ``dv/tb/test_reset.py::reset_in_mid_traffic``, ``dv/unit/links/test_link_rx.py``
+   * - 17
+     - A hit to RAM 3 reads its beats in cycles 21 and 22, and a hit to idle RAM 9, no longer held
+       back, reads in 22 and 23. Two beats reach the one hit output in cycle 22 and one is lost.
+       Pushing every read through one path instead caps reads at one beat a cycle, below the 0.85
+       to 1.05 beats a cycle that hits, victims and merges need.
+     - data loss, or target missed
+     - Two read paths, each one beat a cycle with its own decoders: hits to DAT out, and victim,
+       merge, atomic, flush and scrub reads to the line buffers. Each path has one issuer, which
+       starts a line only with room for both beats (for a hit, in the DAT-out buffer), and the
+       second beat has its RAM in the next cycle.
+     - ``dv/unit/data/test_slc_data.py::test_two_paths_back_to_back`` (hits to two idle RAMs in
+       consecutive cycles beside a line read), ``test_hit_passes_busy_ram``, ``test_way_rotation``
+       and ``test_streaming_hits``
+   * - 18
+     - A WriteBackFull swaps dirty victim A out of set 100 way 5 beat by beat. A's beat 0 shows a
+       double-bit error after B's beat 0 is written, and the poison write-back lands on B's row.
+     - data corruption
+     - Only reads that leave their line in place (hit, merge, atomic, scrub) write corrections
+       back. Victim, flush and drop reads poison the outgoing copy only, and the command's
+       ``line_leaves`` marks flush and drop reads. The tracker does not set ``line_leaves`` yet
+       (a known issue in the README).
+     - ``dv/unit/data/test_slc_data.py::test_leaving_line_not_written_back`` (a drop read and a
+       swap with a double-bit error, each followed by a fill of the way, and a merge read that
+       does write back)

@@ -34,6 +34,9 @@ def field_of(struct, name):
 
 
 DA_OP_OF = field_of(DA_CMD, "op")
+DA_TRK_OF = field_of(DA_CMD, "trk")
+DA_DONE = PKG.structs["shn_da_done_t"]
+DONE_TRK_OF = field_of(DA_DONE, "trk")
 
 # Handshakes inside the node whose stalls we count: (label, valid, ready or grant)
 STALLS = (
@@ -108,6 +111,11 @@ class Limiters:
         self.issue_cycles = 0
         self.started = {}
         self.lifetimes = collections.defaultdict(list)
+        # Data-array steps of a tracker: (operation, cycle taken, cycle done), the first of each kind
+        self.da_done = top.da_done_valid
+        self.da_done_word = top.da_done
+        self.da_steps = {}
+        self.da_phases = collections.defaultdict(lambda: [0, 0, 0, 0])
         self.running = False
 
     def start(self):
@@ -140,6 +148,9 @@ class Limiters:
                 op = DA_OPS.get(DA_OP_OF(value_of(self.da_cmd)), "?")
                 if value_of(self.da_ready) == 1:
                     self.da_issued[op] += 1
+                    trk = DA_TRK_OF(value_of(self.da_cmd))
+                    if trk in self.started and trk not in self.da_steps:
+                        self.da_steps[trk] = [op, self.cycles, None]
                 else:
                     self.da_stalled[op] += 1
             # The hit path with waiting hits: a hit started, the second beat of the last one, no
@@ -175,6 +186,11 @@ class Limiters:
             if link.queue and link.credits == 0:
                 self.credit_stall += 1
 
+            if value_of(self.da_done) == 1:
+                step = self.da_steps.get(DONE_TRK_OF(value_of(self.da_done_word)))
+                if step is not None and step[2] is None:
+                    step[2] = self.cycles
+
             # A tracker allocated in this cycle shows busy in the next one
             free = value_of(self.trk_free) or 0
             freed = free & ~previous_free
@@ -189,6 +205,14 @@ class Limiters:
                 if trk in self.started:
                     began, name = self.started.pop(trk)
                     self.lifetimes[name].append(now - began)
+                    step = self.da_steps.pop(trk, None)
+                    if step is not None and step[2] is not None:
+                        phases = self.da_phases[(name, step[0])]
+                        phases[0] += 1
+                        phases[1] += step[1] - began
+                        phases[2] += step[2] - step[1]
+                        phases[3] += now - step[2]
+                self.da_steps.pop(trk, None)
             if value_of(self.alloc_valid) == 1:
                 fields = ALLOC.unpack(value_of(self.alloc))
                 if fields["kind"] == P["TRK_REQ"] and fields["cls"] != P["CLS_ILLEGAL"]:
@@ -225,6 +249,11 @@ class Limiters:
             occupancy += share
             log.info(f"{label}: tracker lifetime {name}: {len(times)} allocations, mean {sum(times) / len(times):.1f} "
                      f"cycles, {share:.1f} trackers busy on average")
+        for (name, op), (count, before, inside, after) in sorted(self.da_phases.items(), key=lambda item: -item[1][0]):
+            if count >= 20:
+                log.info(f"{label}: tracker phases {name} with {op} first: {count} trackers, mean {before / count:.1f} "
+                         f"cycles to the data-array command, {inside / count:.1f} in the data array, "
+                         f"{after / count:.1f} from its done to free")
         log.info(f"{label}: {occupancy:.1f} trackers busy on average from these lifetimes, which leave out trackers "
                  f"that crossed an end of the window")
 
