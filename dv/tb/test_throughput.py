@@ -36,6 +36,8 @@ def field_of(struct, name):
 DA_OP_OF = field_of(DA_CMD, "op")
 DA_TRK_OF = field_of(DA_CMD, "trk")
 DA_DONE = PKG.structs["shn_da_done_t"]
+PASS_TRK_OF = field_of(PKG.structs["shn_pass_req_t"], "trk")
+SNP_TRK_OF = field_of(PKG.structs["shn_snp_cmd_t"], "trk")
 DONE_TRK_OF = field_of(DA_DONE, "trk")
 
 # Handshakes inside the node whose stalls we count: (label, valid, ready or grant)
@@ -115,7 +117,15 @@ class Limiters:
         self.da_done = top.da_done_valid
         self.da_done_word = top.da_done
         self.da_steps = {}
-        self.da_phases = collections.defaultdict(lambda: [0, 0, 0, 0])
+        self.da_phases = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
+        self.pass_valid = top.pass_valid
+        self.pass_ready = top.pass_ready
+        self.pass_req = top.pass_req
+        self.snp_valid = top.snp_cmd_valid
+        self.snp_ready = top.snp_cmd_ready
+        self.snp_cmd = top.snp_cmd
+        self.first_pass = {}
+        self.snooped = set()
         self.running = False
 
     def start(self):
@@ -186,6 +196,14 @@ class Limiters:
             if link.queue and link.credits == 0:
                 self.credit_stall += 1
 
+            if value_of(self.pass_valid) == 1 and value_of(self.pass_ready) == 1:
+                trk = PASS_TRK_OF(value_of(self.pass_req))
+                if trk in self.started and trk not in self.first_pass:
+                    self.first_pass[trk] = self.cycles
+            if value_of(self.snp_valid) == 1 and value_of(self.snp_ready) == 1:
+                trk = SNP_TRK_OF(value_of(self.snp_cmd))
+                if trk in self.started and trk not in self.da_steps:
+                    self.snooped.add(trk)
             if value_of(self.da_done) == 1:
                 step = self.da_steps.get(DONE_TRK_OF(value_of(self.da_done_word)))
                 if step is not None and step[2] is None:
@@ -206,13 +224,18 @@ class Limiters:
                     began, name = self.started.pop(trk)
                     self.lifetimes[name].append(now - began)
                     step = self.da_steps.pop(trk, None)
-                    if step is not None and step[2] is not None:
-                        phases = self.da_phases[(name, step[0])]
+                    passed = self.first_pass.get(trk)
+                    if step is not None and step[2] is not None and passed is not None:
+                        snooped = " after a snoop" if trk in self.snooped else ""
+                        phases = self.da_phases[(name, step[0] + snooped)]
                         phases[0] += 1
-                        phases[1] += step[1] - began
-                        phases[2] += step[2] - step[1]
-                        phases[3] += now - step[2]
+                        phases[1] += passed - began
+                        phases[2] += step[1] - passed
+                        phases[3] += step[2] - step[1]
+                        phases[4] += now - step[2]
                 self.da_steps.pop(trk, None)
+                self.first_pass.pop(trk, None)
+                self.snooped.discard(trk)
             if value_of(self.alloc_valid) == 1:
                 fields = ALLOC.unpack(value_of(self.alloc))
                 if fields["kind"] == P["TRK_REQ"] and fields["cls"] != P["CLS_ILLEGAL"]:
@@ -249,11 +272,13 @@ class Limiters:
             occupancy += share
             log.info(f"{label}: tracker lifetime {name}: {len(times)} allocations, mean {sum(times) / len(times):.1f} "
                      f"cycles, {share:.1f} trackers busy on average")
-        for (name, op), (count, before, inside, after) in sorted(self.da_phases.items(), key=lambda item: -item[1][0]):
+        for (name, op), (count, waiting, before, inside, after) in sorted(self.da_phases.items(),
+                                                                           key=lambda item: -item[1][0]):
             if count >= 20:
-                log.info(f"{label}: tracker phases {name} with {op} first: {count} trackers, mean {before / count:.1f} "
-                         f"cycles to the data-array command, {inside / count:.1f} in the data array, "
-                         f"{after / count:.1f} from its done to free")
+                log.info(f"{label}: tracker phases {name} with {op} first: {count} trackers, mean "
+                         f"{waiting / count:.1f} cycles to the first pass granted, {before / count:.1f} more to the "
+                         f"data-array command, {inside / count:.1f} in the data array, {after / count:.1f} from its "
+                         f"done to free")
         log.info(f"{label}: {occupancy:.1f} trackers busy on average from these lifetimes, which leave out trackers "
                  f"that crossed an end of the window")
 
