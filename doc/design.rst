@@ -371,7 +371,7 @@ Every RAM access is one of five kinds, and each RAM takes at most one a cycle, i
    * - First beat of a hit
      - Beat 0 of the oldest waiting hit whose RAM is free in this cycle and the next.
 
-Hits wait in a pool of eight in the hit path (``shn_slc_hit_path``) rather than in one queue. In
+Hits wait in a pool of sixteen in the hit path (``shn_slc_hit_path``) rather than in one queue. In
 each cycle the oldest hit whose RAM is open starts, so a hit to a RAM that is busy with a fill, a
 victim read, a fix-up or another hit holds back nobody else, and hits to one RAM still start in
 the order they came. A hit that arrives at an idle hit path with an open RAM starts in the same

@@ -9,7 +9,7 @@ module shn_slc_hit_path
   import shn_pkg::*;
   import shn_slc_data_pkg::*;
 #(
-    parameter int unsigned HIT_SLOTS = 8,
+    parameter int unsigned HIT_SLOTS = 16,
     localparam int unsigned FIX_CNT_W = $clog2(FIX_DEPTH + 1)
 ) (
     input  logic                                   clk_i,
@@ -45,6 +45,7 @@ module shn_slc_hit_path
   `include "shn_assert.svh"
 
   localparam int unsigned OUT_BUF_DEPTH = 6;
+  localparam int unsigned DONE_DEPTH = 4;
   localparam int unsigned SLOT_W = $clog2(HIT_SLOTS);
 
   typedef struct packed {
@@ -196,7 +197,6 @@ module shn_slc_hit_path
   logic      out_buf_valid;
   out_ent_t  out_buf_head;
   logic      out_buf_pop;
-  done_ent_t done_q;
 
   always_comb begin
     out_buf_in.flit.qos       = rd_ctx_i.qos;
@@ -234,37 +234,53 @@ module shn_slc_hit_path
       .count_o     (out_buf_count)
   );
 
-  // The last beat waits while its done slot is still taken
-  assign dat_valid_o = out_buf_valid && !(out_buf_head.last && done_q.valid);
+  // Dones wait in a queue of their own, so a last beat waits only when that queue is full, not
+  // whenever the shared done port serves fills first
+  logic      done_push;
+  done_ent_t done_in;
+  logic      done_ready;
+  logic      done_valid;
+  done_ent_t done_head;
+  logic [$clog2(DONE_DEPTH+1)-1:0] done_count;
+
+  assign dat_valid_o = out_buf_valid && !(out_buf_head.last && !done_ready);
   assign dat_flit_o  = out_buf_head.flit;
   assign out_buf_pop = dat_valid_o && dat_ready_i;
+  assign done_push   = out_buf_pop && out_buf_head.last;
+  assign done_in     = '{
+          valid: 1'b1,
+          trk: out_buf_head.trk,
+          op: DA_READ_OUT,
+          way: out_buf_head.way,
+          poison: out_buf_head.line_poison
+      };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= '0;
-    end else begin
-      if (done_taken_i) begin
-        done_q.valid <= 1'b0;
-      end
-      if (out_buf_pop && out_buf_head.last) begin
-        done_q <= '{
-            valid: 1'b1,
-            trk: out_buf_head.trk,
-            op: DA_READ_OUT,
-            way: out_buf_head.way,
-            poison: out_buf_head.line_poison
-        };
-      end
-    end
+  shn_fifo #(
+      .T    (done_ent_t),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_q (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(done_push),
+      .push_data_i (done_in),
+      .push_ready_o(done_ready),
+      .pop_valid_o (done_valid),
+      .pop_data_o  (done_head),
+      .pop_ready_i (done_taken_i),
+      .count_o     (done_count)
+  );
+
+  always_comb begin
+    done_o       = done_head;
+    done_o.valid = done_valid;
   end
 
-  assign done_o = done_q;
-
-  assign busy_o = (slot_valid_q != '0) || cont_q || out_buf_valid || done_q.valid;
+  assign busy_o = (slot_valid_q != '0) || cont_q || out_buf_valid || done_valid;
 
   // Checks
   `SHN_ASSERT(a_out_buf_room, rd_valid_i |-> out_buf_ready, clk_i, rst_ni)
-  `SHN_ASSERT(a_done_taken_valid, done_taken_i |-> done_q.valid, clk_i, rst_ni)
+  `SHN_ASSERT(a_done_taken_valid, done_taken_i |-> done_valid, clk_i, rst_ni)
+  `SHN_ASSERT(a_done_count, 32'(done_count) <= DONE_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT(a_pick_onehot, $countones(slot_pick) + 32'(direct) <= 1, clk_i, rst_ni)
   `SHN_ASSERT(a_beat_follows, cont_q |-> iss_valid_o && iss_ctx_o.beat, clk_i, rst_ni)
   `SHN_ASSERT(a_pick_ram_open, start |-> ram_open_i[pick_ram], clk_i, rst_ni)

@@ -126,6 +126,11 @@ class Limiters:
         self.snp_cmd = top.snp_cmd
         self.first_pass = {}
         self.snooped = set()
+        # Why a waiting pass was not taken
+        pipe = top.u_pipe
+        self.pass_holds = (("same-set interlock", pipe.p0_interlock, 1), ("tag bank refused the read", pipe.tag_rd_ready, 0),
+                           ("SF bank refused the lookup", top.sf_lk_ready, 0))
+        self.pass_held = collections.Counter()
         self.running = False
 
     def start(self):
@@ -196,6 +201,13 @@ class Limiters:
             if link.queue and link.credits == 0:
                 self.credit_stall += 1
 
+            if value_of(self.pass_valid) == 1 and value_of(self.pass_ready) != 1:
+                for reason, signal, level in self.pass_holds:
+                    if value_of(signal) == level:
+                        self.pass_held[reason] += 1
+                        break
+                else:
+                    self.pass_held["slot given to a flush or scrub pass"] += 1
             if value_of(self.pass_valid) == 1 and value_of(self.pass_ready) == 1:
                 trk = PASS_TRK_OF(value_of(self.pass_req))
                 if trk in self.started and trk not in self.first_pass:
@@ -257,6 +269,7 @@ class Limiters:
         for name, _, _ in STALLS:
             log.info(f"{label}: {name}: valid {self.valid_counts[name]} cycles, not ready or granted "
                      f"{self.stall_counts[name]} ({self.stall_counts[name] / cycles:.3f} of cycles)")
+        log.info(f"{label}: tracker passes held, by cycle and first reason: {dict(self.pass_held)}")
         log.info(f"{label}: data-array commands taken by operation {dict(self.da_issued)}, held at the port "
                  f"{dict(self.da_stalled)}; mean queue depth " + ", ".join(
                      f"{name} {total / cycles:.2f}" for name, total in self.da_queue_sum.items()))
