@@ -2,9 +2,9 @@
 //
 // The main engine runs line reads (DA_READ_LB), swaps and scrub steps one at a time on the buffer
 // read path, and the write engine copies line buffers into the RAMs for fills. A read starts only
-// with room for both beats in the line-buffer write buffer (or, for a scrub, in the fix-up queue),
-// and its second beat follows in the next cycle. Line-buffer data for a RAM write is registered
-// once and then written ahead of every other access.
+// with room for both beats in the fix-up queue and, unless it is a scrub read, in the line-buffer
+// write buffer, and its second beat follows in the next cycle. Line-buffer data for a RAM write
+// is registered once and then written ahead of every other access.
 module shn_slc_lb_engine
   import shn_pkg::*;
   import shn_slc_data_pkg::*;
@@ -244,7 +244,8 @@ module shn_slc_lb_engine
       LBE_CMD: begin
         l_cont = need_rd && (rd_cnt_q == 2'd1);
         l_rd   = l_cont || (need_rd && (rd_cnt_q == 2'd0)
-                 && (32'(lbw_count) + 32'(inflight_i) + 2 <= LBW_BUF_DEPTH));
+                 && (32'(lbw_count) + 32'(inflight_i) + 2 <= LBW_BUF_DEPTH)
+                 && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH));
       end
       LBE_SCRUB: begin
         l_way  = scr_way;
