@@ -1,4 +1,4 @@
-"""SLC data array: fills, hits, swaps, SECDED correction and poisoning, and the patrol scrubber."""
+"""SLC data array: fills, hits, swaps, way rotation, per-RAM waiting, SECDED correction and poisoning, and the patrol scrubber."""
 
 import random
 
