@@ -408,8 +408,10 @@ bits are known the row may already hold the next line (review finding 18). The c
 two apart: ``line_leaves`` is set on a line read whose line leaves the SLC, and a swap never
 writes back. The tracker does not set ``line_leaves`` yet, so flush and drop reads still write
 back. That is harmless for now only because a fill waits for every fix-up, and the README lists
-it as a known issue. The patrol scrubber reads every way it is given in a set, one after the other, and
-waits until their fix-ups have drained before the step ends.
+it as a known issue.
+
+The patrol scrubber reads every way it is given in a set, one after the other, and the step ends
+once their fix-ups have drained.
 
 RAMs
 ----
