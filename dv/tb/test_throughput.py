@@ -34,7 +34,11 @@ def field_of(struct, name):
 
 
 DA_OP_OF = field_of(DA_CMD, "op")
-DA_WAY_OF = field_of(DA_CMD, "way")
+DA_TRK_OF = field_of(DA_CMD, "trk")
+DA_DONE = PKG.structs["shn_da_done_t"]
+PASS_TRK_OF = field_of(PKG.structs["shn_pass_req_t"], "trk")
+SNP_TRK_OF = field_of(PKG.structs["shn_snp_cmd_t"], "trk")
+DONE_TRK_OF = field_of(DA_DONE, "trk")
 
 # Handshakes inside the node whose stalls we count: (label, valid, ready or grant)
 STALLS = (
@@ -77,19 +81,22 @@ class Limiters:
         self.da_valid = top.da_cmd_valid
         self.da_ready = top.da_cmd_ready
         self.da_cmd = top.da_cmd
-        self.da_queues = (("hit queue", top.u_data.out_q_count), ("line-buffer queue", top.u_data.lb_q_count))
         data = top.u_data
-        self.hit_want = data.o_want
-        self.hit_go = data.o_go
-        self.hit_queued = data.out_q_valid
-        self.hit_credit = data.out_credit_ok
-        self.hit_head = data.o_head
+        self.hit_slots = data.u_hit.slot_valid_q
+        self.da_queues = (("fill queue", data.u_lb.wr_q_count), ("line-read queue", data.u_lb.lb_q_count))
+        self.hit_start = data.u_hit.start
+        self.hit_second = data.u_hit.cont_q
+        self.hit_room = data.u_hit.can_start
+        self.hit_ram = data.u_hit.pick_ram
+        self.slot_rams = data.u_hit.slot_ram_q
         self.taken_ws = data.taken_ws
+        self.ws_next = data.ws_next
+        self.taken_cont = data.taken_cont
         self.taken_fix = data.taken_fix
-        self.lb_go = data.l_go
-        self.lb_way = data.l_way
+        self.taken_lb = data.taken_lb
         self.hit_counts = collections.Counter()
-        self.hit_ways = collections.Counter()
+        self.hit_rams = collections.Counter()
+        self.hit_queue_sum = 0
         self.da_issued = collections.Counter()
         self.da_stalled = collections.Counter()
         self.da_queue_sum = collections.Counter()
@@ -106,6 +113,24 @@ class Limiters:
         self.issue_cycles = 0
         self.started = {}
         self.lifetimes = collections.defaultdict(list)
+        # Data-array steps of a tracker: (operation, cycle taken, cycle done), the first of each kind
+        self.da_done = top.da_done_valid
+        self.da_done_word = top.da_done
+        self.da_steps = {}
+        self.da_phases = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
+        self.pass_valid = top.pass_valid
+        self.pass_ready = top.pass_ready
+        self.pass_req = top.pass_req
+        self.snp_valid = top.snp_cmd_valid
+        self.snp_ready = top.snp_cmd_ready
+        self.snp_cmd = top.snp_cmd
+        self.first_pass = {}
+        self.snooped = set()
+        # Why a waiting pass was not taken
+        pipe = top.u_pipe
+        self.pass_holds = (("same-set interlock", pipe.p0_interlock, 1), ("tag bank refused the read", pipe.tag_rd_ready, 0),
+                           ("SF bank refused the lookup", top.sf_lk_ready, 0))
+        self.pass_held = collections.Counter()
         self.running = False
 
     def start(self):
@@ -138,32 +163,63 @@ class Limiters:
                 op = DA_OPS.get(DA_OP_OF(value_of(self.da_cmd)), "?")
                 if value_of(self.da_ready) == 1:
                     self.da_issued[op] += 1
+                    trk = DA_TRK_OF(value_of(self.da_cmd))
+                    if trk in self.started and trk not in self.da_steps:
+                        self.da_steps[trk] = [op, self.cycles, None]
                 else:
                     self.da_stalled[op] += 1
-            # The hit engine's way reads: issued, held by another access to the way, or held for
-            # room in its output buffer
-            if value_of(self.hit_queued) == 1:
-                if value_of(self.hit_go) == 1:
-                    self.hit_counts["read issued"] += 1
-                    self.hit_ways[DA_WAY_OF(value_of(self.hit_head))] += 1
-                elif value_of(self.hit_want) == 1:
-                    way = DA_WAY_OF(value_of(self.hit_head))
-                    if (value_of(self.taken_ws) >> way) & 1:
-                        self.hit_counts["way taken by a line-buffer write"] += 1
-                    elif (value_of(self.taken_fix) >> way) & 1:
-                        self.hit_counts["way taken by an ECC fix-up"] += 1
-                    elif value_of(self.lb_go) == 1 and value_of(self.lb_way) == way:
-                        self.hit_counts["way taken by a line-buffer engine read"] += 1
+            # The hit path with waiting hits: a hit started, the second beat of the last one, no
+            # room for two beats, or the RAM of every waiting hit taken (by what, for the lowest slot)
+            slots = value_of(self.hit_slots) or 0
+            if value_of(self.hit_start) == 1:
+                self.hit_rams[value_of(self.hit_ram)] += 1
+            if slots:
+                self.hit_queue_sum += bin(slots).count("1")
+                if value_of(self.hit_start) == 1:
+                    self.hit_counts["hit started"] += 1
+                elif value_of(self.hit_second) == 1:
+                    self.hit_counts["second beat of the last hit"] += 1
+                elif value_of(self.hit_room) != 1:
+                    self.hit_counts["no room for two beats"] += 1
+                else:
+                    slot = (slots & -slots).bit_length() - 1
+                    ram = (value_of(self.slot_rams) >> (4 * slot)) & 0xF
+                    if (value_of(self.taken_ws) >> ram) & 1 or (value_of(self.ws_next) >> ram) & 1:
+                        self.hit_counts["RAM taken by a fill write"] += 1
+                    elif (value_of(self.taken_cont) >> ram) & 1:
+                        self.hit_counts["RAM taken by a second beat"] += 1
+                    elif (value_of(self.taken_fix) >> ram) & 1:
+                        self.hit_counts["RAM taken by an ECC fix-up"] += 1
+                    elif (value_of(self.taken_lb) >> ram) & 1:
+                        self.hit_counts["RAM taken by a buffer-path read"] += 1
                     else:
-                        self.hit_counts["way taken, other"] += 1
-                elif value_of(self.hit_credit) != 1:
-                    self.hit_counts["output buffer full"] += 1
+                        self.hit_counts["RAM taken, other"] += 1
             for name, count in self.da_queues:
                 self.da_queue_sum[name] += value_of(count) or 0
             if value_of(self.wbq_full) == 1:
                 self.wbq_full_cycles += 1
             if link.queue and link.credits == 0:
                 self.credit_stall += 1
+
+            if value_of(self.pass_valid) == 1 and value_of(self.pass_ready) != 1:
+                for reason, signal, level in self.pass_holds:
+                    if value_of(signal) == level:
+                        self.pass_held[reason] += 1
+                        break
+                else:
+                    self.pass_held["slot given to a flush or scrub pass"] += 1
+            if value_of(self.pass_valid) == 1 and value_of(self.pass_ready) == 1:
+                trk = PASS_TRK_OF(value_of(self.pass_req))
+                if trk in self.started and trk not in self.first_pass:
+                    self.first_pass[trk] = self.cycles
+            if value_of(self.snp_valid) == 1 and value_of(self.snp_ready) == 1:
+                trk = SNP_TRK_OF(value_of(self.snp_cmd))
+                if trk in self.started and trk not in self.da_steps:
+                    self.snooped.add(trk)
+            if value_of(self.da_done) == 1:
+                step = self.da_steps.get(DONE_TRK_OF(value_of(self.da_done_word)))
+                if step is not None and step[2] is None:
+                    step[2] = self.cycles
 
             # A tracker allocated in this cycle shows busy in the next one
             free = value_of(self.trk_free) or 0
@@ -179,6 +235,19 @@ class Limiters:
                 if trk in self.started:
                     began, name = self.started.pop(trk)
                     self.lifetimes[name].append(now - began)
+                    step = self.da_steps.pop(trk, None)
+                    passed = self.first_pass.get(trk)
+                    if step is not None and step[2] is not None and passed is not None:
+                        snooped = " after a snoop" if trk in self.snooped else ""
+                        phases = self.da_phases[(name, step[0] + snooped)]
+                        phases[0] += 1
+                        phases[1] += passed - began
+                        phases[2] += step[1] - passed
+                        phases[3] += step[2] - step[1]
+                        phases[4] += now - step[2]
+                self.da_steps.pop(trk, None)
+                self.first_pass.pop(trk, None)
+                self.snooped.discard(trk)
             if value_of(self.alloc_valid) == 1:
                 fields = ALLOC.unpack(value_of(self.alloc))
                 if fields["kind"] == P["TRK_REQ"] and fields["cls"] != P["CLS_ILLEGAL"]:
@@ -200,11 +269,13 @@ class Limiters:
         for name, _, _ in STALLS:
             log.info(f"{label}: {name}: valid {self.valid_counts[name]} cycles, not ready or granted "
                      f"{self.stall_counts[name]} ({self.stall_counts[name] / cycles:.3f} of cycles)")
+        log.info(f"{label}: tracker passes held, by cycle and first reason: {dict(self.pass_held)}")
         log.info(f"{label}: data-array commands taken by operation {dict(self.da_issued)}, held at the port "
                  f"{dict(self.da_stalled)}; mean queue depth " + ", ".join(
                      f"{name} {total / cycles:.2f}" for name, total in self.da_queue_sum.items()))
-        log.info(f"{label}: hit engine with a queued command, by cycle: {dict(self.hit_counts)}; hit reads "
-                 f"by way {[self.hit_ways[way] for way in range(P['SLC_WAYS'])]}")
+        log.info(f"{label}: hit path with waiting hits, by cycle: {dict(self.hit_counts)}; mean waiting hits "
+                 f"{self.hit_queue_sum / cycles:.2f}; hits started by RAM "
+                 f"{[self.hit_rams[ram] for ram in range(P['SLC_WAYS'])]}")
         log.info(f"{label}: busy fraction " + ", ".join(
             f"{name} {self.strobe_counts[name] / cycles:.3f}" for name, _ in STROBES))
         occupancy = 0.0
@@ -214,6 +285,13 @@ class Limiters:
             occupancy += share
             log.info(f"{label}: tracker lifetime {name}: {len(times)} allocations, mean {sum(times) / len(times):.1f} "
                      f"cycles, {share:.1f} trackers busy on average")
+        for (name, op), (count, waiting, before, inside, after) in sorted(self.da_phases.items(),
+                                                                           key=lambda item: -item[1][0]):
+            if count >= 20:
+                log.info(f"{label}: tracker phases {name} with {op} first: {count} trackers, mean "
+                         f"{waiting / count:.1f} cycles to the first pass granted, {before / count:.1f} more to the "
+                         f"data-array command, {inside / count:.1f} in the data array, {after / count:.1f} from its "
+                         f"done to free")
         log.info(f"{label}: {occupancy:.1f} trackers busy on average from these lifetimes, which leave out trackers "
                  f"that crossed an end of the window")
 
