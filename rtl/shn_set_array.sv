@@ -11,7 +11,7 @@ module shn_set_array
     parameter int unsigned ROW_W = 64,
     parameter int unsigned SETS = 256,
     parameter int unsigned BANKS = 8,
-    parameter int unsigned WB_DEPTH = 2,
+    parameter int unsigned WB_DEPTH = 4,
     parameter int unsigned WR_LAT = 3,
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned BANK_W = $clog2(BANKS),

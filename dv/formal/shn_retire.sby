@@ -1,9 +1,8 @@
 # One task a class group, each by BMC from reset to depth 54, which is the first step at which
 # a tracker allocated right after reset could be DEPTH + 1 = 51 cycles old. Allocation loads the
 # tracker's whole state, so that tracker stands for every allocation, and BMC to this depth is
-# complete for the bound. The atomic_store task fails: an AtomicStore whose memory read of the
-# old line is answered with DERR never retires. The task atomic_store_read_ok leaves that one
-# answer out. The cover task shows a tracker of every class retiring under the same assumptions.
+# complete for the bound. The cover task shows a tracker of every class retiring under the same
+# assumptions.
 # Not covered: a second replay of a tracker, a grant or answer later than two cycles after its
 # first chance, and the wait behind older trackers of the line, which the hazard proof bounds.
 [tasks]
@@ -15,7 +14,6 @@ cmos
 stashes
 atomics
 atomic_store
-atomic_store_read_ok
 back_inv_flush
 cover
 
@@ -38,7 +36,6 @@ cmos: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I rtl -y rtl --lib
 stashes: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I rtl -y rtl --libext .sv rtl/shn_pkg.sv shn_retire_fv.sv --top shn_retire_fv -G GROUP=6
 atomics: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I rtl -y rtl --libext .sv rtl/shn_pkg.sv shn_retire_fv.sv --top shn_retire_fv -G GROUP=7
 atomic_store: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I rtl -y rtl --libext .sv rtl/shn_pkg.sv shn_retire_fv.sv --top shn_retire_fv -G GROUP=8
-atomic_store_read_ok: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -D SHN_FV_STORE_READ_OK -I rtl -y rtl --libext .sv rtl/shn_pkg.sv shn_retire_fv.sv --top shn_retire_fv -G GROUP=8
 back_inv_flush: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I rtl -y rtl --libext .sv rtl/shn_pkg.sv shn_retire_fv.sv --top shn_retire_fv -G GROUP=9
 cover: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I rtl -y rtl --libext .sv rtl/shn_pkg.sv shn_retire_fv.sv --top shn_retire_fv
 prep -top shn_retire_fv

@@ -57,6 +57,7 @@ module shn_retire_fv
     input shn_sf_entry_t        sf_entry_i,
     input logic                 sf_vic_valid_i,
     input logic                 sf_vic_none_i,
+    input logic                 sf_all_used_i,
     input logic     [WAY_W-1:0] sf_vic_way_i,
     input logic     [      1:0] vcam_hit_i,
     input logic                 wbq_hit_i,
@@ -349,8 +350,11 @@ module shn_retire_fv
       .sf_entry_i      (sf_entry_i),
       .sf_vic_valid_i  (sf_vic_valid_i),
       .sf_vic_none_i   (sf_vic_none_i && !resources_free),
+      .sf_all_used_i   (sf_all_used_i),
       .sf_vic_way_i    (sf_vic_way_i),
       .vcam_hit_i      (resources_free ? 2'b00 : vcam_hit_i),
+      // The tracker heads its line from allocation, so no back-invalidation displaces it
+      .demoted_i       (1'b0),
       .wbq_hit_i       (wbq_hit_i && !resources_free),
       .wbq_full_i      (wbq_full_i && !resources_free),
       .wbq_idx_i       (wbq_idx_i),
@@ -593,14 +597,6 @@ module shn_retire_fv
     env_ok = (!alloc_i || (!busy && alloc_legal && alloc_in_group))
         && (!snp_done_valid || snp_done_legal)
         && (!ev_valid[1] || wdata_legal) && (!res_valid || lookup_ok);
-`ifdef SHN_FV_STORE_READ_OK
-    // Excluded in this variant: an AtomicStore's old line read from memory answered with DERR,
-    // whose tracker never frees the old line's buffer (see the task list of the proof)
-    if (mem_done_valid && (exp_mem_kind == MEM_READ_NODE) && (cls_q == CLS_ATOMIC)
-        && (alloc_q.req.opcode == REQ_ATOMIC_STORE) && (mem_err_i == ERR_DERR)) begin
-      env_ok = 1'b0;
-    end
-`endif
     for (int unsigned w = 0; w < N_WAIT; w++) begin
       if (wait_on[w] && !wait_done[w] && (wait_q[w] >= 3'(LAT - 1))) begin
         env_ok = 1'b0;

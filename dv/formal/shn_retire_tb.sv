@@ -19,7 +19,7 @@ module shn_retire_tb;
   logic           wdata_poison;
   logic           alu_illegal;
   logic [2:0]     enables;
-  logic [8:0]     found;
+  logic [9:0]     found;
   logic [WAY_W-1:0] ways[4];
   shn_tag_entry_t slc_hit_entry;
   shn_tag_entry_t slc_vic_entry;
@@ -74,6 +74,7 @@ module shn_retire_tb;
       .sf_entry_i      (sf_entry),
       .sf_vic_valid_i  (found[4]),
       .sf_vic_none_i   (found[5]),
+      .sf_all_used_i   (found[9]),
       .sf_vic_way_i    (ways[3]),
       .vcam_hit_i      (vcam_hit),
       .wbq_hit_i       (found[6]),
@@ -214,7 +215,7 @@ module shn_retire_tb;
       wdata_resp = shn_resp_t'($urandom);
       wdata_poison = ($urandom_range(0, 7) == 0);
       alu_illegal = ($urandom_range(0, 7) == 0);
-      found = 9'($urandom);
+      found = 10'($urandom);
       found[2] = ($urandom_range(0, 3) == 0);
       found[5] = ($urandom_range(0, 3) == 0);
       found[8] = ($urandom_range(0, 3) != 0);

@@ -184,7 +184,7 @@ async def random_lookups_and_updates(dut):
     sets = random.sample(range(P["SF_SETS"]), 6)
     pool = [GEO.sf_line(s, tag) for s in sets for tag in range(1, 22)]
     pending = None
-    for _ in range(6000):
+    for _ in range(12000):
         line = pending if pending is not None else random.choice(pool)
         lock = 0
         roll = random.random()
