@@ -1,8 +1,8 @@
 // Retried requests waiting for a protocol credit, and the choice of the next PCrdGrant.
-// An entry counts the waiters of one requester, QoS class and credit type. A grant
-// goes to the oldest entry of the highest class that has a tracker of its type, except
-// that entries not granted for more than the starvation threshold go first. A granted
-// entry with waiters left moves behind the others of its class, which gives round robin.
+// An entry counts the waiters of one requester, QoS class and credit type. A grant goes to the
+// oldest starving entry, else to the oldest entry of the highest class, among the entries whose
+// type can use the free tracker. The grant of each pool (every entry, or copy-backs alone) is
+// chosen a cycle ahead into registers, with the effect of this cycle's grant and insert applied.
 module shn_retry_table
   import shn_pkg::*;
 #(
@@ -36,6 +36,9 @@ module shn_retry_table
   localparam int unsigned CNT_W = TXN_W + 1;
   localparam int unsigned AGE_W = 16;
   localparam int unsigned N_QOS = 2 ** QOS_W;
+  localparam int unsigned POOL_ALL = 0;
+  localparam int unsigned POOL_CB = 1;
+  localparam int unsigned N_POOL = 2;
 
   typedef struct packed {
     logic [NID_W-1:0] src;
@@ -45,46 +48,59 @@ module shn_retry_table
     logic [AGE_W-1:0] age;
   } entry_t;
 
+  typedef struct packed {
+    logic               valid;
+    logic               starving;
+    logic [QOS_W-1:0]   top_class;
+    logic [ENTRIES-1:0] onehot;
+    logic [NID_W-1:0]   src;
+    logic [QOS_W-1:0]   qos;
+    shn_pcrd_e          pcrd;
+  } choice_t;
+
   logic   [ENTRIES-1:0] valid_q;
   entry_t [ENTRIES-1:0] entry_q;
+  // Set when the entry will be starving in the next cycle unless it is granted in this one
+  logic   [ENTRIES-1:0] starve_next_q;
+  choice_t [N_POOL-1:0] pick_q;
 
-  // Insert: the matching entry, else the first free one
-  logic   [ENTRIES-1:0] match;
-  logic   [ENTRIES-1:0] free_first;
-  logic   [ENTRIES-1:0] ins_new;
-  logic   [ENTRIES-1:0] ins_hit;
-  logic                 ins;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+  logic [ENTRIES-1:0]              unused_oldest;
 
-  always_comb begin
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      match[e] = valid_q[e] && entry_q[e].src == ins_src_i && entry_q[e].qos == ins_qos_i
-          && entry_q[e].pcrd == ins_type_i;
+  // Oldest of a request vector by the age matrix
+  function automatic logic [ENTRIES-1:0] oldest(input logic [ENTRIES-1:0] req,
+                                                input logic [ENTRIES-1:0][ENTRIES-1:0] order);
+    logic [ENTRIES-1:0] result;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        if (j != i && req[j] && order[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      result[i] = req[i] && !beaten;
     end
-  end
+    return result;
+  endfunction
 
-  assign free_first = ~valid_q & (valid_q + 1'b1);
-  assign ins_ready_o = (match != '0) || (free_first != '0);
-  assign ins = ins_valid_i && ins_ready_o;
-  assign ins_hit = ins ? match : '0;
-  assign ins_new = (ins && match == '0) ? free_first : '0;
+  // Grant order over a set of entries, from registered state alone
+  function automatic choice_t choose(input logic [ENTRIES-1:0] pool,
+                                     input logic [ENTRIES-1:0] starve,
+                                     input entry_t [ENTRIES-1:0] entries,
+                                     input logic [ENTRIES-1:0][ENTRIES-1:0] order);
+    choice_t            result;
+    logic [ENTRIES-1:0] starving;
+    logic [N_QOS-1:0]   class_waiting;
+    logic [QOS_W-1:0]   top_class;
+    logic [ENTRIES-1:0] top_members;
+    logic [ENTRIES-1:0] candidates;
 
-  // Grant choice
-  logic [ENTRIES-1:0] eligible;
-  logic [ENTRIES-1:0] starving;
-  logic [  N_QOS-1:0] class_waiting;
-  logic [  QOS_W-1:0] top_class;
-  logic [ENTRIES-1:0] candidates;
-  logic [ENTRIES-1:0] gnt;
-  logic [ENTRIES-1:0] take;
-  logic [ENTRIES-1:0] requeue;
-
-  always_comb begin
+    starving = pool & starve;
     class_waiting = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      eligible[e] = valid_q[e] && ((entry_q[e].pcrd == PCRD_COPY_BACK) ? cb_avail_i : gen_avail_i);
-      starving[e] = eligible[e] && (entry_q[e].age > starve_thresh_i);
-      if (eligible[e]) begin
-        class_waiting[entry_q[e].qos] = 1'b1;
+      if (pool[e]) begin
+        class_waiting[entries[e].qos] = 1'b1;
       end
     end
 
@@ -96,11 +112,84 @@ module shn_retry_table
     end
 
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      candidates[e] = (starving != '0) ? starving[e] : eligible[e] && entry_q[e].qos == top_class;
+      top_members[e] = pool[e] && entries[e].qos == top_class;
+    end
+    candidates = (starving != '0) ? starving : top_members;
+
+    result = '0;
+    result.valid = (pool != '0);
+    result.starving = (starving != '0);
+    result.top_class = top_class;
+    result.onehot = oldest(candidates, order);
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (result.onehot[e]) begin
+        result.src  = entries[e].src;
+        result.qos  = entries[e].qos;
+        result.pcrd = entries[e].pcrd;
+      end
+    end
+    return result;
+  endfunction
+
+  // Insert: the matching entry, else the first free one
+  logic [ENTRIES-1:0] match;
+  logic [ENTRIES-1:0] free_first;
+  logic [ENTRIES-1:0] ins_new;
+  logic [ENTRIES-1:0] ins_hit;
+  logic               ins;
+  logic               ins_any_new;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      match[e] = valid_q[e] && entry_q[e].src == ins_src_i && entry_q[e].qos == ins_qos_i
+          && entry_q[e].pcrd == ins_type_i;
     end
   end
 
-  logic [ENTRIES-1:0][ENTRIES-1:0] unused_order;
+  assign free_first = ~valid_q & (valid_q + 1'b1);
+  assign ins_ready_o = (match != '0) || (free_first != '0);
+  assign ins = ins_valid_i && ins_ready_o;
+  assign ins_any_new = ins && match == '0;
+  assign ins_hit = ins ? match : '0;
+  assign ins_new = ins_any_new ? free_first : '0;
+
+  // Offered grant, from the registered choice of the pool that the free trackers serve
+  choice_t            offer;
+  logic               from_all;
+  logic [ENTRIES-1:0] take;
+  logic [ENTRIES-1:0] requeue;
+
+  assign from_all = gen_avail_i;
+  assign offer = from_all ? pick_q[POOL_ALL] : pick_q[POOL_CB];
+
+  assign gnt_valid_o = from_all ? pick_q[POOL_ALL].valid : cb_avail_i && pick_q[POOL_CB].valid;
+  assign gnt_src_o   = offer.src;
+  assign gnt_qos_o   = offer.qos;
+  assign gnt_type_o  = offer.pcrd;
+  assign take        = gnt_take_i ? offer.onehot : '0;
+  assign waiting_o   = (valid_q != '0);
+
+  // Waiters by credit type
+  logic [ENTRIES-1:0] is_cb;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      is_cb[e] = (entry_q[e].pcrd == PCRD_COPY_BACK);
+    end
+  end
+
+  assign wait_gen_o = ((valid_q & ~is_cb) != '0);
+  assign wait_cb_o  = ((valid_q & is_cb) != '0);
+
+  // A granted entry with waiters left goes to the back of the order
+  logic [ENTRIES-1:0] count_one;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      count_one[e] = (entry_q[e].count == CNT_W'(1));
+      requeue[e]   = take[e] && (!count_one[e] || ins_hit[e]);
+    end
+  end
 
   shn_age_matrix #(
       .N(ENTRIES)
@@ -108,54 +197,123 @@ module shn_retry_table
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enter_i (ins_new | requeue),
-      .req_i   (candidates),
-      .oldest_o(gnt),
-      .older_o (unused_order)
+      .req_i   ('0),
+      .oldest_o(unused_oldest),
+      .older_o (older)
   );
 
+  // Next choice of each pool, for each entry that this cycle's grant can take. The granted
+  // entry leaves the pool, and comes back below as the youngest, not starving, if it keeps
+  // waiters. When the general pool's choice is a copy-back it is the copy-back pool's choice
+  // too, so excluding the copy-back pool's choice covers both.
+  choice_t all_keep;
+  choice_t all_minus_all;
+  choice_t all_minus_cb;
+  choice_t cb_keep;
+  choice_t cb_minus_cb;
+
   always_comb begin
-    gnt_src_o  = '0;
-    gnt_qos_o  = '0;
-    gnt_type_o = PCRD_GENERAL;
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (gnt[e]) begin
-        gnt_src_o  = entry_q[e].src;
-        gnt_qos_o  = entry_q[e].qos;
-        gnt_type_o = entry_q[e].pcrd;
+    all_keep      = choose(valid_q, starve_next_q, entry_q, older);
+    all_minus_all = choose(valid_q & ~pick_q[POOL_ALL].onehot, starve_next_q, entry_q, older);
+    all_minus_cb  = choose(valid_q & ~pick_q[POOL_CB].onehot, starve_next_q, entry_q, older);
+    cb_keep       = choose(valid_q & is_cb, starve_next_q, entry_q, older);
+    cb_minus_cb   = choose(valid_q & is_cb & ~pick_q[POOL_CB].onehot, starve_next_q, entry_q,
+                           older);
+  end
+
+  // This cycle's grant and new entry, both the youngest in the next cycle and not starving
+  logic    fire_all;
+  logic    fire_cb;
+  logic    granted_stays;
+  logic    new_older;
+  choice_t granted;
+  choice_t inserted;
+
+  assign fire_all = gnt_take_i && from_all;
+  assign fire_cb  = gnt_take_i && !from_all;
+  assign granted_stays = gnt_take_i && ((offer.onehot & ~count_one) != '0
+                                        || (offer.onehot & ins_hit) != '0);
+  // Two entries that enter together are ordered by index
+  assign new_older = ((free_first & (offer.onehot - 1'b1)) != '0);
+
+  always_comb begin
+    granted          = offer;
+    granted.valid    = granted_stays;
+    granted.starving = 1'b0;
+    granted.top_class = offer.qos;
+    inserted          = '0;
+    inserted.valid    = ins_any_new;
+    inserted.onehot   = free_first;
+    inserted.src      = ins_src_i;
+    inserted.qos      = ins_qos_i;
+    inserted.top_class = ins_qos_i;
+    inserted.pcrd     = ins_type_i;
+  end
+
+  choice_t [N_POOL-1:0] pick_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < N_POOL; p++) begin
+      choice_t rest;
+      logic    granted_in;
+      logic    inserted_in;
+      logic    best_granted;
+
+      if (p == POOL_ALL) begin
+        rest = fire_all ? all_minus_all : fire_cb ? all_minus_cb : all_keep;
+        granted_in = granted.valid;
+        inserted_in = inserted.valid;
+      end else begin
+        rest = (fire_cb || (fire_all && offer.pcrd == PCRD_COPY_BACK)) ? cb_minus_cb : cb_keep;
+        granted_in = granted.valid && granted.pcrd == PCRD_COPY_BACK;
+        inserted_in = inserted.valid && inserted.pcrd == PCRD_COPY_BACK;
+      end
+
+      // A starving entry wins outright. Otherwise the highest class, and the entries already
+      // in the table are older than both newcomers.
+      pick_d[p] = rest;
+      best_granted = 1'b0;
+      if (!(rest.valid && rest.starving)) begin
+        if (granted_in && (!rest.valid || granted.qos > rest.top_class)) begin
+          pick_d[p] = granted;
+          best_granted = 1'b1;
+        end
+        if (inserted_in && (!pick_d[p].valid || inserted.qos > pick_d[p].top_class
+                            || (best_granted && inserted.qos == granted.qos && new_older))) begin
+          pick_d[p] = inserted;
+        end
       end
     end
   end
 
-  assign gnt_valid_o = (gnt != '0);
-  assign take = gnt_take_i ? gnt : '0;
-  assign waiting_o = (valid_q != '0);
-
-  // Waiters by credit type
-  always_comb begin
-    wait_gen_o = 1'b0;
-    wait_cb_o  = 1'b0;
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (valid_q[e] && entry_q[e].pcrd == PCRD_COPY_BACK) begin
-        wait_cb_o = 1'b1;
-      end
-      if (valid_q[e] && entry_q[e].pcrd != PCRD_COPY_BACK) begin
-        wait_gen_o = 1'b1;
-      end
-    end
-  end
-
-  // A granted entry with waiters left goes to the back of the order
-  always_comb begin
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      requeue[e] = take[e] && (entry_q[e].count != CNT_W'(1) || ins_hit[e]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+    end else begin
+      pick_q <= pick_d;
     end
   end
 
   // Entry update
+  logic starve_never;
+  logic starve_at_one;
+
+  logic [ENTRIES-1:0][AGE_W-1:0] age_up;
+
+  assign starve_never  = (starve_thresh_i == '1);
+  assign starve_at_one = (starve_thresh_i == '0);
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      age_up[e] = (entry_q[e].age != '1) ? entry_q[e].age + 1'b1 : entry_q[e].age;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      entry_q <= '0;
+      valid_q       <= '0;
+      entry_q       <= '0;
+      starve_next_q <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (ins_new[e]) begin
@@ -165,29 +323,61 @@ module shn_retry_table
           entry_q[e].pcrd  <= ins_type_i;
           entry_q[e].count <= CNT_W'(1);
           entry_q[e].age   <= '0;
+          starve_next_q[e] <= starve_at_one;
         end else if (valid_q[e]) begin
           if (take[e] && !requeue[e]) begin
             valid_q[e] <= 1'b0;
           end
           entry_q[e].count <= entry_q[e].count + CNT_W'(ins_hit[e]) - CNT_W'(take[e]);
           if (take[e]) begin
-            entry_q[e].age <= '0;
-          end else if (entry_q[e].age != '1) begin
-            entry_q[e].age <= entry_q[e].age + 1'b1;
+            entry_q[e].age   <= '0;
+            starve_next_q[e] <= starve_at_one;
+          end else begin
+            entry_q[e].age   <= age_up[e];
+            starve_next_q[e] <= age_up[e] >= starve_thresh_i && !starve_never;
           end
         end
       end
     end
   end
 
+  // Checks
+  logic [ENTRIES-1:0] starving_now;
+  choice_t            all_now;
+  choice_t            cb_now;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      starving_now[e] = entry_q[e].age > starve_thresh_i;
+    end
+    all_now = choose(valid_q, starving_now, entry_q, older);
+    cb_now  = choose(valid_q & is_cb, starving_now, entry_q, older);
+  end
+
   `SHN_ASSERT(a_rt_take_valid, gnt_take_i |-> gnt_valid_o, clk_i, rst_ni)
   `SHN_ASSERT(a_rt_one_match, $onehot0(match), clk_i, rst_ni)
-  `SHN_ASSERT(a_rt_gnt_onehot, $onehot0(gnt), clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_all_valid, pick_q[POOL_ALL].valid == (valid_q != '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_cb_valid, pick_q[POOL_CB].valid == wait_cb_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_all_live, pick_q[POOL_ALL].valid |-> $onehot(pick_q[POOL_ALL].onehot)
+              && (pick_q[POOL_ALL].onehot & valid_q) != '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_cb_live, pick_q[POOL_CB].valid |-> $onehot(pick_q[POOL_CB].onehot)
+              && (pick_q[POOL_CB].onehot & valid_q & is_cb) != '0
+              && pick_q[POOL_CB].pcrd == PCRD_COPY_BACK, clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_same_cb, pick_q[POOL_ALL].valid && pick_q[POOL_ALL].pcrd == PCRD_COPY_BACK
+              |-> pick_q[POOL_ALL].onehot == pick_q[POOL_CB].onehot, clk_i, rst_ni)
+  // The registered choice is the one that the registered state gives now
+  `SHN_ASSERT(a_rt_pick_all_now, $stable(starve_thresh_i) |-> pick_q[POOL_ALL] == all_now, clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_rt_pick_cb_now, $stable(starve_thresh_i) |-> pick_q[POOL_CB] == cb_now, clk_i,
+              rst_ni)
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_check
     `SHN_ASSERT(a_rt_count_nonzero, valid_q[e] |-> entry_q[e].count != '0, clk_i, rst_ni)
     `SHN_ASSERT_NEVER(a_rt_count_wrap, ins_hit[e] && !take[e] && entry_q[e].count == '1, clk_i,
                       rst_ni)
+    `SHN_ASSERT(a_rt_starve_next, valid_q[e] && $past(valid_q[e]) && !$past(take[e])
+                && $stable(starve_thresh_i) |-> $past(starve_next_q[e]) == starving_now[e],
+                clk_i, rst_ni)
   end
 
 endmodule
