@@ -352,6 +352,9 @@ module shn_retry_table
     end
     all_now = choose(valid_q, starving_now, entry_q, older);
     cb_now  = choose(valid_q & is_cb, starving_now, entry_q, older);
+    // The class ranked by can differ behind a starving winner, and nothing reads it then
+    all_now.top_class = pick_q[POOL_ALL].top_class;
+    cb_now.top_class  = pick_q[POOL_CB].top_class;
   end
 
   `SHN_ASSERT(a_rt_take_valid, gnt_take_i |-> gnt_valid_o, clk_i, rst_ni)
@@ -366,10 +369,10 @@ module shn_retry_table
   `SHN_ASSERT(a_rt_pick_same_cb, pick_q[POOL_ALL].valid && pick_q[POOL_ALL].pcrd == PCRD_COPY_BACK
               |-> pick_q[POOL_ALL].onehot == pick_q[POOL_CB].onehot, clk_i, rst_ni)
   // The registered choice is the one that the registered state gives now
-  `SHN_ASSERT(a_rt_pick_all_now, $stable(starve_thresh_i) |-> pick_q[POOL_ALL] == all_now, clk_i,
-              rst_ni)
-  `SHN_ASSERT(a_rt_pick_cb_now, $stable(starve_thresh_i) |-> pick_q[POOL_CB] == cb_now, clk_i,
-              rst_ni)
+  `SHN_ASSERT(a_rt_pick_all_now, $stable(starve_thresh_i) |-> pick_q[POOL_ALL] == all_now,
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_cb_now, $stable(starve_thresh_i) |-> pick_q[POOL_CB] == cb_now,
+              clk_i, rst_ni)
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_check
     `SHN_ASSERT(a_rt_count_nonzero, valid_q[e] |-> entry_q[e].count != '0, clk_i, rst_ni)

@@ -63,6 +63,9 @@ class IngressEnv:
         self.errors = []
         self.rsps = []
         self.retried = []
+        self.retry_log = []
+        self.grant_cycles = []
+        self.free_log = {}
         self.frees = {}
         self.auto_resend = True
         self.busy_trace = []
@@ -104,6 +107,7 @@ class IngressEnv:
         for trk in self.frees.pop(now, []):
             assert (self.busy >> trk) & 1, f"tracker {trk} freed twice"
             self.busy &= ~(1 << trk)
+            self.free_log.setdefault(now, []).append(trk)
         dut.trk_free_i.value = ~self.busy & ((1 << N_TRK) - 1)
         head = self.queue[0] if self.queue else None
         dut.req_valid_i.value = int(head is not None)
@@ -153,10 +157,13 @@ class IngressEnv:
         if bi is not None and int(dut.bi_avail_o.value):
             self.bi.popleft()
             self.bi_taken.append((now, bi[1]))
+        if int(dut.evt_pcrd_o.value):
+            self.grant_cycles.append(now)
         if accepted:
             self.queue.popleft()
             if retried:
                 self.retried.append((now, head))
+                self.retry_log.append((now, head))
             else:
                 self.taken.append((now, head))
         if int(dut.rsp_valid_o.value) and ready:

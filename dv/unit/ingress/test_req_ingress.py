@@ -528,3 +528,277 @@ async def reset_in_mid_traffic(dut):
     assert fresh.req_ready_trace[0] == 1
     await fresh.run(20)
     assert not fresh.rsps, "a grant or RetryAck from before the reset came out"
+
+
+# Grant order, kept apart from the design
+class CreditModel:
+    """The retry table as the specification words it. A waiter entry is one requester, class and
+    type. It can be granted from the cycle after it is counted. It starves once more than the
+    threshold has passed since the cycle after it was counted or last granted. Starving entries
+    go first, longest waiting first, then the highest class, then the entry counted or granted
+    longest ago."""
+
+    def __init__(self, thresh):
+        self.thresh = thresh
+        self.entries = {}
+
+    def count(self, cycle, req):
+        key = (req.src, req.qos, req.ctype)
+        if key in self.entries:
+            self.entries[key]["count"] += 1
+        else:
+            self.entries[key] = {"count": 1, "turn": cycle}
+
+    def choices(self, cycle, reserved_only):
+        live = {key: entry for key, entry in self.entries.items() if entry["turn"] < cycle
+                and (not reserved_only or key[2] == P["PCRD_COPY_BACK"])}
+        if not live:
+            return set()
+        starving = {key: entry for key, entry in live.items()
+                    if cycle - (entry["turn"] + 1) > self.thresh}
+        if starving:
+            pool = starving
+        else:
+            top = max(key[1] for key in live)
+            pool = {key: entry for key, entry in live.items() if key[1] == top}
+        first = min(entry["turn"] for entry in pool.values())
+        # Entries that entered in one cycle are in no stated order, so any of them will do
+        return {key for key, entry in pool.items() if entry["turn"] == first}
+
+    def grant(self, cycle, key):
+        entry = self.entries[key]
+        entry["count"] -= 1
+        if entry["count"] == 0:
+            del self.entries[key]
+        else:
+            entry["turn"] = cycle
+
+
+def check_grants(env, thresh=0xFFFF):
+    """Replays the counted waiters and the grants through the model. Each grant must take the
+    tracker freed in its own cycle and go to a waiter that the model allows. Returns the grants
+    as (cycle, requester, class)."""
+    grants = env.grants()
+    assert len(grants) == len(env.grant_cycles)
+    events = [(cycle, 1, req) for cycle, req in env.retry_log]
+    events += [(cycle, 0, flit) for cycle, (_, flit) in zip(env.grant_cycles, grants)]
+    model = CreditModel(thresh)
+    seen = []
+    for cycle, kind, item in sorted(events, key=lambda event: event[:2]):
+        if kind:
+            model.count(cycle, item)
+            continue
+        freed = env.free_log.get(cycle, [])
+        assert len(freed) == 1, f"cycle {cycle}: a grant without one tracker freed in its cycle"
+        allowed = model.choices(cycle, reserved_only=freed[0] in RESERVED)
+        key = (item["tgt_id"], item["qos"], item["pcrd_type"])
+        assert key in allowed, f"cycle {cycle}: grant to {key}, the model allows {allowed}"
+        model.grant(cycle, key)
+        seen.append((cycle, key[0], key[1]))
+    return seen
+
+
+async def run_until(env, done, limit=200):
+    for _ in range(limit):
+        if done():
+            return
+        await env.step()
+    raise AssertionError(f"not done after {limit} cycles")
+
+
+def free_in_a_row(env, first, trackers):
+    for offset, trk in enumerate(trackers):
+        env.free_at(first + offset, trk)
+
+
+@cocotb.test()
+async def waiter_counted_a_cycle_before_the_free(dut):
+    """A class-13 waiter counted in the cycle before a tracker frees takes its grant ahead of an
+    older class-2 waiter."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=1, txn=1, qos=2))
+    env.send(Req(src=2, txn=1, qos=13))
+    await run_until(env, lambda: len(env.retry_log) == 2)
+    counted = env.retry_log[-1][0]
+    assert env.cycle_no == counted + 1
+    env.free_at(env.cycle_no, 7)
+    await env.run(10)
+    env.free_at(env.cycle_no, 8)
+    await env.run(10)
+    grants = check_grants(env)
+    assert [(src, qos) for _, src, qos in grants] == [(2, 13), (1, 2)]
+    assert grants[0][0] == counted + 1
+
+
+@cocotb.test()
+async def waiter_arriving_in_the_cycle_of_the_free(dut):
+    """A class-13 request that reaches the head in the cycle a tracker frees is not yet a waiter:
+    the grant of that cycle goes to the class-2 waiter, the request is counted behind it, and the
+    next freed tracker, one cycle after the count, is granted to it."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    env.send(Req(src=1, txn=1, qos=2))
+    env.send(Req(src=1, txn=2, qos=2))
+    await run_until(env, lambda: len(env.retry_log) == 2)
+    env.free_at(env.cycle_no, 7)
+    env.send(Req(src=2, txn=1, qos=13))
+    await run_until(env, lambda: len(env.retry_log) == 3)
+    counted = env.retry_log[-1][0]
+    assert counted > env.grant_cycles[0], "counted in the cycle of a grant"
+    env.free_at(env.cycle_no, 8)
+    await env.run(10)
+    grants = check_grants(env)
+    assert [(src, qos) for _, src, qos in grants] == [(1, 2), (2, 13)]
+    assert grants[1][0] == counted + 1
+
+
+@cocotb.test()
+async def many_waiters_of_one_requester_beside_a_lower_class(dut):
+    """Five waiters of one class-12 requester take five grants in a row as trackers free on
+    consecutive cycles, and the single class-1 waiter takes the sixth."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=4, txn=1, qos=1))
+    for txn in range(5):
+        env.send(Req(src=3, txn=txn, qos=12))
+    await run_until(env, lambda: len(env.retry_log) == 6)
+    first = env.cycle_no + 1
+    free_in_a_row(env, first, range(10, 16))
+    await env.run(20)
+    grants = check_grants(env)
+    assert [(src, qos) for _, src, qos in grants] == [(3, 12)] * 5 + [(4, 1)]
+    assert [cycle for cycle, _, _ in grants] == list(range(first, first + 6))
+    assert sorted(a[2] for a in env.req_allocs()) == list(range(10, 16))
+
+
+@cocotb.test()
+async def back_to_back_grants_of_both_types(dut):
+    """General trackers freed on consecutive cycles are granted on consecutive cycles in the
+    model's order. Reserved trackers freed in a row then go to copy-back waiters alone, on
+    consecutive cycles, while a class-15 read waits."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    for src, qos in ((1, 3), (2, 9), (3, 9), (4, 6)):
+        env.send(Req(src=src, txn=1, qos=qos))
+    await run_until(env, lambda: len(env.retry_log) == 4)
+    first = env.cycle_no + 1
+    free_in_a_row(env, first, (20, 21, 22, 23))
+    await env.run(20)
+    grants = check_grants(env)
+    assert [src for _, src, _ in grants] == [2, 3, 4, 1]
+    assert [cycle for cycle, _, _ in grants] == list(range(first, first + 4))
+
+    env.send(Req(src=9, txn=2, qos=15))
+    for src, qos in ((5, 4), (6, 11), (7, 11), (5, 4), (8, 0)):
+        env.send(Req(src=src, txn=3 + len(env.queue), qos=qos, op="REQ_WRITE_BACK_FULL"))
+    await run_until(env, lambda: len(env.retry_log) == 10)
+    first = env.cycle_no + 1
+    free_in_a_row(env, first, RESERVED)
+    await env.run(20)
+    grants = check_grants(env)[4:]
+    assert [src for _, src, _ in grants] == [6, 7, 5, 5]
+    assert [cycle for cycle, _, _ in grants] == list(range(first, first + 4))
+    assert all(f["pcrd_type"] == P["PCRD_COPY_BACK"] for _, f in env.grants()[4:])
+    assert sorted(a[2] for a in env.req_allocs()[4:]) == list(RESERVED)
+
+
+@cocotb.test()
+async def starvation_crossed_in_the_cycle_of_a_grant(dut):
+    """A class-1 waiter starts starving in the second of two back-to-back grants: the first goes
+    to class 14, the second to the starving waiter."""
+    thresh = 20
+    env = IngressEnv(dut, starve_thresh=thresh)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=5, txn=1, qos=1))
+    for txn in range(3):
+        env.send(Req(src=6, txn=txn, qos=14))
+    await run_until(env, lambda: len(env.retry_log) == 4)
+    counted = env.retry_log[0][0]
+    starving_from = counted + thresh + 2
+    assert env.cycle_no < starving_from - 1
+    free_in_a_row(env, starving_from - 1, (30, 31, 32))
+    await env.run(starving_from + 10 - env.cycle_no)
+    grants = check_grants(env, thresh)
+    assert [(cycle - starving_from, src) for cycle, src, _ in grants] == [(-1, 6), (0, 5), (1, 6)]
+
+
+@cocotb.test()
+async def starving_entry_granted_with_higher_class_waiting(dut):
+    """A starving class-2 entry with two waiters is granted once. Its wait starts again with that
+    grant, so the next grant, one cycle later, goes to the class-12 waiter and not to its second
+    waiter; the older class-2 entry of another requester goes before it after that."""
+    thresh = 30
+    env = IngressEnv(dut, starve_thresh=thresh)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.send(Req(src=7, txn=1, qos=2))
+    env.send(Req(src=7, txn=2, qos=2))
+    await run_until(env, lambda: len(env.retry_log) == 2)
+    await env.run(18)
+    env.send(Req(src=9, txn=1, qos=2))
+    env.send(Req(src=8, txn=1, qos=12))
+    env.send(Req(src=8, txn=2, qos=12))
+    await run_until(env, lambda: len(env.retry_log) == 5)
+    starving_from = env.retry_log[0][0] + thresh + 2
+    first = max(starving_from, env.cycle_no + 1)
+    assert first - (env.retry_log[2][0] + 1) <= thresh, "the later waiters starve too"
+    free_in_a_row(env, first, (40, 41, 42, 43, 44))
+    await env.run(first + 12 - env.cycle_no)
+    grants = check_grants(env, thresh)
+    assert [(src, qos) for _, src, qos in grants] == [(7, 2), (8, 12), (8, 12), (9, 2), (7, 2)]
+    assert [cycle for cycle, _, _ in grants] == list(range(first, first + 5))
+
+
+@cocotb.test()
+async def two_requesters_of_one_class_take_turns(dut):
+    """Two class-5 requesters with three waiters each alternate over six grants on consecutive
+    cycles."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    for txn in range(3):
+        env.send(Req(src=10, txn=txn, qos=5))
+    for txn in range(3):
+        env.send(Req(src=11, txn=txn, qos=5))
+    await run_until(env, lambda: len(env.retry_log) == 6)
+    first = env.cycle_no + 1
+    free_in_a_row(env, first, range(50, 56))
+    await env.run(20)
+    grants = check_grants(env)
+    assert [src for _, src, _ in grants] == [10, 11, 10, 11, 10, 11]
+    assert [cycle for cycle, _, _ in grants] == list(range(first, first + 6))
+
+
+@cocotb.test()
+async def full_table_next_requester_completes(dut):
+    """With all 32 entries in use, a request of a new requester waits at the head without a
+    RetryAck, takes the next freed tracker in the cycle it frees, and reaches the tracker port.
+    Trackers freed after it are granted in the model's order."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    for src in range(32):
+        env.send(Req(src=src, txn=1, qos=(src * 7) % 16))
+    await run_until(env, lambda: len(env.retry_log) == 32)
+    late = env.send(Req(src=90, txn=4, qos=15))
+    await env.run(6)
+    assert len(env.retry_acks()) == 32 and env.req_ready_trace[-1] == 0
+    freed_at = env.cycle_no + 1
+    env.free_at(freed_at, 9)
+    await env.run(4)
+    assert not env.grants()
+    assert [(a[4], a[2]) for a in env.req_allocs()] == [(late, 9)]
+    assert env.req_ready_trace[freed_at] == 1
+    first = env.cycle_no + 1
+    free_in_a_row(env, first, (10, 11, 12))
+    await env.run(12)
+    grants = check_grants(env)
+    assert [qos for _, _, qos in grants] == [15, 15, 14]
+    assert [cycle for cycle, _, _ in grants] == list(range(first, first + 3))
