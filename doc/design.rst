@@ -149,6 +149,57 @@ the younger tracker in the hazard chain, and that tracker's pass would find no S
 clusters still hold the line. The flush walk's search also matches every tracker. The same locks
 keep the scrubber and the flush walk away from ways in use.
 
+Retry table
+-----------
+
+A request that finds no tracker of its type gets RetryAck and is counted in the retry table. An
+entry holds one requester, QoS class and credit type, with a count of its waiters and a 16-bit age
+that is cleared when the entry is counted or granted. The table has 32 entries. When it has no
+entry for a new requester, the request stays at the head of the REQ buffer, grants stop, and the
+request takes the next freed tracker itself. Grants would otherwise hold every freed tracker for
+resends that queue behind it.
+
+The grant order of the specification needs the starvation compare, the top class and the age
+matrix over all 32 entries, and applying a grant changes all three. Done in the grant's own cycle,
+this loop missed 400 MHz by 345 ps, so we choose each grant a cycle ahead. The table keeps two
+registered choices, one over every entry (for a free general tracker) and one over the copy-back
+entries alone (for a free reserved tracker). The ingress offers the one that the free trackers
+can serve.
+
+.. list-table:: Retry table registers
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Register
+     - Contents
+   * - ``valid_q``, ``entry_q``
+     - Requester, class, type, waiter count and age of each entry
+   * - ``starve_next_q``
+     - Set when the entry will be starving in the next cycle unless it is granted now. An age
+       only grows, so the flag is exact a cycle early.
+   * - age matrix of ``u_order``
+     - Which entry was counted or granted before which
+   * - ``pick_q``
+     - The next grant of each pool: the entry as a one-hot vector, its requester, class and type
+
+In each cycle the table finds, from registers alone, the best entry of each pool three times
+over: with every entry, without the general pool's choice and without the copy-back pool's
+choice. The cycle's grant and new entry arrive late, so they only steer a small final step. The
+granted entry leaves its pool, and if it keeps waiters it comes back as the youngest entry,
+not starving. A new entry also comes in as the youngest, not starving. Either one wins only
+where nothing is starving and its class is above the best of the rest. When both enter in one
+cycle the lower index is older, as in the age matrix. A general choice that is a copy-back entry
+is always the copy-back choice too, so three exclusions cover every grant.
+
+For example, a class-2 entry with two waiters starves and is granted in cycle 100, while a
+class-12 entry waits. The choice made in cycle 100 sees the class-2 entry without its starving
+flag and behind the class-12 one, so the grant of cycle 101 goes to class 12.
+
+A waiter counts from the cycle after it is recorded, as the specification says. The choice
+registered at the end of that cycle already includes it. A new ``STARVE_THRESH`` reaches the grants two
+cycles after it is written. Simulation checks every cycle that each registered choice
+equals the one that the current registers give (``a_rt_pick_all_now``, ``a_rt_pick_cb_now``).
+
 Trackers
 --------
 

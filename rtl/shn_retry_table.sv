@@ -341,7 +341,7 @@ module shn_retry_table
     end
   end
 
-  // Checks
+  // Checks. A new threshold reaches the registered choice two cycles late.
   logic [ENTRIES-1:0] starving_now;
   choice_t            all_now;
   choice_t            cb_now;
@@ -369,17 +369,20 @@ module shn_retry_table
   `SHN_ASSERT(a_rt_pick_same_cb, pick_q[POOL_ALL].valid && pick_q[POOL_ALL].pcrd == PCRD_COPY_BACK
               |-> pick_q[POOL_ALL].onehot == pick_q[POOL_CB].onehot, clk_i, rst_ni)
   // The registered choice is the one that the registered state gives now
-  `SHN_ASSERT(a_rt_pick_all_now, $stable(starve_thresh_i) |-> pick_q[POOL_ALL] == all_now,
-              clk_i, rst_ni)
-  `SHN_ASSERT(a_rt_pick_cb_now, $stable(starve_thresh_i) |-> pick_q[POOL_CB] == cb_now,
-              clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_all_now,
+              $stable(starve_thresh_i) && $past($stable(starve_thresh_i))
+              |-> pick_q[POOL_ALL] == all_now, clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_pick_cb_now,
+              $stable(starve_thresh_i) && $past($stable(starve_thresh_i))
+              |-> pick_q[POOL_CB] == cb_now, clk_i, rst_ni)
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_check
     `SHN_ASSERT(a_rt_count_nonzero, valid_q[e] |-> entry_q[e].count != '0, clk_i, rst_ni)
     `SHN_ASSERT_NEVER(a_rt_count_wrap, ins_hit[e] && !take[e] && entry_q[e].count == '1, clk_i,
                       rst_ni)
-    `SHN_ASSERT(a_rt_starve_next, valid_q[e] && $past(valid_q[e]) && !$past(take[e])
-                && $stable(starve_thresh_i) |-> $past(starve_next_q[e]) == starving_now[e],
+    `SHN_ASSERT(a_rt_starve_next,
+                valid_q[e] && $past(valid_q[e]) && !$past(take[e]) && $stable(starve_thresh_i)
+                && $past($stable(starve_thresh_i)) |-> $past(starve_next_q[e]) == starving_now[e],
                 clk_i, rst_ni)
   end
 
