@@ -199,33 +199,26 @@ module shn_req_ingress
   logic             req_retry;
   logic             req_drop;
   logic [N_TRK-1:0] req_pick;
-  logic             req_from_held;
-  logic             req_from_free;
 
   always_comb begin
-    req_alloc     = 1'b0;
-    req_retry     = 1'b0;
-    req_drop      = 1'b0;
-    req_pick      = '0;
-    req_from_held = 1'b0;
-    req_from_free = 1'b0;
+    req_alloc = 1'b0;
+    req_retry = 1'b0;
+    req_drop  = 1'b0;
+    req_pick  = '0;
     if (req_valid_i && !(alloc_valid_q && bi_valid_q) && !req_yield) begin
       if (req_drop_case) begin
         req_drop = 1'b1;
       end else if (!req_flit_i.allow_retry) begin
         if (held_any) begin
-          req_alloc     = 1'b1;
-          req_pick      = held_pick;
-          req_from_held = 1'b1;
+          req_alloc = 1'b1;
+          req_pick  = held_pick;
         end else if (free_any) begin
-          req_alloc     = 1'b1;
-          req_pick      = free_pick;
-          req_from_free = 1'b1;
+          req_alloc = 1'b1;
+          req_pick  = free_pick;
         end
       end else if (free_any && !bi_wait_q && !(grant_first && rt_ins_ready)) begin
-        req_alloc     = 1'b1;
-        req_pick      = free_pick;
-        req_from_free = 1'b1;
+        req_alloc = 1'b1;
+        req_pick  = free_pick;
       end else if (rsp_free && rt_ins_ready && !gnt_offer) begin
         req_retry = 1'b1;
       end
@@ -244,19 +237,9 @@ module shn_req_ingress
   logic      [N_TRK-1:0] gnt_pick;
 
   assign gnt_pick = (rt_gnt_type == PCRD_COPY_BACK && rsv_any) ? rsv_high : gen_high;
-  // The grant's clash with the request's tracker, compared for every candidate ahead of the decode
-  logic gnt_clash;
-
-  always_comb begin
-    gnt_clash = 1'b0;
-    if (req_from_held) begin
-      gnt_clash = req_cb ? ((gnt_pick & held_pick_cb) != '0) : ((gnt_pick & held_pick_gen) != '0);
-    end else if (req_from_free) begin
-      gnt_clash = free_rsv ? ((gnt_pick & rsv_low) != '0) : ((gnt_pick & gen_low) != '0);
-    end
-  end
-
-  assign gnt_fire = gnt_offer && rsp_free && !gnt_clash;
+  // The grant never needs the request's tracker: it takes the top of a pool, and where only one
+  // tracker is left, grant_first or head_stuck has kept the request off it
+  assign gnt_fire = gnt_offer && rsp_free;
 
   shn_retry_table u_retry (
       .clk_i          (clk_i),

@@ -154,19 +154,18 @@ module shn_retry_table
   assign ins_new = ins_any_new ? free_first : '0;
 
   // Offered grant, from the registered choice of the pool that the free trackers serve
-  choice_t            offer;
   logic               from_all;
   logic [ENTRIES-1:0] take;
   logic [ENTRIES-1:0] requeue;
 
   assign from_all = gen_avail_i;
-  assign offer = from_all ? pick_q[POOL_ALL] : pick_q[POOL_CB];
 
   assign gnt_valid_o = from_all ? pick_q[POOL_ALL].valid : cb_avail_i && pick_q[POOL_CB].valid;
-  assign gnt_src_o   = offer.src;
-  assign gnt_qos_o   = offer.qos;
-  assign gnt_type_o  = offer.pcrd;
-  assign take        = gnt_take_i ? offer.onehot : '0;
+  assign gnt_src_o   = from_all ? pick_q[POOL_ALL].src : pick_q[POOL_CB].src;
+  assign gnt_qos_o   = from_all ? pick_q[POOL_ALL].qos : pick_q[POOL_CB].qos;
+  assign gnt_type_o  = from_all ? pick_q[POOL_ALL].pcrd : pick_q[POOL_CB].pcrd;
+  assign take        = !gnt_take_i ? '0 : from_all ? pick_q[POOL_ALL].onehot
+                                                   : pick_q[POOL_CB].onehot;
   assign waiting_o   = (valid_q != '0);
 
   // Waiters by credit type
@@ -222,67 +221,101 @@ module shn_retry_table
   end
 
   // This cycle's grant and new entry, both the youngest in the next cycle and not starving
-  logic    fire_all;
-  logic    fire_cb;
-  logic    granted_stays;
-  logic    new_older;
-  choice_t granted;
-  choice_t inserted;
-
-  assign fire_all = gnt_take_i && from_all;
-  assign fire_cb  = gnt_take_i && !from_all;
-  assign granted_stays = gnt_take_i && ((offer.onehot & ~count_one) != '0
-                                        || (offer.onehot & ins_hit) != '0);
-  // Two entries that enter together are ordered by index
-  assign new_older = ((free_first & (offer.onehot - 1'b1)) != '0);
-
-  always_comb begin
-    granted          = offer;
-    granted.valid    = granted_stays;
-    granted.starving = 1'b0;
-    granted.top_class = offer.qos;
-    inserted          = '0;
-    inserted.valid    = ins_any_new;
-    inserted.onehot   = free_first;
-    inserted.src      = ins_src_i;
-    inserted.qos      = ins_qos_i;
-    inserted.top_class = ins_qos_i;
-    inserted.pcrd     = ins_type_i;
-  end
-
-  choice_t [N_POOL-1:0] pick_d;
+  choice_t [N_POOL-1:0] granted;
+  choice_t              inserted;
+  logic    [N_POOL-1:0] granted_last;
+  logic    [N_POOL-1:0] granted_match;
+  logic    [N_POOL-1:0] new_older;
+  logic                 new_entry;
 
   always_comb begin
     for (int unsigned p = 0; p < N_POOL; p++) begin
-      choice_t rest;
-      logic    granted_in;
-      logic    inserted_in;
-      logic    best_granted;
+      granted[p]           = pick_q[p];
+      granted[p].starving  = 1'b0;
+      granted[p].top_class = pick_q[p].qos;
+      granted_last[p]      = ((pick_q[p].onehot & ~count_one) == '0);
+      granted_match[p]     = ((pick_q[p].onehot & match) != '0);
+      // Two entries that enter together are ordered by index
+      new_older[p]         = ((free_first & (pick_q[p].onehot - 1'b1)) != '0);
+    end
+    inserted           = '0;
+    inserted.valid     = 1'b1;
+    inserted.onehot    = free_first;
+    inserted.src       = ins_src_i;
+    inserted.qos       = ins_qos_i;
+    inserted.top_class = ins_qos_i;
+    inserted.pcrd      = ins_type_i;
+  end
 
-      if (p == POOL_ALL) begin
-        rest = fire_all ? all_minus_all : fire_cb ? all_minus_cb : all_keep;
-        granted_in = granted.valid;
-        inserted_in = inserted.valid;
-      end else begin
-        rest = (fire_cb || (fire_all && offer.pcrd == PCRD_COPY_BACK)) ? cb_minus_cb : cb_keep;
-        granted_in = granted.valid && granted.pcrd == PCRD_COPY_BACK;
-        inserted_in = inserted.valid && inserted.pcrd == PCRD_COPY_BACK;
-      end
+  assign new_entry = (match == '0) && (free_first != '0);
 
-      // A starving entry wins outright. Otherwise the highest class, and the entries already
-      // in the table are older than both newcomers.
-      pick_d[p] = rest;
-      best_granted = 1'b0;
-      if (!(rest.valid && rest.starving)) begin
-        if (granted_in && (!rest.valid || granted.qos > rest.top_class)) begin
-          pick_d[p] = granted;
-          best_granted = 1'b1;
-        end
-        if (inserted_in && (!pick_d[p].valid || inserted.qos > pick_d[p].top_class
-                            || (best_granted && inserted.qos == granted.qos && new_older))) begin
-          pick_d[p] = inserted;
-        end
-      end
+  // Best of the rest, the granted entry and the new one. A starving entry wins outright;
+  // otherwise the highest class, and entries already in the table are older than both
+  // newcomers. Every compare is made from registers and the head flit, so the late grant and
+  // insert only steer the last multiplexer.
+  function automatic choice_t settle(input choice_t rest, input choice_t grant,
+                                     input choice_t newcomer, input logic stays,
+                                     input logic grant_last, input logic grant_match,
+                                     input logic new_in, input logic newer_than_grant,
+                                     input logic insert);
+    logic    open;
+    logic    grant_beats_rest;
+    logic    new_beats_rest;
+    logic    new_beats_grant;
+    logic    grant_best;
+    logic    pick_new;
+    choice_t result;
+
+    open             = !(rest.valid && rest.starving);
+    grant_beats_rest = grant.valid && open && (!rest.valid || grant.qos > rest.top_class);
+    new_beats_rest   = new_in && open && (!rest.valid || newcomer.qos > rest.top_class);
+    new_beats_grant  = new_in && (newcomer.qos > grant.qos
+                                  || (newcomer.qos == grant.qos && newer_than_grant));
+
+    grant_best = stays && grant_beats_rest && (!grant_last || (insert && grant_match));
+    pick_new   = insert && (grant_best ? new_beats_grant : new_beats_rest);
+
+    result = rest;
+    if (pick_new) begin
+      result = newcomer;
+    end else if (grant_best) begin
+      result = grant;
+    end
+    return result;
+  endfunction
+
+  logic                 fire_all;
+  logic                 fire_cb;
+  logic                 cb_granted;
+  logic                 new_cb;
+  choice_t [N_POOL-1:0] pick_d;
+
+  assign fire_all   = gnt_take_i && from_all;
+  assign fire_cb    = gnt_take_i && !from_all;
+  assign cb_granted = fire_cb || (fire_all && pick_q[POOL_ALL].pcrd == PCRD_COPY_BACK);
+  assign new_cb     = new_entry && ins_type_i == PCRD_COPY_BACK;
+
+  always_comb begin
+    if (fire_all) begin
+      pick_d[POOL_ALL] = settle(all_minus_all, granted[POOL_ALL], inserted, 1'b1,
+                                granted_last[POOL_ALL], granted_match[POOL_ALL], new_entry,
+                                new_older[POOL_ALL], ins);
+    end else if (fire_cb) begin
+      pick_d[POOL_ALL] = settle(all_minus_cb, granted[POOL_CB], inserted, 1'b1,
+                                granted_last[POOL_CB], granted_match[POOL_CB], new_entry,
+                                new_older[POOL_CB], ins);
+    end else begin
+      pick_d[POOL_ALL] = settle(all_keep, granted[POOL_ALL], inserted, 1'b0, 1'b1, 1'b0,
+                                new_entry, 1'b0, ins);
+    end
+
+    if (cb_granted) begin
+      pick_d[POOL_CB] = settle(cb_minus_cb, granted[POOL_CB], inserted, 1'b1,
+                               granted_last[POOL_CB], granted_match[POOL_CB], new_cb,
+                               new_older[POOL_CB], ins);
+    end else begin
+      pick_d[POOL_CB] = settle(cb_keep, granted[POOL_CB], inserted, 1'b0, 1'b1, 1'b0, new_cb,
+                               1'b0, ins);
     end
   end
 
