@@ -166,3 +166,44 @@ fix. A row that names no passing test says so.
      - ``make formal`` (``dv/formal/shn_credit.sby``: credit conservation across resets),
        ``dv/tb/test_links.py::reset_alone_in_mid_traffic``,
        ``dv/tb/test_reset.py::reset_in_mid_traffic``, ``dv/unit/links/test_link_rx.py``
+
+Review of the data-array and retry-grant changes
+------------------------------------------------
+
+A third reviewer, who had no part in the changes, read the requirements and the changed plan:
+ways rotated over their group's RAMs by set, hits waiting per RAM, and the retry grant chosen a
+cycle ahead. Its rows keep the reviewer's own numbers, 13 to 16, so they repeat numbers of the
+table above. Rows 13 and 14 concern the data array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 15
+     - The retry table has 32 entries for 64 requesters, two credit types and 16 classes, so a
+       33rd waiter finds no entry.
+     - hang, if nothing else serves it
+     - As the specification already says, the request waits at the head of the REQ buffer, grants
+       stop, and it takes the next freed tracker. Grants resume after it.
+     - ``dv/unit/ingress/test_req_ingress.py::full_table_next_requester_completes`` and
+       ``retry_table_full``
+   * - 16
+     - A starving class-2 entry is granted in cycle t. With a stale starving flag the choice made
+       in t grants class 2 again ahead of a waiting class 12, and a stale turn order gives one
+       requester two grants in a row within its class.
+     - QoS order broken for one grant
+     - The choice made in the grant cycle applies the grant's whole effect: the granted entry
+       leaves its pool and comes back, if it keeps waiters, as the youngest and not starving. A
+       new waiter is applied in the same way. Simulation checks every cycle that the registered
+       choice equals the one that the registers give.
+     - ``dv/unit/ingress/test_req_ingress.py::starving_entry_granted_with_higher_class_waiting``,
+       ``starvation_crossed_in_the_cycle_of_a_grant``, ``two_requesters_of_one_class_take_turns``,
+       ``many_waiters_of_one_requester_beside_a_lower_class``,
+       ``back_to_back_grants_of_both_types``, ``waiter_counted_a_cycle_before_the_free`` and
+       ``waiter_arriving_in_the_cycle_of_the_free``, each checked against a model of the
+       specification's grant order
