@@ -8,6 +8,8 @@ import sys
 
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 SUMMARY = re.compile(r"^(wns|tns) (-?[\d.]+)$")
+# gatesyn's progress note on a long run (BASE-010) can land inside the endpoint list
+PROGRESS = re.compile(r"^Note: \[BASE-010\] ")
 
 
 def unit(pin):
@@ -50,7 +52,7 @@ def main():
         if match and not inside:
             summary[match.group(1)] = float(match.group(2))
             continue
-        if not inside:
+        if not inside or PROGRESS.match(line):
             continue
         match = ENDPOINT.match(line)
         if not match:
