@@ -215,29 +215,44 @@ module shn_snoop_engine
 
   assign proto_err_o = (rsp_valid_i && !rsp_ok) || (dat_valid_i && !dat_ok);
 
-  // Completion: one summary a cycle, lowest tracker first
+  // Completion: one summary a cycle, lowest tracker first. The pick is a one-hot vector from a
+  // prefix OR, and the summary an AND-OR over it. A loop over the index gave a 64-deep chain,
+  // which missed the clock into the trackers.
   logic [N_TRK-1:0] complete;
+  logic [N_TRK-1:0] lower_complete;
+  logic [N_TRK-1:0] done_pick;
   logic [TRK_W-1:0] done_trk;
+  snp_sum_t         done_sum;
+  cluster_vec_t     done_holding;
 
   always_comb begin
-    done_trk = '0;
-    for (int t = N_TRK - 1; t >= 0; t--) begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
       complete[t] = active_q[t] && (waiting_q[t] == '0);
-      if (complete[t]) begin
-        done_trk = TRK_W'(t);
-      end
+    end
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      lower_complete[t] = ((complete & ((N_TRK'(1) << t) - 1'b1)) != '0);
+      done_pick[t] = complete[t] && !lower_complete[t];
+    end
+
+    done_trk = '0;
+    done_sum = '0;
+    done_holding = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      done_trk = done_trk | (done_pick[t] ? TRK_W'(t) : '0);
+      done_sum = done_sum | (done_pick[t] ? sum_q[t] : '0);
+      done_holding = done_holding | (done_pick[t] ? holding_q[t] : '0);
     end
   end
 
   assign done_valid_o = (complete != '0);
   assign done_o.trk = done_trk;
-  assign done_o.data_rcvd = sum_q[done_trk].data;
-  assign done_o.data_dirty = sum_q[done_trk].dirty;
-  assign done_o.data_poison = sum_q[done_trk].poison;
-  assign done_o.fwded = sum_q[done_trk].fwded;
-  assign done_o.still_holding = holding_q[done_trk];
-  assign done_o.err = sum_q[done_trk].err;
-  assign done_o.stash_accepted = sum_q[done_trk].stash_accepted;
+  assign done_o.data_rcvd = done_sum.data;
+  assign done_o.data_dirty = done_sum.dirty;
+  assign done_o.data_poison = done_sum.poison;
+  assign done_o.fwded = done_sum.fwded;
+  assign done_o.still_holding = done_holding;
+  assign done_o.err = done_sum.err;
+  assign done_o.stash_accepted = done_sum.stash_accepted;
 
   // Table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,6 +357,8 @@ module shn_snoop_engine
       load |-> (unsent_q[send_trk] ^ unsent_rest[send_trk]) == (cluster_vec_t'(1) << send_tgt),
       clk_i, rst_ni)
   `SHN_ASSERT(a_snp_done_active, done_valid_o |-> active_q[done_o.trk], clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_done_lowest, done_valid_o |-> $onehot(done_pick)
+              && (complete & ((N_TRK'(1) << done_trk) - 1'b1)) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_snp_flit_target, snp_valid_o |-> snp_flit_o.tgt_id < NID_W'(N_CLUSTER), clk_i,
               rst_ni)
 
