@@ -51,7 +51,6 @@ module shn_retry_table
   typedef struct packed {
     logic               valid;
     logic               starving;
-    logic [QOS_W-1:0]   top_class;
     logic [ENTRIES-1:0] onehot;
     logic [NID_W-1:0]   src;
     logic [QOS_W-1:0]   qos;
@@ -84,8 +83,8 @@ module shn_retry_table
     return result;
   endfunction
 
-  // Grant order over a set of entries, from registered state alone
-  function automatic choice_t choose(input logic [ENTRIES-1:0] pool,
+  // Grant order as the specification words it, for the checks
+  function automatic choice_t choose_by_class(input logic [ENTRIES-1:0] pool,
                                      input logic [ENTRIES-1:0] starve,
                                      input entry_t [ENTRIES-1:0] entries,
                                      input logic [ENTRIES-1:0][ENTRIES-1:0] order);
@@ -119,8 +118,39 @@ module shn_retry_table
     result = '0;
     result.valid = (pool != '0);
     result.starving = (starving != '0);
-    result.top_class = top_class;
     result.onehot = oldest(candidates, order);
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (result.onehot[e]) begin
+        result.src  = entries[e].src;
+        result.qos  = entries[e].qos;
+        result.pcrd = entries[e].pcrd;
+      end
+    end
+    return result;
+  endfunction
+
+  // Grant order over a set of entries, from registered state alone. Outside starvation an
+  // entry wins when no other entry of the set ranks above it (a higher class, or the same class
+  // and older), which is one level of AND-OR over a rank matrix instead of finding the top class
+  // first.
+  function automatic choice_t choose(input logic [ENTRIES-1:0] pool,
+                                     input logic [ENTRIES-1:0] starve,
+                                     input entry_t [ENTRIES-1:0] entries,
+                                     input logic [ENTRIES-1:0][ENTRIES-1:0] order,
+                                     input logic [ENTRIES-1:0][ENTRIES-1:0] rank);
+    choice_t            result;
+    logic [ENTRIES-1:0] starving;
+    logic [ENTRIES-1:0] first_starving;
+    logic [ENTRIES-1:0] first_ranked;
+
+    starving = pool & starve;
+    first_starving = oldest(starving, order);
+    first_ranked = oldest(pool, rank);
+
+    result = '0;
+    result.valid = (pool != '0);
+    result.starving = (starving != '0);
+    result.onehot = result.starving ? first_starving : first_ranked;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (result.onehot[e]) begin
         result.src  = entries[e].src;
@@ -201,63 +231,87 @@ module shn_retry_table
       .older_o (older)
   );
 
+  // Rank outside starvation: rank[j][e] is set when entry j goes before entry e
+  logic [ENTRIES-1:0][ENTRIES-1:0] rank;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ENTRIES; j++) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        rank[j][e] = entry_q[j].qos > entry_q[e].qos
+            || (entry_q[j].qos == entry_q[e].qos && older[j][e]);
+      end
+    end
+  end
+
   // Next choice of each pool, for each entry that this cycle's grant can take. The granted
   // entry leaves the pool, and comes back below as the youngest, not starving, if it keeps
   // waiters. When the general pool's choice is a copy-back it is the copy-back pool's choice
   // too, so excluding the copy-back pool's choice covers both.
-  choice_t all_keep;
-  choice_t all_minus_all;
-  choice_t all_minus_cb;
-  choice_t cb_keep;
-  choice_t cb_minus_cb;
+  localparam int unsigned N_REST = 5;
+  localparam int unsigned ALL_KEEP = 0;
+  localparam int unsigned ALL_MINUS_ALL = 1;
+  localparam int unsigned ALL_MINUS_CB = 2;
+  localparam int unsigned CB_KEEP = 3;
+  localparam int unsigned CB_MINUS_CB = 4;
+
+  logic    [N_REST-1:0][ENTRIES-1:0] rest_pool;
+  choice_t [N_REST-1:0]              rest;
+
+  assign rest_pool[ALL_KEEP]      = valid_q;
+  assign rest_pool[ALL_MINUS_ALL] = valid_q & ~pick_q[POOL_ALL].onehot;
+  assign rest_pool[ALL_MINUS_CB]  = valid_q & ~pick_q[POOL_CB].onehot;
+  assign rest_pool[CB_KEEP]       = valid_q & is_cb;
+  assign rest_pool[CB_MINUS_CB]   = valid_q & is_cb & ~pick_q[POOL_CB].onehot;
 
   always_comb begin
-    all_keep      = choose(valid_q, starve_next_q, entry_q, older);
-    all_minus_all = choose(valid_q & ~pick_q[POOL_ALL].onehot, starve_next_q, entry_q, older);
-    all_minus_cb  = choose(valid_q & ~pick_q[POOL_CB].onehot, starve_next_q, entry_q, older);
-    cb_keep       = choose(valid_q & is_cb, starve_next_q, entry_q, older);
-    cb_minus_cb   = choose(valid_q & is_cb & ~pick_q[POOL_CB].onehot, starve_next_q, entry_q,
-                           older);
+    for (int unsigned r = 0; r < N_REST; r++) begin
+      rest[r] = choose(rest_pool[r], starve_next_q, entry_q, older, rank);
+    end
   end
 
-  // This cycle's grant and new entry, both the youngest in the next cycle and not starving
-  choice_t [N_POOL-1:0] granted;
-  choice_t              inserted;
-  logic    [N_POOL-1:0] granted_last;
-  logic    [N_POOL-1:0] granted_match;
-  logic    [N_POOL-1:0] new_older;
-  logic                 new_entry;
+  // This cycle's grant and new entry, both the youngest in the next cycle and not starving.
+  // Each beats the rest only if no entry there has its class or a higher one.
+  choice_t                           inserted;
+  logic    [N_POOL-1:0]              granted_last;
+  logic    [N_POOL-1:0]              granted_match;
+  logic    [N_POOL-1:0]              new_older;
+  logic    [N_POOL-1:0][ENTRIES-1:0] granted_level;
+  logic    [ENTRIES-1:0]             new_level;
+  logic                              new_entry;
 
   always_comb begin
     for (int unsigned p = 0; p < N_POOL; p++) begin
-      granted[p]           = pick_q[p];
-      granted[p].starving  = 1'b0;
-      granted[p].top_class = pick_q[p].qos;
-      granted_last[p]      = ((pick_q[p].onehot & ~count_one) == '0);
-      granted_match[p]     = ((pick_q[p].onehot & match) != '0);
+      granted_last[p]  = ((pick_q[p].onehot & ~count_one) == '0);
+      granted_match[p] = ((pick_q[p].onehot & match) != '0);
       // Two entries that enter together are ordered by index
-      new_older[p]         = ((free_first & (pick_q[p].onehot - 1'b1)) != '0);
+      new_older[p]     = ((free_first & (pick_q[p].onehot - 1'b1)) != '0);
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        granted_level[p][e] = entry_q[e].qos >= pick_q[p].qos;
+      end
     end
-    inserted           = '0;
-    inserted.valid     = 1'b1;
-    inserted.onehot    = free_first;
-    inserted.src       = ins_src_i;
-    inserted.qos       = ins_qos_i;
-    inserted.top_class = ins_qos_i;
-    inserted.pcrd      = ins_type_i;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      new_level[e] = entry_q[e].qos >= ins_qos_i;
+    end
+    inserted        = '0;
+    inserted.valid  = 1'b1;
+    inserted.onehot = free_first;
+    inserted.src    = ins_src_i;
+    inserted.qos    = ins_qos_i;
+    inserted.pcrd   = ins_type_i;
   end
 
   assign new_entry = (match == '0) && (free_first != '0);
 
-  // Best of the rest, the granted entry and the new one. A starving entry wins outright;
-  // otherwise the highest class, and entries already in the table are older than both
-  // newcomers. Every compare is made from registers and the head flit, so the late grant and
-  // insert only steer the last multiplexer.
-  function automatic choice_t settle(input choice_t rest, input choice_t grant,
-                                     input choice_t newcomer, input logic stays,
-                                     input logic grant_last, input logic grant_match,
-                                     input logic new_in, input logic newer_than_grant,
-                                     input logic insert);
+  // Best of the rest, the granted entry and the new one. A starving entry of the rest wins
+  // outright, and entries already in the table are older than both newcomers. Every compare is
+  // made from registers and the head flit, so the late grant and insert only steer the last
+  // multiplexer.
+  function automatic choice_t settle(input choice_t rest_best, input logic [ENTRIES-1:0] pool,
+                                     input choice_t grant, input logic [ENTRIES-1:0] grant_level,
+                                     input logic stays, input logic grant_last,
+                                     input logic grant_match, input choice_t newcomer,
+                                     input logic [ENTRIES-1:0] newcomer_level, input logic new_in,
+                                     input logic newer_than_grant, input logic insert);
     logic    open;
     logic    grant_beats_rest;
     logic    new_beats_rest;
@@ -266,20 +320,21 @@ module shn_retry_table
     logic    pick_new;
     choice_t result;
 
-    open             = !(rest.valid && rest.starving);
-    grant_beats_rest = grant.valid && open && (!rest.valid || grant.qos > rest.top_class);
-    new_beats_rest   = new_in && open && (!rest.valid || newcomer.qos > rest.top_class);
+    open             = !rest_best.starving;
+    grant_beats_rest = open && ((pool & grant_level) == '0);
+    new_beats_rest   = new_in && open && ((pool & newcomer_level) == '0);
     new_beats_grant  = new_in && (newcomer.qos > grant.qos
                                   || (newcomer.qos == grant.qos && newer_than_grant));
 
     grant_best = stays && grant_beats_rest && (!grant_last || (insert && grant_match));
     pick_new   = insert && (grant_best ? new_beats_grant : new_beats_rest);
 
-    result = rest;
+    result = rest_best;
     if (pick_new) begin
       result = newcomer;
     end else if (grant_best) begin
-      result = grant;
+      result          = grant;
+      result.starving = 1'b0;
     end
     return result;
   endfunction
@@ -297,25 +352,30 @@ module shn_retry_table
 
   always_comb begin
     if (fire_all) begin
-      pick_d[POOL_ALL] = settle(all_minus_all, granted[POOL_ALL], inserted, 1'b1,
-                                granted_last[POOL_ALL], granted_match[POOL_ALL], new_entry,
+      pick_d[POOL_ALL] = settle(rest[ALL_MINUS_ALL], rest_pool[ALL_MINUS_ALL], pick_q[POOL_ALL],
+                                granted_level[POOL_ALL], 1'b1, granted_last[POOL_ALL],
+                                granted_match[POOL_ALL], inserted, new_level, new_entry,
                                 new_older[POOL_ALL], ins);
     end else if (fire_cb) begin
-      pick_d[POOL_ALL] = settle(all_minus_cb, granted[POOL_CB], inserted, 1'b1,
-                                granted_last[POOL_CB], granted_match[POOL_CB], new_entry,
+      pick_d[POOL_ALL] = settle(rest[ALL_MINUS_CB], rest_pool[ALL_MINUS_CB], pick_q[POOL_CB],
+                                granted_level[POOL_CB], 1'b1, granted_last[POOL_CB],
+                                granted_match[POOL_CB], inserted, new_level, new_entry,
                                 new_older[POOL_CB], ins);
     end else begin
-      pick_d[POOL_ALL] = settle(all_keep, granted[POOL_ALL], inserted, 1'b0, 1'b1, 1'b0,
+      pick_d[POOL_ALL] = settle(rest[ALL_KEEP], rest_pool[ALL_KEEP], pick_q[POOL_ALL],
+                                granted_level[POOL_ALL], 1'b0, 1'b1, 1'b0, inserted, new_level,
                                 new_entry, 1'b0, ins);
     end
 
     if (cb_granted) begin
-      pick_d[POOL_CB] = settle(cb_minus_cb, granted[POOL_CB], inserted, 1'b1,
-                               granted_last[POOL_CB], granted_match[POOL_CB], new_cb,
+      pick_d[POOL_CB] = settle(rest[CB_MINUS_CB], rest_pool[CB_MINUS_CB], pick_q[POOL_CB],
+                               granted_level[POOL_CB], 1'b1, granted_last[POOL_CB],
+                               granted_match[POOL_CB], inserted, new_level, new_cb,
                                new_older[POOL_CB], ins);
     end else begin
-      pick_d[POOL_CB] = settle(cb_keep, granted[POOL_CB], inserted, 1'b0, 1'b1, 1'b0, new_cb,
-                               1'b0, ins);
+      pick_d[POOL_CB] = settle(rest[CB_KEEP], rest_pool[CB_KEEP], pick_q[POOL_CB],
+                               granted_level[POOL_CB], 1'b0, 1'b1, 1'b0, inserted, new_level,
+                               new_cb, 1'b0, ins);
     end
   end
 
@@ -383,11 +443,8 @@ module shn_retry_table
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       starving_now[e] = entry_q[e].age > starve_thresh_i;
     end
-    all_now = choose(valid_q, starving_now, entry_q, older);
-    cb_now  = choose(valid_q & is_cb, starving_now, entry_q, older);
-    // The class ranked by can differ behind a starving winner, and nothing reads it then
-    all_now.top_class = pick_q[POOL_ALL].top_class;
-    cb_now.top_class  = pick_q[POOL_CB].top_class;
+    all_now = choose_by_class(valid_q, starving_now, entry_q, older);
+    cb_now  = choose_by_class(valid_q & is_cb, starving_now, entry_q, older);
   end
 
   `SHN_ASSERT(a_rt_take_valid, gnt_take_i |-> gnt_valid_o, clk_i, rst_ni)
