@@ -10,6 +10,8 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 SUMMARY = re.compile(r"^(wns|tns) (-?[\d.]+)$")
 # gatesyn's progress note on a long run (BASE-010) can land inside the endpoint list
 PROGRESS = re.compile(r"^Note: \[BASE-010\] ")
+# What report_checks prints in place of the list when no endpoint fails
+NO_PATH = "no path is found"
 
 
 def unit(pin):
@@ -37,6 +39,7 @@ def main():
 
     inside = False
     seen_end = False
+    seen_no_path = False
     summary = {}
     by_end = collections.defaultdict(lambda: [0, 0.0, 0.0])
     by_pair = collections.defaultdict(lambda: [0, 0.0, 0.0])
@@ -54,6 +57,9 @@ def main():
             continue
         if not inside or PROGRESS.match(line):
             continue
+        if line == NO_PATH:
+            seen_no_path = True
+            continue
         match = ENDPOINT.match(line)
         if not match:
             sys.exit(f"{args.log}:{number}: not an endpoint line: {line}")
@@ -69,6 +75,10 @@ def main():
         sys.exit(f"{args.log}: the report is incomplete (markers or wns and tns missing)")
 
     count = sum(row[0] for row in by_end.values())
+    if seen_no_path and count:
+        sys.exit(f"{args.log}: the report says no path fails and also lists failing endpoints")
+    if not seen_no_path and not count:
+        sys.exit(f"{args.log}: the failing-endpoint list is empty without saying so")
     print(f"worst setup slack {summary['wns']:.1f} ps, total negative slack {summary['tns']:.1f} ps, "
           f"{count} failing endpoints")
     print()
