@@ -161,7 +161,7 @@ resends that queue behind it.
 
 The grant order of the specification needs the starvation compare, the top class and the age
 matrix over all 32 entries, and applying a grant changes all three. Done in the grant's own cycle,
-this loop missed 400 MHz by 345 ps, so we choose each grant a cycle ahead. The table keeps two
+this loop missed 400 MHz by 345 ps in ``make synth``, so we choose each grant a cycle ahead. The table keeps two
 registered choices, one over every entry (for a free general tracker) and one over the copy-back
 entries alone (for a free reserved tracker). The ingress offers the one that the free trackers
 can serve.
