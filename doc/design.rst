@@ -161,10 +161,10 @@ resends that queue behind it.
 
 The grant order of the specification needs the starvation compare, the top class and the age
 matrix over all 32 entries, and applying a grant changes all three. Done in the grant's own cycle,
-this loop missed 400 MHz by 345 ps in ``make synth``, so we choose each grant a cycle ahead. The table keeps two
-registered choices, one over every entry (for a free general tracker) and one over the copy-back
-entries alone (for a free reserved tracker). The ingress offers the one that the free trackers
-can serve.
+this loop missed 400 MHz by 345 ps in ``make synth``, so we choose each grant a cycle ahead. The
+table keeps two registered choices, one over every entry (for a free general tracker) and one
+over the copy-back entries alone (for a free reserved tracker). The ingress offers the one that
+the free trackers can serve.
 
 .. list-table:: Retry table registers
    :header-rows: 1
@@ -182,23 +182,36 @@ can serve.
    * - ``pick_q``
      - The next grant of each pool: the entry as a one-hot vector, its requester, class and type
 
-In each cycle the table finds, from registers alone, the best entry of each pool three times
-over: with every entry, without the general pool's choice and without the copy-back pool's
-choice. The cycle's grant and new entry arrive late, so they only steer a small final step. The
-granted entry leaves its pool, and if it keeps waiters it comes back as the youngest entry,
-not starving. A new entry also comes in as the youngest, not starving. Either one wins only
-where nothing is starving and its class is above the best of the rest. When both enter in one
-cycle the lower index is older, as in the age matrix. A general choice that is a copy-back entry
-is always the copy-back choice too, so three exclusions cover every grant.
+Outside starvation we do not look for the top class first. A rank matrix, formed from the
+classes and the age matrix, says for every pair of entries which one goes first, and the winner
+is the entry that no other entry of the set outranks. Among starving entries the age matrix alone
+decides. Each choice is then one AND-OR level over 32 entries.
+
+In each cycle the table makes five such choices from registers alone. The general pool is chosen
+with every entry, without its own current choice and without the copy-back pool's choice, and the
+copy-back pool with and without its own choice. A general choice that is a copy-back entry is
+always the copy-back choice too, so these cover every grant. The cycle's grant and new entry
+arrive late, so they only steer a small final step. The granted entry leaves its pool, and if it
+keeps waiters it comes back as the youngest entry, not starving. A new entry also comes in as the
+youngest, not starving. Either one wins only where nothing else is starving and no other entry
+has its class or a higher one. When both enter in one cycle the lower index is older, as in the
+age matrix.
 
 For example, a class-2 entry with two waiters starves and is granted in cycle 100, while a
 class-12 entry waits. The choice made in cycle 100 sees the class-2 entry without its starving
 flag and behind the class-12 one, so the grant of cycle 101 goes to class 12.
 
-A waiter counts from the cycle after it is recorded, as the specification says. The choice
-registered at the end of that cycle already includes it. A new ``STARVE_THRESH`` reaches the grants two
-cycles after it is written. Simulation checks every cycle that each registered choice
-equals the one that the current registers give (``a_rt_pick_all_now``, ``a_rt_pick_cb_now``).
+A waiter counts from the cycle after it is recorded, as the specification says, and the choice
+registered at the end of that cycle already includes it. A new ``STARVE_THRESH`` reaches the
+grants two cycles after it is written. In simulation every cycle checks that each registered
+choice equals the one that the current registers give by the class-first order of the
+specification (``a_rt_pick_all_now``, ``a_rt_pick_cb_now``).
+
+A grant takes the highest free tracker of its pool and a new request the lowest, so the two meet
+only on a pool's last tracker. There the request gives way (``grant_first``), or grants stop
+because the request cannot be counted (``head_stuck``). A grant therefore fires without looking
+at the request's tracker pick, and ``a_ing_gnt_holds`` checks that the two never take the same
+tracker.
 
 Trackers
 --------
