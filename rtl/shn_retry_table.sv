@@ -83,11 +83,11 @@ module shn_retry_table
     return result;
   endfunction
 
-  // Grant order as the specification words it, for the checks
+  // Class-first grant order as the specification words it, for the checks
   function automatic choice_t choose_by_class(input logic [ENTRIES-1:0] pool,
-                                     input logic [ENTRIES-1:0] starve,
-                                     input entry_t [ENTRIES-1:0] entries,
-                                     input logic [ENTRIES-1:0][ENTRIES-1:0] order);
+                                              input logic [ENTRIES-1:0] starve,
+                                              input entry_t [ENTRIES-1:0] entries,
+                                              input logic [ENTRIES-1:0][ENTRIES-1:0] order);
     choice_t            result;
     logic [ENTRIES-1:0] starving;
     logic [N_QOS-1:0]   class_waiting;
