@@ -204,6 +204,7 @@ table above. Rows 13 and 14 concern the data array.
      - ``dv/unit/ingress/test_req_ingress.py::starving_entry_granted_with_higher_class_waiting``,
        ``starvation_crossed_in_the_cycle_of_a_grant``, ``two_requesters_of_one_class_take_turns``,
        ``many_waiters_of_one_requester_beside_a_lower_class``,
-       ``back_to_back_grants_of_both_types``, ``waiter_counted_a_cycle_before_the_free`` and
+       ``back_to_back_grants_of_both_types``, ``waiter_counted_a_cycle_before_the_free``,
+       ``waiter_counted_in_the_cycle_of_the_free`` and
        ``waiter_arriving_in_the_cycle_of_the_free``, each checked against a model of the
        specification's grant order

@@ -574,10 +574,10 @@ class CreditModel:
             entry["turn"] = cycle
 
 
-def check_grants(env, thresh=0xFFFF):
-    """Replays the counted waiters and the grants through the model. Each grant must take the
-    tracker freed in its own cycle and go to a waiter that the model allows. Returns the grants
-    as (cycle, requester, class)."""
+def check_grants(env, thresh=0xFFFF, freed_in_grant_cycle=True):
+    """Replays the counted waiters and the grants through the model. Each grant must go to a
+    waiter that the model allows and, unless told otherwise, take the tracker freed in its own
+    cycle. Returns the grants as (cycle, requester, class)."""
     grants = env.grants()
     assert len(grants) == len(env.grant_cycles)
     events = [(cycle, 1, req) for cycle, req in env.retry_log]
@@ -589,8 +589,9 @@ def check_grants(env, thresh=0xFFFF):
             model.count(cycle, item)
             continue
         freed = env.free_log.get(cycle, [])
-        assert len(freed) == 1, f"cycle {cycle}: a grant without one tracker freed in its cycle"
-        allowed = model.choices(cycle, reserved_only=freed[0] in RESERVED)
+        if freed_in_grant_cycle:
+            assert len(freed) == 1, f"cycle {cycle}: a grant without one tracker freed in its cycle"
+        allowed = model.choices(cycle, reserved_only=bool(freed) and freed[0] in RESERVED)
         key = (item["tgt_id"], item["qos"], item["pcrd_type"])
         assert key in allowed, f"cycle {cycle}: grant to {key}, the model allows {allowed}"
         model.grant(cycle, key)
@@ -654,6 +655,33 @@ async def waiter_arriving_in_the_cycle_of_the_free(dut):
     grants = check_grants(env)
     assert [(src, qos) for _, src, qos in grants] == [(1, 2), (2, 13)]
     assert grants[1][0] == counted + 1
+
+
+@cocotb.test()
+async def waiter_counted_in_the_cycle_of_the_free(dut):
+    """A class-13 waiter is counted in the very cycle a tracker frees, which a refused
+    back-invalidation keeps from grants. When the wait for the back-invalidation ends, the grant
+    goes to the class-13 waiter ahead of an older class-2 one."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.occupy(range(N_TRK))
+    env.auto_resend = False
+    env.send(Req(src=1, txn=1, qos=2))
+    await run_until(env, lambda: len(env.retry_log) == 1)
+    env.back_invalidate(env.cycle_no, presence=0x1)
+    await env.step()
+    assert env.bi_avail_trace[-1] == 0
+    env.bi.clear()
+    await env.step()
+    freed_at = env.cycle_no
+    env.free_at(freed_at, 7)
+    env.send(Req(src=2, txn=1, qos=13))
+    await env.step()
+    assert [cycle for cycle, _ in env.retry_log] == [env.retry_log[0][0], freed_at]
+    await env.run(24)
+    grants = check_grants(env, freed_in_grant_cycle=False)
+    assert [(src, qos) for _, src, qos in grants] == [(2, 13)]
+    assert grants[0][0] > freed_at
 
 
 @cocotb.test()
