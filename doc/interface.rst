@@ -1389,7 +1389,10 @@ the way is kept for it and the line marked dirty, and on a miss a write to memor
 every snoop is answered and the data is in, the node places the write without another pass:
 
 1. The old line is the dirty snoop data if a snoop returned any, else the SLC line if hit.
-2. The new line is the old line with the written bytes (``be``) replaced.
+2. The new line is the old line with the written bytes (``be``) replaced. Poison stays per
+   64-bit word: a word of the new line is poisoned if the write data's word is poisoned and has
+   a byte written, or if it keeps a byte of a poisoned old word. A word whose eight bytes are all
+   written therefore takes only the write data's poison bit.
 3. If the SLC holds the line, the new line is written into it. Otherwise a full line (a full
    write, or a partial write merged into snoop data) is written to memory, and a partial write
    with no old line goes to memory with its own byte enables, as a partial write.
