@@ -443,8 +443,9 @@ class HomeModel:
     def read_out_poison(self, slc_set, way, line):
         """Poison of a line read out of its way to leave it (victim or drop): errors are found as on a hit,
         but a double-bit error poisons the outgoing copy only."""
-        poison = self.slc_poison.get((slc_set, way), 0)
-        corrupt = self.corrupt.pop((slc_set, way), {})
+        return self.poison_read_out(line, self.slc_poison.get((slc_set, way), 0), self.corrupt.pop((slc_set, way), {}))
+
+    def poison_read_out(self, line, poison, corrupt):
         single = [word for word, bits in sorted(corrupt.items()) if bits == 1]
         double = [word for word, bits in sorted(corrupt.items()) if bits == 2]
         if single:

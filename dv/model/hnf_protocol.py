@@ -592,7 +592,15 @@ class ProtocolModel(HomeModel):
                 self.sf.touch(plan.sf_set, plan.sf_way)
         elif op == "CleanInvalid":
             self._snoop(plan, "SnpCleanInvalid", bits(presence))
-            self._drop_slc(plan, line, write_dirty=True)
+            slc_set, way = self.slc.lookup(line)
+            if plan.snoop_targets and way is not None and self.slc.row(slc_set)[way].dirty:
+                # Hold the dirty line until the answers are in, because dirty snoop data is newer and
+                # replaces it, so memory then sees one write of the line
+                plan.held_slc_line = (self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0),
+                                      self.corrupt.pop((slc_set, way), {}))
+                self._drop_slc(plan, line, write_dirty=False)
+            else:
+                self._drop_slc(plan, line, write_dirty=True)
             self._sf_write(plan, request, 0, 0)
         else:
             self._snoop(plan, "SnpMakeInvalid", bits(presence))
@@ -605,8 +613,10 @@ class ProtocolModel(HomeModel):
     def cmo_answers(self, plan):
         """Dirty snoop data of a CMO goes to memory; an unmapped line makes the Comp NDERR."""
         line = plan.request.line
+        dirty_answer = False
         for outcome in plan.outcomes.values():
             if outcome.data is not None and outcome.pass_dirty:
+                dirty_answer = True
                 self._write_memory(plan, line, outcome.data, outcome.poison)
 
                 # CleanShared also refreshes an SLC copy, which stays clean
@@ -615,6 +625,13 @@ class ProtocolModel(HomeModel):
                     self.slc.data[(slc_set, way)] = outcome.data
                     self.slc_poison[(slc_set, way)] = outcome.poison
                     self.corrupt.pop((slc_set, way), None)
+
+        # Dirty SLC line of a CleanInvalid, written only when no snoop brought newer data
+        held = getattr(plan, "held_slc_line", None)
+        if held is not None and not dirty_answer:
+            data, poison, corrupt = held
+            self._write_memory(plan, line, data, self.poison_read_out(line, poison, corrupt))
+        plan.held_slc_line = None
 
     def cmo_write_answer(self, plan, resp_err):
         """Memory's Comp of a write that a CleanShared or CleanInvalid caused: DERR outranks NDERR."""

@@ -84,16 +84,38 @@ async def clean_shared_two_writes_ok_and_nderr(dut):
 
 
 @cocotb.test()
-async def clean_invalid_two_writes_nderr_and_derr(dut):
-    """CleanInvalid of a dirty SLC line with a dirty owner: NDERR then DERR gives DERR."""
+async def clean_invalid_one_write_for_dirty_slc_line_and_owner(dut):
+    """CleanInvalid of a dirty SLC line with a dirty owner discards the older SLC line, so memory sees
+    one write (the owner's data). Memory answers it DERR, and the Comp carries DERR."""
     env = await start(dut)
     await dirty_slc_line_and_dirty_owner(env)
-    answer_writes(env, [ERR_NDERR, ERR_DERR])
+    owner_data = env.requesters[OWNER].lines[LINE][1]
+    node = answer_writes(env, [ERR_DERR, ERR_NDERR])
 
     txn = await step(env, REQUESTER, "CleanInvalid", ADDR)
     expect_comp(txn, ERR_DERR)
+    expect(node.write_errors == 1, f"the memory node answered {node.write_errors} writes with an error, expected 1")
+    got = env.store.read(LINE)[0]
+    expect(got == owner_data, f"memory holds {got:#x}, expected the owner's data {owner_data:#x}")
     await finish(env)
 
+
+@cocotb.test()
+async def clean_invalid_dirty_slc_line_and_clean_owner(dut):
+    """The owner has dropped its line clean, so its answer brings no data and the dirty SLC line is the one
+    written. Memory answers NDERR, and the Comp carries NDERR."""
+    env = await start(dut)
+    await own_line(env, OWNER, ADDR, dirty=True)
+    await step(env, OWNER, "WriteCleanFull", ADDR)
+    slc_data = env.model.slc.data[env.model.slc.lookup(LINE)]
+    node = answer_writes(env, [ERR_NDERR, ERR_DERR])
+
+    txn = await step(env, REQUESTER, "CleanInvalid", ADDR)
+    expect_comp(txn, ERR_NDERR)
+    expect(node.write_errors == 1, f"the memory node answered {node.write_errors} writes with an error, expected 1")
+    got = env.store.read(LINE)[0]
+    expect(got == slc_data, f"memory holds {got:#x}, expected the SLC line {slc_data:#x}")
+    await finish(env)
 
 
 @cocotb.test()
