@@ -215,6 +215,7 @@ async def finish(env, limit=40_000):
     # How often the order of passes or timing-dependent locks had to be allowed for
     notes = env.scoreboard.notes
     allowances = {"SF victims taken by the set's contents": "taken by the set's contents",
+                  "SF victims of two passes swapped": "taken the other way round",
                   "SF sets compared by contents": "order of passes left them",
                   "SLC lines that missed an aging step": "aging skipped",
                   "SLC sets with fills in other ways": "fills placed in another order"}

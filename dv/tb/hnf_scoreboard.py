@@ -359,7 +359,7 @@ class Scoreboard:
             if not back_inv.retired and may_be_back_inv:
                 return back_inv
         if back_inv_snoop:
-            repaired = self._repair_victim(line)
+            repaired = self._repair_victim(line) or self._swap_victims(line)
             if repaired is not None:
                 return repaired
         txn = self.head(line, cycle)
@@ -569,6 +569,77 @@ class Scoreboard:
             self.back_invs[line].append(new)
             self.notes.append(f"SF victim of {txn} is {line:#x}, not {old.line:#x}, {allowed}")
             return new
+        return None
+
+    def _swap_victims(self, line):
+        """Two passes of one SF set whose victims the node took the other way round.
+
+        An earlier pass may take the line of a younger undecided tracker (Locks), which a later pass may
+        not, because that tracker is older than the later one. The back-invalidations of the two then
+        tell the ports nothing about which pass took which victim, so the earlier pass gets this line
+        and the later one the victim that the scoreboard gave the earlier one."""
+        geo = self.model.geo
+        sf_set = geo.sf_set(line)
+        row = self.model.sf.row(sf_set)
+        ways = [way for way, entry in enumerate(row) if entry.valid and geo.sf_line(sf_set, entry.tag) == line]
+        if not ways:
+            return None
+        here = ways[0]
+        near = sorted(self._near(self.by_sf_set, sf_set), key=lambda item: item[1].decided_seq)
+        for first_txn, first in near:
+            taken = first.back_inv
+            if taken is None or taken.sf_set != sf_set or not taken.snooped:
+                continue
+            first_ways = [way for way, entry in enumerate(first.sf_pre)
+                          if entry.valid and geo.sf_line(sf_set, entry.tag) == line]
+            if not first_ways:
+                continue
+            sure, possible = self._sf_locks(sf_set, first_txn, row=first.sf_pre)
+            if not self._victim_allowed(first, first_ways[0], sure, possible):
+                continue
+            for second_txn, second in near:
+                predicted = second.back_inv
+                if (second.decided_seq <= first.decided_seq or predicted is None or predicted.snooped
+                        or predicted.sf_set != sf_set or second.sf_way is None or not row[second.sf_way].valid
+                        or geo.sf_line(sf_set, row[second.sf_way].tag) != second.request.line):
+                    continue
+
+                # The row that the later pass saw had the earlier pass taken this line
+                saved = second.sf_pre
+                pre = [entry.copy() for entry in saved]
+                moved = [way for way, entry in enumerate(pre)
+                         if entry.valid and geo.sf_line(sf_set, entry.tag) == first.request.line]
+                kept = [way for way, entry in enumerate(pre)
+                        if entry.valid and geo.sf_line(sf_set, entry.tag) == line]
+                if not moved or not kept:
+                    continue
+                pre[kept[0]] = pre[moved[0]]
+                pre[moved[0]] = first.sf_pre[taken.sf_way].copy()
+                second.sf_pre = pre
+                sure, possible = self._sf_locks(sf_set, second_txn, row=pre)
+                allowed = self._victim_allowed(second, moved[0], sure, possible)
+                if not allowed:
+                    second.sf_pre = saved
+                    continue
+
+                before = self.model.sf.snapshot(sf_set)
+                entry = row[here]
+                row[here] = row[second.sf_way]
+                row[second.sf_way] = saved[predicted.sf_way].copy()
+                first.back_inv = BackInvalidation(line, entry.presence, entry.unique, sf_set, here)
+                second.back_inv = taken
+                second.sf_way = here
+                taken.cause = second_txn
+                self.back_invs[predicted.line].remove(predicted)
+                new = first.back_inv
+                new.retired = False
+                new.snooped = set()
+                new.trk = None
+                new.cause = first_txn
+                self.back_invs[line].append(new)
+                self._open_nru_bits(sf_set, before, second_txn, True)
+                self.notes.append(f"SF victims of {first_txn} and {second_txn} taken the other way round")
+                return new
         return None
 
     # Snoops
