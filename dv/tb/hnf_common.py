@@ -1,6 +1,6 @@
 """Shared steps of the top-level tests."""
 
-from hnf_arrays import SfEntry, lock_subsets
+from hnf_arrays import SfEntry
 from hnf_env import HnfEnv
 from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
 from hnf_links import value_of
@@ -165,88 +165,17 @@ def _skipped_aging(env, set_index, row, want):
 
 
 def _fill_moved_by_lock(env, set_index, row):
-    """A fill that took an invalid way which another tracker may still have locked at its pass.
-
-    The node then ages the other candidates and evicts a valid line instead, which the ports do not
-    show for a clean victim. The model takes that outcome where it explains the RAM: the victim line
-    goes, the filled line moves to the victim's way (or the way empties if the line has left since),
-    and the aged candidates may be older by the aging step. Other ways that trackers in the node at
-    the same time may have locked are left out in every combination, as for any victim."""
+    """A fill that a lock moved onto a clean valid line, where that explains the RAM (see the scoreboard)."""
     if row is None:
         return False
-    scoreboard = env.scoreboard
     model = env.model
-    geo = model.geo
-    plans = scoreboard.by_slc_set.get(set_index, {})
-    fills = sorted(((txn, plan) for txn, plan in plans.items()
-                    if plan.fill and plan.fill[0] == "fill" and plan.fill[3] is None
-                    and getattr(plan, "fill_undo", None) is not None),
-                   key=lambda item: -item[1].decided_seq)
+
+    def explains():
+        want = model.slc_row(set_index)
+        return row == want or _reordered_fills(env, set_index, row, want) or _skipped_aging(env, set_index, row, want)
+
     ram_rrip = {entry[2]: entry[4] for entry in row if entry[0]}
-    for txn, plan in fills:
-        way = plan.fill[2]
-        held = 0
-        for other, other_plan in plans.items():
-            if other is txn or not scoreboard.overlapped(txn, other):
-                continue
-            if other_plan.slc_hit and other_plan.slc_way is not None:
-                held |= 1 << other_plan.slc_way
-            if other_plan.fill and other_plan.fill[2] is not None:
-                held |= 1 << other_plan.fill[2]
-        if not (held >> way) & 1:
-            continue
-
-        # The fill's choices with its way locked, on the row its pass saw
-        undo = plan.fill_undo
-        request = plan.request
-        own = None
-        if undo["occupancy"][request.part_id] >= model.cfg.cap_limits[request.part_id]:
-            own = request.part_id
-        choices = {}
-        saved_row = model.slc.sets[set_index]
-        for extra in lock_subsets(held & ~(1 << way)):
-            trial = [entry.copy() for entry in undo["rows"]]
-            model.slc.sets[set_index] = trial
-            candidates = model.slc.candidates(set_index, model.cfg.way_masks[request.part_id],
-                                              (1 << way) | extra | undo["args"][3], model.cfg.group_on, own)
-            before = {w: trial[w].rrip for w in candidates}
-            victim = model.slc.choose_victim(set_index, candidates)
-            if victim is not None and trial[victim].valid and not trial[victim].dirty and victim not in choices:
-                choices[victim] = (trial[victim].tag, {trial[w].tag: trial[w].rrip - before[w] for w in candidates})
-        model.slc.sets[set_index] = saved_row
-
-        for victim, (victim_tag, aged) in choices.items():
-            current = model.slc.row(set_index)
-            if not current[victim].valid or current[victim].tag != victim_tag:
-                continue
-            state = model.snapshot_sets({set_index}, set())
-            filled = [w for w, entry in enumerate(current) if entry.valid and entry.tag == geo.slc_tag(request.line)]
-            model.events["SLC_EVICT"] += 1
-            model.occupancy[current[victim].part_id] -= 1
-            if filled:
-                current[victim] = current[filled[0]].copy()
-                for table in (model.slc.data, model.slc_poison, model.corrupt):
-                    if (set_index, filled[0]) in table:
-                        table[(set_index, victim)] = table.pop((set_index, filled[0]))
-                    else:
-                        table.pop((set_index, victim), None)
-                model.slc.invalidate(set_index, filled[0])
-            else:
-                model.slc.invalidate(set_index, victim)
-                model.slc_poison.pop((set_index, victim), None)
-                model.corrupt.pop((set_index, victim), None)
-            for entry in model.slc.row(set_index):
-                step = aged.get(entry.tag, 0) if entry.valid else 0
-                if step and entry.rrip < ram_rrip.get(entry.tag, -1) <= min(3, entry.rrip + step):
-                    entry.rrip = ram_rrip[entry.tag]
-            want = model.slc_row(set_index)
-            if row == want or _reordered_fills(env, set_index, row, want) or _skipped_aging(env, set_index, row, want):
-                plan.fill = ("fill", set_index, victim, geo.slc_line(set_index, victim_tag))
-                scoreboard.notes.append(f"SLC set {set_index:#x}: fill of {txn} moved by a lock on way {way} "
-                                        f"onto a clean line")
-                return True
-            model.restore_sets(state)
-    return False
+    return env.scoreboard.fill_moved_by_lock(set_index, explains, ram_rrip)
 
 
 def _reordered_sf_passes(env, set_index, row, want):

@@ -776,6 +776,8 @@ class Scoreboard:
             plan.mem_reads += 1
             self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
             return
+        if owner not in self.plans:
+            self._evicted_for_read(owner)
         plan = self.plan_for(owner, lambda plan: plan.expected_data_source() in ("dmt", "mem_node", None))
         self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
         source = plan.expected_data_source()
@@ -904,6 +906,117 @@ class Scoreboard:
                 possible |= ways
         return sure, possible & ~sure
 
+    def _evicted_for_read(self, txn):
+        """The node reads memory for a line that the model still holds clean in the SLC. Where no
+        pending pass of the set removes it, a fill that a lock moved onto it may have evicted it."""
+        model = self.model
+        line = txn.line
+        slc_set = model.geo.slc_set(line)
+        if model.slc.lookup(line)[1] is None:
+            return
+        before = model.snapshot_sets({slc_set}, {model.geo.sf_set(line)})
+        log_length = len(self.write_log)
+        saved = list(self.pending.get(slc_set, []))
+        self.apply_pending(slc_set)
+        way = model.slc.lookup(line)[1]
+        model.restore_sets(before)
+        del self.write_log[log_length:]
+        self.pending[slc_set] = saved
+        if way is None or model.slc.row(slc_set)[way].dirty:
+            return
+        self.fill_moved_by_lock(slc_set, lambda: model.slc.lookup(line)[1] is None, victim_line=line)
+
+    def fill_moved_by_lock(self, set_index, explains, ram_rrip=None, victim_line=None):
+        """A fill that took an invalid way which another tracker may still have locked at its pass.
+
+        The node then ages the other candidates and evicts a valid line instead, which the ports do not
+        show for a clean victim. Other ways that trackers in the node at the same time may have locked
+        are left out in every combination, as for any victim. The model takes the first such outcome
+        that explains() accepts: the victim line goes, the filled line moves to the victim's way (or the
+        way empties if the line has left since), and the candidates that no pass has touched since are
+        aged, or take the RAM's values within the aging step where the RAM is given."""
+        model = self.model
+        geo = model.geo
+        plans = self.by_slc_set.get(set_index, {})
+        fills = sorted(((txn, plan) for txn, plan in plans.items()
+                        if plan.fill and plan.fill[0] == "fill" and plan.fill[3] is None
+                        and getattr(plan, "fill_undo", None) is not None),
+                       key=lambda item: -item[1].decided_seq)
+        for txn, plan in fills:
+            way = plan.fill[2]
+            held = 0
+            for other, other_plan in plans.items():
+                if other is txn or not self.overlapped(txn, other):
+                    continue
+                if other_plan.slc_hit and other_plan.slc_way is not None:
+                    held |= 1 << other_plan.slc_way
+                if other_plan.fill and other_plan.fill[2] is not None:
+                    held |= 1 << other_plan.fill[2]
+            if not (held >> way) & 1:
+                continue
+
+            # The fill's choices with its way locked, on the row its pass saw
+            undo = plan.fill_undo
+            request = plan.request
+            own = None
+            if undo["occupancy"][request.part_id] >= model.cfg.cap_limits[request.part_id]:
+                own = request.part_id
+            choices = {}
+            saved_row = model.slc.sets[set_index]
+            for extra in lock_subsets(held & ~(1 << way)):
+                trial = [entry.copy() for entry in undo["rows"]]
+                model.slc.sets[set_index] = trial
+                candidates = model.slc.candidates(set_index, model.cfg.way_masks[request.part_id],
+                                                  (1 << way) | extra | undo["args"][3], model.cfg.group_on, own)
+                before = {w: (trial[w].tag, trial[w].rrip) for w in candidates if trial[w].valid}
+                victim = model.slc.choose_victim(set_index, candidates)
+                if victim is None or not trial[victim].valid or trial[victim].dirty or victim in choices:
+                    continue
+                if victim_line is not None and geo.slc_line(set_index, trial[victim].tag) != victim_line:
+                    continue
+                choices[victim] = (trial[victim].tag, {tag: (rrip, trial[w].rrip - rrip) for w, (tag, rrip) in before.items()})
+            model.slc.sets[set_index] = saved_row
+
+            for victim, (victim_tag, aged) in choices.items():
+                current = model.slc.row(set_index)
+                if not current[victim].valid or current[victim].tag != victim_tag:
+                    continue
+                state = model.snapshot_sets({set_index}, set())
+                filled = [w for w, entry in enumerate(current) if entry.valid and entry.tag == geo.slc_tag(request.line)]
+                model.events["SLC_EVICT"] += 1
+                model.occupancy[current[victim].part_id] -= 1
+                if filled:
+                    current[victim] = current[filled[0]].copy()
+                    for table in (model.slc.data, model.slc_poison, model.corrupt):
+                        if (set_index, filled[0]) in table:
+                            table[(set_index, victim)] = table.pop((set_index, filled[0]))
+                        else:
+                            table.pop((set_index, victim), None)
+                    model.slc.invalidate(set_index, filled[0])
+                else:
+                    model.slc.invalidate(set_index, victim)
+                    model.slc_poison.pop((set_index, victim), None)
+                    model.corrupt.pop((set_index, victim), None)
+                for entry in model.slc.row(set_index):
+                    if not entry.valid or entry.tag not in aged:
+                        continue
+                    rrip, step = aged[entry.tag]
+                    if not step:
+                        continue
+                    if ram_rrip is not None:
+                        if entry.rrip < ram_rrip.get(entry.tag, -1) <= min(3, entry.rrip + step):
+                            entry.rrip = ram_rrip[entry.tag]
+                    elif entry.rrip == rrip:
+                        entry.rrip += step
+                        entry.aged += (step,)
+                if explains():
+                    plan.fill = ("fill", set_index, victim, geo.slc_line(set_index, victim_tag))
+                    self.notes.append(f"SLC set {set_index:#x}: fill of {txn} moved by a lock on way {way} onto a "
+                                      f"clean line")
+                    return True
+                model.restore_sets(state)
+        return False
+
     def _repair_fill(self, line):
         """A dirty SLC victim other than the predicted one, which a different set of locks allows."""
         slc_set = self.model.geo.slc_set(line)
@@ -966,6 +1079,8 @@ class Scoreboard:
         if origin == "node" and self.model.cfg.dmt_en and not txn.instr and not (entry and entry.unique):
             # With direct transfer on, only an SLC hit brings such a read's data from the node
             self._keep_evicted_line(txn)
+        elif origin.startswith("memory"):
+            self._evicted_for_read(txn)
 
         def evidence(plan):
             source = plan.expected_data_source()
