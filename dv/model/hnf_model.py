@@ -499,7 +499,7 @@ class HomeModel:
         plan.done = True
         return plan.fill
 
-    def _fill(self, plan, data, poison, dirty, slc_locked, observed_victim, base_locked=0):
+    def _fill(self, plan, data, poison, dirty, slc_locked, observed_victim, base_locked=0, any_at_three=False):
         request = plan.request
         slc_set, hit_way = self.slc.lookup(request.line)
         if hit_way is not None:
@@ -526,6 +526,12 @@ class HomeModel:
             candidates = self.slc.candidates(slc_set, way_mask, locked | base_locked, self.cfg.group_on, own)
             way = self.slc.choose_victim(slc_set, candidates)
             choices.setdefault(way, (locked, self.slc.snapshot(slc_set)))
+            if any_at_three and observed_victim is not None and way is not None and self.slc.row(slc_set)[way].valid:
+                # Which line sits in the lowest way depends on the order of earlier fills, which the
+                # ports do not show, so any candidate that aging brings to 3 may be the victim
+                for other in candidates:
+                    if self.slc.row(slc_set)[other].rrip == 3:
+                        choices.setdefault(other, (locked, self.slc.snapshot(slc_set)))
             self.slc.sets[slc_set] = trial
             if observed_victim is None:
                 break
@@ -540,6 +546,7 @@ class HomeModel:
                 self.mem_write(request.line, data, poison)
                 plan.mem_writes.append(request.line)
             plan.fill = ("memory" if dirty else "dropped", slc_set, None, None)
+            plan.fill_undo["post"] = self.slc.snapshot(slc_set)
             self._undo_memory = None
             return
         victim = self.slc.row(slc_set)[way]
@@ -559,9 +566,10 @@ class HomeModel:
         self.corrupt.pop((slc_set, way), None)
         self.events["SLC_FILL"] += 1
         plan.fill = ("fill", slc_set, way, victim_line)
+        plan.fill_undo["post"] = self.slc.snapshot(slc_set)
         self._undo_memory = None
 
-    def redo_fill(self, plan, victim_line, possibly_locked):
+    def redo_fill(self, plan, victim_line, possibly_locked, any_at_three=False):
         """The node evicted another SLC line than predicted; accept it if some set of locks explains it.
 
         Returns the lines whose predicted write-backs are withdrawn, or None if no lock set allows it."""
@@ -573,13 +581,39 @@ class HomeModel:
                 and self.geo.slc_line(slc_set, e.tag) == victim_line]
         if not ways:
             return None
+        placed = self._placed_data(plan)
+        state = self.snapshot_sets({slc_set}, set())
+        saved = (plan.fill, plan.fill_undo, list(plan.mem_writes))
         withdrawn = self._undo_fill(plan)
         data, poison, dirty, base_locked = undo["args"]
         try:
-            self._fill(plan, data, poison, dirty, possibly_locked & ~base_locked, ways[0], base_locked)
+            self._fill(plan, data, poison, dirty, possibly_locked & ~base_locked, ways[0], base_locked, any_at_three)
         except ModelError:
+            self.restore_sets(state)
+            plan.fill, plan.fill_undo, plan.mem_writes = saved
             return None
+        self._replace_data(plan, placed)
         return withdrawn
+
+    def _placed_data(self, plan):
+        """What a fill's way holds now: a copy-back's data may have arrived after its deciding pass."""
+        kind, slc_set, way, _ = plan.fill
+        entry = self.slc.row(slc_set)[way] if kind == "fill" and way is not None else None
+        if entry is None or not entry.valid or self.slc.line_of(slc_set, way) != plan.request.line:
+            return None
+        return entry.dirty, self.slc.data.get((slc_set, way)), self.slc_poison.get((slc_set, way))
+
+    def _replace_data(self, plan, placed):
+        kind, slc_set, way, _ = plan.fill
+        if placed is None or kind != "fill" or way is None:
+            return
+        dirty, data, poison = placed
+        self.slc.row(slc_set)[way].dirty = dirty
+        self.slc.data[(slc_set, way)] = data
+        if poison is None:
+            self.slc_poison.pop((slc_set, way), None)
+        else:
+            self.slc_poison[(slc_set, way)] = poison
 
     def redo_fill_locked(self, plan, locked):
         """The node kept a line that the model's fill evicted: choose again with its way locked.
@@ -589,21 +623,41 @@ class HomeModel:
         undo = getattr(plan, "fill_undo", None)
         if undo is None or undo["seq"] != self.fill_seq[undo["set"]] - 1:
             return None
+        placed = self._placed_data(plan)
         withdrawn = self._undo_fill(plan)
         data, poison, dirty, base_locked = undo["args"]
         self._fill(plan, data, poison, dirty, 0, None, base_locked | locked)
+        self._replace_data(plan, placed)
         return withdrawn
 
     def _undo_fill(self, plan):
+        """Take one fill back, keeping what later passes did to the set's other ways."""
         undo = plan.fill_undo
         slc_set = undo["set"]
-        self.slc.sets[slc_set] = [e.copy() for e in undo["rows"]]
-        for way in range(16):
+        row = self.slc.row(slc_set)
+        pre = undo["rows"]
+        post = undo.get("post", pre)
+        kind, _, way, _ = plan.fill
+        for other in range(len(row)):
+            if other == way:
+                continue
+            entry = row[other]
+            if entry.valid and pre[other].valid and entry.tag == pre[other].tag == post[other].tag \
+                    and entry.rrip == post[other].rrip:
+                entry.rrip = pre[other].rrip
+                entry.aged = pre[other].aged
+        if kind == "fill" and way is not None:
+            row[way] = pre[way].copy()
             for table, key in ((self.slc.data, "data"), (self.slc_poison, "poison")):
                 if undo[key][way] is None:
                     table.pop((slc_set, way), None)
                 else:
                     table[(slc_set, way)] = undo[key][way]
+            if pre[way].valid:
+                self.occupancy[pre[way].part_id] += 1
+                self.events["SLC_EVICT"] -= 1
+            self.occupancy[plan.request.part_id] -= 1
+            self.events["SLC_FILL"] -= 1
         withdrawn = []
         for line, old in undo["memory"].items():
             withdrawn.append(line)
@@ -611,8 +665,6 @@ class HomeModel:
                 self.memory.pop(line, None)
             else:
                 self.memory[line] = old
-        self.occupancy = undo["occupancy"]
-        self.events = undo["events"]
         plan.mem_writes = [line for line in plan.mem_writes if line not in withdrawn]
         self.fill_seq[slc_set] -= 1
         return withdrawn

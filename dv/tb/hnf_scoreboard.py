@@ -1017,6 +1017,13 @@ class Scoreboard:
                 model.restore_sets(state)
         return False
 
+    def _fills_overlapped(self, slc_set):
+        """Whether two fills of the set were in the node together, so that the ways its lines sit in
+        may differ from the model's (Order of passes)."""
+        fills = [txn for txn, plan in self.by_slc_set.get(slc_set, {}).items()
+                 if plan.fill and plan.fill[0] == "fill"]
+        return any(self.overlapped(first, second) for index, first in enumerate(fills) for second in fills[index + 1:])
+
     def _repair_fill(self, line):
         """A dirty SLC victim other than the predicted one, which a different set of locks allows."""
         slc_set = self.model.geo.slc_set(line)
@@ -1034,7 +1041,7 @@ class Scoreboard:
                         locked |= 1 << other_plan.slc_way
                     if other_plan.fill and other_plan.fill[2] is not None:
                         locked |= 1 << other_plan.fill[2]
-            withdrawn = self.model.redo_fill(plan, line, locked)
+            withdrawn = self.model.redo_fill(plan, line, locked, self._fills_overlapped(slc_set))
             if withdrawn is None:
                 continue
             for gone in withdrawn:
