@@ -113,7 +113,18 @@ def _reordered_fills(env, set_index, row, want):
 
     Neither is seen at the ports, so the same lines, each with its own state, are taken in the ways
     where the RAM placed them, an invalid way included."""
-    if row is None or sorted(row) != sorted(want):
+    if row is None or sorted(entry[:4] for entry in row) != sorted(entry[:4] for entry in want):
+        return False
+    if sorted(row) != sorted(want):
+        # Lines whose RRIP also differs must be explained by aging skipped under a lock
+        state = env.model.snapshot_sets({set_index}, set())
+        notes = len(env.scoreboard.notes)
+        if _reordered_fills(env, set_index, [entry[:4] + (0,) if entry[0] else entry for entry in row],
+                            [entry[:4] + (0,) if entry[0] else entry for entry in want]) \
+                and _skipped_aging(env, set_index, row, env.model.slc_row(set_index)):
+            return True
+        env.model.restore_sets(state)
+        del env.scoreboard.notes[notes:]
         return False
     moved = [way for way in range(16) if row[way] != want[way]]
     slc = env.model.slc
