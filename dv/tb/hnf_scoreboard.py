@@ -1083,7 +1083,8 @@ class Scoreboard:
             self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
         origin = txn.data_origin
         entry = self.model.sf.entry(txn.line)
-        if origin == "node" and self.model.cfg.dmt_en and not txn.instr and not (entry and entry.unique):
+        snooped = entry and entry.unique and txn.opcode != "ReadNoSnp"
+        if origin == "node" and self.model.cfg.dmt_en and not txn.instr and not snooped:
             # With direct transfer on, only an SLC hit brings such a read's data from the node
             self._keep_evicted_line(txn)
         elif origin.startswith("memory"):
