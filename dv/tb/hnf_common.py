@@ -104,7 +104,8 @@ def _compare(env):
         for set_index, row in read_rows(env, kind, sorted(chosen)).items():
             want = model_row(set_index)
             if row != want and not (kind == "slc" and (_reordered_fills(env, set_index, row, want)
-                                                        or _skipped_aging(env, set_index, row, want))) \
+                                                        or _skipped_aging(env, set_index, row, want)
+                                                        or _fill_moved_by_lock(env, set_index, row))) \
                     and not (kind == "sf" and _reordered_sf_passes(env, set_index, row, want)):
                 mismatches.append(f"{kind} set {set_index:#x}: RAM {row}, model {want}")
     return mismatches
@@ -115,7 +116,18 @@ def _reordered_fills(env, set_index, row, want):
 
     Neither is seen at the ports, so the same lines, each with its own state, are taken in the ways
     where the RAM placed them, an invalid way included."""
-    if row is None or sorted(row) != sorted(want):
+    if row is None or sorted(entry[:4] for entry in row) != sorted(entry[:4] for entry in want):
+        return False
+    if sorted(row) != sorted(want):
+        # Lines whose RRIP also differs must be explained by aging skipped under a lock
+        state = env.model.snapshot_sets({set_index}, set())
+        notes = len(env.scoreboard.notes)
+        if _reordered_fills(env, set_index, [entry[:4] + (0,) if entry[0] else entry for entry in row],
+                            [entry[:4] + (0,) if entry[0] else entry for entry in want]) \
+                and _skipped_aging(env, set_index, row, env.model.slc_row(set_index)):
+            return True
+        env.model.restore_sets(state)
+        del env.scoreboard.notes[notes:]
         return False
     moved = [way for way in range(16) if row[way] != want[way]]
     slc = env.model.slc
@@ -164,6 +176,20 @@ def _skipped_aging(env, set_index, row, want):
             entries[way].aged = ()
             env.scoreboard.notes.append(f"SLC set {set_index:#x} way {way}: RRIP {got[4]}, aging skipped under a lock")
     return True
+
+
+def _fill_moved_by_lock(env, set_index, row):
+    """A fill that a lock moved onto a clean valid line, where that explains the RAM (see the scoreboard)."""
+    if row is None:
+        return False
+    model = env.model
+
+    def explains():
+        want = model.slc_row(set_index)
+        return row == want or _reordered_fills(env, set_index, row, want) or _skipped_aging(env, set_index, row, want)
+
+    ram_rrip = {entry[2]: entry[4] for entry in row if entry[0]}
+    return env.scoreboard.fill_moved_by_lock(set_index, explains, ram_rrip)
 
 
 def _reordered_sf_passes(env, set_index, row, want):
@@ -218,9 +244,11 @@ async def finish(env, limit=40_000):
     # How often the order of passes or timing-dependent locks had to be allowed for
     notes = env.scoreboard.notes
     allowances = {"SF victims taken by the set's contents": "taken by the set's contents",
+                  "SF victims of two passes swapped": "taken the other way round",
                   "SF sets compared by contents": "order of passes left them",
                   "SLC lines that missed an aging step": "aging skipped",
-                  "SLC sets with fills in other ways": "fills placed in another order"}
+                  "SLC sets with fills in other ways": "fills placed in another order",
+                  "SLC fills moved by a lock onto a valid line": "moved by a lock"}
     counts = [f"{label} {sum(text in note for note in notes)}" for label, text in allowances.items()]
     env.log.info("allowed for pass order and locks: " + ", ".join(counts))
 
