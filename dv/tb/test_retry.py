@@ -387,31 +387,84 @@ async def grant_two_requesters_of_one_class_take_turns(dut):
     await finish(env)
 
 
+def trackers_freed_first(holds, exclude=()):
+    """The trackers of the earliest-retiring holds, ties included."""
+    left = [txn for txn in holds if txn.dbid not in exclude]
+    first = min(txn.done_cycle for txn in left)
+    return {txn.dbid for txn in left if txn.done_cycle == first}
+
+
 @cocotb.test()
 async def retry_table_full_request_waits_at_head(dut):
-    """32 waiters fill the retry table. The next new waiter stays at the head of the REQ buffer until a
-    grant empties an entry. Every freed tracker then still goes to a waiter first, so it and the QoS 15
-    request behind it are retried, and both complete in order."""
+    """32 waiters fill the retry table while every general tracker is held. A 33rd requester's new
+    ReadOnce gets no RetryAck and takes the first freed tracker ahead of any grant, and the QoS 15
+    ReadOnce behind it waits. One round frees the first tracker well ahead of the rest, the other frees
+    them back to back."""
     env = await start(dut, dmt=True, dct=True)
     await set_threshold(env, 0xFFFF)
     rules = GrantRules(env, 0xFFFF)
-    base = 0x600_0000
-    holds = await hold_trackers(env, 60, 800, base)
-    table = [env.requesters[index].read("ReadShared", line_on_node(base + 0x800, index, index % 8), qos=index % 16)
-             for index in range(32)]
-    await until_retried(env, table)
-    overflow = env.requesters[33].read("ReadOnce", line_on_node(base + 0x1000, 0, 0), qos=5)
-    behind = env.requesters[34].read("ReadOnce", line_on_node(base + 0x1000, 1, 1), qos=15)
-    await env.wait_done(holds + table + [overflow, behind], limit=20_000)
-    await env.drain()
-    env.log.info(f"grants {rules.grants[0][0]} to {rules.grants[-1][0]}; 33rd waiter retried {overflow.retries} "
-                 f"times, first data in cycle {overflow.first_beat_cycle}; the request behind it retried "
-                 f"{behind.retries} times, first data in cycle {behind.first_beat_cycle}")
-    expect(overflow.retries == 1 and behind.retries == 1, f"retries {overflow.retries} and {behind.retries}")
-    first_grant = rules.grants[0][0]
-    retried = {txn: cycle for cycle, _, txn in rules.retries}
-    expect(retried[overflow] > first_grant, f"the 33rd waiter got RetryAck in cycle {retried[overflow]}, before "
-           f"the first grant in cycle {first_grant} made room")
-    expect(retried[behind] > retried[overflow], "the request behind the 33rd waiter was retried first")
-    rules.check_done(table + [overflow, behind])
+
+    for number, lead in enumerate((True, False)):
+        rules.restart(0xFFFF)
+        base = 0x600_0000 + number * 0x4_0000
+
+        # Hold every general tracker
+        if lead:
+            holds = await hold_trackers(env, 1, 500, base + 0x1800, nodes=[7])
+            holds += await hold_trackers(env, 59, 800, base, nodes=range(7))
+        else:
+            holds = await hold_trackers(env, 60, 800, base)
+
+        # Fill the table, then send past it
+        table = [env.requesters[index].read("ReadShared", line_on_node(base + 0x800, index, index % 8),
+                                            qos=index % 16)
+                 for index in range(32)]
+        await until_retried(env, table)
+        overflow = env.requesters[33].read("ReadOnce", line_on_node(base + 0x1000, 0, 0), qos=5)
+        behind = env.requesters[34].read("ReadOnce", line_on_node(base + 0x1000, 1, 1), qos=15)
+        await env.wait_done(holds + table + [overflow, behind], limit=20_000)
+        await env.drain()
+
+        label = "first tracker freed ahead" if lead else "trackers freed back to back"
+        first_free = min(txn.done_cycle for txn in holds)
+        behind_retry = [cycle for cycle, _, txn in rules.retries if txn is behind]
+        env.log.info(f"{label}: first hold retired in cycle {first_free}, grants {rules.grants[0][0]} to "
+                     f"{rules.grants[-1][0]}; 33rd request tracker {overflow.dbid}, {overflow.retries} retries; "
+                     f"request behind it tracker {behind.dbid}, retried in cycles {behind_retry}")
+        expect(overflow.first_sent_cycle < first_free and behind.first_sent_cycle < first_free,
+               f"{label}: the two new requests were sent after the first tracker freed")
+        expect(all(txn.retries == 1 for txn in table), f"{label}: a table waiter was retried more than once")
+
+        # The 33rd request takes the first freed tracker
+        expect(overflow.retries == 0, f"{label}: the 33rd request got RetryAck with all 32 entries taken")
+        first = trackers_freed_first(holds)
+        expect(overflow.dbid in first, f"{label}: the 33rd request took tracker {overflow.dbid}, not the first "
+               f"freed ({sorted(first)})")
+
+        # The table as the grants have left it decides the request behind. Both outcomes are allowed.
+        # Still full, it gets no RetryAck and takes the next freed tracker. With an entry emptied by a
+        # grant, it gets RetryAck and waits for its own grant like any other waiter.
+        if behind.retries == 0:
+            after = trackers_freed_first(holds, exclude={overflow.dbid})
+            expect(behind.dbid in after, f"{label}: with the table full, the request behind took tracker "
+                   f"{behind.dbid}, not the next freed ({sorted(after)})")
+            direct = 2
+        else:
+            expect(behind.retries == 1, f"{label}: the request behind was retried {behind.retries} times")
+            expect(behind_retry[0] > first_free, f"{label}: the request behind got RetryAck in cycle "
+                   f"{behind_retry[0]}, before the 33rd request could take a tracker")
+            expect(rules.grants[0][0] <= behind_retry[0] + TIE, f"{label}: the request behind got RetryAck in "
+                   f"cycle {behind_retry[0]} while the table was still full (first grant in cycle "
+                   f"{rules.grants[0][0]})")
+            direct = 1
+        if lead:
+            expect(behind.retries == 0, f"{label}: no grant had emptied an entry, yet the request behind was "
+                   f"retried")
+
+        # No grant ahead of the trackers taken directly
+        retired = sorted(txn.done_cycle for txn in holds)
+        for index, (cycle, key) in enumerate(rules.grants):
+            expect(cycle > retired[index + direct], f"{label}: grant {index} to {key} in cycle {cycle}, but only "
+                   f"{index + direct} trackers had freed by then and {direct} went to new requests")
+        rules.check_done(table + [overflow, behind])
     await finish(env)
