@@ -110,10 +110,6 @@ module shn_trk_done
         d.rsp_pend = 1'b1;
         d.rsp_kind = RC_COMP_DATA_LB;
         d.rsp_err = q.resp_err;
-        // A unique grant that takes dirty snoop data owns it, because the SLC copy is dropped
-        if (q.info.cls == CLS_READ_UNIQUE && snp_done_i.data_dirty) begin
-          d.grant.state = ST_UD;
-        end
       end else begin
         step.dispatch = 1'b1;
         step.dispatch_src = q.fallback;

@@ -377,6 +377,11 @@ module shn_trk_entry
     rsp_cmd_o.txn_id = q.info.req.txn_id;
     rsp_cmd_o.qos = q.info.req.qos;
     rsp_cmd_o.resp = q.grant;
+    // A ReadUnique that took dirty snoop data owns it, because the SLC copy is dropped. The
+    // grant is raised here rather than when the snoops finish, to keep it off that path.
+    if (q.info.cls == CLS_READ_UNIQUE && q.data_dirty) begin
+      rsp_cmd_o.resp.state = ST_UD;
+    end
     rsp_cmd_o.resp_err = q.rsp_err;
     rsp_cmd_o.lb = rsp_needs_lb ? q.lb : '0;
     if (q.stash_to_target) begin
