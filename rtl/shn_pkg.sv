@@ -481,8 +481,12 @@ package shn_pkg;
     logic [SLC_SET_W-1:0] set;
     logic [WAY_W-1:0]     way;
     logic [LB_W-1:0]      lb;
-    // DA_READ_LB of a line that leaves the SLC (flush, drop), so no corrected word is written back
+    // DA_READ_LB of a line that leaves the SLC (flush, drop, dirty victim), so no corrected word
+    // is written back
     logic                 line_leaves;
+    // The read is of a dirty victim, whose line is the one write-back queue entry wbq_idx holds
+    logic                 victim;
+    logic [WBQ_W-1:0]     wbq_idx;
     logic [LINE_W-1:0]    line;
     // CompData header for DA_READ_OUT
     logic [NID_W-1:0]     tgt_id;

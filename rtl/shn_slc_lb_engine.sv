@@ -19,6 +19,12 @@ module shn_slc_lb_engine
     output logic                                read_ready_o,
     output logic                                write_ready_o,
     input  logic                                fix_pending_i,
+    // Write-back queue allocations, for the line of a victim read. Only the tag bits are kept.
+    input  logic                                wbq_alloc_valid_i,
+    input  logic          [        WBQ_W-1:0]   wbq_alloc_idx_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [       LINE_W-1:0]   wbq_alloc_line_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Buffer path reads
     output logic                                rd_valid_o,
     output logic                                rd_cont_o,
@@ -141,6 +147,26 @@ module shn_slc_lb_engine
       .pop_ready_i (wr_q_pop),
       .count_o     (wr_q_count)
   );
+
+  // Victim tags by write-back queue entry. A victim read's command carries the tracker's own
+  // line, so the line of its error record is rebuilt here from the set and the tag that the
+  // pipeline gave the queue entry. Entries are written on this unit's clock, which the power
+  // controller keeps running while the pipeline is busy, so no allocation is missed.
+  logic        [N_WBQ-1:0][SLC_TAG_W-1:0] wbq_tag_q;
+  shn_da_cmd_t                            lb_q_next;
+
+  always_ff @(posedge clk_i) begin
+    if (wbq_alloc_valid_i) begin
+      wbq_tag_q[wbq_alloc_idx_i] <= shn_slc_tag(wbq_alloc_line_i);
+    end
+  end
+
+  always_comb begin
+    lb_q_next = lb_q_head;
+    if (lb_q_head.victim) begin
+      lb_q_next.line = shn_slc_line(lb_q_head.set, wbq_tag_q[lb_q_head.wbq_idx]);
+    end
+  end
 
   // Line-buffer write buffer
   logic                                   lbw_push;
@@ -400,7 +426,7 @@ module shn_slc_lb_engine
             lbe_set_q   <= step_set_i;
           end else if (lbe_take_cmd) begin
             lbe_state_q <= LBE_CMD;
-            lbe_cmd_q   <= lb_q_head;
+            lbe_cmd_q   <= lb_q_next;
             if (lb_q_head.op == DA_SWAP_LB) begin
               swap_seq_q <= swap_seq_q + 1'b1;
             end
@@ -412,7 +438,7 @@ module shn_slc_lb_engine
           if (lbe_take_cmd) begin
             rd_cnt_q  <= '0;
             lr_cnt_q  <= '0;
-            lbe_cmd_q <= lb_q_head;
+            lbe_cmd_q <= lb_q_next;
             if (lb_q_head.op == DA_SWAP_LB) begin
               swap_seq_q <= swap_seq_q + 1'b1;
             end

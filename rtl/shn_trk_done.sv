@@ -211,6 +211,8 @@ module shn_trk_done
           d.then_write = 1'b0;
           d.then_mem   = 1'b0;
           d.read_merge = 1'b0;
+          d.da_leaves  = 1'b0;
+          d.da_victim  = 1'b0;
         end
         default: ;
       endcase
@@ -243,10 +245,12 @@ module shn_trk_done
             step.place_mem  = !q.fill && q.mem_queued;
             step.place_drop = !d.data_dirty;
           end else if (!d.data_in_lb) begin
-            step.place      = 1'b1;
-            step.place_read = q.fill && q.evict_dirty;
-            step.place_mem  = q.evict_dirty || q.mem_queued;
-            step.place_drop = !q.evict_dirty;
+            step.place        = 1'b1;
+            step.place_read   = q.fill && q.evict_dirty;
+            step.place_leaves = 1'b1;
+            step.place_victim = 1'b1;
+            step.place_mem    = q.evict_dirty || q.mem_queued;
+            step.place_drop   = !q.evict_dirty;
           end
         end
       end else if (kind_i.write) begin

@@ -353,6 +353,9 @@ module shn_trk_entry
     da_cmd_o.set = q.slc_set;
     da_cmd_o.way = q.slc_way;
     da_cmd_o.lb = (q.da_op == DA_READ_OUT) ? '0 : q.lb;
+    da_cmd_o.line_leaves = q.da_leaves;
+    da_cmd_o.victim = (q.da_op == DA_SWAP_LB) || q.da_victim;
+    da_cmd_o.wbq_idx = q.wbq_idx;
     da_cmd_o.line = line_o;
     da_cmd_o.tgt_id = q.info.req.src_id;
     da_cmd_o.txn_id = q.info.req.txn_id;
@@ -414,5 +417,9 @@ module shn_trk_entry
   `SHN_ASSERT(a_trk_first_pass_lb,
               pass_req_o && q.pass_kind == PASS_FIRST && lb_first |-> q.lb_valid, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_data_op, !(q.da_pend && q.da_wait), clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_leaves_on_read,
+              q.da_leaves || q.da_victim |-> (q.da_pend || q.da_wait) && q.da_op == DA_READ_LB,
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_victim_leaves, q.da_victim |-> q.da_leaves, clk_i, rst_ni)
 
 endmodule

@@ -41,6 +41,9 @@ package shn_trk_pkg;
     logic                 mem_drop;
     logic                 da_pend;
     shn_da_op_e           da_op;
+    // A DA_READ_LB whose line leaves the SLC, and one of a dirty victim rather than our own line
+    logic                 da_leaves;
+    logic                 da_victim;
     logic                 rsp_pend;
     shn_rsp_kind_e        rsp_kind;
     shn_resp_err_e        rsp_err;
@@ -116,6 +119,8 @@ package shn_trk_pkg;
     logic          place_swap;
     logic          place_mem;
     logic          place_drop;
+    logic          place_leaves;
+    logic          place_victim;
     shn_mem_kind_e place_kind;
     // Requests for a completing pass and for Comp
     logic          want_complete;

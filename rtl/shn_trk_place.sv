@@ -59,6 +59,8 @@ module shn_trk_place
       if (step.place_read) begin
         d.da_pend       = 1'b1;
         d.da_op         = DA_READ_LB;
+        d.da_leaves     = step.place_leaves;
+        d.da_victim     = step.place_victim;
         d.then_write    = step.place_fill;
         d.then_mem      = step.place_mem;
         d.then_mem_kind = step.place_kind;

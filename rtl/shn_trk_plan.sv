@@ -130,6 +130,9 @@ module shn_trk_plan
           d.slc_way = res_i.slc_way;
         end
 
+        // A line read with neither a fill nor a clean bit is a drop, so the line leaves the SLC
+        step.place_leaves = res_i.slc_to_lb && !res_i.slc_clean && !res_i.fill;
+
         if (q.pass_kind == PASS_COMPLETE) begin
           // Completing pass: place what it decided
           d.complete      = 1'b0;

@@ -79,6 +79,8 @@ module shn_trk_steps
         d.data_in_lb       = 1'b0;
         step.place         = q.evict_dirty;
         step.place_read    = 1'b1;
+        step.place_leaves  = 1'b1;
+        step.place_victim  = 1'b1;
         step.place_mem     = 1'b1;
       end else if (q.fill && q.lb_valid) begin
         d.da_pend = 1'b1;

@@ -28,6 +28,8 @@ READ_OUT, READ_LB, WRITE_LB, SWAP_LB = (P["DA_READ_OUT"], P["DA_READ_LB"], P["DA
 ERR_OK, ERR_EXOK, ERR_DERR = P["ERR_OK"], P["ERR_EXOK"], P["ERR_DERR"]
 SET_W = P["SLC_SET_W"]
 WAY_W = P["WAY_W"]
+LINE_W = P["LINE_W"]
+N_WBQ = P["N_WBQ"]
 MASK64 = (1 << 64) - 1
 GROUP = 4
 
@@ -35,6 +37,15 @@ GROUP = 4
 def ram_index(set_idx, way):
     """Way w of set s is stored in RAM (w + s) mod 4 of its way group."""
     return (way // GROUP) * GROUP + (way % GROUP + set_idx) % GROUP
+
+
+def slc_set(line):
+    """SLC set of a line: the XOR of its set-wide chunks, as the specification's set hash gives it."""
+    index = 0
+    for bit in range(LINE_W):
+        if (line >> bit) & 1:
+            index ^= 1 << (bit % SET_W)
+    return index
 
 
 def random_beat(poison_prob=0.0):
@@ -79,6 +90,9 @@ class Bench:
         dut.grp_pwr_i.value = 0
         dut.cmd_valid_i.value = 0
         dut.cmd_i.value = 0
+        dut.wbq_alloc_valid_i.value = 0
+        dut.wbq_alloc_idx_i.value = 0
+        dut.wbq_alloc_line_i.value = 0
         dut.dat_ready_i.value = 0
         dut.lb_wr_ready_i.value = 0
         dut.lb_rd_ready_i.value = 0
@@ -133,8 +147,10 @@ class Bench:
             row |= secded.word((data >> (64 * w)) & MASK64, (poison >> w) & 1) << (73 * w)
         return row
 
-    def cmd(self, trk, op, set_idx, way, lb=0, line=None, resp=1, resp_err=ERR_OK, line_leaves=0):
+    def cmd(self, trk, op, set_idx, way, lb=0, line=None, resp=1, resp_err=ERR_OK, line_leaves=0,
+            victim=0, wbq_idx=0):
         fields = dict(trk=trk, op=op, set=set_idx, way=way, lb=lb, line_leaves=line_leaves,
+                      victim=victim, wbq_idx=wbq_idx,
                       line=random.getrandbits(P["LINE_W"]) if line is None else line,
                       tgt_id=random.randrange(64), txn_id=random.getrandbits(8),
                       qos=random.randrange(16), resp=resp, resp_err=resp_err)
@@ -208,6 +224,18 @@ class Bench:
                 set_idx = int(dut.scrub_set_o.value)
                 self.scrub_asks.append(set_idx)
                 self.scrub_res_due = (self.cycle + 3, self.scrub_ways.get(set_idx, 0))
+
+    async def alloc_wbq(self, idx, line):
+        """One write-back queue allocation, as the pipeline announces it."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.wbq_alloc_valid_i.value = 1
+        dut.wbq_alloc_idx_i.value = idx
+        dut.wbq_alloc_line_i.value = line
+        await FallingEdge(dut.clk_i)
+        dut.wbq_alloc_valid_i.value = 0
+        dut.wbq_alloc_idx_i.value = random.randrange(N_WBQ)
+        dut.wbq_alloc_line_i.value = random.getrandbits(LINE_W)
 
     async def wait_dones(self, count, limit=2000):
         for _ in range(limit):
@@ -811,3 +839,59 @@ async def test_leaving_line_not_written_back(dut):
     data, poison, kind = secded.decode(bench.stored_word(way, set_idx, beat, word))
     assert kind == "ok" and poison == 1 and data == raw, (kind, poison)
     assert len(bench.ue) == 3
+
+
+@cocotb.test()
+async def test_victim_record_address(dut):
+    """A victim read (a swap, or a dirty victim read out for memory) records the victim's own word
+    address, taken from the line its write-back queue entry was allocated for."""
+    bench = Bench(dut, ready_prob=0.8)
+    await bench.start()
+    queue = {}
+    for idx in range(N_WBQ):
+        queue[idx] = random.getrandbits(LINE_W)
+        await bench.alloc_wbq(idx, queue[idx])
+    used = set()
+    for trial in range(12):
+        # Every third trial reuses an entry for a new line first
+        idx = random.randrange(N_WBQ)
+        if trial % 3 == 2:
+            queue[idx] = random.getrandbits(LINE_W)
+            await bench.alloc_wbq(idx, queue[idx])
+        victim = queue[idx]
+        set_idx = slc_set(victim)
+        way = random.choice([w for w in range(WAYS) if (set_idx, w) not in used])
+        used.add((set_idx, way))
+        own = random.getrandbits(LINE_W)
+        await preload_line(bench, set_idx, way)
+        await bench.idle()
+        beat, word = random.randrange(2), random.randrange(WORDS)
+        double = trial % 2 == 0
+        bits = random.sample(range(73), 2 if double else 1)
+        syn = secded.syndrome(bench.flip(way, set_idx, beat, word, bits))
+        ce_before, ue_before = len(bench.ce), len(bench.ue)
+        lb = random.randrange(32)
+        if trial % 4 < 2:
+            bench.lb[lb] = [random_beat(), random_beat()]
+            await bench.run_one(trk=trial, op=SWAP_LB, set_idx=set_idx, way=way, lb=lb, line=own,
+                                victim=1, wbq_idx=idx)
+        else:
+            await bench.run_one(trk=trial, op=READ_LB, set_idx=set_idx, way=way, lb=lb, line=own,
+                                line_leaves=1, victim=1, wbq_idx=idx)
+        await bench.idle()
+        records = bench.ue[ue_before:] if double else bench.ce[ce_before:]
+        assert len(records) == 1 and len(bench.ue) + len(bench.ce) == ue_before + ce_before + 1, trial
+        expect = (victim << 6) | (beat << 5) | (word << 3)
+        assert records[0]["addr"] == expect, (trial, hex(records[0]["addr"]), hex(expect),
+                                              hex(own << 6))
+        assert records[0]["info"] == syn
+    # The same read without the victim flag records the command's line
+    idx = random.randrange(N_WBQ)
+    set_idx = slc_set(queue[idx])
+    way = random.choice([w for w in range(WAYS) if (set_idx, w) not in used])
+    await preload_line(bench, set_idx, way)
+    await bench.idle()
+    bench.flip(way, set_idx, 1, 0, [17])
+    fields, _ = await bench.run_one(trk=40, op=READ_LB, set_idx=set_idx, way=way, lb=3, wbq_idx=idx)
+    await bench.idle()
+    assert bench.ce[-1]["addr"] == (fields["line"] << 6) | (1 << 5)
