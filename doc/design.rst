@@ -538,10 +538,23 @@ the word in the outgoing data and is recorded with an interrupt. Only a read tha
 valid and in place (a hit, a merge, an atomic, a scrub step) writes the corrected or poisoned beat
 back. A victim, flush or drop read poisons the outgoing copy only, because by the time its check
 bits are known the row may already hold the next line (review finding 18). The command tells the
-two apart: ``line_leaves`` is set on a line read whose line leaves the SLC, and a swap never
-writes back. The tracker does not set ``line_leaves`` yet, so flush and drop reads still write
-back. That is harmless for now only because a fill waits for every fix-up, and the README lists
-it as a known issue.
+two apart. A swap never writes back, and ``line_leaves`` is set on a line read whose line leaves
+the SLC. The tracker sets it for a flush, for every drop SLC of the request tables (ReadUnique
+with snoop data, CleanUnique, CleanInvalid) and for a dirty victim that is read out for memory
+without a swap (a copy-back whose data came in state I, a fill whose memory data had an error).
+A pass result that copies the line into a buffer with neither a fill nor a clean bit is a drop.
+Merges, atomics and CleanShared leave the line valid, so their reads still write back.
+
+Each record holds the byte address of the lowest failing word of the beat, built from the line
+address, the beat and the word. A victim read is issued by the tracker of the incoming line, so
+the ``line`` of its command is the wrong one. For a swap and for a dirty victim read the tracker
+sets ``victim`` and passes the write-back queue entry (``wbq_idx``) that the pipeline allocated
+for the victim. The data array keeps the tag of every entry from the pipeline's allocation port
+and rebuilds the victim's line from that tag and the command's set when the buffer path takes
+the command. For example, when a WriteBackFull of line B swaps out dirty line A, a double-bit
+error in A's beat 1 word 2 is recorded at A's line address plus 0x30, not at B's. Note that the tags are written on the data array's gated clock. The power
+controller counts the pipeline as a unit that feeds the data array, so the clock runs in every
+cycle that the pipeline allocates an entry.
 
 The patrol scrubber reads every way it is given in a set, one after the other, and the step ends
 once their fix-ups have drained.

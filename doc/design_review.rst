@@ -202,12 +202,16 @@ ahead. Rows 17 and 18 concern the data array, rows 19 and 20 the retry grant.
        double-bit error after B's beat 0 is written, and the poison write-back lands on B's row.
      - data corruption
      - Only reads that leave their line in place (hit, merge, atomic, scrub) write corrections
-       back. Victim, flush and drop reads poison the outgoing copy only, and the command's
-       ``line_leaves`` marks flush and drop reads. The tracker does not set ``line_leaves`` yet
-       (a known issue in the README).
+       back. Victim, flush and drop reads poison the outgoing copy only. The tracker sets the
+       command's ``line_leaves`` on flush reads, drop SLC reads and dirty victim reads, and
+       ``victim`` with the write-back queue entry on swaps and dirty victim reads, so that the
+       error record carries A's address and not B's.
      - ``dv/unit/data/test_slc_data.py::test_leaving_line_not_written_back`` (a drop read and a
        swap with a double-bit error, each followed by a fill of the way, and a merge read that
-       does write back)
+       does write back), ``test_victim_record_address`` (records of swaps and victim reads
+       against the line of the queue entry),
+       ``dv/unit/poc/test_poc_line_leaves.py::line_leaves_and_victim_marks`` and
+       ``dv/tb/test_review.py::double_bit_error_in_a_way_filled_next``
    * - 19
      - The retry table has 32 entries for 64 requesters, two credit types and 16 classes, so a
        33rd waiter finds no entry.
