@@ -552,9 +552,12 @@ sets ``victim`` and passes the write-back queue entry (``wbq_idx``) that the pip
 for the victim. The data array keeps the tag of every entry from the pipeline's allocation port
 and rebuilds the victim's line from that tag and the command's set when the buffer path takes
 the command. For example, when a WriteBackFull of line B swaps out dirty line A, a double-bit
-error in A's beat 1 word 2 is recorded at A's line address plus 0x30, not at B's. Note that the tags are written on the data array's gated clock. The power
-controller counts the pipeline as a unit that feeds the data array, so the clock runs in every
-cycle that the pipeline allocates an entry.
+error in A's beat 1 word 2 is recorded at A's line address plus 0x30, not at B's.
+
+Note that the tags are written on the data array's gated clock. The power controller counts the
+pipeline as a unit that feeds the data array, so the clock runs in every cycle in which the
+pipeline allocates an entry. If that link is ever removed, the table must move to a running
+clock.
 
 The patrol scrubber reads every way it is given in a set, one after the other, and the step ends
 once their fix-ups have drained.
