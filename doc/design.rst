@@ -167,13 +167,20 @@ P1 to P4, because it works on the evicting pass's SF set and the interlock keeps
 register keeps it, the pipeline takes it later, and the CAM flags in P3 that its tracker is not a
 head, so the pass is replayed with nothing written. The tracker asks again only once it heads the
 line again. DBIDResp and every other response follow the deciding pass, so a displaced tracker has
-sent none.
+sent none and nothing has been written into its buffer.
 
-A back-invalidation needs a line buffer for the snoop data, and a displaced write keeps its own.
-Every other holder of a buffer makes progress, and each back-invalidation displaces at most one
-tracker, so the buffers can only run out for good if all 32 are held by displaced trackers. That
-takes 32 back-invalidations live at once, each in front of a write, copy-back, CMO or atomic that
-had not decided, which fills all 64 trackers. It is not prevented.
+A back-invalidation needs a line buffer for the snoop data, so a displaced tracker gives its
+buffer back while it sleeps. It does so as soon as no pass names the buffer, that is once a pass
+in the issue register or the pipeline has replayed, and it asks for a new buffer before its next
+pass once it heads the line again, as a fresh tracker would. Without this, 32 back-invalidations,
+each in front of a write, copy-back, CMO or atomic that had taken its buffer, would hold all 64
+trackers while the 32 buffers stayed with the displaced trackers, and no back-invalidation could
+snoop. The tracker checks in simulation that a sleeping tracker is undecided, that its buffer
+holds no data, and that it offers the buffer back in the cycle after no pass names it.
+
+The line-buffer arbiter does not keep its winner while the pool is empty. A head that waits for a
+buffer withdraws its request when it is displaced, and a kept grant would hand it the next free
+buffer.
 
 The same locks keep the scrubber and the flush walk away from ways in use.
 

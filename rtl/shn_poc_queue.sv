@@ -88,6 +88,7 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             rsp_req;
   logic          [N_TRK-1:0]             atom_req;
   logic          [N_TRK-1:0]             pass_gnt;
+  logic          [N_TRK-1:0]             pass_held;
   logic          [N_TRK-1:0]             lb_gnt;
   logic          [N_TRK-1:0]             lb_free_gnt;
   logic          [N_TRK-1:0]             snp_gnt;
@@ -168,6 +169,7 @@ module shn_poc_queue
         .alloc_data_i    (alloc_i),
         .head_i          (head[t]),
         .pass_gnt_i      (pass_gnt[t]),
+        .pass_held_i     (pass_held[t]),
         .res_valid_i     (res_ok && res_i.trk == TRK_W'(t)),
         .res_i           (res_i),
         .wbq_release_i   (wbq_release_i),
@@ -272,7 +274,6 @@ module shn_poc_queue
   // the register stays there until the pipeline takes it, and the pipeline then replays it.
   logic [N_TRK-1:0] pass_ask;
   logic [N_TRK-1:0] pass_open;
-  logic [N_TRK-1:0] pass_held;
   logic [N_TRK-1:0] pass_complete;
   logic [N_TRK-1:0] pass_replay;
   logic [N_TRK-1:0] pass_class;
@@ -423,17 +424,21 @@ module shn_poc_queue
       .gnt_o   (rsp_gnt)
   );
 
-  // Line buffers: the allocation is granted in the cycle it is asked for
-  shn_poc_arb #(
+  // Line buffers: the allocation is granted in the cycle it is asked for. The winner is not held
+  // while the pool is empty, because a head that a back-invalidation displaces withdraws its
+  // request, and a held grant would hand it the next free buffer.
+  logic [TRK_W-1:0] lb_gnt_idx;
+
+  shn_rr_arb #(
       .N(N_TRK)
   ) u_lb_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (lb_req),
-      .oldest_i('0),
-      .ready_i (lb_alloc_gnt_i),
-      .valid_o (lb_alloc_req_o),
-      .gnt_o   (lb_gnt)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (lb_req),
+      .advance_i  (lb_alloc_gnt_i),
+      .gnt_o      (lb_gnt),
+      .gnt_idx_o  (lb_gnt_idx),
+      .gnt_valid_o(lb_alloc_req_o)
   );
 
   shn_poc_arb #(
@@ -521,7 +526,7 @@ module shn_poc_queue
   assign busy_o = (busy != '0) || proto_err_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, node_id_i, snp_held, mem_held, rsp_held};
+  assign unused_inputs = ^{cfg_i, node_id_i, snp_held, mem_held, rsp_held, lb_gnt_idx};
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_poc_pass_hold, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)

@@ -19,6 +19,7 @@ module shn_trk_entry
     input  logic                        head_i,
     // Pipeline
     input  logic                        pass_gnt_i,
+    input  logic                        pass_held_i,
     input  logic                        res_valid_i,
     input  shn_pass_res_t               res_i,
     input  logic                        wbq_release_i,
@@ -85,6 +86,7 @@ module shn_trk_entry
   shn_trk_state_t q;
   shn_trk_state_t d;
   logic           idle;
+  logic           lb_return;
 
   assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
@@ -217,9 +219,18 @@ module shn_trk_entry
   always_comb begin
     d = place_state;
 
+    // A head displaced by a back-invalidation gives its buffer back while it sleeps and takes a
+    // new one once it heads the line again. It has decided nothing, so the buffer is empty, and
+    // keeping it could leave none for the back-invalidations. A pass in the issue register or
+    // the pipeline still names the buffer, so the buffer goes only after that pass has replayed.
+    lb_return = !head_i && !pass_held_i && !d.pass_fly && d.lb_valid;
+    if (lb_free_gnt_i && (q.pass_want || q.wbq_wait)) begin
+      d.lb_need = 1'b1;
+    end
+
     // A line buffer that nothing will use again is freed. An instruction fill keeps its buffer
     // until its response is out, because only then does it write the data or just the victim.
-    d.lb_free = d.lb_valid && !(d.pass_want || d.pass_fly || d.wbq_wait || d.snp_pend || d.snp_wait
+    d.lb_free = lb_return || d.lb_valid && !(d.pass_want || d.pass_fly || d.wbq_wait || d.snp_pend || d.snp_wait
         || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
         || ((d.da_pend || d.da_wait) && d.da_op != DA_READ_OUT)
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
@@ -402,8 +413,15 @@ module shn_trk_entry
   `SHN_ASSERT(a_trk_retire_unlocks, retire_o |=> !q.lock.slc_valid && !q.lock.sf_valid, clk_i,
               rst_ni)
   `SHN_ASSERT(a_trk_retire_head, retire_o |-> head_i, clk_i, rst_ni)
-  // A head displaced by a back-invalidation may keep its buffer and a pass in flight, which
-  // then replays, because it has not decided
+  // A head displaced by a back-invalidation has not decided. Its pass in flight replays, and its
+  // buffer goes back as soon as no pass names it.
+  `SHN_ASSERT(a_trk_sleeper_undecided_state,
+              q.busy && !head_i |-> q.pass_want || q.pass_fly || q.wbq_wait, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_sleeper_empty_lb,
+              q.busy && !head_i |-> !q.data_in_lb && !q.wdata_wait && !q.alt_valid, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_sleeper_returns_lb,
+              q.busy && !head_i && q.lb_valid && !q.pass_fly && !pass_held_i
+              |=> lb_free_req_o || !q.lb_valid, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_sleeper_quiet,
               q.busy && !head_i |-> !q.snp_wait && !q.mem_wait && !q.da_wait && !q.rsp_wait,
               clk_i, rst_ni)
