@@ -122,37 +122,58 @@ Tag pipeline model
 ------------------
 
 ``shn_tag_pipe.m`` fires one rule per clock for the pipeline and lets the
-environment act between clocks: a free tracker takes a request for a line that
-no other tracker holds, a tracker that has had its pass retires, and the oldest
-write-back queue entry completes. It has two sets of two ways, three trackers,
-four lines (three in set 0, one in set 1) and a write-back queue of one entry.
-Lines 0 and 2 are written (their fill is dirty), the others are read.
+environment act between clocks: a free tracker takes a request for any line, a
+tracker that has had its pass retires, the oldest write-back queue entry
+completes, and a back-invalidation's snoops come back. It has two sets of two
+ways, three trackers, four lines (three in set 0, one in set 1), a write-back
+queue of one entry and one SF way a set. Lines 0 and 2 are written (their fill
+is dirty), the others are read.
 
-Passes run through four stages. P0 arbitrates and reads the tag bank and the
-SF bank, P1 carries the read data, P2 compares, builds the locked-way mask from
-the lock table, picks the victim and searches the write-back queue, and P3
-searches the hazard CAM for the victim, decides, records the lock and writes
-both rows. Both sets share one single-port tag bank, and each set has its own
-SF bank, as the SF has twice the banks of the tags. Every bank has a one-row
-write buffer that drains in a cycle in which the bank is not read and that
-feeds a read of its set. P0 holds a pass whose set is in P1, P2 or P3 and picks
-the next one instead. Replays go first, oldest first, then first passes,
-oldest first. Victims are the lowest-numbered unlocked way, invalid ways
-first. P3 searches the hazard CAM for the victim's line among the trackers
-that are older than the pass or have had their pass, and a match puts the pass
-to sleep until that tracker has had its pass. A pass whose line is in the
-write-back queue, or that finds every way locked, also sleeps until the entry
-completes or a lock in its set is released, and a full write-back queue makes
-the pass replay. The SF row is reduced to a version number that each writing
-pass increments.
+Passes run through four stages. Arbitration puts one pass into the issue
+register, replays first, oldest first, then first passes, oldest first. P0
+takes the register's pass unless its set is in P1, P2 or P3, and the register
+then keeps it and blocks the others, as in the node. P0 reads the tag bank and
+the SF bank, P1 carries the read data, P2 compares, builds the locked-way mask
+from the lock table, picks the victim and searches the write-back queue, and
+P3 searches the hazard CAM for the victims, decides, records the locks and
+writes both rows. Both sets share one single-port tag bank, and each set has
+its own SF bank, as the SF has twice the banks of the tags. Every bank has a
+one-row write buffer that drains in a cycle in which the bank is not read and
+that feeds a read of its set. Victims are the lowest-numbered unlocked way,
+invalid ways first. P3 searches the hazard CAM for the victim's line among the
+trackers that are older than the pass or have had their pass, and a match puts
+the pass to sleep until that tracker has had its pass. A pass whose line is in
+the write-back queue, or that finds every way locked, also sleeps until the
+entry completes or a lock in its set is released, and a full write-back queue
+makes the pass replay.
+
+The SF row holds one line and a version number that each writing pass
+increments, and every deciding pass hits the SF or allocates its line there,
+so that the requester then holds the line. The SF way is locked by the
+tracker that decided on it. An SF victim goes through the same victim search
+as an SLC victim. When it is taken, a back-invalidation is placed in front of
+the victim line's chain, and the line's head, which the search has shown to
+be younger and undecided, sleeps behind it. Should the head's pass already be
+in the issue register or the pipeline, it is replayed at P3 because its tracker
+no longer heads the line. The line's other trackers stay behind the head, and
+a new request links behind the tail, or behind the back-invalidation if the
+line has no tracker. Once the snoops are back the clusters no longer hold the
+line, and the head wakes.
 
 The properties are:
 
 * no victim is a line that a tracker holds (has had its pass for);
-* a locked way holds its tracker's line;
+* a locked way holds its tracker's line, and a locked SF entry its tracker's
+  line;
 * no miss goes ahead while its line is in the write-back queue;
 * a pass never reads a stale tag or SF row, checked at P2 against the rows
   left by the last completed pass;
+* SF inclusion: a line that clusters hold has its SF entry or a live
+  back-invalidation;
+* a head whose pass misses the SF finds no cluster copy of its line, so it
+  is never served data that a cluster has overwritten;
+* no pass decides while a back-invalidation of its line lives, and a
+  displaced head waits for its own line's back-invalidation;
 * the tag write buffer never overflows;
 * every tracker can always still get its pass (a rumur liveness property), and
   no tracker replays more than three times.
@@ -243,7 +264,8 @@ down until they did, as follows.
 The findings below can be seen again by setting a switch at the top of a
 model: ``STASH_FIX`` to false in ``messages_stash`` (finding 12),
 ``SLEEP_RECHECK`` to false (finding 17), ``VICTIM_OLDER_ONLY`` to false
-(finding 18) and both ``VICTIM_WAIT`` and ``VICTIM_OLDER_ONLY`` to false
+(finding 18, SLC part), ``SF_FRONT`` to false (finding 18, SF part) and both
+``VICTIM_WAIT`` and ``VICTIM_OLDER_ONLY`` to false
 (finding 20) in ``tag_pipe``, ``BACK_INV_FIX`` to false in ``messages_clean``
 (finding 23, 43,572 states), ``CLEAN_SHARED_FIX`` to false in ``messages_cmo``
 (finding 24, 118,291 states) and ``UNIQUE_GRANT_FIX`` to false in
@@ -290,8 +312,13 @@ What the models leave out
   reaches memory in the pass that evicts it. The pipeline model checks the
   ordering against the queue.
 * The pipeline model has no RRIP, no partitions or way groups, no completing
-  passes, no back-invalidation or flush passes, and no scrubber. Its trackers
-  never share a line, since same-line chains are the message model's job.
+  passes, no flush passes and no scrubber. Its SF has one way a set and its
+  requesters hold a line from the deciding pass on, with no data. It has room
+  for one back-invalidation, and a pass that needs a second one sleeps until
+  the first retires, where the node takes another tracker. A back-invalidation
+  does not block an SLC victim in the model, and line buffers are not
+  modelled, so the return of a displaced head's buffer is checked in
+  simulation only.
 * Neither model covers more than three clusters, two lines or three trackers.
 
 Decisions and findings
@@ -432,10 +459,12 @@ in the model.
        back-invalidation queued behind the younger tracker would let its pass
        find no SF entry while clusters still hold the line. The node therefore
        puts the back-invalidation at the head of the line's chain, and replays a
-       pass of the displaced head that was already on its way. The models
-       still have the SLC fix only, so the SF change has been checked in
-       simulation and not by a model.
+       pass of the displaced head that was already on its way. The pipeline
+       model checks both parts. With ``SF_FRONT`` false the back-invalidation
+       links behind the younger read, whose pass then misses the SF while a
+       cluster still holds the line.
      - ``murphi_pipe_victim_younger_stream``,
+       ``murphi_pipe_sf_victim_younger_read``,
        ``test_pipe_cases.py::victim_busy_replay_under_new_requests``
    * - 19
      - decision

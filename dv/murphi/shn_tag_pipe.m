@@ -1,4 +1,5 @@
--- Serchio-HNF SLC tag pipeline, one rule firing per clock: two sets, two ways, three trackers
+-- Serchio-HNF SLC tag pipeline and SF victims, one rule firing per clock: two sets, two ways,
+-- three trackers
 
 const
   N_TRK: 3;
@@ -12,6 +13,14 @@ const
   VICTIM_OLDER_ONLY: true;
   -- a pass about to sleep checks its wake condition again at P3
   SLEEP_RECHECK: true;
+  -- passes reach P0 through a one-entry issue register, which holds a pass its set's
+  -- interlock keeps out; without it P0 picks past a held pass
+  ISSUE_REG: true;
+  -- a new request may link behind the trackers of its line
+  CHAIN_EN: true;
+  -- a back-invalidation goes in front of its line's chain, and the displaced head sleeps;
+  -- otherwise it links behind the chain's tail
+  SF_FRONT: true;
 
 type
   Trk: scalarset(N_TRK);
@@ -24,8 +33,9 @@ type
   WbqCount: 0..WBQ_DEPTH;
   WbqSlot: 0..WBQ_DEPTH-1;
 
-  TState: enum {TIdle, TWait, TPipe, TSleep, TDone};
-  Wake: enum {WkLock, WkWbq, WkPass};
+  -- TBehind: in a chain behind another tracker or a back-invalidation
+  TState: enum {TIdle, TWait, TPipe, TSleep, TDone, TBehind};
+  Wake: enum {WkLock, WkWbq, WkPass, WkBi};
 
   TagEntry: record
     valid: boolean;
@@ -35,8 +45,12 @@ type
 
   TagRow: array[Way] of TagEntry;
 
-  -- the SF row is reduced to a version that every writing pass bumps
-  SfRow: Ver;
+  -- one SF way a set, and a version that every writing pass bumps
+  SfRow: record
+    ver: Ver;
+    valid: boolean;
+    line: Line;
+  end;
 
   Tracker: record
     st: TState;
@@ -49,6 +63,10 @@ type
     blocker: Trk;
     lock_valid: boolean;
     lock_way: Way;
+    sf_lock: boolean;
+    pred_valid: boolean;
+    pred: Trk;
+    behind_bi: boolean;
   end;
 
   Stage: record
@@ -90,6 +108,14 @@ var
   wbq: array[WbqSlot] of Line;
   wbq_len: WbqCount;
 
+  iss_valid: boolean;
+  iss_trk: Trk;
+
+  -- one back-invalidation at a time, and the lines that clusters hold
+  bi_valid: boolean;
+  bi_line: Line;
+  held: array[Line] of boolean;
+
   -- rows as the last completed pass left them
   tag_arch: array[Set] of TagRow;
   sf_arch: array[Set] of SfRow;
@@ -114,6 +140,21 @@ begin
   return exists t: Trk do
     trk[t].st != TIdle & trk[t].lock_valid & set_of(trk[t].line) = s & trk[t].lock_way = w
   end;
+end;
+
+function sf_locked(s: Set): boolean;
+begin
+  return exists t: Trk do trk[t].st != TIdle & trk[t].sf_lock & set_of(trk[t].line) = s end;
+end;
+
+function bi_of(x: Line): boolean;
+begin
+  return bi_valid & bi_line = x;
+end;
+
+function is_head(t: Trk): boolean;
+begin
+  return !trk[t].pred_valid & !trk[t].behind_bi;
 end;
 
 function in_flight(s: Set): boolean;
@@ -141,8 +182,10 @@ procedure wake(k: Wake; s: Set; who: Trk; by_trk: boolean);
 begin
   for t: Trk do
     if trk[t].st = TSleep & trk[t].wake = k then
-      if (k = WkLock & set_of(trk[t].line) = s) | k = WkWbq | (k = WkPass & by_trk & trk[t].blocker = who) then
+      if (k = WkLock & set_of(trk[t].line) = s) | k = WkWbq | k = WkBi
+         | (k = WkPass & by_trk & trk[t].blocker = who) then
         trk[t].st := TWait;
+        undefine trk[t].wake;
         undefine trk[t].blocker;
       endif;
     endif;
@@ -163,14 +206,88 @@ begin
   trk[t].wake := k;
 end;
 
+-- the back-invalidation of an SF victim goes in front of the victim line's chain. The victim
+-- search let it through, so every tracker of the line is younger and undecided.
+procedure place_bi(v: Line);
+begin
+  bi_valid := true;
+  bi_line := v;
+  if SF_FRONT then
+    for o: Trk do
+      if trk[o].st != TIdle & trk[o].line = v & is_head(o) then
+        assert trk[o].st != TDone "back-invalidation displaces a decided head";
+        trk[o].behind_bi := true;
+        -- a pass in the issue register or the pipeline replays at P3
+        if trk[o].st != TPipe then
+          trk[o].st := TBehind;
+          undefine trk[o].wake;
+          undefine trk[o].blocker;
+        endif;
+      endif;
+    end;
+  endif;
+end;
+
 -- P3: decide and write
 procedure stage3();
-var t: Trk; s: Set; row: TagRow; w: Way; v: Line; blocked: boolean;
+var t: Trk; s: Set; row: TagRow; w: Way; v: Line; blocked: boolean; sf_v: Line;
+    sf_evict: boolean;
 begin
   if !p3.valid then return; endif;
   t := p3.trk;
   s := p3.set;
   row := p3.tag_row;
+
+  -- a head displaced by a back-invalidation since its pass was picked replays
+  if !is_head(t) then
+    assert trk[t].behind_bi "a tracker behind its line's tail has a pass";
+    trk[t].replays := trk[t].replays + 1;
+    assert trk[t].replays <= MAX_REPLAY "replay bound exceeded";
+    trk[t].replayed := true;
+    trk[t].st := TBehind;
+    return;
+  endif;
+
+  -- SF: a hit, a free entry, or a victim that needs a back-invalidation. A head that misses
+  -- must find no cluster copy of its line, or it would be served stale data.
+  assert (p3.sf_row.valid & p3.sf_row.line = trk[t].line) | !held[trk[t].line]
+    "SF miss while clusters hold the line";
+  sf_evict := false;
+  if !(p3.sf_row.valid & p3.sf_row.line = trk[t].line) & p3.sf_row.valid then
+    sf_v := p3.sf_row.line;
+    if sf_locked(s) then
+      if !SLEEP_RECHECK | sf_locked(s) then
+        sleep(t, WkLock);
+      else
+        replay(t);
+      endif;
+      return;
+    endif;
+    blocked := false;
+    for o: Trk do
+      if o != t & trk[o].st != TIdle & trk[o].line = sf_v
+         & (!VICTIM_OLDER_ONLY | trk[o].st = TDone | trk[o].age < trk[t].age) then
+        blocked := true;
+        if VICTIM_WAIT & trk[o].st != TDone then
+          trk[t].blocker := o;
+        endif;
+      endif;
+    end;
+    if blocked then
+      if VICTIM_WAIT & !isundefined(trk[t].blocker) then
+        sleep(t, WkPass);
+      else
+        replay(t);
+      endif;
+      return;
+    endif;
+    assert !bi_of(sf_v) "SF victim with a live back-invalidation";
+    if bi_valid then
+      sleep(t, WkBi);
+      return;
+    endif;
+    sf_evict := true;
+  endif;
 
   if p3.hit then
     trk[t].lock_valid := true;
@@ -237,6 +354,14 @@ begin
     trk[t].lock_way := w;
   endif;
 
+  -- the pass decides
+  assert !bi_of(trk[t].line) "pass decides ahead of its line's back-invalidation";
+  if sf_evict then
+    place_bi(sf_v);
+  endif;
+  held[trk[t].line] := true;
+  trk[t].sf_lock := true;
+
   -- write both rows into the bank write buffers
   assert !tag_wb.valid | tag_wb.set = s "tag write buffer overflow";
   tag_wb.valid := true;
@@ -244,10 +369,16 @@ begin
   tag_wb.tag_row := row;
   tag_arch[s] := row;
   sf_wb[s].valid := true;
-  sf_wb[s].row := (p3.sf_row + 1) % 2;
+  sf_wb[s].row.ver := (p3.sf_row.ver + 1) % 2;
+  sf_wb[s].row.valid := true;
+  sf_wb[s].row.line := trk[t].line;
   sf_arch[s] := sf_wb[s].row;
 
+  -- a decided tracker keeps only its line, age, locks and chain
   trk[t].st := TDone;
+  undefine trk[t].write;
+  undefine trk[t].replayed;
+  undefine trk[t].replays;
   wake(WkPass, s, t, true);
 end;
 
@@ -292,32 +423,18 @@ end;
 
 -- P0: arbitration and RAM read on the rows as they stand at the start of the cycle;
 -- replays go first, oldest first, and a pass to a set still in P1..P3 is held
-procedure stage0(var next: Stage; var read: boolean);
-var best: Trk; s: Set;
+function p0_blocked(s: Set): boolean;
 begin
-  read := false;
-  clear_stage(next);
-
   -- a full tag buffer is read past only with the pipeline empty, so no write can land on it
-  if tag_wb.valid & (p1.valid | p2.valid | p3.valid) then return; endif;
+  return (tag_wb.valid & (p1.valid | p2.valid | p3.valid)) | in_flight(s);
+end;
 
-  for pri: 0..1 do
-    for a: Age do
-      for t: Trk do
-        if !read & trk[t].st = TWait & trk[t].age = a & (trk[t].replayed = (pri = 0))
-           & !in_flight(set_of(trk[t].line)) then
-          read := true;
-          best := t;
-        endif;
-      end;
-    end;
-  end;
-  if !read then return; endif;
-
-  s := set_of(trk[best].line);
-  trk[best].st := TPipe;
+procedure read_rows(var next: Stage; t: Trk);
+var s: Set;
+begin
+  s := set_of(trk[t].line);
   next.valid := true;
-  next.trk := best;
+  next.trk := t;
   next.set := s;
   if tag_wb.valid & tag_wb.set = s then
     next.tag_row := tag_wb.tag_row;
@@ -328,6 +445,50 @@ begin
     next.sf_row := sf_wb[s].row;
   else
     next.sf_row := sf_ram[s];
+  endif;
+end;
+
+procedure stage0(var next: Stage; var read: boolean);
+var best: Trk; found: boolean;
+begin
+  read := false;
+  clear_stage(next);
+
+  -- the issue register's pass enters P0 unless the interlock holds it, and the register then
+  -- takes the next pass in arbitration order, whatever its set
+  if ISSUE_REG then
+    if iss_valid & !p0_blocked(set_of(trk[iss_trk].line)) then
+      read := true;
+      read_rows(next, iss_trk);
+      iss_valid := false;
+      undefine iss_trk;
+    endif;
+    if iss_valid then return; endif;
+  elsif tag_wb.valid & (p1.valid | p2.valid | p3.valid) then
+    return;
+  endif;
+
+  found := false;
+  for pri: 0..1 do
+    for a: Age do
+      for t: Trk do
+        if !found & trk[t].st = TWait & trk[t].age = a & (trk[t].replayed = (pri = 0))
+           & (ISSUE_REG | !in_flight(set_of(trk[t].line))) then
+          found := true;
+          best := t;
+        endif;
+      end;
+    end;
+  end;
+  if !found then return; endif;
+
+  trk[best].st := TPipe;
+  if ISSUE_REG then
+    iss_valid := true;
+    iss_trk := best;
+  else
+    read := true;
+    read_rows(next, best);
   endif;
 end;
 
@@ -363,7 +524,7 @@ end;
 
 ruleset t: Trk; x: Line do
   rule "request"
-    trk[t].st = TIdle & !line_tracked(x, t)
+    trk[t].st = TIdle & (CHAIN_EN | !line_tracked(x, t))
   ==>
   begin
     trk[t].age := active_count();
@@ -373,12 +534,30 @@ ruleset t: Trk; x: Line do
     trk[t].replayed := false;
     trk[t].replays := 0;
     trk[t].lock_valid := false;
+    trk[t].sf_lock := false;
+    trk[t].pred_valid := false;
+    trk[t].behind_bi := false;
+
+    -- link behind the tail of the line, else behind its back-invalidation. Without SF_FRONT
+    -- the back-invalidation is behind the tail, so a new request also waits for it.
+    for o: Trk do
+      if o != t & trk[o].st != TIdle & trk[o].line = x
+         & !(exists n: Trk do n != t & trk[n].st != TIdle & trk[n].pred_valid & trk[n].pred = o end) then
+        trk[t].pred_valid := true;
+        trk[t].pred := o;
+        trk[t].st := TBehind;
+      endif;
+    end;
+    if bi_of(x) & (!trk[t].pred_valid | !SF_FRONT) then
+      trk[t].behind_bi := true;
+      trk[t].st := TBehind;
+    endif;
   end;
 end;
 
 ruleset t: Trk do
   rule "tracker retires"
-    trk[t].st = TDone
+    trk[t].st = TDone & trk[t].pred_valid = false
   ==>
   var s: Set;
   begin
@@ -386,6 +565,13 @@ ruleset t: Trk do
     for o: Trk do
       if trk[o].st != TIdle & trk[o].age > trk[t].age then
         trk[o].age := trk[o].age - 1;
+      endif;
+    end;
+    for o: Trk do
+      if trk[o].st != TIdle & trk[o].pred_valid & trk[o].pred = t then
+        trk[o].pred_valid := false;
+        undefine trk[o].pred;
+        if trk[o].st = TBehind & !trk[o].behind_bi then trk[o].st := TWait; endif;
       endif;
     end;
     undefine trk[t];
@@ -407,7 +593,34 @@ begin
   wbq_len := wbq_len - 1;
   undefine wbq[wbq_len];
   for t: Trk do
-    if trk[t].st = TSleep & trk[t].wake = WkWbq then trk[t].st := TWait; endif;
+    if trk[t].st = TSleep & trk[t].wake = WkWbq then
+      trk[t].st := TWait;
+      undefine trk[t].wake;
+    endif;
+  end;
+end;
+
+-- the back-invalidation's snoops come back and the clusters no longer hold the line; placed
+-- behind the chain's tail, it waits for the trackers in front of it
+rule "back-invalidation completes"
+  bi_valid & (SF_FRONT | !(exists o: Trk do trk[o].st != TIdle & trk[o].line = bi_line
+                                       & !trk[o].behind_bi end))
+==>
+begin
+  held[bi_line] := false;
+  for o: Trk do
+    if trk[o].st != TIdle & trk[o].behind_bi then
+      trk[o].behind_bi := false;
+      if trk[o].st = TBehind & !trk[o].pred_valid then trk[o].st := TWait; endif;
+    endif;
+  end;
+  bi_valid := false;
+  undefine bi_line;
+  for t: Trk do
+    if trk[t].st = TSleep & trk[t].wake = WkBi then
+      trk[t].st := TWait;
+      undefine trk[t].wake;
+    endif;
   end;
 end;
 
@@ -426,8 +639,10 @@ begin
       tag_ram[s][w].valid := false;
     end;
     tag_arch[s] := tag_ram[s];
-    sf_ram[s] := 0;
-    sf_arch[s] := 0;
+    undefine sf_ram[s];
+    sf_ram[s].ver := 0;
+    sf_ram[s].valid := false;
+    sf_arch[s] := sf_ram[s];
     undefine sf_wb[s];
     sf_wb[s].valid := false;
   end;
@@ -435,6 +650,11 @@ begin
   tag_wb.valid := false;
   undefine wbq;
   wbq_len := 0;
+  iss_valid := false;
+  undefine iss_trk;
+  bi_valid := false;
+  undefine bi_line;
+  for x: Line do held[x] := false; end;
 end;
 
 invariant "no victim is a tracked line"
@@ -449,4 +669,20 @@ invariant "a locked way holds its tracker's line"
     trk[t].st != TIdle & trk[t].lock_valid ->
       tag_arch[set_of(trk[t].line)][trk[t].lock_way].valid
       & tag_arch[set_of(trk[t].line)][trk[t].lock_way].line = trk[t].line
+  end;
+
+invariant "SF inclusion"
+  forall x: Line do
+    held[x] -> (sf_arch[set_of(x)].valid & sf_arch[set_of(x)].line = x) | bi_of(x)
+  end;
+
+invariant "a locked SF entry holds its tracker's line"
+  forall t: Trk do
+    trk[t].st != TIdle & trk[t].sf_lock ->
+      sf_arch[set_of(trk[t].line)].valid & sf_arch[set_of(trk[t].line)].line = trk[t].line
+  end;
+
+invariant "a displaced head waits for its line's back-invalidation"
+  forall t: Trk do
+    trk[t].st != TIdle & trk[t].behind_bi -> bi_of(trk[t].line)
   end;
