@@ -230,13 +230,13 @@ module shn_trk_entry
 
     // A line buffer that nothing will use again is freed. An instruction fill keeps its buffer
     // until its response is out, because only then does it write the data or just the victim.
-    d.lb_free = lb_return || d.lb_valid && !(d.pass_want || d.pass_fly || d.wbq_wait || d.snp_pend || d.snp_wait
-        || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
+    d.lb_free = lb_return || (d.lb_valid && !(d.pass_want || d.pass_fly || d.wbq_wait || d.snp_pend
+        || d.snp_wait || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
         || ((d.da_pend || d.da_wait) && d.da_op != DA_READ_OUT)
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
         || d.wdata_wait || d.place_want || d.old_line_want || d.alt_need || d.atom_pend
         || d.atom_wait || d.stash_build
-        || (d.fill && (d.info.cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait)));
+        || (d.fill && (d.info.cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait))));
 
     // Retire, and allocation of the free tracker
     if (retire_o) begin
