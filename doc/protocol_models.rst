@@ -182,12 +182,13 @@ Results
 -------
 
 Each run below passed with no error and no deadlock and, for the pipeline,
-every liveness property proved. The verifiers come from rumur 2025.02.02 and
-use eight threads. The runs were taken by ``make model``, mostly one after another, on
-an eight-core machine shared with other jobs at a load average of about 35, so
-the times vary from run to run and are not a measure of the model alone. Under
-that load ``messages_atomics`` with AtomicStore beside AtomicLoad ran past the
-limit once and passed once (2,013,537 states in 257 s), so the run now leaves
+every liveness property proved. The verifiers come from rumur 2025.02.02. The
+runs were taken by ``make model`` one after another, with the verifiers built
+for three threads (``RUMUR="rumur --threads 3"``), on an eight-core machine
+shared with other jobs at a load average of about 8 to 10, so the times vary
+from run to run and are not a measure of the model alone. Under a heavier load
+(about 35) ``messages_atomics`` with AtomicStore beside AtomicLoad once ran past
+the limit and once passed (2,013,537 states in 257 s), so the run leaves
 AtomicStore out, which sends the same messages up to its Comp.
 
 .. list-table::
@@ -200,51 +201,51 @@ AtomicStore out, which sends the same messages up to its Comp.
    * - ``messages_dct``
      - 947,761
      - 4,225,338
-     - 94 s
+     - 52 s
    * - ``messages_stash``
      - 1,625,402
      - 7,619,732
-     - 292 s
+     - 81 s
    * - ``messages_excl``
      - 505,982
      - 2,009,346
-     - 112 s
+     - 30 s
    * - ``messages_evict``
      - 1,736,611
      - 7,408,827
-     - 110 s
+     - 105 s
    * - ``messages_copyback``
      - 579,554
      - 2,279,105
-     - 63 s
+     - 46 s
    * - ``messages_clean``
      - 680,327
      - 3,064,421
-     - 87 s
+     - 60 s
    * - ``messages_writes``
      - 1,121,632
      - 5,279,940
-     - 142 s
+     - 80 s
    * - ``messages_cmo``
      - 976,601
      - 4,266,569
-     - 119 s
+     - 55 s
    * - ``messages_inval``
      - 705,874
      - 3,182,105
-     - 137 s
+     - 35 s
    * - ``messages_atomics``
      - 1,257,670
      - 5,425,814
-     - 195 s
+     - 51 s
    * - ``messages_stash_ptl``
      - 986,861
      - 4,953,472
-     - 201 s
+     - 48 s
    * - ``tag_pipe``
-     - 430,587
-     - 1,293,439
-     - 36 s
+     - 2,669,253
+     - 7,704,833
+     - 94 s
 
 Runs with more requests did not finish in five minutes. The new runs were cut
 down until they did, as follows.
@@ -263,15 +264,22 @@ down until they did, as follows.
 
 The findings below can be seen again by setting a switch at the top of a
 model: ``STASH_FIX`` to false in ``messages_stash`` (finding 12),
-``SLEEP_RECHECK`` to false (finding 17), ``VICTIM_OLDER_ONLY`` to false
-(finding 18, SLC part), ``SF_FRONT`` to false (finding 18, SF part) and both
-``VICTIM_WAIT`` and ``VICTIM_OLDER_ONLY`` to false
-(finding 20) in ``tag_pipe``, ``BACK_INV_FIX`` to false in ``messages_clean``
+``SLEEP_RECHECK`` to false (finding 17, a deadlock after 629,322 states),
+``SF_FRONT`` to false (finding 18, SF part, 15,064 states) and both
+``VICTIM_WAIT`` and ``VICTIM_OLDER_ONLY`` to false (finding 20, the replay bound
+after 461,898 states) in ``tag_pipe``, ``BACK_INV_FIX`` to false in ``messages_clean``
 (finding 23, 43,572 states), ``CLEAN_SHARED_FIX`` to false in ``messages_cmo``
 (finding 24, 118,291 states) and ``UNIQUE_GRANT_FIX`` to false in
 ``messages_atomics`` with ``READ_SHARED_EN`` and ``ATOMIC_STORE_EN`` set
-(finding 28, 2,303,929 states). The pipeline findings show as a failed
-liveness property or as the replay bound being exceeded.
+(finding 28, 2,303,929 states).
+
+``VICTIM_OLDER_ONLY`` false alone no longer shows the SLC part of finding 18
+since the model has SF victims, chains and the issue register: it passed with
+1,708,245 states, and with ``ISSUE_REG`` false as well with 1,299,279 states.
+We have not traced why. A likely reason is that with one SF way a set a
+decided tracker of the victim line locks the SF entry that the older miss also
+needs, so the miss sleeps until that tracker retires instead of replaying
+behind a stream of them. The starvation is still covered by its directed case.
 
 What the models leave out
 -------------------------
