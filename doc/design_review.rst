@@ -196,7 +196,7 @@ ahead. Rows 17 and 18 concern the data array, rows 19 and 20 the retry grant.
        second beat has its RAM in the next cycle.
      - ``dv/unit/data/test_slc_data.py::test_two_paths_back_to_back`` (hits to two idle RAMs in
        consecutive cycles beside a line read), ``test_hit_passes_busy_ram``, ``test_way_rotation``
-       and ``test_streaming_hits``
+       and ``test_streaming_hits``, ``dv/tb/test_review.py::hits_to_two_idle_rams_back_to_back``
    * - 18
      - A WriteBackFull swaps dirty victim A out of set 100 way 5 beat by beat. A's beat 0 shows a
        double-bit error after B's beat 0 is written, and the poison write-back lands on B's row.
@@ -219,7 +219,7 @@ ahead. Rows 17 and 18 concern the data array, rows 19 and 20 the retry grant.
      - As the specification already says, the request waits at the head of the REQ buffer, grants
        stop, and it takes the next freed tracker. Grants resume after it.
      - ``dv/unit/ingress/test_req_ingress.py::full_table_next_requester_completes`` and
-       ``retry_table_full``
+       ``retry_table_full``, ``dv/tb/test_retry.py::retry_table_full_request_waits_at_head``
    * - 20
      - A starving class-2 entry is granted in cycle t. With a stale starving flag the choice made
        in t grants class 2 again ahead of a waiting class 12, and a stale turn order gives one
@@ -235,4 +235,66 @@ ahead. Rows 17 and 18 concern the data array, rows 19 and 20 the retry grant.
        ``back_to_back_grants_of_both_types``, ``waiter_counted_a_cycle_before_the_free``,
        ``waiter_counted_in_the_cycle_of_the_free`` and
        ``waiter_arriving_in_the_cycle_of_the_free``, each checked against a model of the
-       specification's grant order
+       specification's grant order, and at the top level ``dv/tb/test_retry.py::grant_waiter_counted_just_before_a_free``,
+       ``grant_many_top_class_waiters_of_one_requester``, ``grant_back_to_back_both_credit_types``,
+       ``grant_starvation_crossed_at_a_grant`` and ``grant_two_requesters_of_one_class_take_turns``
+
+Review of the SF victim change
+------------------------------
+
+A reviewer who had no part in the change read the requirements and the changed rule: an SF
+victim whose line only younger trackers without their deciding pass hold is taken, and its
+back-invalidation goes in front of those trackers. Rows 21 to 24 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 21
+     - A back-invalidation placed in front of the younger trackers of its line is the youngest
+       tracker of the line by age. A request for the line that arrives next links behind it, so
+       once it retires two trackers of the line are heads, and a second unique grant can follow.
+     - coherence violation
+     - The hazard CAM links a new tracker behind the line's tail flag, not behind the youngest
+       tracker. A back-invalidation placed in front takes the tail only when the line had no
+       tracker.
+     - ``dv/unit/poc/test_poc_demote.py::back_invalidation_goes_in_front`` (a read that arrives
+       after the back-invalidation links behind the last read), the CAM's assertion of one head a
+       line, and ``make model`` (the tag pipeline model with SF victims and same-line chains)
+   * - 22
+     - A write that is the displaced head has already sent DBIDResp and taken a cluster's dirty
+       data before its deciding pass, so its pass misses the SF and the only copy is dropped.
+       Displaced heads that keep their line buffers can also leave none for the
+       back-invalidations in front of them.
+     - data corruption, deadlock
+     - No response leaves a tracker before its deciding pass, so a displaced head has sent
+       nothing and holds no data. A displaced head gives its line buffer back while it sleeps and
+       asks for one again when it heads its line.
+     - ``dv/unit/poc/test_poc_demote.py::displaced_write_holds_its_line_buffer`` (DBIDResp only
+       after the back-invalidation retires), ``displaced_heads_give_back_line_buffers`` (32
+       back-invalidations in front of 32 buffer-holding heads) and
+       ``displaced_heads_with_few_line_buffers``
+   * - 23
+     - The oldest miss finds an SF victim it may take, but no tracker is free for the
+       back-invalidation, because copy-backs keep the reserved trackers busy and the general
+       ones are full. It replays, and the next freed tracker goes to a waiting copy-back.
+     - livelock
+     - A back-invalidation that finds no free tracker makes ingress hold the next freed tracker
+       for a back-invalidation, ahead of grants and new requests, while the pipeline asks again.
+       Replays go oldest first, so the oldest miss takes it.
+     - ``dv/tb/test_back_invalidation.py::sf_victim_line_kept_busy_with_reserved_trackers_taken``
+       (copy-backs hold the reserved trackers while a stream of reads keeps the victim line busy)
+   * - 24
+     - If the same-set interlock ordered passes by tracker age, an older pass that takes an SF
+       victim would not wait for a younger pass of the set that has just added a cluster to the
+       victim's presence vector, and that cluster would never be snooped.
+     - coherence violation
+     - None needed. The interlock holds a pass behind every pass ahead of it in the pipeline,
+       whatever their ages.
+     - ``dv/unit/pipe/test_tag_pipe.py::back_to_back_and_interlock``, ``make formal``
+       (``shn_inclusion``)
