@@ -4,7 +4,7 @@ from pathlib import Path
 
 import cocotb
 
-from hnf_common import expect, finish, read, sf_set_lines, start
+from hnf_common import ST_I, expect, finish, read, sf_set_lines, start
 from hnf_flits import ST_UC, resp_state
 from hnf_model import ERR_EXOK
 
@@ -12,7 +12,7 @@ CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 TRANSLATED = {"murphi_pipe_victim_younger_stream", "murphi_pipe_wbq_lost_wakeup",
               "murphi_stash_decline_clean_unique", "murphi_pipe_victim_replay_livelock",
               "murphi_write_clean_back_invalidation", "murphi_write_clean_clean_shared",
-              "murphi_unique_grant_monitor"}
+              "murphi_unique_grant_monitor", "murphi_pipe_sf_victim_younger_read"}
 
 
 def case_text(name):
@@ -173,18 +173,24 @@ async def write_clean_then_store(env, cluster, addr, first, second):
     expect(agent.store(addr >> 6, second), f"cluster {cluster} lost {addr:#x} after WriteCleanFull")
 
 
-async def make_sf_victim(env, sf_set, lines):
+async def read_undrained(env, requester, opcode, addr):
+    txn = env.requesters[requester].read(opcode, addr)
+    await env.wait_done([txn], limit=5_000)
+    return txn
+
+
+async def make_sf_victim(env, sf_set, lines, fetch=read):
     """Fill the SF set with lines[1:16] from C0 until lines[0] is the predicted victim."""
     addr = lines[0]
     for other in lines[1:16]:
-        await read(env, 0, "ReadClean", other)
+        await fetch(env, 0, "ReadClean", other)
     for _ in range(16):
         env.scoreboard.apply_pending()
         victim = env.model.sf.line_of(sf_set, env.model.sf.choose_victim(sf_set)) << 6
         if victim == addr:
             break
         # A read of the predicted victim marks it recently used
-        await read(env, 5, "ReadClean", victim)
+        await fetch(env, 5, "ReadClean", victim)
     expect(victim == addr, f"the SF victim is {victim:#x}, not A = {addr:#x}")
 
 
@@ -241,4 +247,87 @@ async def murphi_unique_grant_monitor(dut):
     state, _ = resp_state(clean_unique.comp["resp"])
     expect((state, clean_unique.comp["resp_err"]) == (1, 0),
            f"C2's exclusive CleanUnique got state {state} resp_err {clean_unique.comp['resp_err']} after C3 wrote A")
+    await finish(env)
+
+
+@cocotb.test()
+async def murphi_pipe_sf_victim_younger_read(dut):
+    case_text("murphi_pipe_sf_victim_younger_read")
+    env = await start(dut, dmt=True, dct=True)
+    sf_set = 0x1A5
+    lines = sf_set_lines(env, sf_set, 17, tag_base=0x5500)
+    addr, b_addr = lines[0], lines[16]
+    owner, reader = env.requesters[2], env.requesters[3]
+    behind = 0
+    for delay in range(9):
+        if delay:
+            await env.reset()
+            await env.wait_link_up()
+        data = (0xD100 + delay) << 64
+
+        # C2 owns A with its CompAck held
+        owner.hold_acks = True
+        unique = owner.read("ReadUnique", addr)
+        while len(unique.beats) < 2:
+            await env.wait_cycles(1)
+            expect(env.cycle < 200_000, f"delay {delay}: C2's ReadUnique got no data")
+        expect(owner.state(addr >> 6) == ST_UC, f"delay {delay}: C2 was not granted A in UC")
+        # The array check in read() drains first, which a held CompAck never lets happen
+        await make_sf_victim(env, sf_set, lines, fetch=read_undrained)
+        expect(owner.store(addr >> 6, data), f"delay {delay}: C2 could not write A")
+
+        # Lock the other 15 ways of the set
+        # Without these locks B would take an unlocked way at once, because A's way stays locked
+        # for as long as C2's tracker lives; with them A is the only way B can ever take.
+        holders = []
+        for k in range(1, 16):
+            agent = env.requesters[16 + k]
+            agent.hold_acks = True
+            holders.append(agent.read("ReadShared", lines[k]))
+        while not all(len(t.beats) == 2 for t in holders):
+            await env.wait_cycles(1)
+            expect(env.cycle < 200_000, f"delay {delay}: the locking reads did not all get their data")
+
+        # B first, then C3's read of A behind C2's tracker
+        miss = env.requesters[1].read("ReadShared", b_addr)
+        while miss.sent_cycle is None:
+            await env.wait_cycles(1)
+        reader.drop_clean(addr >> 6)
+        younger = reader.read("ReadShared", addr)
+        while younger.sent_cycle is None:
+            await env.wait_cycles(1)
+        await env.wait_cycles(delay)
+        expect(unique.held_ack is not None, f"delay {delay}: C2's CompAck went out early")
+        owner.hold_acks = False
+        owner.release_acks()
+        await env.wait_done([unique, miss, younger], limit=5_000)
+        expect(all(t.held_ack is not None for t in holders), f"delay {delay}: a locking CompAck went out early")
+        for k in range(1, 16):
+            env.requesters[16 + k].hold_acks = False
+            env.requesters[16 + k].release_acks()
+        await env.wait_done(holders, limit=5_000)
+
+        back_invs = env.scoreboard.back_invs.get(addr >> 6, [])
+        expect(len(back_invs) == 1 and back_invs[0].retired and 2 in back_invs[0].outcomes,
+               f"delay {delay}: {len(back_invs)} back-invalidations of A, not one answered by C2")
+        answered = back_invs[0].answered_cycle
+        expect(owner.state(addr >> 6) == ST_I, f"delay {delay}: C2 kept A after the back-invalidation")
+        expect(younger.data == data, f"delay {delay}: C3 read A as {younger.data:#x}, C2 had written {data:#x}")
+
+        # Either C3's deciding pass came first and snooped C2, or B took A and C3 missed the SF
+        expect(younger.plan is not None, f"delay {delay}: C3's read of A has no plan")
+        if younger.plan.snoop_targets:
+            expect(3 in back_invs[0].outcomes and younger.first_beat_cycle < answered,
+                   f"delay {delay}: C3 snooped {younger.plan.snoop_targets} for A, yet the back-invalidation "
+                   f"did not find it holding A")
+        else:
+            expect(younger.first_beat_cycle > answered,
+                   f"delay {delay}: C3 got A's data at cycle {younger.first_beat_cycle}, "
+                   f"before C2 answered the back-invalidation at cycle {answered}")
+            behind += 1
+        order = "behind the back-invalidation" if not younger.plan.snoop_targets else "before B's pass"
+        env.log.info(f"delay {delay}: C3 decided {order} and got A from {younger.data_origin}")
+        await env.drain()
+        env.scoreboard.final_check()
+    expect(behind, "in no run did B take A's SF entry ahead of C3's deciding pass")
     await finish(env)
