@@ -224,7 +224,7 @@ def masked_equal(got, want, poison):
 def stash_answer(model, plan, accepted, slc_locked=0, observed_victim=None):
     """T's answer to SnpStash. A decline keeps the new line dirty and takes T out of the SF entry."""
     if not accepted:
-        model.keep_dirty(plan, plan.stash_line, 0, slc_locked, observed_victim)
+        model.keep_dirty(plan, plan.stash_line, getattr(plan, "stash_poison", 0), slc_locked, observed_victim)
         sf_set, sf_way = model.sf.lookup(plan.request.line)
         if sf_way is not None:
             entry = model.sf.row(sf_set)[sf_way]

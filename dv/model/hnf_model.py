@@ -31,6 +31,22 @@ PASSES_GIVEN = ("WriteBackFull", "WriteBackPtl", "WriteCleanFull", "WriteEvictFu
                 "WriteUniquePtl", "WriteNoSnpFull", "WriteNoSnpPtl", "Evict")
 
 
+def merge_poison(old, new, byte_enables):
+    """Poison of a merged line, one bit a 64-bit word.
+
+    A partly written word is poisoned by either side, because it keeps bytes of the old word and
+    takes bytes of the new one. Only a fully written word drops the old word's poison."""
+    out = 0
+    for word in range(8):
+        written = (byte_enables >> (8 * word)) & 0xFF
+        bit = 1 << word
+        if written and new & bit:
+            out |= bit
+        if written != 0xFF and old & bit:
+            out |= bit
+    return out
+
+
 class ModelError(AssertionError):
     """The node did something the specification does not allow."""
 
@@ -279,10 +295,7 @@ class HomeModel:
                 if (byte_enables >> byte) & 1:
                     mask = 0xFF << (8 * byte)
                     old = (old & ~mask) | (data & mask)
-            for word in range(LINE_BYTES // 8):
-                if (byte_enables >> (8 * word)) & 0xFF:
-                    old_poison = (old_poison & ~(1 << word)) | (poison & (1 << word))
-            data, poison = old, old_poison
+            data, poison = old, merge_poison(old_poison, poison, byte_enables)
         self.memory[line] = (data, poison)
         self.events["MEM_WRITE"] += 1
         self.write_enables = byte_enables

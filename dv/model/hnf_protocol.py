@@ -4,7 +4,8 @@ atomics and stashing writes, as the protocol tables give them."""
 import hnf_atomics
 from hnf_arrays import lock_subsets
 from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, LINE_ENABLES, N_CLUSTER,
-                       REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation)
+                       REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation,
+                       merge_poison)
 
 COPY_BACKS = ("WriteBackFull", "WriteBackPtl", "WriteCleanFull", "WriteEvictFull")
 WRITES = ("WriteUniqueFull", "WriteUniquePtl", "WriteNoSnpFull", "WriteNoSnpPtl")
@@ -25,15 +26,6 @@ def merge(old, new, byte_enables):
         if (byte_enables >> byte) & 1:
             mask = 0xFF << (8 * byte)
             out = (out & ~mask) | (new & mask)
-    return out
-
-
-def merge_poison(old, new, byte_enables):
-    """Poison of a merged line: a 64-bit word with any byte written takes the written word's bit."""
-    out = old
-    for word in range(8):
-        if (byte_enables >> (8 * word)) & 0xFF:
-            out = (out & ~(1 << word)) | (new & (1 << word))
     return out
 
 
@@ -419,6 +411,8 @@ class ProtocolModel(HomeModel):
             slc_set, way = self.slc.lookup(line)
             if way is not None:
                 self.slc.data[(slc_set, way)] = merge(self.slc.data[(slc_set, way)], data, byte_enables)
+                self.slc_poison[(slc_set, way)] = merge_poison(self.slc_poison.get((slc_set, way), 0), poison,
+                                                               byte_enables)
                 self.slc.row(slc_set)[way].dirty = 1
                 return "merged"
             self._write_memory(plan, line, data, poison, byte_enables)
@@ -514,7 +508,7 @@ class ProtocolModel(HomeModel):
                     self.keep_dirty(plan, dirty_snoop[0].data, dirty_snoop[0].poison, slc_locked, observed_victim)
                 plan.done = True
                 return None
-            return self._stash_line(plan, data, byte_enables, dirty_snoop)
+            return self._stash_line(plan, data, byte_enables, dirty_snoop, poison)
         slc_set, way = self.slc.lookup(line)
         plan.done = True
 
@@ -549,16 +543,20 @@ class ProtocolModel(HomeModel):
             self._write_memory(plan, line, data, poison, byte_enables)
         return None
 
-    def _stash_line(self, plan, data, byte_enables, dirty_snoop):
+    def _stash_line(self, plan, data, byte_enables, dirty_snoop, poison=0):
         line = plan.request.line
         slc_set, way = self.slc.lookup(line)
         if dirty_snoop:
-            old = dirty_snoop[0].data
+            old, old_poison = dirty_snoop[0].data, dirty_snoop[0].poison
         elif way is not None:
-            old = self.slc.data[(slc_set, way)]
+            old, old_poison = self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0)
         else:
-            old = self.mem_read(line)[0]
-        plan.stash_line = merge(old, data, byte_enables) if plan.partial else data
+            old, old_poison = self.mem_read(line)
+        if plan.partial:
+            plan.stash_line = merge(old, data, byte_enables)
+            plan.stash_poison = merge_poison(old_poison, poison, byte_enables)
+        else:
+            plan.stash_line, plan.stash_poison = data, poison
         if way is not None:
             self.occupancy[self.slc.row(slc_set)[way].part_id] -= 1
             self.slc.invalidate(slc_set, way)

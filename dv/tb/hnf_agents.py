@@ -6,6 +6,7 @@ from cocotb.triggers import Event, RisingEdge
 
 from hnf_flits import (BE_ALL, COPY_BACK_OPS, DAT, DAT_OP, P, PCRD_COPY_BACK, PCRD_GENERAL, REQ, REQ_OP, RSP,
                        RSP_OP, SNP_NAME, ST_I, ST_SC, ST_UC, ST_UD, beat_data, beat_poison, resp, resp_state)
+from hnf_model import merge_poison
 
 
 class AgentError(AssertionError):
@@ -481,12 +482,9 @@ class MemoryNode:
                     word = (word & ~(0xFF << (8 * byte))) | (flit["data"] & (0xFF << (8 * byte)))
             data |= word << (beat * P["DATA_W"])
 
-            # A word with no byte enabled is not written, so it keeps its poison bit
-            flags = beat_poison(old_poison, beat)
-            for index in range(P["WORDS_PER_BEAT"]):
-                if (flit["be"] >> (8 * index)) & 0xFF:
-                    flags = (flags & ~(1 << index)) | (flit["poison"] & (1 << index))
-            poison |= flags << (beat * P["WORDS_PER_BEAT"])
+            # Poison merges per word as for a write into the SLC
+            flags = merge_poison(beat_poison(old_poison, beat), flit["poison"], flit["be"])
+            poison |= (flags & ((1 << P["WORDS_PER_BEAT"]) - 1)) << (beat * P["WORDS_PER_BEAT"])
         enables = 0
         for beat, flit in entry["beats"].items():
             enables |= flit["be"] << (beat * P["BE_W"])

@@ -1251,8 +1251,11 @@ class Scoreboard:
         for plan in self.plans.values():
             if getattr(plan, "stash_accepted", False) and plan.stash_target == agent.nid and plan.request.line == line:
                 data = beat_data_join_flits(beats)
-                if data != plan.stash_line:
-                    self.fail(f"stash data to cluster {agent.nid}: {data:#x}, expected {plan.stash_line:#x}")
+                poison = sum(flit["poison"] << (P["WORDS_PER_BEAT"] * beat) for beat, flit in beats.items())
+                want_poison = getattr(plan, "stash_poison", 0)
+                if poison != want_poison or not hnf_atomics.masked_equal(data, plan.stash_line, want_poison):
+                    self.fail(f"stash data to cluster {agent.nid}: {data:#x} poison {poison:#x}, expected "
+                              f"{plan.stash_line:#x} poison {want_poison:#x}")
                 plan.finished_stash = True
                 self._advance(plan)
                 return
