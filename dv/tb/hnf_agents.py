@@ -255,7 +255,10 @@ class Requester:
     def on_dat(self, flit, cycle, origin="node"):
         if flit.opname() != "CompData":
             raise AgentError(f"{cycle}: requester {self.nid} got unexpected {flit}")
-        if origin == "node" and flit["txn_id"] in self.stash_pending:
+        # Stash data has txn_id = dbid = the node's tracker, which may equal the txn_id of one of our
+        # own reads, so a read's CompData (dbid = its own tracker) must not be taken for it
+        trk = flit["txn_id"]
+        if origin == "node" and trk in self.stash_pending and (flit["dbid"] == trk or trk not in self.outstanding):
             self._stash_data(flit, cycle)
             return
         txn = self.outstanding.get(flit["txn_id"])
