@@ -88,6 +88,23 @@ async def read_unique_of_clean_owner_no_dct(dut):
 
 
 @cocotb.test()
+async def read_unique_of_clean_owner_after_write_clean(dut):
+    """Random-mix seed 12 reduced. WriteCleanFull leaves the line dirty in the SLC beside a UC owner,
+    whose SnpUnique answer then brings clean data. The grant is UC from that data, and the dirty SLC
+    line is dropped, so memory must be written."""
+    env = await start(dut, dmt=False, dct=False)
+    await own_line(env, OWNER, ADDR, dirty=True)
+    await step(env, OWNER, "WriteCleanFull", ADDR)
+    expect(env.requesters[OWNER].state(LINE) == ST_UC, "the owner does not hold the line UC after WriteCleanFull")
+    slc_set, way = env.model.slc.lookup(LINE)
+    expect(way is not None and env.model.slc.row(slc_set)[way].dirty, "the model does not hold the line dirty in the SLC")
+    txn = await step(env, READER, "ReadUnique", ADDR)
+    expect(granted(txn) == ST_UC, f"{txn} granted state {granted(txn)} from clean snoop data, expected UC")
+    await later_reader_sees_the_data(env, txn)
+    await finish(env)
+
+
+@cocotb.test()
 async def read_unique_of_dirty_slc_line(dut):
     """No cluster holds the line and the SLC holds it dirty: UD from the SLC."""
     env = await start(dut, dmt=False, dct=False)
