@@ -35,18 +35,18 @@ async def poisoned_memory_line_read_through_node(dut):
 
 @cocotb.test()
 async def partial_write_keeps_poison_of_unwritten_words(dut):
-    """A partial write to memory clears the poison of the words it writes and keeps the others'."""
+    """A partial write to memory clears the poison of the words it writes whole and keeps the others'."""
     env = await start(dut, dmt=True, dct=True)
     await poisoned_line_in_memory(env)
 
-    # Bytes in words 0 and 4 only, so words 1 and 6 stay poisoned
-    enables = 0x0000_000F_0000_00F0
+    # Word 0 written whole and half of word 4, so only word 0 loses its poison
+    enables = 0x0000_000F_0000_00FF
     await step(env, WRITER, "WriteNoSnpPtl", ADDR, data=env.rng.getrandbits(512), be=enables)
-    expect(env.store.read(LINE)[1] == 0b0100_0010, f"memory holds poison {env.store.read(LINE)[1]:#x} after the "
-           f"partial write, expected 0x42")
+    expect(env.store.read(LINE)[1] == 0b0101_0010, f"memory holds poison {env.store.read(LINE)[1]:#x} after the "
+           f"partial write, expected 0x52")
 
     # A cancelled partial write that misses carries no byte, so memory keeps every poison bit
     await step(env, WRITER, "WriteUniquePtl", ADDR, data=env.rng.getrandbits(512), be=enables, cancel=True)
-    expect(env.store.read(LINE)[1] == 0b0100_0010, f"memory holds poison {env.store.read(LINE)[1]:#x} after a "
-           f"cancelled write, expected 0x42")
+    expect(env.store.read(LINE)[1] == 0b0101_0010, f"memory holds poison {env.store.read(LINE)[1]:#x} after a "
+           f"cancelled write, expected 0x52")
     await finish(env)
