@@ -129,6 +129,31 @@ async def read_unique_of_sharers_and_dirty_slc_line(dut):
     await finish(env)
 
 
+@cocotb.test()
+async def atomic_compare_after_partial_write_over_poisoned_words(dut):
+    """Random-mix seeds 13 and 26 reduced. A dirty SLC line with words 1, 3 and 5 poisoned takes a
+    partial write that covers word 1 in part and word 3 whole. Word 1 keeps its poison, word 3 loses
+    it, and an AtomicCompare then returns the old line with words 1 and 5 poisoned."""
+    env = await start(dut, dmt=False, dct=False)
+    await own_line(env, OWNER, ADDR, dirty=True)
+    env.requesters[OWNER].poison[LINE] = 0b0010_1010
+    await step(env, OWNER, "WriteBackFull", ADDR)
+    slc_set, way = env.model.slc.lookup(LINE)
+    expect(way is not None and env.model.slc_poison.get((slc_set, way)) == 0b0010_1010,
+           "the model does not hold the poisoned line in the SLC")
+
+    enables = 0xFF << 24 | 0x0F << 8
+    await step(env, 33, "WriteUniquePtl", ADDR, data=env.rng.getrandbits(512), be=enables)
+    compare_addr = ADDR | 0x30
+    data = env.rng.getrandbits(512)
+    txn = env.requesters[33].request("AtomicCompare", compare_addr, data=data, size=5,
+                                     be=((1 << 32) - 1) << 32)
+    await env.wait_done([txn], limit=5_000)
+    poison = sum(flit["poison"] << (4 * beat) for beat, flit in txn.beats.items())
+    expect(poison == 0b0010_0010, f"{txn} returned the old line with poison {poison:#x}, expected 0x22")
+    await finish(env)
+
+
 VICTIM_SET = 0x2A5
 
 
