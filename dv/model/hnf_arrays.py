@@ -105,6 +105,7 @@ class Slc:
         self.geo = geometry
         self.sets = {}
         self.data = {}
+        self.dropped = {}
 
     def row(self, set_index):
         if set_index not in self.sets:
@@ -163,6 +164,9 @@ class Slc:
         self.data[(set_index, way)] = data
 
     def invalidate(self, set_index, way):
+        entry = self.row(set_index)[way]
+        if entry.valid:
+            self.dropped[set_index] = (self.dropped.get(set_index, []) + [(way, entry.copy())])[-4:]
         self.row(set_index)[way] = TagEntry()
         self.data.pop((set_index, way), None)
 

@@ -4,7 +4,7 @@ import collections
 import copy
 import random
 
-from hnf_arrays import Geometry, Slc, SnoopFilter, lock_subsets
+from hnf_arrays import Geometry, Slc, SnoopFilter, TagEntry, lock_subsets
 import shn_pkg
 
 REQ_CODES = {}
@@ -215,6 +215,7 @@ class HomeModel:
         self.slc_poison = {}
         self.corrupt = {}
         self.on_mem_write = None
+        self.victim_hint = None
         self.occupancy = collections.Counter()
         self.fill_seq = collections.Counter()
         self.write_enables = LINE_ENABLES
@@ -222,10 +223,8 @@ class HomeModel:
 
     def snapshot(self):
         """A copy of the whole state, for trying one order of passes against another."""
-        hook = self.on_mem_write
-        self.on_mem_write = None
-        state = copy.deepcopy({k: v for k, v in self.__dict__.items() if k not in ("cfg", "geo")})
-        self.on_mem_write = hook
+        state = copy.deepcopy({k: v for k, v in self.__dict__.items()
+                               if k not in ("cfg", "geo", "on_mem_write", "victim_hint")})
         return state
 
     def snapshot_sets(self, slc_sets, sf_sets):
@@ -260,9 +259,8 @@ class HomeModel:
         self.write_enables = state["write_enables"]
 
     def restore(self, state):
-        hook = self.on_mem_write
-        self.__dict__.update(copy.deepcopy(state))
-        self.on_mem_write = hook
+        self.__dict__.update(copy.deepcopy({k: v for k, v in state.items()
+                                            if k not in ("on_mem_write", "victim_hint")}))
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
@@ -531,6 +529,13 @@ class HomeModel:
         }
         self.fill_seq[slc_set] += 1
         self._undo_memory = plan.fill_undo["memory"]
+
+        # Where earlier fills of the set overlapped, the node may hold its lines in other ways than
+        # we do (Order of passes), so an aging victim is taken from what the node's row shows
+        hinted = False
+        if observed_victim is None and self.victim_hint is not None:
+            observed_victim = self.victim_hint(plan, slc_set)
+            hinted = any_at_three = observed_victim is not None
         way_mask = self.cfg.way_masks[request.part_id]
         own = request.part_id if self.occupancy[request.part_id] >= self.cfg.cap_limits[request.part_id] else None
         choices = {}
@@ -548,6 +553,14 @@ class HomeModel:
             self.slc.sets[slc_set] = trial
             if observed_victim is None:
                 break
+        dropped_later = []
+        if hinted and observed_victim not in choices:
+            earlier = self._fill_before_drops(slc_set, observed_victim, way_mask, base_locked, own)
+            if earlier is None:
+                observed_victim = None
+            else:
+                dropped_later, row = earlier
+                choices[observed_victim] = (0, row)
         if observed_victim is not None and observed_victim not in choices:
             raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x} is not allowed "
                              f"(allowed: {sorted(w for w in choices if w is not None)})")
@@ -574,6 +587,8 @@ class HomeModel:
                 self.mem_write(victim_line, victim_data, victim_poison)
                 plan.mem_writes.append(victim_line)
         self.slc.fill(slc_set, way, request.line, data, dirty, request.part_id)
+        for other in dropped_later:
+            self.slc.row(slc_set)[other] = TagEntry()
         self.occupancy[request.part_id] += 1
         self.slc_poison[(slc_set, way)] = poison
         self.corrupt.pop((slc_set, way), None)
@@ -582,15 +597,57 @@ class HomeModel:
         plan.fill_undo["post"] = self.slc.snapshot(slc_set)
         self._undo_memory = None
 
-    def redo_fill(self, plan, victim_line, possibly_locked, any_at_three=False):
+    def _fill_before_drops(self, slc_set, victim, way_mask, locked, own):
+        """Whether the fill, run before the latest drops of the set's lines, ages the set and may take
+        the victim. Passes for different lines are not ordered at the ports, so the node may have
+        filled while those lines were still valid. Returns the ways to drop again and the aged row."""
+        current = self.slc.sets[slc_set]
+        tags = {entry.tag for entry in current if entry.valid}
+        lines = []
+        for _, entry in reversed(self.slc.dropped.get(slc_set, [])):
+            if entry.tag not in tags and all(entry.tag != other.tag for other in lines):
+                lines.append(entry)
+
+        # The dropped lines go in the highest free ways, which the node's order of passes allows
+        free = [way for way in reversed(range(len(current))) if not current[way].valid]
+        trials = [dict(zip(free, lines))] if lines and free else []
+        try:
+            for restored in trials:
+                row = [entry.copy() for entry in current]
+                for way, entry in restored.items():
+                    row[way] = entry.copy()
+                self.slc.sets[slc_set] = row
+                candidates = self.slc.candidates(slc_set, way_mask, locked, self.cfg.group_on, own)
+                way = self.slc.choose_victim(slc_set, candidates)
+                if way is None or not row[way].valid or way in restored:
+                    continue
+                if way == victim or (victim in candidates and row[victim].rrip == 3 and victim not in restored):
+                    return sorted(restored), row
+        finally:
+            self.slc.sets[slc_set] = current
+        return None
+
+    def redo_fill(self, plan, victim_line, possibly_locked, any_at_three=False, moved_behind=False):
         """The node evicted another SLC line than predicted; accept it if some set of locks explains it.
 
         Returns the lines whose predicted write-backs are withdrawn, or None if no lock set allows it."""
         undo = getattr(plan, "fill_undo", None)
-        if undo is None or undo["seq"] != self.fill_seq[undo["set"]] - 1:
+        if undo is None:
             return None
         slc_set = undo["set"]
-        ways = [w for w, e in enumerate(undo["rows"]) if e.valid and e.dirty
+        rows = undo["rows"]
+        if undo["seq"] != self.fill_seq[slc_set] - 1:
+            if not moved_behind:
+                return None
+
+            # A fill that took a free way can still be moved behind the later fills of its set, because
+            # the node may have run its pass after theirs (Order of passes). It then ages the set.
+            kind, _, way, victim = plan.fill
+            if kind != "fill" or way is None or victim is not None or self.slc.lookup(plan.request.line)[1] != way:
+                return None
+            rows = self.slc.row(slc_set)
+            any_at_three = True
+        ways = [w for w, e in enumerate(rows) if e.valid and e.dirty
                 and self.geo.slc_line(slc_set, e.tag) == victim_line]
         if not ways:
             return None

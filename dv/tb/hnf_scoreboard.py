@@ -61,6 +61,7 @@ class Scoreboard:
         self.memory_writes_seen = 0
         self.writes_matched = collections.Counter()
         self.model.on_mem_write = self._model_wrote
+        self.model.victim_hint = self._slc_victim_in_ram
 
     def _model_wrote(self, line, data, poison):
         entry = LoggedWrite((line, data, poison))
@@ -1024,13 +1025,47 @@ class Scoreboard:
                  if plan.fill and plan.fill[0] == "fill"]
         return any(self.overlapped(first, second) for index, first in enumerate(fills) for second in fills[index + 1:])
 
+    def _slc_victim_in_ram(self, plan, slc_set):
+        """The model's way of the line that the node's SLC row shows evicted by this fill, or None.
+
+        Used only where fills of the set overlapped, so that the ways its lines sit in are not known
+        from the ports. The row must hold exactly the model's lines with the new line in place of one of
+        them, so that no other pass has changed it yet. The model still checks that its rules allow
+        that victim."""
+        import hnf_common
+
+        live = [other for other in self.by_slc_set.get(slc_set, {}).values()
+                if other is not plan and not other.retired and other.fill and other.fill[0] == "fill"]
+        if hnf_common.ARRAY_PATHS is None or not (live or self._fills_overlapped(slc_set)):
+            return None
+        ram = hnf_common.read_rows(self.env, "slc", [slc_set])[slc_set]
+        if ram is None:
+            return None
+        geo = self.model.geo
+        in_ram = {entry[2] for entry in ram if entry[0]}
+        if geo.slc_tag(plan.request.line) not in in_ram:
+            return None
+        row = self.model.slc.row(slc_set)
+        gone = [way for way, entry in enumerate(row) if entry.valid and entry.tag not in in_ram]
+        if len(gone) != 1:
+            return None
+        kept = {entry.tag for entry in row if entry.valid} - {row[gone[0]].tag}
+        if in_ram != kept | {geo.slc_tag(plan.request.line)}:
+            return None
+        self.notes.append(f"SLC set {slc_set:#x}: victim of {plan.request} taken from the node's row (way {gone[0]})")
+        return gone[0]
+
     def _repair_fill(self, line):
         """A dirty SLC victim other than the predicted one, which a different set of locks allows."""
         slc_set = self.model.geo.slc_set(line)
-        for txn, plan in self.plans.items():
-            undo = getattr(plan, "fill_undo", None)
-            if undo is None or undo["set"] != slc_set:
-                continue
+        candidates = [(txn, plan) for txn, plan in self.plans.items()
+                      if getattr(plan, "fill_undo", None) is not None and plan.fill_undo["set"] == slc_set]
+
+        # The set's latest fill first, then a fill that took a free way moved behind later ones
+        tries = [(txn, plan, False) for txn, plan in candidates]
+        tries += [(txn, plan, True) for txn, plan in sorted(candidates, key=lambda item: -item[1].decided_seq)
+                  if not plan.retired or self.env.cycle - (txn.done_cycle or 0) < RETIRE_GRACE]
+        for txn, plan, moved_behind in tries:
             locked = 0
             for other, other_plan in self.plans.items():
                 if other is txn or other_plan.slc_set != slc_set:
@@ -1041,7 +1076,7 @@ class Scoreboard:
                         locked |= 1 << other_plan.slc_way
                     if other_plan.fill and other_plan.fill[2] is not None:
                         locked |= 1 << other_plan.fill[2]
-            withdrawn = self.model.redo_fill(plan, line, locked, self._fills_overlapped(slc_set))
+            withdrawn = self.model.redo_fill(plan, line, locked, self._fills_overlapped(slc_set), moved_behind)
             if withdrawn is None:
                 continue
             for gone in withdrawn:
