@@ -106,6 +106,7 @@ module shn_trk_done
         end
       end else if (snp_done_i.data_rcvd) begin
         d.data_in_lb = 1'b1;
+        d.data_snooped = 1'b1;
         d.data_dirty = snp_done_i.data_dirty;
         d.rsp_pend = 1'b1;
         d.rsp_kind = RC_COMP_DATA_LB;

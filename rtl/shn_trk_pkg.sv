@@ -86,6 +86,7 @@ package shn_trk_pkg;
     logic                 data_dirty;
     logic                 data_poison;
     logic                 data_fwded;
+    logic                 data_snooped;
     logic                 data_placed;
     logic                 fill_bad;
   } shn_trk_state_t;

@@ -6,6 +6,7 @@ from cocotb.triggers import Event, RisingEdge
 
 from hnf_flits import (BE_ALL, COPY_BACK_OPS, DAT, DAT_OP, P, PCRD_COPY_BACK, PCRD_GENERAL, REQ, REQ_OP, RSP,
                        RSP_OP, SNP_NAME, ST_I, ST_SC, ST_UC, ST_UD, beat_data, beat_poison, resp, resp_state)
+from hnf_model import merge_poison
 
 
 class AgentError(AssertionError):
@@ -254,7 +255,10 @@ class Requester:
     def on_dat(self, flit, cycle, origin="node"):
         if flit.opname() != "CompData":
             raise AgentError(f"{cycle}: requester {self.nid} got unexpected {flit}")
-        if origin == "node" and flit["txn_id"] in self.stash_pending:
+        # Stash data has txn_id = dbid = the node's tracker, which may equal the txn_id of one of our
+        # own reads, so a read's CompData (dbid = its own tracker) must not be taken for it
+        trk = flit["txn_id"]
+        if origin == "node" and trk in self.stash_pending and (flit["dbid"] == trk or trk not in self.outstanding):
             self._stash_data(flit, cycle)
             return
         txn = self.outstanding.get(flit["txn_id"])
@@ -481,12 +485,9 @@ class MemoryNode:
                     word = (word & ~(0xFF << (8 * byte))) | (flit["data"] & (0xFF << (8 * byte)))
             data |= word << (beat * P["DATA_W"])
 
-            # A word with no byte enabled is not written, so it keeps its poison bit
-            flags = beat_poison(old_poison, beat)
-            for index in range(P["WORDS_PER_BEAT"]):
-                if (flit["be"] >> (8 * index)) & 0xFF:
-                    flags = (flags & ~(1 << index)) | (flit["poison"] & (1 << index))
-            poison |= flags << (beat * P["WORDS_PER_BEAT"])
+            # Poison merges per word as for a write into the SLC
+            flags = merge_poison(beat_poison(old_poison, beat), flit["poison"], flit["be"])
+            poison |= (flags & ((1 << P["WORDS_PER_BEAT"]) - 1)) << (beat * P["WORDS_PER_BEAT"])
         enables = 0
         for beat, flit in entry["beats"].items():
             enables |= flit["be"] << (beat * P["BE_W"])

@@ -88,6 +88,23 @@ async def read_unique_of_clean_owner_no_dct(dut):
 
 
 @cocotb.test()
+async def read_unique_of_clean_owner_after_write_clean(dut):
+    """Random-mix seed 12 reduced. WriteCleanFull leaves the line dirty in the SLC beside a UC owner,
+    whose SnpUnique answer then brings clean data. The grant is UC from that data, and the dirty SLC
+    line is dropped, so memory must be written."""
+    env = await start(dut, dmt=False, dct=False)
+    await own_line(env, OWNER, ADDR, dirty=True)
+    await step(env, OWNER, "WriteCleanFull", ADDR)
+    expect(env.requesters[OWNER].state(LINE) == ST_UC, "the owner does not hold the line UC after WriteCleanFull")
+    slc_set, way = env.model.slc.lookup(LINE)
+    expect(way is not None and env.model.slc.row(slc_set)[way].dirty, "the model does not hold the line dirty in the SLC")
+    txn = await step(env, READER, "ReadUnique", ADDR)
+    expect(granted(txn) == ST_UC, f"{txn} granted state {granted(txn)} from clean snoop data, expected UC")
+    await later_reader_sees_the_data(env, txn)
+    await finish(env)
+
+
+@cocotb.test()
 async def read_unique_of_dirty_slc_line(dut):
     """No cluster holds the line and the SLC holds it dirty: UD from the SLC."""
     env = await start(dut, dmt=False, dct=False)
@@ -109,6 +126,31 @@ async def read_unique_of_sharers_and_dirty_slc_line(dut):
     expect(granted(txn) == ST_UD, f"{txn} granted state {granted(txn)} from a dirty SLC line, expected UD")
     expect(all(env.requesters[c].state(LINE) == ST_I for c in (4, 5)), "a sharer still holds the line")
     await later_reader_sees_the_data(env, txn)
+    await finish(env)
+
+
+@cocotb.test()
+async def atomic_compare_after_partial_write_over_poisoned_words(dut):
+    """Random-mix seeds 13 and 26 reduced. A dirty SLC line with words 1, 3 and 5 poisoned takes a
+    partial write that covers word 1 in part and word 3 whole. Word 1 keeps its poison, word 3 loses
+    it, and an AtomicCompare then returns the old line with words 1 and 5 poisoned."""
+    env = await start(dut, dmt=False, dct=False)
+    await own_line(env, OWNER, ADDR, dirty=True)
+    env.requesters[OWNER].poison[LINE] = 0b0010_1010
+    await step(env, OWNER, "WriteBackFull", ADDR)
+    slc_set, way = env.model.slc.lookup(LINE)
+    expect(way is not None and env.model.slc_poison.get((slc_set, way)) == 0b0010_1010,
+           "the model does not hold the poisoned line in the SLC")
+
+    enables = 0xFF << 24 | 0x0F << 8
+    await step(env, 33, "WriteUniquePtl", ADDR, data=env.rng.getrandbits(512), be=enables)
+    compare_addr = ADDR | 0x30
+    data = env.rng.getrandbits(512)
+    txn = env.requesters[33].request("AtomicCompare", compare_addr, data=data, size=5,
+                                     be=((1 << 32) - 1) << 32)
+    await env.wait_done([txn], limit=5_000)
+    poison = sum(flit["poison"] << (4 * beat) for beat, flit in txn.beats.items())
+    expect(poison == 0b0010_0010, f"{txn} returned the old line with poison {poison:#x}, expected 0x22")
     await finish(env)
 
 
