@@ -342,8 +342,12 @@ module shn_slc_data
     end
 
     lb_go = lb_want && (lb_cont || (!taken_fix[lb_ctx.ram] && !ws_next[lb_ctx.ram]));
+
+    // Hits are kept off the RAM that the buffer path wants, whether or not it goes, to keep
+    // lb_go off the hit path's timing. When it wants a RAM and does not go, that RAM is taken
+    // or has a fill due, so it is closed to hits anyway.
     taken_lb = taken_fix;
-    if (lb_go) begin
+    if (lb_want) begin
       taken_lb[lb_ctx.ram] = 1'b1;
     end
     hit_open = ~taken_lb & ~ws_next;

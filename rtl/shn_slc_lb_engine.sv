@@ -235,7 +235,11 @@ module shn_slc_lb_engine
   logic                        scr_beat_q;
   logic        [ SLC_WAYS-1:0] lbe_ways_q;
   logic        [SLC_SET_W-1:0] lbe_set_q;
+  logic        [    RAM_W-1:0] lbe_ram_q;
   logic        [    WAY_W-1:0] scr_way;
+  logic        [    WAY_W-1:0] step_way;
+  logic        [    WAY_W-1:0] scr_next_way;
+  logic        [ SLC_WAYS-1:0] scr_ways_left;
   logic                        need_rd;
   logic                        need_lr;
   logic                        cmd_finish;
@@ -247,14 +251,19 @@ module shn_slc_lb_engine
   logic                        l_go;
   logic                        lr_go;
 
-  always_comb begin
-    scr_way = '0;
+  function automatic logic [WAY_W-1:0] first_way(input logic [SLC_WAYS-1:0] ways);
+    first_way = '0;
     for (int w = SLC_WAYS - 1; w >= 0; w--) begin
-      if (lbe_ways_q[w]) begin
-        scr_way = WAY_W'(w);
+      if (ways[w]) begin
+        first_way = WAY_W'(w);
       end
     end
-  end
+  endfunction
+
+  assign scr_way       = first_way(lbe_ways_q);
+  assign step_way      = first_way(step_ways_i);
+  assign scr_ways_left = lbe_ways_q & ~(SLC_WAYS'(1) << scr_way);
+  assign scr_next_way  = first_way(scr_ways_left);
 
   assign need_rd = lbe_cmd_q.op inside {DA_READ_LB, DA_SWAP_LB};
   assign need_lr = lbe_cmd_q.op inside {DA_WRITE_LB, DA_SWAP_LB};
@@ -299,7 +308,8 @@ module shn_slc_lb_engine
     rd_ctx_o.last = l_beat;
     rd_ctx_o.set  = l_set;
     rd_ctx_o.way  = l_way;
-    rd_ctx_o.ram  = ram_of(l_set, l_way);
+    // Taken from a register set with the way, because the hit path's choice waits on it
+    rd_ctx_o.ram  = lbe_ram_q;
     if (lbe_state_q == LBE_SCRUB) begin
       rd_ctx_o.dest   = DEST_SCRUB;
       rd_ctx_o.fix_en = 1'b1;
@@ -413,6 +423,7 @@ module shn_slc_lb_engine
       scr_beat_q  <= 1'b0;
       lbe_ways_q  <= '0;
       lbe_set_q   <= '0;
+      lbe_ram_q   <= '0;
       lbe_cmd_q   <= '0;
     end else begin
       unique case (lbe_state_q)
@@ -424,9 +435,11 @@ module shn_slc_lb_engine
             lbe_state_q <= LBE_SCRUB;
             lbe_ways_q  <= step_ways_i;
             lbe_set_q   <= step_set_i;
+            lbe_ram_q   <= ram_of(step_set_i, step_way);
           end else if (lbe_take_cmd) begin
             lbe_state_q <= LBE_CMD;
             lbe_cmd_q   <= lb_q_next;
+            lbe_ram_q   <= ram_of(lb_q_head.set, lb_q_head.way);
             if (lb_q_head.op == DA_SWAP_LB) begin
               swap_seq_q <= swap_seq_q + 1'b1;
             end
@@ -439,6 +452,7 @@ module shn_slc_lb_engine
             rd_cnt_q  <= '0;
             lr_cnt_q  <= '0;
             lbe_cmd_q <= lb_q_next;
+            lbe_ram_q <= ram_of(lb_q_head.set, lb_q_head.way);
             if (lb_q_head.op == DA_SWAP_LB) begin
               swap_seq_q <= swap_seq_q + 1'b1;
             end
@@ -450,8 +464,9 @@ module shn_slc_lb_engine
           if (l_go) begin
             scr_beat_q <= !scr_beat_q;
             if (scr_beat_q) begin
-              lbe_ways_q[scr_way] <= 1'b0;
-              if ((lbe_ways_q & ~(SLC_WAYS'(1) << scr_way)) == '0) begin
+              lbe_ways_q <= scr_ways_left;
+              lbe_ram_q  <= ram_of(lbe_set_q, scr_next_way);
+              if (scr_ways_left == '0) begin
                 lbe_state_q <= LBE_DRAIN;
               end
             end
@@ -553,6 +568,7 @@ module shn_slc_lb_engine
   `SHN_ASSERT(a_fill_whole_line, lbrd_q.valid |-> &lb_rd_data_i.be, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_lb_rd_stable, lb_rd_valid_o, lb_rd_ready_i, lb_rd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_lb_wr_stable, lb_wr_valid_o, lb_wr_ready_i, lb_wr_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_read_ram, l_rd |-> lbe_ram_q == ram_of(l_set, l_way), clk_i, rst_ni)
   // The second beat of a read follows its first in the next cycle
   `SHN_ASSERT(a_second_beat_next, l_go && !l_beat |=> l_rd && l_cont, clk_i, rst_ni)
   `SHN_ASSERT(a_second_beat_goes, l_cont |-> rd_go_i, clk_i, rst_ni)
