@@ -512,6 +512,14 @@ cycle without entering the pool, which keeps the first beat three cycles after t
 order of CompData between transactions is free, and the two beats of one line leave DAT out
 back to back and in order.
 
+The start choice of the hit path is the data array's longest path at 400 MHz, so what it needs
+from the buffer path comes from registers. The buffer path registers the RAM of its next read
+when it takes a command or moves on to the next way of a scrub step, instead of decoding it from
+the step's remaining ways in the same cycle. A hit also treats the RAM that the buffer path wants
+as taken, whether or not that read goes in this cycle. A buffer read only waits when a fill write,
+a second beat or a fix-up holds its RAM now or a fill write is due there next cycle, and each of
+these closes the RAM to hits as well, so no hit is held back by the rule.
+
 Reads leave the RAMs on two paths, each one beat a cycle through its own SECDED decoders: the hit
 path to DAT out, and the buffer path (``shn_slc_lb_engine``) to the line buffers for line reads
 (merges, atomics, flushes, drops), swap victims and scrub reads. A path starts a line only when
