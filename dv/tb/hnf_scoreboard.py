@@ -1052,6 +1052,12 @@ class Scoreboard:
         kept = {entry.tag for entry in row if entry.valid} - {row[gone[0]].tag}
         if in_ram != kept | {geo.slc_tag(plan.request.line)}:
             return None
+
+        # A request for the missing line that we have not decided yet may already have dropped it
+        # in the node (a CMO or a write), so its absence is then no sign of this fill's victim
+        gone_line = self.model.slc.line_of(slc_set, gone[0])
+        if any(txn.accepted is not False and txn not in self.plans for txn in self.queues.get(gone_line, [])):
+            return None
         self.notes.append(f"SLC set {slc_set:#x}: victim of {plan.request} taken from the node's row (way {gone[0]})")
         return gone[0]
 
