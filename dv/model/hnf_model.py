@@ -579,6 +579,7 @@ class HomeModel:
         victim_line = None
         if victim.valid:
             victim_line = self.slc.line_of(slc_set, way)
+            if victim_line == 0x3df15f: print("DBG evict by", plan.request.opcode, hex(plan.request.line), "hinted", hinted, "way", way, "obs", observed_victim, "choices", list(choices), "rows", [(e.valid, e.dirty, e.rrip) for e in self.slc.row(slc_set)])
             self.events["SLC_EVICT"] += 1
             self.occupancy[victim.part_id] -= 1
             if victim.dirty:
