@@ -617,7 +617,13 @@ class Scoreboard:
                 pre[kept[0]] = pre[moved[0]]
                 pre[moved[0]] = first.sf_pre[taken.sf_way].copy()
                 second.sf_pre = pre
+
+                # In this order the earlier pass locks the way it took from this line, and the
+                # back-invalidation it was given belongs to the later pass, so it locks nothing yet
+                first_way, taken_retired = first.sf_way, taken.retired
+                first.sf_way, taken.retired = kept[0], True
                 sure, possible = self._sf_locks(sf_set, second_txn, row=pre)
+                first.sf_way, taken.retired = first_way, taken_retired
                 allowed = self._victim_allowed(second, moved[0], sure, possible)
                 if not allowed:
                     second.sf_pre = saved
