@@ -1059,11 +1059,13 @@ class Scoreboard:
         if in_ram != kept | {geo.slc_tag(plan.request.line)}:
             return None
 
-        # A request for the missing line that we have not decided yet may already have dropped it
-        # in the node (a CMO or a write), so its absence is then no sign of this fill's victim
+        # A live request for the missing line may already have dropped it in the node (a CMO not yet
+        # decided here), or not yet written it (an atomic whose memory read is still out), so its
+        # absence is then no sign of this fill's victim
         gone_line = self.model.slc.line_of(slc_set, gone[0])
-        if any(txn.accepted is not False and txn not in self.plans for txn in self.queues.get(gone_line, [])):
-            return None
+        for txn in self.queues.get(gone_line, []):
+            if txn.accepted is not False and (txn not in self.plans or not self.plans[txn].retired):
+                return None
         self.notes.append(f"SLC set {slc_set:#x}: victim of {plan.request} taken from the node's row (way {gone[0]})")
         return gone[0]
 
