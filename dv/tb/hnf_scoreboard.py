@@ -617,7 +617,13 @@ class Scoreboard:
                 pre[kept[0]] = pre[moved[0]]
                 pre[moved[0]] = first.sf_pre[taken.sf_way].copy()
                 second.sf_pre = pre
+
+                # In this order the earlier pass locks the way it took from this line, and the
+                # back-invalidation it was given belongs to the later pass, so it locks nothing yet
+                first_way, taken_retired = first.sf_way, taken.retired
+                first.sf_way, taken.retired = kept[0], True
                 sure, possible = self._sf_locks(sf_set, second_txn, row=pre)
+                first.sf_way, taken.retired = first_way, taken_retired
                 allowed = self._victim_allowed(second, moved[0], sure, possible)
                 if not allowed:
                     second.sf_pre = saved
@@ -1052,6 +1058,14 @@ class Scoreboard:
         kept = {entry.tag for entry in row if entry.valid} - {row[gone[0]].tag}
         if in_ram != kept | {geo.slc_tag(plan.request.line)}:
             return None
+
+        # A live request for the missing line may already have dropped it in the node (a CMO not yet
+        # decided here), or not yet written it (an atomic whose memory read is still out), so its
+        # absence is then no sign of this fill's victim
+        gone_line = self.model.slc.line_of(slc_set, gone[0])
+        for txn in self.queues.get(gone_line, []):
+            if txn.accepted is not False and (txn not in self.plans or not self.plans[txn].retired):
+                return None
         self.notes.append(f"SLC set {slc_set:#x}: victim of {plan.request} taken from the node's row (way {gone[0]})")
         return gone[0]
 
