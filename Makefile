@@ -27,11 +27,11 @@ include tools/tools.mk
 # Each shipped build: full size, and the reduced arrays of the layout run
 BUILDS := full small
 
-.PHONY: help lint test coverage elab model formal mutants synth pnr eq clean check-filelist FORCE
+.PHONY: help lint test coverage elab model formal mutants synth pnr eq gate-test gate-reset clean check-filelist FORCE
 
 help:
 	@echo "CI:      make lint test elab formal coverage mutants"
-	@echo "Others:  make model synth pnr eq"
+	@echo "Others:  make model synth pnr eq gate-test gate-reset (pnr takes UNIT=<instance path>)"
 	@echo "Tools and which one runs each step: tools/README.rst"
 
 check-filelist:
@@ -139,17 +139,31 @@ mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT) \
 	  $(if $(MUTANTS),--only $(MUTANTS))
 
-# Synthesis at full size, and the layout at reduced sizes
+# Synthesis at full size, and the layout at reduced sizes one unit at a time (every unit below
+# the top, or the one that UNIT names by its instance path, such as u_sf or u_poc/g_trk[0].u_entry)
 synth: check-filelist
 	$(call synth_run,$(BUILD_DIR)/synth)
 
 pnr: check-filelist
 	$(call pnr_run,$(BUILD_DIR)/pnr)
 
-# Equivalence of the synthesized netlist, and of the routed one where the layout was run, to the RTL
+# Equivalence to the RTL of the full-size netlist and of every routed unit; a missing one fails
 eq:
 	$(call eq_run,$(BUILD_DIR)/eq,$(BUILD_DIR)/synth,$(BUILD_DIR)/pnr)
 
+# The reduced build's netlist in simulation, with our RAM macro models: one top-level test, and
+# reset from unknown state. The netlist is the one make pnr lays out, synthesized here if missing.
+gate_netlist := $(BUILD_DIR)/pnr/synth/netlist.v
+
+$(gate_netlist):
+	$(call synth_small_run,$(BUILD_DIR)/pnr/synth)
+
+gate-test: check-filelist $(gate_netlist)
+	$(call gate_test_run,$(BUILD_DIR)/gate/test,$(gate_netlist),test_gate_flows)
+
+gate-reset: check-filelist $(gate_netlist)
+	$(call gate_reset_run,$(BUILD_DIR)/gate/reset,$(gate_netlist))
+
 clean:
 	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/elab $(BUILD_DIR)/formal \
-	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth $(BUILD_DIR)/pnr $(BUILD_DIR)/eq
+	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth $(BUILD_DIR)/pnr $(BUILD_DIR)/eq $(BUILD_DIR)/gate

@@ -8,14 +8,25 @@ export PLATFORM = asap7
 export DESIGN_NAME = shn_hnf_top
 export DESIGN_NICKNAME = shn_hnf
 
+# One unit of the netlist alone: SHN_UNIT is its hierarchy path below the top (u_sf,
+# u_poc/g_trk[0].u_entry) and SHN_UNIT_MODULE its module in the netlist
+ifneq ($(SHN_UNIT),)
+export DESIGN_NAME = $(SHN_UNIT_MODULE)
+export FLOW_VARIANT := $(shell echo '$(SHN_UNIT)' | sed -e 's/[^A-Za-z0-9]\+/_/g' -e 's/^_//' -e 's/_$$//')
+endif
+
 # Sources, taken from the file list (paths from the repository root)
 export VERILOG_FILES = $(addprefix $(SHN_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's@//.*@@' $(SHN_FILELIST))))
 export VERILOG_INCLUDE_DIRS = $(SHN_ROOT)/rtl
 export VERILOG_DEFINES = -DSHN_ASAP7_CELLS $(if $(filter small,$(SHN_SIZE)),-DSHN_SMALL_ARRAYS)
 export SYNTH_HDL_FRONTEND = slang
+# Each unit of the top keeps its ports, so that it can be laid out and proved alone
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_OPT_HIER = 0
+export SYNTH_KEEP_MODULES := $(shell python3 $(SHN_ROOT)/syn/units.py --keep $(SHN_ROOT)/rtl/shn_hnf_top.sv)
 export SDC_FILE = $(SHN_ROOT)/syn/shn_hnf.sdc
 export PRE_CTS_TCL = $(SHN_ROOT)/syn/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(SHN_ROOT)/syn/unit_figures.tcl
 
 # Corners
 export CORNER = WC

@@ -1,5 +1,4 @@
-# Serchio-HNF timing constraints (ASAP7, times in ps)
-current_design shn_hnf_top
+# Serchio-HNF timing constraints (ASAP7, times in ps), for the top and for each unit alone
 
 set clock_period 2500.0
 set input_max 500.0
@@ -17,9 +16,12 @@ set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock clk_i [all_outputs]
 set_output_delay -min $output_min -clock clk_i [all_outputs]
 
-# The reset port only clears the reset synchronizer, whose release is synchronous,
-# so the path from the port is asynchronous
-set_false_path -from [get_ports rst_ni]
+# At the top and in the reset synchronizer, rst_ni only clears the synchronizer, whose release
+# is synchronous, so the path from the port is asynchronous. Every other unit gets the
+# synchronized reset on rst_ni, and its recovery and removal are timed from the port delays.
+if {$::env(DESIGN_NAME) in {shn_hnf_top shn_rst_sync}} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # The internal reset net is not buffered until placement, so only data pins are timed
 # before it. The layout times the reset pins again before the clock tree (time_resets.tcl).
