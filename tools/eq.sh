@@ -1,40 +1,60 @@
 #!/bin/bash
-# eqcheck of a netlist against the RTL reference of its synthesis run: eq.sh OUT_DIR SYNTH_DIR [NETLIST]
+# eqcheck of netlists against the RTL reference of their synthesis run
+#   eq.sh OUT_DIR SYNTH_DIR                 the synthesized netlist, whole, then unit by unit
+#   eq.sh OUT_DIR SYNTH_DIR PNR_DIR         each routed unit of make pnr
 set -euo pipefail
 out=$(realpath -m "$1")
 synth=$(realpath "$2")
-netlist=$(realpath "${3:-$synth/netlist.v}")
+pnr=${3:+$(realpath -m "$3")}
+root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
+threads=${EQ_THREADS:-4}
 
-# eqcheck refuses inputs in its working folder and paths through links, so they are
-# copied one folder below a real one
-rm -rf "$out"
-mkdir -p "$out/in"
-out=$(realpath "$out")
-cp "$synth/ref.v" "$synth/ref.v.boxes" "$out/in/"
-cp "$netlist" "$out/in/net.v"
-hints=
-if [[ -d $synth/stages ]]; then
-  cp -r "$synth/stages" "$out/in/stages"
-  hints="hints: ['in/stages']"
-fi
-
-# Libraries of the synthesis run: standard cells of the slow corner, then the macros
+for file in "$synth/netlist.v" "$synth/ref.v"; do
+  [[ -f $file ]] || { echo "equivalence check failed: $file does not exist"; exit 1; }
+done
 set +u
 source "$(find "$synth/objects" -name vars.sh)"
 set -u
 libs=$(for lib in $WC_LIB_FILES; do printf "'%s', " "$lib"; done)
+rm -rf "$out"
+mkdir -p "$out"
 
-# Where the reference holds x (a case without a default), synthesis may pick any value there,
-# so those x are don't-cares; the run says so
-golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$synth/ref.v.found"; then
-  golden_x=dont_care
-  echo "reference has x or undriven nets (findings below), checked with golden_x: dont_care"
-  grep -E '^(x|undriven|full_case|parallel_case) ' "$synth/ref.v.found" | head -n 20
-fi
+# Reference of the same sources and settings with the named units as black boxes
+reference() {
+  local dir=$1 boxes=$2
+  [[ -f $dir/ref.v ]] && return 0
+  mkdir -p "$dir"
+  if [[ -z $boxes ]]; then
+    cp "$synth"/ref.v* "$dir/"
+  else
+    SYNTH_BLACKBOXES="$boxes" gatesyn --orfs -ref "$dir/ref.v" > "$dir/ref.log" 2>&1 ||
+      { tail -n 20 "$dir/ref.log"; return 1; }
+  fi
+}
 
-cat > "$out/job.yaml" <<JOB
+# One check in a folder of its own. eqcheck refuses inputs in its working folder and paths
+# through links, so they are copied one folder below a real one.
+check() {
+  local name=$1 refdir=$2 netlist=$3 budget=$4
+  local dir=$out/$name
+  mkdir -p "$dir/in"
+  cp "$refdir/ref.v" "$refdir/ref.v.boxes" "$dir/in/"
+  cp "$netlist" "$dir/in/net.v"
+  local hints=
+  if [[ -d $synth/stages ]]; then
+    cp -r "$synth/stages" "$dir/in/stages"
+    hints="hints: ['in/stages']"
+  fi
+
+  # Where the reference holds x (a case without a default), synthesis may pick any value
+  # there, so those x are don't-cares; the run says so
+  local golden_x=free
+  if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$refdir/ref.v.found"; then
+    golden_x=dont_care
+  fi
+
+  cat > "$dir/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -46,20 +66,60 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 $hints
-threads: $(nproc)
-budget_wall_s: ${EQ_BUDGET_S:-3600}
+threads: $threads
+budget_wall_s: $budget
 report_json: report.json
 log_file: eq.log
 JOB
 
-cd "$out"
-rc=0
-eqcheck --config job.yaml > eq.out 2>&1 || rc=$?
-tail -n 20 eq.out
-case $rc in
-  0) echo "equivalence check passed: $netlist" ;;
-  1) echo "equivalence check failed, the designs differ: $out/eq.log" ;;
-  2) echo "equivalence check failed, no answer within the budget: $out/eq.log" ;;
-  *) echo "equivalence check failed, exit $rc: $out/eq.out" ;;
-esac
-exit $rc
+  local rc=0
+  (cd "$dir" && eqcheck --config job.yaml > eq.out 2>&1) || rc=$?
+  local verdict
+  case $rc in
+    0) verdict="proved" ;;
+    1) verdict="FAILED, the designs differ" ;;
+    2) verdict="FAILED, no answer within ${budget} s" ;;
+    *) verdict="FAILED, exit $rc" ;;
+  esac
+  printf '%-28s %-8s %s (%s)\n' "$name" "x:$golden_x" "$verdict" "$(grep -m1 'Verdict' "$dir/eq.out" || tail -n 1 "$dir/eq.out")" | tee -a "$out/summary.txt"
+  return $rc
+}
+
+groups=$out/groups.txt
+python3 "$root/syn/units.py" "$synth/netlist.v" --eq-groups > "$groups"
+failed=0
+
+if [[ -z $pnr ]]; then
+  # The whole netlist, and where that gets no answer, each unit with the others boxed
+  rc=0
+  check whole "$synth" "$synth/netlist.v" "${EQ_BUDGET_S:-1800}" || rc=$?
+  if [[ $rc == 2 ]]; then
+    while read -r -u 3 name module cells boxed; do
+      boxes=$(python3 "$root/syn/units.py" "$synth/netlist.v" --boxes "$name")
+      reference "$out/refs/$name" "$boxes" || { echo "$name: no reference"; failed=1; continue; }
+      python3 "$root/syn/units.py" "$synth/netlist.v" --candidate "$name" --out "$out/refs/$name/net.v"
+      check "$name" "$out/refs/$name" "$out/refs/$name/net.v" "${EQ_UNIT_BUDGET_S:-900}" || failed=1
+    done 3< "$groups"
+  elif [[ $rc != 0 ]]; then
+    failed=1
+  fi
+else
+  # Each routed unit in place of its synthesized module, in the check of its unit
+  list=$pnr/units/all.txt
+  [[ -f $list ]] || { echo "equivalence check failed: $list does not exist (make pnr)"; exit 1; }
+  while read -r -u 3 path module cells variant; do
+    routed=$pnr/flow/results/asap7/shn_hnf/$variant/6_final.v
+    if [[ ! -f $routed ]]; then
+      echo "$variant: FAILED, $routed does not exist (make pnr UNIT=$path)" | tee -a "$out/summary.txt"
+      failed=1
+      continue
+    fi
+    name=$(awk -v unit="${path%%/*}" '$1 == unit { print $1 }' "$groups")
+    name=${name:-top}
+    boxes=$(python3 "$root/syn/units.py" "$synth/netlist.v" --boxes "$name")
+    reference "$out/refs/$name" "$boxes" || { echo "$variant: no reference"; failed=1; continue; }
+    python3 "$root/syn/units.py" "$synth/netlist.v" --candidate "$name" --replace "$routed" --out "$out/refs/$name/$variant.v"
+    check "$variant" "$out/refs/$name" "$out/refs/$name/$variant.v" "${EQ_UNIT_BUDGET_S:-900}" || failed=1
+  done 3< "$list"
+fi
+exit $failed

@@ -1,13 +1,56 @@
 #!/bin/bash
-# Layout at reduced sizes: gatesyn netlist, then the stock flow on laypnr: pnr.sh OUT_DIR FILELIST [TARGET]
+# Layout at reduced sizes, unit by unit: pnr.sh OUT_DIR FILELIST [UNIT..]
 set -euo pipefail
 out=$(realpath -m "$1")
 filelist=$(realpath "$2")
-target=${3:-finish}
+shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
+: "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
+cores=${NUM_CORES:-4}
+netlist=$out/synth/netlist.v
 
-"$root/tools/synth.sh" "$out/synth" small "$filelist"
+# Synthesis, again only where a source, a setting or this script is newer than the netlist
+if [[ ! -f $netlist ]] || [[ -n $(find "$root/rtl" "$root/syn" "$root/tools" "$filelist" -newer "$netlist" -type f | head -n 1) ]]; then
+  NUM_CORES=$cores "$root/tools/synth.sh" "$out/synth" small "$filelist"
+fi
 
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/flow" \
-  SHN_SIZE=small SHN_FILELIST="$filelist" OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/netlist.v" \
-  NUM_CORES="$(nproc)" "$target" 2>&1 | tee "$out/flow.log"
+# Every unit below the top, or those named
+mkdir -p "$out/units"
+python3 "$root/syn/units.py" "$netlist" --list > "$out/units/all.txt"
+if [[ $# -gt 0 ]]; then
+  units=()
+  for path in "$@"; do
+    module=$(python3 "$root/syn/units.py" "$netlist" --module "$path")
+    cells=$(awk -v module="$module" '$2 == module { print $3; exit }' "$out/units/all.txt")
+    units+=("$path $module ${cells:--} $(echo "$path" | sed -e 's/[^A-Za-z0-9]\+/_/g' -e 's/^_//' -e 's/_$//')")
+  done
+else
+  mapfile -t units < "$out/units/all.txt"
+fi
+
+# One layout at a time; a failed unit does not stop the others
+failed=0
+variants=()
+for line in "${units[@]}"; do
+  read -r path module cells variant <<< "$line"
+  echo "=== $path ($module, $cells cells) $(date -u +%H:%M:%S)"
+  python3 "$root/syn/units.py" "$netlist" --extract "$path" "$out/units/$variant.v" > /dev/null
+  for folder in objects logs reports results; do
+    rm -rf "$out/flow/$folder/asap7/shn_hnf/$variant"
+  done
+  rc=0
+  timeout -k 60 "${PNR_UNIT_TIMEOUT:-5400}" \
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/flow" \
+      SHN_SIZE=small SHN_FILELIST="$filelist" SHN_UNIT="$path" SHN_UNIT_MODULE="$module" \
+      OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/units/$variant.v" \
+      NUM_CORES="$cores" finish > "$out/$variant.log" 2>&1 || rc=$?
+  if [[ $rc != 0 ]]; then
+    echo "layout of $path stopped (exit $rc): $out/$variant.log"
+    tail -n 5 "$out/$variant.log"
+    failed=1
+  fi
+  variants+=("$variant")
+done
+
+python3 "$root/syn/pnr_report.py" "$out/flow" "${variants[@]}" | tee "$out/report.txt" || failed=1
+exit $failed

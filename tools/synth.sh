@@ -18,7 +18,7 @@ set -u
 
 export SYNTH_GATESYN_TCL="$root/tools/synth.tcl"
 export SYNTH_GATESYN_STAGES="$out/stages"
-export NUM_CORES=$(nproc)
+export NUM_CORES=${NUM_CORES:-4}
 mkdir -p "$RESULTS_DIR" "$REPORTS_DIR" "$LOG_DIR"
 
 gatesyn --run-record "$REPORTS_DIR/synth.run.json" --orfs -o "$out/netlist.v" 2>&1 |

@@ -19,11 +19,14 @@ ELAB_FINDINGS := ^(Warning|ERROR)
 ELAB_WAIVED := SV-258
 
 synth_run = tools/synth.sh $(1) full $(FILELIST)
-pnr_run = tools/pnr.sh $(1) $(FILELIST)
+synth_small_run = tools/synth.sh $(1) small $(FILELIST)
+pnr_run = tools/pnr.sh $(1) $(FILELIST) $(UNIT)
 
-# Equivalence with eqcheck: the synthesized netlist against its reference, then the routed
-# netlist of the layout against the reference of the reduced build, where the layout has run
-routed_netlist = $(1)/flow/results/asap7/shn_hnf/base/6_final.v
-eq_run = tools/eq.sh $(1)/synth $(2) && \
-  if [[ -f $(call routed_netlist,$(3)) ]]; then tools/eq.sh $(1)/routed $(3)/synth $(call routed_netlist,$(3)); \
-  else echo "routed netlist: not checked, $(call routed_netlist,$(3)) does not exist (make pnr)"; fi
+# Netlist simulation in Poppy with the cell models and our macro models
+gate_test_run = tools/gate_test.sh $(1) $(2) $(3)
+gate_reset_run = tools/gate_reset.sh $(1) $(2)
+
+# Equivalence with eqcheck: the synthesized netlist, whole and then unit by unit where the whole
+# gets no answer, and each routed unit of the layout; a netlist that is missing fails
+eq_run = status=0; tools/eq.sh $(1)/synth $(2) || status=1; \
+  tools/eq.sh $(1)/routed $(3)/synth $(3) || status=1; exit $$status
