@@ -45,7 +45,13 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
+# Floorplan. A unit takes 40% utilization, a core of 10 um at least, and a margin wide
+# enough for its pins, which on small units with wide ports need more edge than the core has.
 export CORE_UTILIZATION = 40
+ifneq ($(SHN_UNIT),)
+SHN_FLOORPLAN := $(shell python3 $(SHN_ROOT)/syn/units.py $(SYNTH_NETLIST_FILES) --floorplan $(SHN_UNIT_MODULE) 40)
+export CORE_UTILIZATION = $(word 1,$(SHN_FLOORPLAN))
+export CORE_MARGIN = $(word 2,$(SHN_FLOORPLAN))
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100

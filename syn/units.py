@@ -101,6 +101,31 @@ def instantiated(rtl):
     return sorted(set(names))
 
 
+def port_bits(lines, first, last):
+    """Bits of the ports that a module declares."""
+    bits = 0
+    declaration = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
+    for line in lines[first:last + 1]:
+        match = declaration.match(line)
+        if match:
+            width = abs(int(match.group(2)) - int(match.group(3))) + 1 if match.group(2) else 1
+            bits += width * len(match.group(4).split(","))
+    return bits
+
+
+def floorplan(modules, lines, module, area_per_cell, utilization, least_side, pins_per_um):
+    """Utilization and core margin of a unit's floorplan. The core follows the utilization,
+    but never under least_side, and the margin grows where the pins need a longer edge."""
+    cells = leaf_cells(modules, module, {})
+    first, last, _ = modules[module]
+    pins = port_bits(lines, first, last)
+    area = cells * area_per_cell
+    side = max((area / (utilization / 100)) ** 0.5, least_side)
+    utilization = min(utilization, 100 * area / side ** 2)
+    margin = max(2.0, (pins / pins_per_um / 4 - side) / 2)
+    return round(utilization, 3), round(margin, 1), pins
+
+
 def rtl_name(module):
     """The RTL module of a netlist module, which synthesis names m__hash by parameters."""
     return re.sub(r"__[0-9a-f]{8}$", "", module)
@@ -134,6 +159,8 @@ def main():
     commands.add_argument("--keep", metavar="RTL",
                           help="patterns of the modules that the top's RTL instantiates, for synthesis to keep")
     commands.add_argument("--list", action="store_true", help="units of the layout, one a line")
+    commands.add_argument("--floorplan", nargs=2, metavar=("MODULE", "UTILIZATION"),
+                          help="utilization and core margin of a unit netlist's floorplan")
     commands.add_argument("--table", action="store_true", help="every unit below the top, with cells")
     commands.add_argument("--module", metavar="PATH", help="module of a hierarchy path")
     commands.add_argument("--extract", nargs=2, metavar=("PATH", "OUT"),
@@ -155,6 +182,14 @@ def main():
     if not args.netlist:
         parser.error("a netlist is needed")
     modules, lines = read_netlist(args.netlist)
+    if args.floorplan:
+        module, utilization = args.floorplan
+        if module not in modules:
+            sys.exit(f"error: {args.netlist} has no module {module}")
+        # ASAP7 cells average about 0.15 um2 in these units; pins take every second track of
+        # M4 and M5 at the die's edges, about 8 a micron with some room
+        print(*floorplan(modules, lines, module, 0.15, float(utilization), 10.0, 8.0))
+        return
     if args.top not in modules:
         sys.exit(f"error: {args.netlist} has no module {args.top}")
 
