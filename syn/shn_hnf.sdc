@@ -25,4 +25,8 @@ if {$::env(DESIGN_NAME) in {shn_hnf_top shn_rst_sync}} {
 
 # The internal reset net is not buffered until placement, so only data pins are timed
 # before it. The layout times the reset pins again before the clock tree (time_resets.tcl).
-set_false_path -to [all_registers -async_pins]
+# The clock gate has no such pins, and an empty list is an error.
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] > 0} {
+  set_false_path -to $async_pins
+}

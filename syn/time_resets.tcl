@@ -1,2 +1,5 @@
 # Time recovery and removal at the reset pins, now that placement has buffered the reset net
-unset_path_exceptions -to [all_registers -async_pins]
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] > 0} {
+  unset_path_exceptions -to $async_pins
+}

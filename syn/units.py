@@ -194,7 +194,8 @@ def main():
         sys.exit(f"error: {args.netlist} has no module {args.top}")
 
     if args.list:
-        for path, module, cells in units(modules, args.top, True, args.max_cells):
+        # Smallest first, so that a fault of the flow shows early
+        for path, module, cells in sorted(units(modules, args.top, True, args.max_cells), key=lambda unit: unit[2]):
             print(path, module, cells, variant(path))
     elif args.table:
         memo = {}
