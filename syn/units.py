@@ -227,10 +227,17 @@ def main():
         groups = {name: boxed for name, _, _, boxed in eq_groups(modules, args.top)}
         if args.candidate not in groups or not args.out:
             sys.exit(f"error: no check named {args.candidate}, or no --out")
-        boxed = set()
-        for _, module in groups[args.candidate]:
-            boxed.update(below(modules, module))
-        kept = set(below(modules, args.top)) - boxed
+        # Modules that the top reaches without passing a box; a module under a box may also
+        # serve a unit that stays
+        roots = {module for _, module in groups[args.candidate]}
+        kept = set()
+        stack = [args.top]
+        while stack:
+            name = stack.pop()
+            if name in kept:
+                continue
+            kept.add(name)
+            stack += [cell for cell, _ in modules[name][2] if cell in modules and cell not in roots]
         replaced = {}
         for netlist in args.replace:
             others, other_lines = read_netlist(netlist)
@@ -240,7 +247,6 @@ def main():
                 replaced[name] = other_lines[first:last + 1]
 
         # Instances of boxes take the RTL module's name, as the reference's boxes have it
-        roots = [module for _, module in groups[args.candidate]]
         instance = re.compile(r"^(\s+)(" + "|".join(map(re.escape, roots)) + r")(\s)") if roots else None
         with open(args.out, "w") as handle:
             for name in below(modules, args.top):
