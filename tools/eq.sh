@@ -1,13 +1,13 @@
 #!/bin/bash
 # eqcheck of netlists against the RTL reference of their synthesis run
 #   eq.sh OUT_DIR SYNTH_DIR                 the synthesized netlist, whole, then unit by unit
-#   eq.sh OUT_DIR SYNTH_DIR PNR_DIR [UNIT..] each routed unit of make pnr, or those named
+#   eq.sh OUT_DIR SYNTH_DIR PNR_DIR         each routed unit of make pnr
+# EQ_ONLY names the units to check, for a second try of some; the whole netlist is then left out.
 set -euo pipefail
 out=$(realpath -m "$1")
 synth=$(realpath "$2")
 pnr=${3:+$(realpath -m "$3")}
-shift $(( $# < 3 ? $# : 3 ))
-named=" $* "
+named=" ${EQ_ONLY:-} "
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
 threads=${EQ_THREADS:-4}
@@ -96,10 +96,16 @@ failed=0
 
 if [[ -z $pnr ]]; then
   # The whole netlist, and where that gets no answer, each unit with the others boxed
-  rc=0
-  check whole "$synth" "$synth/netlist.v" "${EQ_BUDGET_S:-1800}" || rc=$?
+  rc=2
+  if [[ $named == "  " ]]; then
+    rc=0
+    check whole "$synth" "$synth/netlist.v" "${EQ_BUDGET_S:-1800}" || rc=$?
+  fi
   if [[ $rc == 2 ]]; then
     while read -r -u 3 name module cells boxed; do
+      if [[ $named != "  " && $named != *" $name "* ]]; then
+        continue
+      fi
       boxes=$(python3 "$root/syn/units.py" "$synth/netlist.v" --boxes "$name")
       reference "$out/refs/$name" "$boxes" || { echo "$name: no reference"; failed=1; continue; }
       python3 "$root/syn/units.py" "$synth/netlist.v" --candidate "$name" --out "$out/refs/$name/net.v"
