@@ -118,10 +118,20 @@ else
   # Each routed unit in place of its synthesized module, in the check of its unit
   list=$pnr/units/all.txt
   [[ -f $list ]] || { echo "equivalence check failed: $list does not exist (make pnr)"; exit 1; }
+
+  # Units named by EQ_ONLY may lie deeper than those of make pnr, such as one tracker entry
+  if [[ $named != "  " ]]; then
+    for path in $named; do
+      line=$(awk -v path="$path" '$1 == path' "$list")
+      if [[ -z $line ]]; then
+        module=$(python3 "$root/syn/units.py" "$synth/netlist.v" --module "$path")
+        line="$path $module - $(echo "$path" | sed -e 's/[^A-Za-z0-9]\+/_/g' -e 's/^_//' -e 's/_$//')"
+      fi
+      echo "$line"
+    done > "$out/units.txt"
+    list=$out/units.txt
+  fi
   while read -r -u 3 path module cells variant; do
-    if [[ $named != "  " && $named != *" $path "* ]]; then
-      continue
-    fi
     routed=$pnr/flow/results/asap7/shn_hnf/$variant/6_final.v
     if [[ ! -f $routed ]]; then
       echo "$variant: FAILED, $routed does not exist (make pnr UNIT=$path)" | tee -a "$out/summary.txt"
