@@ -8,14 +8,26 @@ export PLATFORM = asap7
 export DESIGN_NAME = shn_hnf_top
 export DESIGN_NICKNAME = shn_hnf
 
+# One unit of the netlist alone: SHN_UNIT is its hierarchy path below the top (u_sf,
+# u_poc/g_trk[0].u_entry) and SHN_UNIT_MODULE its module in the netlist
+ifneq ($(SHN_UNIT),)
+export DESIGN_NAME = $(SHN_UNIT_MODULE)
+export FLOW_VARIANT := $(shell echo '$(SHN_UNIT)' | sed -e 's/[^A-Za-z0-9]\+/_/g' -e 's/^_//' -e 's/_$$//')
+endif
+
 # Sources, taken from the file list (paths from the repository root)
 export VERILOG_FILES = $(addprefix $(SHN_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's@//.*@@' $(SHN_FILELIST))))
 export VERILOG_INCLUDE_DIRS = $(SHN_ROOT)/rtl
 export VERILOG_DEFINES = -DSHN_ASAP7_CELLS $(if $(filter small,$(SHN_SIZE)),-DSHN_SMALL_ARRAYS)
 export SYNTH_HDL_FRONTEND = slang
+# Each unit of the top keeps its ports, so that it can be laid out and proved alone
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_OPT_HIER = 0
+export SYNTH_KEEP_MODULES := $(shell python3 $(SHN_ROOT)/syn/units.py --keep $(SHN_ROOT)/rtl/shn_hnf_top.sv)
 export SDC_FILE = $(SHN_ROOT)/syn/shn_hnf.sdc
 export PRE_CTS_TCL = $(SHN_ROOT)/syn/time_resets.tcl
+export POST_CTS_TCL = $(SHN_ROOT)/syn/hold_repair.tcl
+export POST_FINAL_REPORT_TCL = $(SHN_ROOT)/syn/unit_figures.tcl
 
 # Corners
 export CORNER = WC
@@ -34,7 +46,13 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
+# Floorplan. A unit takes 40% utilization, a core of 10 um at least, and a margin wide
+# enough for its pins, which on small units with wide ports need more edge than the core has.
 export CORE_UTILIZATION = 40
+ifneq ($(SHN_UNIT),)
+SHN_FLOORPLAN := $(shell python3 $(SHN_ROOT)/syn/units.py $(SYNTH_NETLIST_FILES) --floorplan $(SHN_UNIT_MODULE) 40)
+export CORE_UTILIZATION = $(word 1,$(SHN_FLOORPLAN))
+export CORE_MARGIN = $(word 2,$(SHN_FLOORPLAN))
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
