@@ -11,7 +11,7 @@ netlist=$out/synth/netlist.v
 
 # Synthesis, again only where a source, a setting or this script is newer than the netlist
 if [[ ! -f $netlist ]] || [[ -n $(find "$root/rtl" "$root/syn" "$root/tools" "$filelist" -newer "$netlist" -type f | head -n 1) ]]; then
-  NUM_CORES=$cores "$root/tools/synth.sh" "$out/synth" small "$filelist"
+  SYNTH_KEEP_PORTS=1 NUM_CORES=$cores "$root/tools/synth.sh" "$out/synth" small "$filelist"
 fi
 
 # Every unit below the top, or those named

@@ -16,7 +16,13 @@ set +u
 source "$(find "$out/objects" -name vars.sh)"
 set -u
 
-export SYNTH_GATESYN_TCL="$root/tools/synth.tcl"
+# SYNTH_KEEP_PORTS=1 keeps every unit's ports, for the layout and the equivalence check by unit.
+# make synth times the netlist with the borders open.
+if [[ "${SYNTH_KEEP_PORTS:-0}" == 1 ]]; then
+  export SYNTH_GATESYN_TCL="$root/tools/synth_ports.tcl"
+else
+  export SYNTH_GATESYN_TCL="$root/tools/synth.tcl"
+fi
 export SYNTH_GATESYN_STAGES="$out/stages"
 export NUM_CORES=${NUM_CORES:-4}
 mkdir -p "$RESULTS_DIR" "$REPORTS_DIR" "$LOG_DIR"

@@ -8,7 +8,3 @@ proc after_synthesis {} {
   report_memories
   report_checks -path_delay min_max -group_count 20
 }
-
-# Every module keeps the ports of its text, so that each unit of the netlist can be laid out
-# and proved against its own RTL
-set_keep_hierarchy -all -ports

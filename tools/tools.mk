@@ -19,7 +19,8 @@ ELAB_FINDINGS := ^(Warning|ERROR)
 ELAB_WAIVED := SV-258
 
 synth_run = tools/synth.sh $(1) full $(FILELIST)
-synth_small_run = tools/synth.sh $(1) small $(FILELIST)
+synth_small_run = SYNTH_KEEP_PORTS=1 tools/synth.sh $(1) small $(FILELIST)
+synth_ports_run = SYNTH_KEEP_PORTS=1 tools/synth.sh $(1) full $(FILELIST)
 pnr_run = tools/pnr.sh $(1) $(FILELIST) $(UNIT)
 
 # Netlist simulation in Poppy with the cell models and our macro models
