@@ -27,11 +27,11 @@ include tools/tools.mk
 # Each shipped build: full size, and the reduced arrays of the layout run
 BUILDS := full small
 
-.PHONY: help lint test coverage elab model formal mutants synth pnr eq gate-test gate-reset clean check-filelist FORCE
+.PHONY: help lint test coverage elab model formal mutants synth synth-ports pnr eq gate-test gate-reset clean check-filelist FORCE
 
 help:
 	@echo "CI:      make lint test elab formal coverage mutants"
-	@echo "Others:  make model synth pnr eq gate-test gate-reset (pnr takes UNIT=<instance path>)"
+	@echo "Others:  make model synth synth-ports pnr eq gate-test gate-reset (pnr takes UNIT=<instance path>)"
 	@echo "Tools and which one runs each step: tools/README.rst"
 
 check-filelist:
@@ -147,9 +147,14 @@ synth: check-filelist
 pnr: check-filelist
 	$(call pnr_run,$(BUILD_DIR)/pnr)
 
-# Equivalence to the RTL of the full-size netlist and of every routed unit; a missing one fails
+# The full-size netlist with every unit's ports kept, which the equivalence check proves unit by unit
+synth-ports: check-filelist
+	$(call synth_ports_run,$(BUILD_DIR)/synth_ports)
+
+# Equivalence to the RTL of the full-size netlist of synth-ports and of every routed unit; a missing
+# one fails
 eq:
-	$(call eq_run,$(BUILD_DIR)/eq,$(BUILD_DIR)/synth,$(BUILD_DIR)/pnr)
+	$(call eq_run,$(BUILD_DIR)/eq,$(BUILD_DIR)/synth_ports,$(BUILD_DIR)/pnr)
 
 # The reduced build's netlist in simulation, with our RAM macro models: one top-level test, and
 # reset from unknown state. The netlist is the one make pnr lays out, synthesized here if missing.
