@@ -68,8 +68,7 @@ Units
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
-       one summary per tracker from a register, a cycle after the last answer. Snoop data goes
-       straight to the line buffers.
+       one summary per tracker. Snoop data goes straight to the line buffers.
    * - Memory interface
      - ``shn_mem_if``
      - Address map, DMT and node reads, the 16-entry write-back queue, per-node credits and the
@@ -540,11 +539,7 @@ every cycle.
 Commands for the line buffers keep their own order. Line reads and swaps run one at a time in the
 main engine, and fills have an engine of their own, so fills never wait behind reads. Trackers
 lock the ways they use, so commands of different trackers never touch one line and the engines
-need no order between them. A line read or a swap is registered once before it enters the main
-engine's queue, because the command can follow a DAT-in flit in the same cycle and the path into
-the queue head did not close at 2.5 ns. Such a command therefore starts a cycle later. Fills
-and hits do not pass through that register. A few rules of the former single queue are kept on
-purpose:
+need no order between them. A few rules of the former single queue are kept on purpose:
 
 * A fill or a swap starts only once every fix-up has reached its row, and never during a scrub
   step, so a scrub step's reads and write-backs of one set are one uninterrupted operation.

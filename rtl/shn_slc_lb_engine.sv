@@ -116,37 +116,15 @@ module shn_slc_lb_engine
   logic                   wr_q_pop;
   logic [LB_Q_CNT_W-1:0]  wr_q_count;
 
-  logic                   read_in_valid_q;
-  shn_da_cmd_t            read_in_q;
-  logic                   lb_q_ready;
-
-  // Line reads and swaps are registered once before their queue. Such a command can follow a
-  // DAT-in flit in the same cycle, and written straight into the queue head it missed the clock.
-  assign read_ready_o = !read_in_valid_q || lb_q_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_in_valid_q <= 1'b0;
-    end else if (read_ready_o) begin
-      read_in_valid_q <= read_push_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_push_i && read_ready_o) begin
-      read_in_q <= cmd_i;
-    end
-  end
-
   shn_fifo #(
       .T    (shn_da_cmd_t),
       .DEPTH(LB_Q_DEPTH)
   ) u_lb_q (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(read_in_valid_q),
-      .push_data_i (read_in_q),
-      .push_ready_o(lb_q_ready),
+      .push_valid_i(read_push_i),
+      .push_data_i (cmd_i),
+      .push_ready_o(read_ready_o),
       .pop_valid_o (lb_q_valid),
       .pop_data_o  (lb_q_head),
       .pop_ready_i (lb_q_pop),
@@ -574,14 +552,13 @@ module shn_slc_lb_engine
   assign done_ws_o  = done_ws_q;
   assign done_lbw_o = done_lbw_q;
 
-  assign busy_o = read_in_valid_q || lb_q_valid || wr_q_valid || we_active_q
-               || (lbe_state_q != LBE_IDLE) || lbw_valid || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid;
+  assign busy_o = lb_q_valid || wr_q_valid || we_active_q || (lbe_state_q != LBE_IDLE)
+               || lbw_valid || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid;
 
   // Checks
   `SHN_ASSERT(a_lbw_buf_room, lbw_push |-> lbw_ready, clk_i, rst_ni)
   `SHN_ASSERT(a_lbrd_accepted, lbrd_q.valid |-> $past(lb_rd_valid_o && lb_rd_ready_i), clk_i,
               rst_ni)
-  `SHN_ASSERT_HANDSHAKE(a_read_in_stable, read_in_valid_q, lb_q_ready, read_in_q, clk_i, rst_ni)
   `SHN_ASSERT(a_lb_q_count, 32'(lb_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT(a_wr_q_count, 32'(wr_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_lb_rd_one_user, main_lr_valid && we_lr_valid, clk_i, rst_ni)

@@ -88,6 +88,7 @@ module shn_snoop_engine
   logic         [TRK_W-1:0] send_trk;
   logic                     send_any;
   logic                     load;
+  cluster_vec_t             send_vec;
   logic         [ CL_W-1:0] send_tgt;
   snp_info_t                send_info;
 
@@ -95,7 +96,6 @@ module shn_snoop_engine
   // known before arbitration. The winner's one-hot grant then picks it, which keeps the 64-way
   // multiplexer and the target encoder out of the loop back into the table.
   cluster_vec_t             unsent_rest[N_TRK];
-  logic         [ CL_W-1:0] lowest_tgt [N_TRK];
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
@@ -118,24 +118,15 @@ module shn_snoop_engine
       .gnt_valid_o(send_any)
   );
 
-  // Each entry's next target is encoded ahead of the grant, and the target and the snoop then
-  // come through an AND-OR over the one-hot grant. A multiplexer on the grant index followed by
-  // the encoder missed the clock into the output register.
-  always_comb begin
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      lowest_tgt[t] = '0;
-      for (int c = N_CLUSTER - 1; c >= 0; c--) begin
-        if (unsent_q[t][c]) begin
-          lowest_tgt[t] = CL_W'(c);
-        end
-      end
-    end
+  assign send_vec  = unsent_q[send_trk];
+  assign send_info = info_q[send_trk];
 
-    send_tgt  = '0;
-    send_info = '0;
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      send_tgt  = send_tgt | (send_gnt[t] ? lowest_tgt[t] : '0);
-      send_info = send_info | (send_gnt[t] ? info_q[t] : '0);
+  always_comb begin
+    send_tgt = '0;
+    for (int c = N_CLUSTER - 1; c >= 0; c--) begin
+      if (send_vec[c]) begin
+        send_tgt = CL_W'(c);
+      end
     end
   end
 
@@ -233,9 +224,6 @@ module shn_snoop_engine
   logic [TRK_W-1:0] done_trk;
   snp_sum_t         done_sum;
   cluster_vec_t     done_holding;
-  logic             done_any;
-  logic             done_valid_q;
-  shn_snp_done_t    done_q;
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
@@ -256,34 +244,15 @@ module shn_snoop_engine
     end
   end
 
-  assign done_any = (complete != '0);
-
-  // The summary goes to the trackers from a register, a cycle after its entry completes. The
-  // entry is freed in the same cycle, so the tracker cannot send a new snoop before it sees the
-  // summary. Taken straight from the table, the summary missed the clock into the trackers.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-    end else begin
-      done_valid_q <= done_any;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (done_any) begin
-      done_q.trk <= done_trk;
-      done_q.data_rcvd <= done_sum.data;
-      done_q.data_dirty <= done_sum.dirty;
-      done_q.data_poison <= done_sum.poison;
-      done_q.fwded <= done_sum.fwded;
-      done_q.still_holding <= done_holding;
-      done_q.err <= done_sum.err;
-      done_q.stash_accepted <= done_sum.stash_accepted;
-    end
-  end
-
-  assign done_valid_o = done_valid_q;
-  assign done_o = done_q;
+  assign done_valid_o = (complete != '0);
+  assign done_o.trk = done_trk;
+  assign done_o.data_rcvd = done_sum.data;
+  assign done_o.data_dirty = done_sum.dirty;
+  assign done_o.data_poison = done_sum.poison;
+  assign done_o.fwded = done_sum.fwded;
+  assign done_o.still_holding = done_holding;
+  assign done_o.err = done_sum.err;
+  assign done_o.stash_accepted = done_sum.stash_accepted;
 
   // Table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,7 +266,7 @@ module shn_snoop_engine
         sum_q[t]     <= '0;
       end
     end else begin
-      if (done_any) begin
+      if (done_valid_o) begin
         active_q[done_trk] <= 1'b0;
       end
 
@@ -367,7 +336,7 @@ module shn_snoop_engine
     end
   end
 
-  assign busy_o = (active_q != '0) || out_valid_q || done_valid_q;
+  assign busy_o = (active_q != '0) || out_valid_q;
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_snp_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
@@ -377,7 +346,7 @@ module shn_snoop_engine
   // A tracker has one snoop in flight, and a forwarding snoop goes to the single owner
   `SHN_ASSERT_NEVER(
       a_snp_cmd_busy_trk,
-      cmd_valid_i && active_q[cmd_i.trk] && !(done_any && (done_trk == cmd_i.trk)), clk_i,
+      cmd_valid_i && active_q[cmd_i.trk] && !(done_valid_o && (done_trk == cmd_i.trk)), clk_i,
       rst_ni)
   `SHN_ASSERT(a_snp_fwd_single, cmd_valid_i && is_fwd(cmd_i.op) |-> $onehot(cmd_i.targets), clk_i,
               rst_ni)
@@ -387,9 +356,8 @@ module shn_snoop_engine
       a_snp_sends_lowest,
       load |-> (unsent_q[send_trk] ^ unsent_rest[send_trk]) == (cluster_vec_t'(1) << send_tgt),
       clk_i, rst_ni)
-  `SHN_ASSERT(a_snp_done_active, done_any |-> active_q[done_trk], clk_i, rst_ni)
-  `SHN_ASSERT(a_snp_done_freed, done_valid_o |-> !active_q[done_o.trk], clk_i, rst_ni)
-  `SHN_ASSERT(a_snp_done_lowest, done_any |-> $onehot(done_pick)
+  `SHN_ASSERT(a_snp_done_active, done_valid_o |-> active_q[done_o.trk], clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_done_lowest, done_valid_o |-> $onehot(done_pick)
               && (complete & ((N_TRK'(1) << done_trk) - 1'b1)) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_snp_flit_target, snp_valid_o |-> snp_flit_o.tgt_id < NID_W'(N_CLUSTER), clk_i,
               rst_ni)
