@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who read only the
 requirements and the plan. They worked concrete cases through it and recomputed its budgets, and
 every finding below comes with the case that fails. Rows 1 to 12 are from the first review of the
-plan, rows 13 to 16 from a second review of the plan as fixed, and rows 17 and 18 from a review of
-the data-array change (ways rotated over their group's RAMs, hits waiting per RAM). No requirement was eased by any
+plan and rows 13 to 16 from a second review of the plan as fixed. Later changes to the
+architecture had reviews of their own, in the sections below: rows 17 to 20 for the data array
+and the retry grant, and rows 21 to 24 for the SF victim rule. No requirement was eased by any
 fix. A row that names no passing test says so.
 
 .. list-table::
