@@ -201,11 +201,14 @@ def main() -> int:
             print(f"error: {EXCLUSIONS.name}:{exclusion.number} excludes no point of {exclusion.pattern}")
             failed = True
 
-    # A design file that no run simulated has no points at all
+    # A design file that no run simulated has no points at all. A package of types and constants
+    # alone has nothing to run, so it has no points either way.
     design = [word for word in FILELIST.read_text().split() if word.endswith(".sv")]
     for path in design:
-        if path not in points and not any(exclusion.covers(path, 0) and exclusion.lines is None
-                                          for exclusion in exclusions):
+        runs_code = re.search(r"\b(function|task|always\w*|assign|initial)\b",
+                              (ROOT / path).read_text()) is not None
+        if runs_code and path not in points and not any(exclusion.covers(path, 0) and exclusion.lines is None
+                                                        for exclusion in exclusions):
             print(f"error: {path} has no coverage point in any run, so it is missing from the figures")
             failed = True
 
