@@ -742,10 +742,15 @@ module shn_mem_if
 
         if (dat_take && (dat_trk == TRK_W'(t))) begin
           rd_beats_q[t] <= dat_beats;
-          // The done carries beat 0's error if it has one, else beat 1's, whatever order the
-          // beats come in. Each beat's own error goes to the line buffer.
-          if (dat_err_beat && ((dat_flit_i.data_id == 1'b0) || (rd_err_q[t] == ERR_OK))) begin
-            rd_err_q[t] <= dat_flit_i.resp_err;
+          // The done carries NDERR only when both beats were NDERR, else DERR when either beat
+          // had an error. A tracker answers NDERR with zero data and takes anything else from the
+          // line buffer, where each beat keeps its own error.
+          if (rd_beats_q[t] == '0) begin
+            rd_err_q[t] <= dat_err_beat ? dat_flit_i.resp_err : ERR_OK;
+          end else if ((rd_err_q[t] == ERR_NDERR) && (dat_flit_i.resp_err == ERR_NDERR)) begin
+            rd_err_q[t] <= ERR_NDERR;
+          end else if ((rd_err_q[t] != ERR_OK) || dat_err_beat) begin
+            rd_err_q[t] <= ERR_DERR;
           end
         end
 

@@ -109,9 +109,14 @@ class Read:
         self.excl = excl
         # Per beat: an error code for beat 1 alone, or a pair for beats 0 and 1
         self.beat_err = data_err if isinstance(data_err, tuple) else (ERR_OK, data_err)
-        # The done carries beat 0's error if it has one, else beat 1's: the error of an
-        # AtomicStore's Comp. Each beat's own error goes to the line buffer.
-        self.data_err = self.beat_err[0] if self.beat_err[0] != ERR_OK else self.beat_err[1]
+        # The done carries NDERR when both beats were NDERR, else DERR when either beat had an
+        # error. Each beat's own error goes to the line buffer.
+        if self.beat_err == (ERR_NDERR, ERR_NDERR):
+            self.data_err = ERR_NDERR
+        elif self.beat_err != (ERR_OK, ERR_OK):
+            self.data_err = ERR_DERR
+        else:
+            self.data_err = ERR_OK
         # Order in which memory sends the beats, random when not given
         self.beat_order = beat_order
         self.sent_cycle = None
@@ -736,7 +741,7 @@ async def errors(dut):
 @cocotb.test()
 async def read_errors_per_beat(dut):
     """Node reads with every pair of beat errors, beats in both orders. Each beat's error goes to
-    the line buffer with it, and the done carries beat 0's error if it has one, else beat 1's."""
+    the line buffer with it, and the done carries NDERR only when both beats were NDERR."""
     random.seed(18)
     bench = Bench(dut)
     await bench.reset()
