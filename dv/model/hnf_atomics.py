@@ -1,6 +1,6 @@
 """Far atomics, exclusive monitors and stashing writes of the reference model."""
 
-from hnf_model import ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_MEM_ERR, ERRK_PROTOCOL, ERRK_UNMAPPED, N_CLUSTER, ST_I, ST_SC, ST_UC, Plan
+from hnf_model import ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_MEM_ERR, ERRK_PROTOCOL, ERRK_UNMAPPED, N_CLUSTER, ST_I, ST_SC, ST_UC, Plan
 
 ATOMICS = ("AtomicStore", "AtomicLoad", "AtomicSwap", "AtomicCompare")
 OPERATIONS = ("ADD", "CLR", "EOR", "SET", "SMAX", "SMIN", "UMAX", "UMIN")
@@ -204,7 +204,7 @@ def atomic_data(model, plan, write_line, write_poison=0, slc_locked=0, observed_
 def _atomic_failed(plan, beat_err, data=0, poison=0):
     """The old line could not be read: nothing is written, the errors go back to the requester."""
     plan.beat_err = beat_err
-    plan.resp_err = next(err for err in beat_err if err != ERR_OK)
+    plan.resp_err = ERR_NDERR if all(err == ERR_NDERR for err in beat_err) else ERR_DERR
     plan.data = data
     plan.poison = poison
     plan.new_line = None

@@ -476,6 +476,24 @@ class HomeModel:
         if plan.source == "dmt":
             self.events["DMT"] += 1
 
+        # A test that makes memory answer with errors lists them in memory_read_errors. DMT data
+        # goes past the node as memory sent it. Data read into the node keeps each beat's error,
+        # an NDERR beat is zero, and the line is not filled.
+        errors = getattr(self, "memory_read_errors", {}).get(plan.request.line)
+        if errors and any(errors):
+            plan.beat_err = list(errors)
+            if plan.source == "dmt":
+                plan.memory_beat_err = list(errors)
+                return
+            self.record_error(ERRK_MEM_ERR, plan.request.line << 6, None)
+            plan.resp_err = ERR_NDERR if all(err == ERR_NDERR for err in errors) else ERR_DERR
+            for beat, err in enumerate(errors):
+                if err == ERR_NDERR:
+                    plan.data &= ~(((1 << 256) - 1) << (256 * beat))
+            if plan.resp_err == ERR_NDERR:
+                plan.poison = 0
+            plan.fill_clean = False
+
     def snoop_response(self, plan, outcome):
         """A snoop answer for a request's own snoop."""
         if outcome.cluster not in plan.snoop_targets:

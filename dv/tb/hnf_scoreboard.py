@@ -1213,7 +1213,7 @@ class Scoreboard:
         for beat in range(2):
             flit = beats[beat]
             if origin != "node":
-                want_err = plan.resp_err
+                want_err = getattr(plan, "memory_beat_err", [plan.resp_err] * 2)[beat]
             else:
                 want_err = plan.beat_err[beat]
             if flit["resp_err"] != want_err:

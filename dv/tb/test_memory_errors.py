@@ -192,8 +192,9 @@ async def atomic_store_read_derr_then_nderr(dut):
 
 @cocotb.test()
 async def atomic_store_read_nderr_then_derr(dut):
-    """AtomicStore whose memory read answers NDERR on beat 0 and DERR on beat 1: Comp carries NDERR."""
+    """AtomicStore whose memory read answers NDERR on beat 0 and DERR on beat 1: Comp carries DERR,
+    because only an access that is NDERR on both beats gives NDERR."""
     env = await start(dut)
     txn, _ = await atomic_with_read_errors(env, "AtomicStore", 3, (ERR_NDERR, ERR_DERR))
-    expect_comp(txn, ERR_NDERR)
+    expect_comp(txn, ERR_DERR)
     await finish(env)
