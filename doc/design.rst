@@ -447,11 +447,13 @@ done when the line buffer has taken the last beat, so a tracker never reads its 
 data is in it. This adds a cycle to reads into the node and none to reads by direct memory
 transfer.
 
-Each beat's ``resp_err`` is stored with the beat in the line buffer. The done carries beat 0's
-error if it has one, else beat 1's, whatever order the beats arrive in, and NDERR for an unmapped
-line, which sends nothing. That one code is what an AtomicStore's Comp needs, and any other error
-response takes its beats' own errors from the buffer. For example, a read answered OK on beat 0
-and NDERR on beat 1 is done with NDERR, and its buffer holds beat 0 with OK and beat 1 with NDERR.
+Each beat's ``resp_err`` is stored with the beat in the line buffer. The done carries NDERR when
+both beats were NDERR, and for an unmapped line, which sends nothing. It carries DERR when any
+other beat had an error, whatever order the beats arrive in. A tracker answers NDERR with zero data
+on both beats, and DERR from the buffer, whose beats keep their own errors. For example, a read
+answered OK on beat 0 and NDERR on beat 1 is done with DERR, and its buffer holds beat 0 with OK
+and beat 1 with NDERR, which the data buffer sends with zero data. An AtomicStore's Comp takes the
+done's code.
 
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.

@@ -1547,9 +1547,9 @@ poisoned word are not defined. CompData carries the old line with its poison bit
 double-bit error found in the SLC on the way sets ``resp_err`` DERR on its beat as for a read.
 When the memory read of the old line returns DERR or NDERR, the atomic is not performed and
 nothing is written. CompData then carries the memory data and ``resp_err`` of each beat (zero
-data on an NDERR beat, and the memory data with ``resp_err`` OK on a beat without error), and
-Comp of an AtomicStore carries the error of beat 0 if it has one, else that of beat 1. The memory-error
-record is made as for any read.
+data on an NDERR beat, and the memory data with ``resp_err`` OK on a beat without error). Comp of
+an AtomicStore carries NDERR when both beats had NDERR, and DERR when any other beat had an
+error. The memory-error record is made as for any read.
 
 Exclusive monitors
 ------------------
@@ -1859,8 +1859,14 @@ bits [5:0] an index:
      - memory DAT flit that no outstanding read expects
      - 0, ``txn_id[5:0]``
 
-Read data with errors is passed to the requester with the same ``resp_err`` per beat and is not
-filled into the SLC. A CleanShared or CleanInvalid waits for memory's Comp of each write it
+Read data that memory returns to the node with an error goes to the requester beat by beat, as
+for an atomic's old line. Each beat of the CompData carries its own ``resp_err``. A beat without
+an error carries the memory data with OK, a DERR beat carries the memory data and its poison bits,
+and an NDERR beat carries zero data. For example, a read answered OK on beat 0 and NDERR on beat 1
+gets the memory data with OK on beat 0 and zero data with NDERR on beat 1. Such a line is not
+filled into the SLC. An allocating instruction read chooses its way only once good data is in, so
+after an error it leaves the set as it was, with no victim taken, and the next read of the line
+goes to memory again. One memory-error record (case 0) is made for the read. A CleanShared or CleanInvalid waits for memory's Comp of each write it
 causes, and its own Comp carries DERR if any of those Comps carried DERR, else NDERR if any
 carried NDERR. Other writes get their Comp before memory answers, so a write error on them is a
 record only. The node does not see DMT data, so errors in it are the requester's. The
