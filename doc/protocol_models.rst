@@ -176,7 +176,8 @@ The properties are:
   displaced head waits for its own line's back-invalidation;
 * the tag write buffer never overflows;
 * every tracker can always still get its pass (a rumur liveness property), and
-  no tracker replays more than three times.
+  no tracker replays more than three times, where a sleep on the tracker of its
+  victim line counts as a replay.
 
 Results
 -------
@@ -189,7 +190,10 @@ shared with other jobs at a load average of about 8 to 10, so the times vary
 from run to run and are not a measure of the model alone. Under a heavier load
 (about 35) ``messages_atomics`` with AtomicStore beside AtomicLoad once ran past
 the limit and once passed (2,013,537 states in 257 s), so the run leaves
-AtomicStore out, which sends the same messages up to its Comp.
+AtomicStore out, which sends the same messages up to its Comp. The
+``tag_pipe`` row was taken again alone once sleeps counted against the replay
+bound, at a load average of about 40, and the message runs were not run again.
+That row is near the limit, and a heavier load can push it past.
 
 .. list-table::
    :header-rows: 1
@@ -243,9 +247,9 @@ AtomicStore out, which sends the same messages up to its Comp.
      - 4,953,472
      - 48 s
    * - ``tag_pipe``
-     - 2,669,253
-     - 7,704,833
-     - 94 s
+     - 3,920,173
+     - 11,125,689
+     - 279 s
 
 Runs with more requests did not finish in five minutes. The new runs were cut
 down until they did, as follows.
@@ -264,22 +268,34 @@ down until they did, as follows.
 
 The findings below can be seen again by setting a switch at the top of a
 model: ``STASH_FIX`` to false in ``messages_stash`` (finding 12),
-``SLEEP_RECHECK`` to false (finding 17, a deadlock after 629,322 states),
-``SF_FRONT`` to false (finding 18, SF part, 15,064 states) and both
+``SLEEP_RECHECK`` to false (finding 17, a deadlock after 441,268 states),
+``SF_FRONT`` to false (finding 18, SF part, 38,983 states) and both
 ``VICTIM_WAIT`` and ``VICTIM_OLDER_ONLY`` to false (finding 20, the replay bound
-after 461,898 states) in ``tag_pipe``, ``BACK_INV_FIX`` to false in ``messages_clean``
+after 598,961 states) in ``tag_pipe``, ``BACK_INV_FIX`` to false in ``messages_clean``
 (finding 23, 43,572 states), ``CLEAN_SHARED_FIX`` to false in ``messages_cmo``
 (finding 24, 118,291 states) and ``UNIQUE_GRANT_FIX`` to false in
 ``messages_atomics`` with ``READ_SHARED_EN`` and ``ATOMIC_STORE_EN`` set
 (finding 28, 2,303,929 states).
 
-``VICTIM_OLDER_ONLY`` false alone no longer shows the SLC part of finding 18
-since the model has SF victims, chains and the issue register: it passed with
-1,708,245 states, and with ``ISSUE_REG`` false as well with 1,299,279 states.
-We have not traced why. A likely reason is that with one SF way a set a
-decided tracker of the victim line locks the SF entry that the older miss also
-needs, so the miss sleeps until that tracker retires instead of replaying
-behind a stream of them. The starvation is still covered by its directed case.
+``VICTIM_OLDER_ONLY`` false alone shows the SLC part of finding 18 again.
+The run ``tag_pipe_all_victims`` in ``dv/murphi/model.mk`` sets it, is not
+part of ``make model``, and is run with ``make model
+MODEL_RUNS=tag_pipe_all_victims``, which must fail. It stopped on the replay
+bound after 1,722,505 states in 47 s.
+
+For a while this switch alone let the model pass. Since finding 19 a match on
+an undecided tracker of the victim line puts the miss to sleep until that
+tracker's pass instead of replaying it, and a sleep did not count against the
+replay bound. The counterexample now found shows the loop that was missed.
+The miss picks line 0 as its victim, a new tracker for line 0 arrives before
+P3, and the miss sleeps on it. The new tracker has its pass and retires, the
+miss's next pass picks line 0 again, and the next new tracker for line 0
+arrives before that pass reaches P3. No step replays, and the liveness property holds, because rumur
+only checks that a pass can still be reached from every state, and it can
+whenever new requests stop. A sleep on the victim's tracker now counts as a
+replay. With ``VICTIM_OLDER_ONLY`` set, such a sleep waits only for an older
+tracker, so the bound still holds, at 3,920,173 states against 2,669,253
+before.
 
 What the models leave out
 -------------------------

@@ -46,6 +46,10 @@ messages_stash_ptl_set := DCT_EN=false WRITE_BACK_EN=false EXCL_EN=false READ_CL
 tag_pipe_src := shn_tag_pipe.m
 tag_pipe_set :=
 
+# Not in MODEL_RUNS: finding 18 with the victim search matching younger trackers, which must fail
+tag_pipe_all_victims_src := shn_tag_pipe.m
+tag_pipe_all_victims_set := VICTIM_OLDER_ONLY=false
+
 model_sed = $(foreach s,$(1),-e 's/^  $(word 1,$(subst =, ,$(s))): .*;/  $(word 1,$(subst =, ,$(s))): $(word 2,$(subst =, ,$(s)));/')
 
 .PHONY: model

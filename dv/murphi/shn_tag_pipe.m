@@ -200,8 +200,15 @@ begin
   trk[t].st := TWait;
 end;
 
+-- A sleep on the victim's tracker counts against the replay bound. Otherwise a miss that sleeps
+-- on each new younger tracker of its victim line goes round a loop with no replay in it, and the
+-- liveness property, which only asks that a pass stays reachable, cannot see that loop.
 procedure sleep(t: Trk; k: Wake);
 begin
+  if k = WkPass then
+    assert trk[t].replays < MAX_REPLAY "replay bound exceeded";
+    trk[t].replays := trk[t].replays + 1;
+  endif;
   trk[t].st := TSleep;
   trk[t].wake := k;
 end;
