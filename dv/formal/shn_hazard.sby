@@ -3,13 +3,10 @@ prove
 wait
 
 [options]
-prove: mode prove
-wait: mode bmc
-wait: depth 24
+mode prove
 
 [engines]
-prove: abc pdr
-wait: smtbmc bitwuzla
+abc pdr
 
 [script]
 prove: read_slang -D FORMAL -D SHN_NO_SVA -D SHN_FORMAL_SMALL -I . shn_pkg.sv shn_hazard_cam.sv shn_hazard_fv.sv --top shn_hazard_fv
