@@ -1866,11 +1866,13 @@ and an NDERR beat carries zero data. For example, a read answered OK on beat 0 a
 gets the memory data with OK on beat 0 and zero data with NDERR on beat 1. Such a line is not
 filled into the SLC. An allocating instruction read chooses its way only once good data is in, so
 after an error it leaves the set as it was, with no victim taken, and the next read of the line
-goes to memory again. One memory-error record (case 0) is made for the read. A CleanShared or CleanInvalid waits for memory's Comp of each write it
-causes, and its own Comp carries DERR if any of those Comps carried DERR, else NDERR if any
-carried NDERR. Other writes get their Comp before memory answers, so a write error on them is a
-record only. The node does not see DMT data, so errors in it are the requester's. The
-unexpected memory flits of cases 2 and 3 are dropped.
+goes to memory again. One memory-error record (case 0) is made for the read. The node does not see
+DMT data, so errors in it are the requester's.
+
+A CleanShared or CleanInvalid waits for memory's Comp of each write it causes, and its own Comp
+carries DERR if any of those Comps carried DERR, else NDERR if any carried NDERR. Other writes get
+their Comp before memory answers, so a write error on them is a record only. The unexpected memory
+flits of cases 2 and 3 are dropped.
 
 **Protocol errors.** The node drops what it did not expect and makes a protocol-error record with
 the code below in info bits [3:0]. A dropped request gets no answer, so its requester must not
