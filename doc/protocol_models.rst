@@ -280,8 +280,9 @@ after 598,961 states) in ``tag_pipe``, ``BACK_INV_FIX`` to false in ``messages_c
 ``VICTIM_OLDER_ONLY`` false alone shows the SLC part of finding 18 again.
 The run ``tag_pipe_all_victims`` in ``dv/murphi/model.mk`` sets it, is not
 part of ``make model``, and is run with ``make model
-MODEL_RUNS=tag_pipe_all_victims``, which must fail. It stopped on the replay
-bound after 1,722,505 states in 47 s.
+MODEL_RUNS=tag_pipe_all_victims``, which must fail. In three runs it stopped
+on the replay bound after 1,267,410 to 1,722,505 states, in 34 to 50 s. The
+count varies from run to run because the verifier runs three threads.
 
 For a while this switch alone let the model pass. Since finding 19 a match on
 an undecided tracker of the victim line puts the miss to sleep until that

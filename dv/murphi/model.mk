@@ -60,9 +60,10 @@ model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .ok,$(MODEL_RUNS)))
 $(MODEL_BUILD)/%.ok: $(MODEL_BUILD)/%.bin
 	@echo "model: checking $*"
 	@rm -f $@
-	@timeout $(MODEL_TIMEOUT) $< > $(MODEL_BUILD)/$*.log 2>&1; status=$$?; \
+	@status=0; timeout $(MODEL_TIMEOUT) $< > $(MODEL_BUILD)/$*.log 2>&1 || status=$$?; \
 	  if [ $$status -eq 124 ]; then echo "model: $* ran past $(MODEL_TIMEOUT) s"; exit 1; fi; \
-	  if [ $$status -ne 0 ]; then grep -v 'states explored' $(MODEL_BUILD)/$*.log | tail -40; echo "model: $* failed"; exit 1; fi
+	  if [ $$status -ne 0 ]; then grep -v 'states explored' $(MODEL_BUILD)/$*.log | tail -40; \
+	    sed -n '/error trace for the error/,+2p' $(MODEL_BUILD)/$*.log | tail -1; echo "model: $* failed"; exit 1; fi
 	@grep -q 'No error found' $(MODEL_BUILD)/$*.log || { echo "model: $* gave no verdict"; exit 1; }
 	@grep -Eq '^[[:space:]]*[1-9][0-9]* states' $(MODEL_BUILD)/$*.log || { echo "model: $* explored no states"; exit 1; }
 	@grep -A2 'State Space Explored' $(MODEL_BUILD)/$*.log | tail -1
