@@ -1,4 +1,4 @@
-// Hazard CAM at four trackers, with back-invalidations: one head per line, chain order and a bounded wait
+// Hazard CAM at four trackers with back-invalidations: one head a line, chain order, bounded wait
 module shn_hazard_fv
   import shn_pkg::*;
 (
