@@ -79,6 +79,7 @@ class Bench:
         self.scrub_busy = False
         self.cycle = 0
         self.accepted = []
+        self.taken = {}
         self.dat_valid_cycles = []
 
     async def start(self):
@@ -191,6 +192,7 @@ class Bench:
             await ReadOnly()
             if self.holding is not None and int(dut.cmd_ready_o.value):
                 self.accepted.append(self.cycle)
+                self.taken[id(self.holding)] = self.cycle
                 self.holding = None
             if int(dut.dat_valid_o.value):
                 self.dat_valid_cycles.append(self.cycle)
@@ -895,3 +897,58 @@ async def test_victim_record_address(dut):
     fields, _ = await bench.run_one(trk=40, op=READ_LB, set_idx=set_idx, way=way, lb=3, wbq_idx=idx)
     await bench.idle()
     assert bench.ce[-1]["addr"] == (fields["line"] << 6) | (1 << 5)
+
+
+# A hit that has been the oldest waiting hit of its RAM for this many cycles closes the RAM to new
+# fill writes and buffer-path reads (Ordering, data-array RAMs)
+HIT_WAIT_LIMIT = 32
+# After the RAM closes: one fill started just before it (two line-buffer reads, the registered
+# read data, two RAM writes and the fill write due in the next cycle closing the RAM to a first
+# beat), then the hit's own three cycles to its first beat, plus the hold's own register.
+HIT_DRAIN = 10
+
+
+@cocotb.test()
+async def test_hit_wait_bounded(dut):
+    """A hit to a RAM kept busy by a steady stream of fills and line reads still starts within its bound."""
+    bench = Bench(dut)
+    await bench.start()
+    ram = 5
+    hit_line = (3, way_in_ram(3, ram))
+    await preload_line(bench, *hit_line)
+    stream_sets = [s for s in range(8, SETS) if s != hit_line[0]][:24]
+    for index, set_idx in enumerate(stream_sets):
+        await preload_line(bench, set_idx, way_in_ram(set_idx, ram), lb=index)
+    await bench.idle()
+
+    # Fills and line reads alternate on one RAM, and the hit joins once both queues are busy
+    def stream(count, first):
+        for index in range(first, first + count):
+            set_idx = stream_sets[index % len(stream_sets)]
+            way = way_in_ram(set_idx, ram)
+            if index % 2:
+                bench.cmd(trk=10 + index % 40, op=READ_LB, set_idx=set_idx, way=way, lb=index % 16)
+            else:
+                bench.cmd(trk=10 + index % 40, op=WRITE_LB, set_idx=set_idx, way=way,
+                          lb=16 + index % 16)
+
+    dones = len(bench.dones)
+    start = len(bench.flits)
+    beats = len(bench.dat_valid_cycles)
+    stream(24, 0)
+    hit = bench.cmd(trk=1, op=READ_OUT, set_idx=hit_line[0], way=hit_line[1])
+    stream(120, 24)
+    for _ in range(2000):
+        if len(bench.dat_valid_cycles) > beats:
+            break
+        await FallingEdge(dut.clk_i)
+    assert len(bench.dat_valid_cycles) > beats, "the hit never left"
+    wait = bench.dat_valid_cycles[beats] - bench.taken[id(hit)]
+    left = len(bench.queue)
+    dut._log.info("hit taken to first beat: %d cycles, %d stream commands still to send", wait, left)
+    assert wait <= HIT_WAIT_LIMIT + HIT_DRAIN, wait
+    assert left > 0, "the stream ended before the hit left, so it proves nothing"
+    await bench.wait_dones(dones + 1 + 144, limit=4000)
+    flits = [f for f in bench.flits[start:] if f["dbid"] == 1]
+    bench.check_flits(hit, flits, bench.model[hit_line])
+    await bench.idle()
