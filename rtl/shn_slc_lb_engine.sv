@@ -116,15 +116,46 @@ module shn_slc_lb_engine
   logic                   wr_q_pop;
   logic [LB_Q_CNT_W-1:0]  wr_q_count;
 
+  // Input register. Line reads, swaps and fills wait here for one cycle before their queue,
+  // because a command can follow a DAT-in flit through a tracker and the arbiter in one cycle,
+  // and written straight into a queue entry it missed the clock. The register counts as one
+  // more entry of the queue it goes to, so it always drains in the next cycle.
+  logic        in_valid_q;
+  logic        in_write_q;
+  shn_da_cmd_t in_cmd_q;
+  logic        in_take;
+  logic        lb_q_ready;
+  logic        wr_q_ready;
+
+  assign read_ready_o  = (32'(lb_q_count) + 32'(in_valid_q && !in_write_q)) < LB_Q_DEPTH;
+  assign write_ready_o = (32'(wr_q_count) + 32'(in_valid_q && in_write_q)) < LB_Q_DEPTH;
+  assign in_take = (read_push_i && read_ready_o) || (write_push_i && write_ready_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_write_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_take;
+      in_write_q <= write_push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take) begin
+      in_cmd_q <= cmd_i;
+    end
+  end
+
   shn_fifo #(
       .T    (shn_da_cmd_t),
       .DEPTH(LB_Q_DEPTH)
   ) u_lb_q (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(read_push_i),
-      .push_data_i (cmd_i),
-      .push_ready_o(read_ready_o),
+      .push_valid_i(in_valid_q && !in_write_q),
+      .push_data_i (in_cmd_q),
+      .push_ready_o(lb_q_ready),
       .pop_valid_o (lb_q_valid),
       .pop_data_o  (lb_q_head),
       .pop_ready_i (lb_q_pop),
@@ -139,9 +170,9 @@ module shn_slc_lb_engine
   ) u_wr_q (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(write_push_i),
-      .push_data_i (cmd_i),
-      .push_ready_o(write_ready_o),
+      .push_valid_i(in_valid_q && in_write_q),
+      .push_data_i (in_cmd_q),
+      .push_ready_o(wr_q_ready),
       .pop_valid_o (wr_q_valid),
       .pop_data_o  (wr_q_head),
       .pop_ready_i (wr_q_pop),
@@ -552,13 +583,15 @@ module shn_slc_lb_engine
   assign done_ws_o  = done_ws_q;
   assign done_lbw_o = done_lbw_q;
 
-  assign busy_o = lb_q_valid || wr_q_valid || we_active_q || (lbe_state_q != LBE_IDLE)
+  assign busy_o = in_valid_q || lb_q_valid || wr_q_valid || we_active_q || (lbe_state_q != LBE_IDLE)
                || lbw_valid || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid;
 
   // Checks
   `SHN_ASSERT(a_lbw_buf_room, lbw_push |-> lbw_ready, clk_i, rst_ni)
   `SHN_ASSERT(a_lbrd_accepted, lbrd_q.valid |-> $past(lb_rd_valid_o && lb_rd_ready_i), clk_i,
               rst_ni)
+  `SHN_ASSERT(a_in_drains, in_valid_q |-> (in_write_q ? wr_q_ready : lb_q_ready), clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_in_one_queue, read_push_i && write_push_i, clk_i, rst_ni)
   `SHN_ASSERT(a_lb_q_count, 32'(lb_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT(a_wr_q_count, 32'(wr_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_lb_rd_one_user, main_lr_valid && we_lr_valid, clk_i, rst_ni)
