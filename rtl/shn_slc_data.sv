@@ -198,6 +198,7 @@ module shn_slc_data
   logic                   hit_cont;
   logic     [RAM_W-1:0]   hit_cont_ram;
   logic     [SLC_RAMS-1:0] hit_open;
+  logic     [SLC_RAMS-1:0] hit_hold;
   done_ent_t              done_out_q;
   logic                   emit_out;
   logic                   hit_busy;
@@ -210,6 +211,7 @@ module shn_slc_data
       .push_cmd_i      (cmd_i),
       .push_ready_o    (hit_ready),
       .ram_open_i      (hit_open),
+      .hold_o          (hit_hold),
       .cont_valid_o    (hit_cont),
       .cont_ram_o      (hit_cont_ram),
       .iss_valid_o     (iss_fire[P_OUT]),
@@ -262,6 +264,7 @@ module shn_slc_data
       .read_ready_o      (read_ready),
       .write_ready_o     (write_ready),
       .fix_pending_i     (fix_valid != '0),
+      .ram_hold_i        (hit_hold),
       .wbq_alloc_valid_i (wbq_alloc_valid_i),
       .wbq_alloc_idx_i   (wbq_alloc_idx_i),
       .wbq_alloc_line_i  (wbq_alloc_line_i),

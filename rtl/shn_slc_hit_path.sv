@@ -10,6 +10,7 @@ module shn_slc_hit_path
   import shn_slc_data_pkg::*;
 #(
     parameter int unsigned HIT_SLOTS = 16,
+    parameter int unsigned HIT_WAIT_MAX = 32,
     localparam int unsigned FIX_CNT_W = $clog2(FIX_DEPTH + 1)
 ) (
     input  logic                                   clk_i,
@@ -19,6 +20,7 @@ module shn_slc_hit_path
     input  shn_da_cmd_t                            push_cmd_i,
     output logic                                   push_ready_o,
     input  logic          [      SLC_RAMS-1:0]     ram_open_i,
+    output logic          [      SLC_RAMS-1:0]     hold_o,
     output logic                                   cont_valid_o,
     output logic          [         RAM_W-1:0]     cont_ram_o,
     output logic                                   iss_valid_o,
@@ -162,6 +164,53 @@ module shn_slc_hit_path
   assign cont_valid_o = cont_q;
   assign cont_ram_o   = cont_ram_q;
 
+  // Wait limit. Each RAM counts the cycles in which a hit for it waits, from the last start of a
+  // hit on it. At the limit the RAM is held: the buffer path starts no new read and no fill on it
+  // until the hit starts. A hit without room for its line is waiting on DAT out, not on its RAM,
+  // so it holds nothing.
+  localparam int unsigned WAIT_W = $clog2(HIT_WAIT_MAX + 1);
+
+  logic [SLC_RAMS-1:0]             ram_waiting;
+  logic [SLC_RAMS-1:0]             ram_started;
+  logic [SLC_RAMS-1:0][WAIT_W-1:0] wait_cnt_q;
+  logic [SLC_RAMS-1:0]             hold_q;
+  logic                            line_room;
+
+  always_comb begin
+    ram_waiting = '0;
+    for (int unsigned s = 0; s < HIT_SLOTS; s++) begin
+      if (slot_valid_q[s]) begin
+        ram_waiting[slot_ram_q[s]] = 1'b1;
+      end
+    end
+    ram_started = '0;
+    if (cont_q) begin
+      ram_started[cont_ram_q] = 1'b1;
+    end
+  end
+
+  assign line_room = (32'(out_buf_count) + 32'(inflight_i) + 2 <= OUT_BUF_DEPTH)
+                   && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cnt_q <= '0;
+      hold_q     <= '0;
+    end else begin
+      for (int unsigned r = 0; r < SLC_RAMS; r++) begin
+        if (!ram_waiting[r] || ram_started[r]) begin
+          wait_cnt_q[r] <= '0;
+        end else if (32'(wait_cnt_q[r]) != HIT_WAIT_MAX) begin
+          wait_cnt_q[r] <= wait_cnt_q[r] + 1'b1;
+        end
+        hold_q[r] <= ram_waiting[r] && !ram_started[r] && (32'(wait_cnt_q[r]) == HIT_WAIT_MAX)
+                   && line_room;
+      end
+    end
+  end
+
+  assign hold_o = hold_q;
+
   // Beat reads
   // A hit has no line buffer
   /* verilator lint_off UNUSEDSIGNAL */
@@ -284,6 +333,8 @@ module shn_slc_hit_path
   `SHN_ASSERT(a_pick_onehot, $countones(slot_pick) + 32'(direct) <= 1, clk_i, rst_ni)
   `SHN_ASSERT(a_beat_follows, cont_q |-> iss_valid_o && iss_ctx_o.beat, clk_i, rst_ni)
   `SHN_ASSERT(a_pick_ram_open, start |-> ram_open_i[pick_ram], clk_i, rst_ni)
+  `SHN_ASSERT(a_hold_waits, hold_q != '0 |-> (hold_q & ~ram_waiting & ~ram_started) == '0, clk_i,
+              rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_dat_stable, dat_valid_o, dat_ready_i, dat_flit_o, clk_i, rst_ni)
 
   // Hits to one RAM leave in arrival order

@@ -19,6 +19,8 @@ module shn_slc_lb_engine
     output logic                                read_ready_o,
     output logic                                write_ready_o,
     input  logic                                fix_pending_i,
+    // RAMs held for a hit that has waited its limit
+    input  logic          [     SLC_RAMS-1:0]   ram_hold_i,
     // Write-back queue allocations, for the line of a victim read. Only the tag bits are kept.
     input  logic                                wbq_alloc_valid_i,
     input  logic          [        WBQ_W-1:0]   wbq_alloc_idx_i,
@@ -309,7 +311,7 @@ module shn_slc_lb_engine
     unique case (lbe_state_q)
       LBE_CMD: begin
         l_cont = need_rd && (rd_cnt_q == 2'd1);
-        l_rd   = l_cont || (need_rd && (rd_cnt_q == 2'd0)
+        l_rd   = l_cont || (need_rd && (rd_cnt_q == 2'd0) && !ram_hold_i[lbe_ram_q]
                  && (32'(lbw_count) + 32'(inflight_i) + 2 <= LBW_BUF_DEPTH)
                  && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH));
       end
@@ -318,7 +320,8 @@ module shn_slc_lb_engine
         l_set  = lbe_set_q;
         l_beat = scr_beat_q;
         l_cont = scr_beat_q;
-        l_rd   = l_cont || (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH);
+        l_rd   = l_cont || (!ram_hold_i[lbe_ram_q]
+                 && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH));
       end
       default: ;
     endcase
@@ -405,6 +408,7 @@ module shn_slc_lb_engine
   assign we_finish = we_active_q && ((we_cnt_q + 2'(we_lr_go)) == 2'd2);
   assign we_free = !we_active_q || we_finish;
   assign we_next = we_free && wr_q_valid && !fix_pending_i && !scrubbing
+                 && !ram_hold_i[ram_of(wr_q_head.set, wr_q_head.way)]
                  && !((lbe_state_q == LBE_CMD) && (lbe_cmd_q.op == DA_SWAP_LB) && !cmd_finish);
   assign we_take = we_next && !(swap_next && swap_turn_q);
   assign wr_q_pop = we_take;

@@ -902,10 +902,10 @@ async def test_victim_record_address(dut):
 # A hit that has been the oldest waiting hit of its RAM for this many cycles closes the RAM to new
 # fill writes and buffer-path reads (Ordering, data-array RAMs)
 HIT_WAIT_LIMIT = 32
-# After the RAM closes: one fill started just before it (two line-buffer reads, the registered
-# read data, two RAM writes and the fill write due in the next cycle closing the RAM to a first
-# beat), then the hit's own three cycles to its first beat, plus the hold's own register.
-HIT_DRAIN = 10
+# From the limit to the first beat: the hold's register (1), a fill started in the cycle before
+# the hold (two line-buffer reads, the registered read data and two RAM writes, 4 more), and the
+# hit's own start to first beat (3), plus the cycle in which the hit entered its slot (1)
+HIT_DRAIN = 9
 
 
 @cocotb.test()
