@@ -1176,5 +1176,7 @@ module shn_hnf_top
       a_top_cfg_clocked,
       (psel_i && penable_i) || (err_valid != '0) || (evt[EVT_CYCLES-1:EVT_SLC_HIT] != '0) |-> cg_en[U_CFG],
       clk_i, rst_n)
+  // The data array's victim-tag table is written on the data array's clock
+  `SHN_ASSERT(a_top_wbq_tag_clocked, wbq_alloc_valid |-> cg_en[U_DATA] || test_en_i, clk_i, rst_n)
 
 endmodule

@@ -184,7 +184,8 @@ module shn_slc_lb_engine
   // Victim tags by write-back queue entry. A victim read's command carries the tracker's own
   // line, so the line of its error record is rebuilt here from the set and the tag that the
   // pipeline gave the queue entry. Entries are written on this unit's clock, which the power
-  // controller keeps running while the pipeline is busy, so no allocation is missed.
+  // controller keeps running while the pipeline is busy, so no allocation is missed. The top
+  // checks this on the free-running clock.
   logic        [N_WBQ-1:0][SLC_TAG_W-1:0] wbq_tag_q;
   shn_da_cmd_t                            lb_q_next;
 
