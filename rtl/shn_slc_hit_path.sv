@@ -59,6 +59,7 @@ module shn_slc_hit_path
   } out_ent_t;
 
   // Waiting hits
+  logic        [  SLC_RAMS-1:0]           hold_q;
   logic        [HIT_SLOTS-1:0]            slot_valid_q;
   shn_da_cmd_t [HIT_SLOTS-1:0]            slot_cmd_q;
   logic        [HIT_SLOTS-1:0][RAM_W-1:0] slot_ram_q;
@@ -101,7 +102,8 @@ module shn_slc_hit_path
                    && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH);
 
   for (genvar s = 0; s < HIT_SLOTS; s++) begin : g_slot
-    assign slot_eligible[s] = slot_valid_q[s] && ram_open_i[slot_ram_q[s]] && can_start;
+    assign slot_eligible[s] = slot_valid_q[s] && ram_open_i[slot_ram_q[s]] && can_start
+                            && ((hold_q == '0) || hold_q[slot_ram_q[s]]);
   end
 
   // Only the pick is used
@@ -122,7 +124,7 @@ module shn_slc_hit_path
 
   // A new hit goes straight to its RAM when no waiting hit can start
   assign direct = push_valid_i && any_free && can_start && ram_open_i[push_ram]
-                && (slot_eligible == '0);
+                && (slot_eligible == '0) && (hold_q == '0);
   assign start = direct || (slot_eligible != '0);
 
   always_comb begin
@@ -167,13 +169,13 @@ module shn_slc_hit_path
   // Wait limit. Each RAM counts the cycles in which a hit for it waits, from the last start of a
   // hit on it. At the limit the RAM is held: the buffer path starts no new read and no fill on it
   // until the hit starts. A hit without room for its line is waiting on DAT out, not on its RAM,
-  // so it holds nothing.
+  // so it holds nothing. While a RAM is held only its hits may start, which keeps the room for
+  // the held hit until its RAM has drained.
   localparam int unsigned WAIT_W = $clog2(HIT_WAIT_MAX + 1);
 
   logic [SLC_RAMS-1:0]             ram_waiting;
   logic [SLC_RAMS-1:0]             ram_started;
   logic [SLC_RAMS-1:0][WAIT_W-1:0] wait_cnt_q;
-  logic [SLC_RAMS-1:0]             hold_q;
   logic                            line_room;
 
   always_comb begin

@@ -908,9 +908,7 @@ HIT_WAIT_LIMIT = 32
 HIT_DRAIN = 9
 
 
-@cocotb.test()
-async def test_hit_wait_bounded(dut):
-    """A hit to a RAM kept busy by a steady stream of fills and line reads still starts within its bound."""
+async def hit_wait_run(dut, other_hits):
     bench = Bench(dut)
     await bench.start()
     ram = 5
@@ -919,6 +917,10 @@ async def test_hit_wait_bounded(dut):
     stream_sets = [s for s in range(8, SETS) if s != hit_line[0]][:24]
     for index, set_idx in enumerate(stream_sets):
         await preload_line(bench, set_idx, way_in_ram(set_idx, ram), lb=index)
+    # Lines of other RAMs, whose hits keep DAT out busy beside the stream
+    other_lines = [(set_idx, way_in_ram(set_idx, other)) for set_idx in (40, 41) for other in (6, 7, 9)]
+    for line in other_lines:
+        await preload_line(bench, *line)
     await bench.idle()
 
     # Fills and line reads alternate on one RAM, and the hit joins once both queues are busy
@@ -931,6 +933,9 @@ async def test_hit_wait_bounded(dut):
             else:
                 bench.cmd(trk=10 + index % 40, op=WRITE_LB, set_idx=set_idx, way=way,
                           lb=16 + index % 16)
+            if other_hits:
+                line = other_lines[index % len(other_lines)]
+                bench.cmd(trk=50 + index % 10, op=READ_OUT, set_idx=line[0], way=line[1])
 
     dones = len(bench.dones)
     start = len(bench.flits)
@@ -938,17 +943,31 @@ async def test_hit_wait_bounded(dut):
     stream(24, 0)
     hit = bench.cmd(trk=1, op=READ_OUT, set_idx=hit_line[0], way=hit_line[1])
     stream(120, 24)
-    for _ in range(2000):
-        if len(bench.dat_valid_cycles) > beats:
+    for _ in range(4000):
+        if any(f["dbid"] == 1 for f in bench.flits[start:]):
             break
         await FallingEdge(dut.clk_i)
-    assert len(bench.dat_valid_cycles) > beats, "the hit never left"
-    wait = bench.dat_valid_cycles[beats] - bench.taken[id(hit)]
+    hit_beats = [cycle for cycle, flit in zip(bench.dat_valid_cycles[beats:], bench.flits[start:])
+                 if flit["dbid"] == 1]
+    assert hit_beats, "the hit never left"
+    wait = hit_beats[0] - bench.taken[id(hit)]
     left = len(bench.queue)
     dut._log.info("hit taken to first beat: %d cycles, %d stream commands still to send", wait, left)
     assert wait <= HIT_WAIT_LIMIT + HIT_DRAIN, wait
     assert left > 0, "the stream ended before the hit left, so it proves nothing"
-    await bench.wait_dones(dones + 1 + 144, limit=4000)
+    await bench.wait_dones(dones + 1 + 144 * (2 if other_hits else 1), limit=6000)
     flits = [f for f in bench.flits[start:] if f["dbid"] == 1]
     bench.check_flits(hit, flits, bench.model[hit_line])
     await bench.idle()
+
+
+@cocotb.test()
+async def test_hit_wait_bounded(dut):
+    """A hit to a RAM kept busy by a steady stream of fills and line reads still starts within its bound."""
+    await hit_wait_run(dut, other_hits=False)
+
+
+@cocotb.test()
+async def test_hit_wait_bounded_beside_hits(dut):
+    """The same, with hits to other RAMs keeping DAT out busy, which must not take the held hit's room."""
+    await hit_wait_run(dut, other_hits=True)
