@@ -118,16 +118,24 @@ module shn_slc_lb_engine
   logic                   wr_q_pop;
   logic [LB_Q_CNT_W-1:0]  wr_q_count;
 
-  // Input register. Line reads, swaps and fills wait here for one cycle before their queue,
-  // because a command can follow a DAT-in flit through a tracker and the arbiter in one cycle,
-  // and written straight into a queue entry it missed the clock. The register counts as one
-  // more entry of the queue it goes to, so it always drains in the next cycle.
+  // Input register. Line reads, swaps and fills are registered once before their queue, because
+  // a command can follow a DAT-in flit through a tracker and the arbiter in one cycle, and
+  // written straight into a queue entry it missed the clock. The register is the tail of the
+  // queue it goes to: it counts as one more entry in that queue's ready, so it always drains in
+  // the next cycle, and with the queue empty the engine takes the command straight from it. The
+  // engines therefore start each command in the same cycle as they would without the register.
   logic        in_valid_q;
   logic        in_write_q;
   shn_da_cmd_t in_cmd_q;
   logic        in_take;
+  logic        in_read;
+  logic        in_fill;
   logic        lb_q_ready;
   logic        wr_q_ready;
+  logic        lb_fifo_valid;
+  shn_da_cmd_t lb_fifo_head;
+  logic        wr_fifo_valid;
+  shn_da_cmd_t wr_fifo_head;
 
   assign read_ready_o  = (32'(lb_q_count) + 32'(in_valid_q && !in_write_q)) < LB_Q_DEPTH;
   assign write_ready_o = (32'(wr_q_count) + 32'(in_valid_q && in_write_q)) < LB_Q_DEPTH;
@@ -149,18 +157,27 @@ module shn_slc_lb_engine
     end
   end
 
+  assign in_read = in_valid_q && !in_write_q;
+  assign in_fill = in_valid_q && in_write_q;
+
+  // Queue heads, the input register standing in for an empty queue
+  assign lb_q_valid = lb_fifo_valid || in_read;
+  assign lb_q_head  = lb_fifo_valid ? lb_fifo_head : in_cmd_q;
+  assign wr_q_valid = wr_fifo_valid || in_fill;
+  assign wr_q_head  = wr_fifo_valid ? wr_fifo_head : in_cmd_q;
+
   shn_fifo #(
       .T    (shn_da_cmd_t),
       .DEPTH(LB_Q_DEPTH)
   ) u_lb_q (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(in_valid_q && !in_write_q),
+      .push_valid_i(in_read && !(lb_q_pop && !lb_fifo_valid)),
       .push_data_i (in_cmd_q),
       .push_ready_o(lb_q_ready),
-      .pop_valid_o (lb_q_valid),
-      .pop_data_o  (lb_q_head),
-      .pop_ready_i (lb_q_pop),
+      .pop_valid_o (lb_fifo_valid),
+      .pop_data_o  (lb_fifo_head),
+      .pop_ready_i (lb_q_pop && lb_fifo_valid),
       .count_o     (lb_q_count)
   );
 
@@ -172,12 +189,12 @@ module shn_slc_lb_engine
   ) u_wr_q (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(in_valid_q && in_write_q),
+      .push_valid_i(in_fill && !(wr_q_pop && !wr_fifo_valid)),
       .push_data_i (in_cmd_q),
       .push_ready_o(wr_q_ready),
-      .pop_valid_o (wr_q_valid),
-      .pop_data_o  (wr_q_head),
-      .pop_ready_i (wr_q_pop),
+      .pop_valid_o (wr_fifo_valid),
+      .pop_data_o  (wr_fifo_head),
+      .pop_ready_i (wr_q_pop && wr_fifo_valid),
       .count_o     (wr_q_count)
   );
 
