@@ -519,6 +519,21 @@ cycle without entering the pool, which keeps the first beat three cycles after t
 order of CompData between transactions is free, and the two beats of one line leave DAT out
 back to back and in order.
 
+A hit yields its RAM to fill writes and to the buffer path, so a steady stream of fills and line
+reads to one RAM would hold a hit back for as long as the stream lasts. Each RAM therefore has a
+wait counter in the hit path. It counts the cycles in which a hit for the RAM waits in the pool,
+and it clears when a hit of the RAM starts. Once it reaches 32, the RAM is held: the buffer path
+starts no new first beat on it (line read, swap victim or scrub read) and the fill engine takes no
+fill for it from its queue. While a RAM is held, only hits of held RAMs may start, so hits to
+other RAMs cannot use up the output buffer's room while the held RAM drains. Reads and fill writes
+already started finish, the RAM opens, and the hit starts. The counter saturates at 32, and the
+hold takes effect in the second cycle after the count reaches 32, because it is registered. In the unit test that streams fills and line reads to one RAM
+(``test_slc_data.py::test_hit_wait_bounded`` in ``make test``), the hit's first beat leaves 41
+cycles after the data array takes the command. The hold is set only while the hit path has room for a line
+in its output buffer and fix-up queue. A hit that waits because DAT out is back-pressured is not
+waiting for its RAM, and holding the fills back would not help it. Because the counter clears at
+each start, a stream of hits to one RAM still leaves the fills at least 32 cycles between holds.
+
 The start choice of the hit path is the data array's longest path at 400 MHz, so what it needs
 from the buffer path comes from registers. The buffer path registers the RAM of its next read
 when it takes a command or moves on to the next way of a scrub step, instead of decoding it from
@@ -536,8 +551,17 @@ deliver to one path in the same cycle, which was the beat lost in review finding
 path's output buffer holds six beats, so a stream of hits to different RAMs keeps DAT out busy in
 every cycle.
 
-Commands for the line buffers keep their own order. Line reads and swaps run one at a time in the
-main engine, and fills have an engine of their own, so fills never wait behind reads. Trackers
+Commands for the line buffers keep their own order. Every command other than a hit is first
+written into one input register and goes into its queue in the next cycle. A command can follow a
+DAT-in flit through a tracker and the POC queue's arbiter within one cycle, and written straight
+into a queue entry it missed the clock at full size. The register counts as one more entry of the
+queue that it goes to (a queue of eight takes a command while its count plus a held command of its
+kind is below eight), so the ready comes from registers and the register always drains. It is
+the tail of its queue, and when the queue is empty the engine takes the command straight from it.
+Every command therefore starts in the same cycle as it would without the register. A first try
+that only put the register in front of the queues started them a cycle later, which changed the
+order of overlapping passes on one SLC set and with it the outcomes of several random-mix seeds.
+Hits do not pass through the register. Line reads and swaps run one at a time in the main engine, and fills have an engine of their own, so fills never wait behind reads. Trackers
 lock the ways they use, so commands of different trackers never touch one line and the engines
 need no order between them. A few rules of the former single queue are kept on purpose:
 
@@ -571,8 +595,9 @@ error in A's beat 1 word 2 is recorded at A's line address plus 0x30, not at B's
 
 Note that the tags are written on the data array's gated clock. The power controller counts the
 pipeline as a unit that feeds the data array, so the clock runs in every cycle in which the
-pipeline allocates an entry. If that link is ever removed, the table must move to a running
-clock.
+pipeline allocates an entry. An assertion at the top (``a_top_wbq_tag_clocked``) checks on the
+free-running clock that the data array's clock enable is high in every cycle with an allocation.
+If that link is ever removed, the table must move to a running clock.
 
 The patrol scrubber reads every way it is given in a set, one after the other, and the step ends
 once their fix-ups have drained.

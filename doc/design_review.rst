@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and recomputed 
 every finding below comes with the case that fails. Rows 1 to 12 are from the first review of the
 plan and rows 13 to 16 from a second review of the plan as fixed. Later changes to the
 architecture had reviews of their own, in the sections below: rows 17 to 20 for the data array
-and the retry grant, and rows 21 to 24 for the SF victim rule. No requirement was eased by any
+and the retry grant, rows 21 to 24 for the SF victim rule, and rows 25 to 28 for the data
+array's input register and the bound on a hit's wait. No requirement was eased by any
 fix. A row that names no passing test says so.
 
 .. list-table::
@@ -299,3 +300,35 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
        whatever their ages.
      - ``dv/unit/pipe/test_tag_pipe.py::back_to_back_and_interlock``, ``make formal``
        (``shn_inclusion``)
+   * - 25
+     - A swap in the data array's input register is counted in neither queue's ready, so the
+       line-read queue takes a line read while it holds 7 entries and a swap waits in the
+       register, and the register then cannot drain.
+     - low (wording)
+     - None needed. Swaps go to the line-read queue, and its ready counts any command for that
+       queue in the register. The change note now says so.
+     - assertion ``a_in_drains`` in every test of the data array, ``test_slc_data.py`` (swaps
+       with back-pressure in ``test_random_mix``)
+   * - 26
+     - A hit whose RAM is held finds the output buffer's room taken by a hit to another RAM
+       while its own RAM drains, and with a steady stream of such hits the hold comes and goes
+       and the held hit never starts.
+     - unbounded wait
+     - While any RAM is held, only hits of held RAMs may start, so the room stays for the held
+       hit until its RAM has drained.
+     - ``test_slc_data.py::test_hit_wait_bounded_beside_hits`` (hits to three other RAMs beside
+       the stream, 39 cycles). It also passed before the fix, so it does not reproduce the case.
+   * - 27
+     - A wait counter that wraps past 63 while DAT out is back-pressured sets the hold only in
+       one cycle of every 64.
+     - unbounded wait
+     - None needed. The counter saturates at 32, which the design description now states.
+     - none runs DAT-out back-pressure across 64 cycles of waiting
+   * - 28
+     - The hold is a register set from the counter, so a fill can still start in the cycle after
+       the 32nd cycle of waiting, against the rule as first worded.
+     - low (figure)
+     - The rule gives the cycle in which the RAM closes: the second after the 32nd cycle of
+       waiting.
+     - ``test_slc_data.py::test_hit_wait_bounded`` (41 cycles from the command to the first
+       beat, against 32 and 9 to drain)

@@ -1780,7 +1780,11 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
    * - Data-array RAMs
      - Each RAM serves its own commands in pass order, and a hit to an idle RAM does not wait
        for a busy one. CompData of two transactions may therefore leave in either order, also
-       for two hits.
+       for two hits. Once a hit has waited 32 cycles for its RAM, counted from the later of its
+       arrival and the last start of a hit on that RAM, the RAM starts no new fill write or line
+       read from the second cycle after the 32nd until the hit starts, and no hit of another
+       RAM starts meanwhile. This does not apply in a cycle in which the hit path lacks room on
+       DAT out for the hit's line.
    * - Data-array ways
      - A hit and a fill never use one way at once, because the fill's way is locked and a locked
        way is never a victim. Scrub and flush skip locked ways.
