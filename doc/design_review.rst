@@ -307,8 +307,9 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
      - low (wording)
      - None needed. Swaps go to the line-read queue, and its ready counts any command for that
        queue in the register. The change note now says so.
-     - assertion ``a_in_drains`` in every test of the data array, ``test_slc_data.py`` (swaps
-       with back-pressure in ``test_random_mix``)
+     - ``test_slc_data.py::test_full_read_queue_swap_then_read`` (the queue and register full,
+       then a swap and a line read back to back), and assertion ``a_in_drains`` in every test of
+       the data array
    * - 26
      - A hit whose RAM is held finds the output buffer's room taken by a hit to another RAM
        while its own RAM drains, and with a steady stream of such hits the hold comes and goes

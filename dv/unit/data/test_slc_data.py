@@ -971,3 +971,37 @@ async def test_hit_wait_bounded(dut):
 async def test_hit_wait_bounded_beside_hits(dut):
     """The same, with hits to other RAMs keeping DAT out busy, which must not take the held hit's room."""
     await hit_wait_run(dut, other_hits=True)
+
+
+@cocotb.test()
+async def test_full_read_queue_swap_then_read(dut):
+    """With the line-read queue and its input register full, a swap and a line read queued back to back both complete."""
+    bench = Bench(dut)
+    await bench.start()
+    lines = [(set_idx, set_idx % WAYS) for set_idx in range(60, 76)]
+    for index, line in enumerate(lines):
+        await preload_line(bench, *line, lb=index)
+    await bench.idle()
+    # Line buffers that take no writes stall the main engine, and the queue fills behind it
+    bench.ready_prob = 0.0
+    dones = len(bench.dones)
+    for index, (set_idx, way) in enumerate(lines[:13]):
+        bench.cmd(trk=index, op=READ_LB, set_idx=set_idx, way=way, lb=index)
+    swap_line = lines[13]
+    bench.lb[20] = [random_beat(), random_beat()]
+    new_line = list(bench.lb[20])
+    old_line = list(bench.model[swap_line])
+    bench.cmd(trk=20, op=SWAP_LB, set_idx=swap_line[0], way=swap_line[1], lb=20)
+    bench.cmd(trk=21, op=READ_LB, set_idx=lines[14][0], way=lines[14][1], lb=21)
+    for _ in range(80):
+        await FallingEdge(dut.clk_i)
+    assert bench.queue, "the queue never filled"
+    bench.ready_prob = 1.0
+    await bench.wait_dones(dones + 15)
+    for index in range(13):
+        assert bench.lb[index] == bench.model[lines[index]], index
+    assert bench.lb[20] == old_line
+    assert bench.lb[21] == bench.model[lines[14]]
+    for beat in range(2):
+        assert bench.read_row(swap_line[1], swap_line[0], beat) == bench.expected_row(*new_line[beat])
+    await bench.idle()
