@@ -19,6 +19,8 @@ module shn_slc_lb_engine
     output logic                                read_ready_o,
     output logic                                write_ready_o,
     input  logic                                fix_pending_i,
+    // RAMs held for a hit that has waited its limit
+    input  logic          [     SLC_RAMS-1:0]   ram_hold_i,
     // Write-back queue allocations, for the line of a victim read. Only the tag bits are kept.
     input  logic                                wbq_alloc_valid_i,
     input  logic          [        WBQ_W-1:0]   wbq_alloc_idx_i,
@@ -116,18 +118,66 @@ module shn_slc_lb_engine
   logic                   wr_q_pop;
   logic [LB_Q_CNT_W-1:0]  wr_q_count;
 
+  // Input register. Line reads, swaps and fills are registered once before their queue, because
+  // a command can follow a DAT-in flit through a tracker and the arbiter in one cycle, and
+  // written straight into a queue entry it missed the clock. The register is the tail of the
+  // queue it goes to: it counts as one more entry in that queue's ready, so it always drains in
+  // the next cycle, and with the queue empty the engine takes the command straight from it. The
+  // engines therefore start each command in the same cycle as they would without the register.
+  logic        in_valid_q;
+  logic        in_write_q;
+  shn_da_cmd_t in_cmd_q;
+  logic        in_take;
+  logic        in_read;
+  logic        in_fill;
+  logic        lb_q_ready;
+  logic        wr_q_ready;
+  logic        lb_fifo_valid;
+  shn_da_cmd_t lb_fifo_head;
+  logic        wr_fifo_valid;
+  shn_da_cmd_t wr_fifo_head;
+
+  assign read_ready_o  = (32'(lb_q_count) + 32'(in_valid_q && !in_write_q)) < LB_Q_DEPTH;
+  assign write_ready_o = (32'(wr_q_count) + 32'(in_valid_q && in_write_q)) < LB_Q_DEPTH;
+  assign in_take = (read_push_i && read_ready_o) || (write_push_i && write_ready_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_write_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_take;
+      in_write_q <= write_push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take) begin
+      in_cmd_q <= cmd_i;
+    end
+  end
+
+  assign in_read = in_valid_q && !in_write_q;
+  assign in_fill = in_valid_q && in_write_q;
+
+  // Queue heads, the input register standing in for an empty queue
+  assign lb_q_valid = lb_fifo_valid || in_read;
+  assign lb_q_head  = lb_fifo_valid ? lb_fifo_head : in_cmd_q;
+  assign wr_q_valid = wr_fifo_valid || in_fill;
+  assign wr_q_head  = wr_fifo_valid ? wr_fifo_head : in_cmd_q;
+
   shn_fifo #(
       .T    (shn_da_cmd_t),
       .DEPTH(LB_Q_DEPTH)
   ) u_lb_q (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(read_push_i),
-      .push_data_i (cmd_i),
-      .push_ready_o(read_ready_o),
-      .pop_valid_o (lb_q_valid),
-      .pop_data_o  (lb_q_head),
-      .pop_ready_i (lb_q_pop),
+      .push_valid_i(in_read && !(lb_q_pop && !lb_fifo_valid)),
+      .push_data_i (in_cmd_q),
+      .push_ready_o(lb_q_ready),
+      .pop_valid_o (lb_fifo_valid),
+      .pop_data_o  (lb_fifo_head),
+      .pop_ready_i (lb_q_pop && lb_fifo_valid),
       .count_o     (lb_q_count)
   );
 
@@ -139,19 +189,20 @@ module shn_slc_lb_engine
   ) u_wr_q (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(write_push_i),
-      .push_data_i (cmd_i),
-      .push_ready_o(write_ready_o),
-      .pop_valid_o (wr_q_valid),
-      .pop_data_o  (wr_q_head),
-      .pop_ready_i (wr_q_pop),
+      .push_valid_i(in_fill && !(wr_q_pop && !wr_fifo_valid)),
+      .push_data_i (in_cmd_q),
+      .push_ready_o(wr_q_ready),
+      .pop_valid_o (wr_fifo_valid),
+      .pop_data_o  (wr_fifo_head),
+      .pop_ready_i (wr_q_pop && wr_fifo_valid),
       .count_o     (wr_q_count)
   );
 
   // Victim tags by write-back queue entry. A victim read's command carries the tracker's own
   // line, so the line of its error record is rebuilt here from the set and the tag that the
   // pipeline gave the queue entry. Entries are written on this unit's clock, which the power
-  // controller keeps running while the pipeline is busy, so no allocation is missed.
+  // controller keeps running while the pipeline is busy, so no allocation is missed. The top
+  // checks this on the free-running clock.
   logic        [N_WBQ-1:0][SLC_TAG_W-1:0] wbq_tag_q;
   shn_da_cmd_t                            lb_q_next;
 
@@ -278,7 +329,7 @@ module shn_slc_lb_engine
     unique case (lbe_state_q)
       LBE_CMD: begin
         l_cont = need_rd && (rd_cnt_q == 2'd1);
-        l_rd   = l_cont || (need_rd && (rd_cnt_q == 2'd0)
+        l_rd   = l_cont || (need_rd && (rd_cnt_q == 2'd0) && !ram_hold_i[lbe_ram_q]
                  && (32'(lbw_count) + 32'(inflight_i) + 2 <= LBW_BUF_DEPTH)
                  && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH));
       end
@@ -287,7 +338,8 @@ module shn_slc_lb_engine
         l_set  = lbe_set_q;
         l_beat = scr_beat_q;
         l_cont = scr_beat_q;
-        l_rd   = l_cont || (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH);
+        l_rd   = l_cont || (!ram_hold_i[lbe_ram_q]
+                 && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH));
       end
       default: ;
     endcase
@@ -374,6 +426,7 @@ module shn_slc_lb_engine
   assign we_finish = we_active_q && ((we_cnt_q + 2'(we_lr_go)) == 2'd2);
   assign we_free = !we_active_q || we_finish;
   assign we_next = we_free && wr_q_valid && !fix_pending_i && !scrubbing
+                 && !ram_hold_i[ram_of(wr_q_head.set, wr_q_head.way)]
                  && !((lbe_state_q == LBE_CMD) && (lbe_cmd_q.op == DA_SWAP_LB) && !cmd_finish);
   assign we_take = we_next && !(swap_next && swap_turn_q);
   assign wr_q_pop = we_take;
@@ -552,13 +605,15 @@ module shn_slc_lb_engine
   assign done_ws_o  = done_ws_q;
   assign done_lbw_o = done_lbw_q;
 
-  assign busy_o = lb_q_valid || wr_q_valid || we_active_q || (lbe_state_q != LBE_IDLE)
+  assign busy_o = in_valid_q || lb_q_valid || wr_q_valid || we_active_q || (lbe_state_q != LBE_IDLE)
                || lbw_valid || lbrd_q.valid || ws_q.valid || done_ws_q.valid || done_lbw_q.valid;
 
   // Checks
   `SHN_ASSERT(a_lbw_buf_room, lbw_push |-> lbw_ready, clk_i, rst_ni)
   `SHN_ASSERT(a_lbrd_accepted, lbrd_q.valid |-> $past(lb_rd_valid_o && lb_rd_ready_i), clk_i,
               rst_ni)
+  `SHN_ASSERT(a_in_drains, in_valid_q |-> (in_write_q ? wr_q_ready : lb_q_ready), clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_in_one_queue, read_push_i && write_push_i, clk_i, rst_ni)
   `SHN_ASSERT(a_lb_q_count, 32'(lb_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT(a_wr_q_count, 32'(wr_q_count) <= LB_Q_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_lb_rd_one_user, main_lr_valid && we_lr_valid, clk_i, rst_ni)

@@ -79,6 +79,7 @@ class Bench:
         self.scrub_busy = False
         self.cycle = 0
         self.accepted = []
+        self.taken = {}
         self.dat_valid_cycles = []
 
     async def start(self):
@@ -191,6 +192,7 @@ class Bench:
             await ReadOnly()
             if self.holding is not None and int(dut.cmd_ready_o.value):
                 self.accepted.append(self.cycle)
+                self.taken[id(self.holding)] = self.cycle
                 self.holding = None
             if int(dut.dat_valid_o.value):
                 self.dat_valid_cycles.append(self.cycle)
@@ -895,3 +897,111 @@ async def test_victim_record_address(dut):
     fields, _ = await bench.run_one(trk=40, op=READ_LB, set_idx=set_idx, way=way, lb=3, wbq_idx=idx)
     await bench.idle()
     assert bench.ce[-1]["addr"] == (fields["line"] << 6) | (1 << 5)
+
+
+# A hit that has been the oldest waiting hit of its RAM for this many cycles closes the RAM to new
+# fill writes and buffer-path reads (Ordering, data-array RAMs)
+HIT_WAIT_LIMIT = 32
+# From the limit to the first beat: the hold's register (1), a fill started in the cycle before
+# the hold (two line-buffer reads, the registered read data and two RAM writes, 4 more), and the
+# hit's own start to first beat (3), plus the cycle in which the hit entered its slot (1)
+HIT_DRAIN = 9
+
+
+async def hit_wait_run(dut, other_hits):
+    bench = Bench(dut)
+    await bench.start()
+    ram = 5
+    hit_line = (3, way_in_ram(3, ram))
+    await preload_line(bench, *hit_line)
+    stream_sets = [s for s in range(8, SETS) if s != hit_line[0]][:24]
+    for index, set_idx in enumerate(stream_sets):
+        await preload_line(bench, set_idx, way_in_ram(set_idx, ram), lb=index)
+    # Lines of other RAMs, whose hits keep DAT out busy beside the stream
+    other_lines = [(set_idx, way_in_ram(set_idx, other)) for set_idx in (40, 41) for other in (6, 7, 9)]
+    for line in other_lines:
+        await preload_line(bench, *line)
+    await bench.idle()
+
+    # Fills and line reads alternate on one RAM, and the hit joins once both queues are busy
+    def stream(count, first):
+        for index in range(first, first + count):
+            set_idx = stream_sets[index % len(stream_sets)]
+            way = way_in_ram(set_idx, ram)
+            if index % 2:
+                bench.cmd(trk=10 + index % 40, op=READ_LB, set_idx=set_idx, way=way, lb=index % 16)
+            else:
+                bench.cmd(trk=10 + index % 40, op=WRITE_LB, set_idx=set_idx, way=way,
+                          lb=16 + index % 16)
+            if other_hits:
+                line = other_lines[index % len(other_lines)]
+                bench.cmd(trk=50 + index % 10, op=READ_OUT, set_idx=line[0], way=line[1])
+
+    dones = len(bench.dones)
+    start = len(bench.flits)
+    beats = len(bench.dat_valid_cycles)
+    stream(24, 0)
+    hit = bench.cmd(trk=1, op=READ_OUT, set_idx=hit_line[0], way=hit_line[1])
+    stream(120, 24)
+    for _ in range(4000):
+        if any(f["dbid"] == 1 for f in bench.flits[start:]):
+            break
+        await FallingEdge(dut.clk_i)
+    hit_beats = [cycle for cycle, flit in zip(bench.dat_valid_cycles[beats:], bench.flits[start:])
+                 if flit["dbid"] == 1]
+    assert hit_beats, "the hit never left"
+    wait = hit_beats[0] - bench.taken[id(hit)]
+    left = len(bench.queue)
+    dut._log.info("hit taken to first beat: %d cycles, %d stream commands still to send", wait, left)
+    assert wait <= HIT_WAIT_LIMIT + HIT_DRAIN, wait
+    assert left > 0, "the stream ended before the hit left, so it proves nothing"
+    await bench.wait_dones(dones + 1 + 144 * (2 if other_hits else 1), limit=6000)
+    flits = [f for f in bench.flits[start:] if f["dbid"] == 1]
+    bench.check_flits(hit, flits, bench.model[hit_line])
+    await bench.idle()
+
+
+@cocotb.test()
+async def test_hit_wait_bounded(dut):
+    """A hit to a RAM kept busy by a steady stream of fills and line reads still starts within its bound."""
+    await hit_wait_run(dut, other_hits=False)
+
+
+@cocotb.test()
+async def test_hit_wait_bounded_beside_hits(dut):
+    """The same, with hits to other RAMs keeping DAT out busy, which must not take the held hit's room."""
+    await hit_wait_run(dut, other_hits=True)
+
+
+@cocotb.test()
+async def test_full_read_queue_swap_then_read(dut):
+    """With the line-read queue and its input register full, a swap and a line read queued back to back both complete."""
+    bench = Bench(dut)
+    await bench.start()
+    lines = [(set_idx, set_idx % WAYS) for set_idx in range(60, 76)]
+    for index, line in enumerate(lines):
+        await preload_line(bench, *line, lb=index)
+    await bench.idle()
+    # Line buffers that take no writes stall the main engine, and the queue fills behind it
+    bench.ready_prob = 0.0
+    dones = len(bench.dones)
+    for index, (set_idx, way) in enumerate(lines[:13]):
+        bench.cmd(trk=index, op=READ_LB, set_idx=set_idx, way=way, lb=index)
+    swap_line = lines[13]
+    bench.lb[20] = [random_beat(), random_beat()]
+    new_line = list(bench.lb[20])
+    old_line = list(bench.model[swap_line])
+    bench.cmd(trk=20, op=SWAP_LB, set_idx=swap_line[0], way=swap_line[1], lb=20)
+    bench.cmd(trk=21, op=READ_LB, set_idx=lines[14][0], way=lines[14][1], lb=21)
+    for _ in range(80):
+        await FallingEdge(dut.clk_i)
+    assert bench.queue, "the queue never filled"
+    bench.ready_prob = 1.0
+    await bench.wait_dones(dones + 15)
+    for index in range(13):
+        assert bench.lb[index] == bench.model[lines[index]], index
+    assert bench.lb[20] == old_line
+    assert bench.lb[21] == bench.model[lines[14]]
+    for beat in range(2):
+        assert bench.read_row(swap_line[1], swap_line[0], beat) == bench.expected_row(*new_line[beat])
+    await bench.idle()
