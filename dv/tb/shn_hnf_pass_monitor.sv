@@ -1,0 +1,79 @@
+// Tracker events of the POC queue for the cocotb scoreboard: allocations, taken pass results, retirements
+module shn_hnf_pass_monitor
+  import shn_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   alloc_valid_i,
+    input  logic [      TRK_W-1:0] alloc_trk_i,
+    input  shn_trk_alloc_t         alloc_i,
+    input  logic                   res_ok_i,
+    input  logic [      TRK_W-1:0] res_trk_i,
+    input  shn_pass_kind_e         res_kind_i,
+    input  shn_replay_e            res_replay_i,
+    input  logic [      N_TRK-1:0] decided_i,
+    input  logic [      N_TRK-1:0] retire_i,
+    output logic                   alloc_valid_o,
+    output logic [      TRK_W-1:0] alloc_trk_o,
+    output logic [            1:0] alloc_kind_o,
+    output logic [      NID_W-1:0] alloc_src_o,
+    output logic [      TXN_W-1:0] alloc_txn_id_o,
+    output logic                   pass_valid_o,
+    output logic [      TRK_W-1:0] pass_trk_o,
+    output logic [            1:0] pass_kind_o,
+    output logic [      N_TRK-1:0] retire_o
+);
+
+  logic taken;
+
+  // Allocation
+  assign alloc_valid_o  = alloc_valid_i;
+  assign alloc_trk_o    = alloc_trk_i;
+  assign alloc_kind_o   = alloc_i.kind;
+  assign alloc_src_o    = alloc_i.req.src_id;
+  assign alloc_txn_id_o = alloc_i.req.txn_id;
+
+  // Pass result taken without replay
+  assign taken          = res_ok_i && (res_replay_i == RPL_NONE);
+  assign pass_valid_o   = taken;
+  assign pass_trk_o     = res_trk_i;
+  assign pass_kind_o    = res_kind_i;
+
+  // Retirement
+  assign retire_o       = retire_i;
+
+  // A tracker in the decided one-hot must be the one whose result is taken, or the scoreboard
+  // would tie the pass to the wrong tracker
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && decided_i != '0) begin
+      assert (taken && decided_i == (N_TRK'(1) << res_trk_i))
+      else $error("pass monitor: decided one-hot %h, taken %0b for tracker %0d", decided_i, taken, res_trk_i);
+    end
+  end
+
+endmodule
+
+// The monitor sits in the testbench top and reads the POC queue by hierarchical reference. It is
+// bound from here so that the gate-level runs, whose netlist has no such names, leave it out.
+bind shn_hnf_tb shn_hnf_pass_monitor u_pass_monitor (
+    .clk_i         (node_clk),
+    .rst_ni        (node_rst_n),
+    .alloc_valid_i (u_dut.u_poc.alloc_valid_i),
+    .alloc_trk_i   (u_dut.u_poc.alloc_trk_i),
+    .alloc_i       (u_dut.u_poc.alloc_i),
+    .res_ok_i      (u_dut.u_poc.res_ok),
+    .res_trk_i     (u_dut.u_poc.res_i.trk),
+    .res_kind_i    (u_dut.u_poc.res_i.kind),
+    .res_replay_i  (u_dut.u_poc.res_i.replay),
+    .decided_i     (u_dut.u_poc.decided),
+    .retire_i      (u_dut.u_poc.retire),
+    .alloc_valid_o (),
+    .alloc_trk_o   (),
+    .alloc_kind_o  (),
+    .alloc_src_o   (),
+    .alloc_txn_id_o(),
+    .pass_valid_o  (),
+    .pass_trk_o    (),
+    .pass_kind_o   (),
+    .retire_o      ()
+);
