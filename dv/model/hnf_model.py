@@ -215,7 +215,8 @@ class HomeModel:
         self.slc_poison = {}
         self.corrupt = {}
         self.on_mem_write = None
-        self.victim_hint = None
+        # Set by a scoreboard that runs tag changes of completing steps at the node's completing pass
+        self.defer_arrays = None
         self.occupancy = collections.Counter()
         self.fill_seq = collections.Counter()
         self.write_enables = LINE_ENABLES
@@ -224,7 +225,7 @@ class HomeModel:
     def snapshot(self):
         """A copy of the whole state, for trying one order of passes against another."""
         state = copy.deepcopy({k: v for k, v in self.__dict__.items()
-                               if k not in ("cfg", "geo", "on_mem_write", "victim_hint")})
+                               if k not in ("cfg", "geo", "on_mem_write", "defer_arrays")})
         return state
 
     def snapshot_sets(self, slc_sets, sf_sets):
@@ -260,7 +261,7 @@ class HomeModel:
 
     def restore(self, state):
         self.__dict__.update(copy.deepcopy({k: v for k, v in state.items()
-                                            if k not in ("on_mem_write", "victim_hint")}))
+                                            if k not in ("on_mem_write", "defer_arrays")}))
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
@@ -510,7 +511,15 @@ class HomeModel:
         plan.done = True
         return plan.fill
 
-    def _fill(self, plan, data, poison, dirty, slc_locked, observed_victim, base_locked=0, any_at_three=False):
+    def array_step(self, plan, step):
+        """A tag change of a completing step: run now, or hand it to the scoreboard, which runs it
+        with the locks of the node's completing pass."""
+        if self.defer_arrays is None:
+            step(0)
+        else:
+            self.defer_arrays(plan, step)
+
+    def _fill(self, plan, data, poison, dirty, slc_locked, observed_victim, base_locked=0):
         request = plan.request
         slc_set, hit_way = self.slc.lookup(request.line)
         if hit_way is not None:
@@ -530,12 +539,6 @@ class HomeModel:
         self.fill_seq[slc_set] += 1
         self._undo_memory = plan.fill_undo["memory"]
 
-        # Where earlier fills of the set overlapped, the node may hold its lines in other ways than
-        # we do (Order of passes), so an aging victim is taken from what the node's row shows
-        hinted = False
-        if observed_victim is None and self.victim_hint is not None:
-            observed_victim = self.victim_hint(plan, slc_set)
-            hinted = any_at_three = observed_victim is not None
         way_mask = self.cfg.way_masks[request.part_id]
         own = request.part_id if self.occupancy[request.part_id] >= self.cfg.cap_limits[request.part_id] else None
         choices = {}
@@ -544,23 +547,9 @@ class HomeModel:
             candidates = self.slc.candidates(slc_set, way_mask, locked | base_locked, self.cfg.group_on, own)
             way = self.slc.choose_victim(slc_set, candidates)
             choices.setdefault(way, (locked, self.slc.snapshot(slc_set)))
-            if any_at_three and observed_victim is not None and way is not None and self.slc.row(slc_set)[way].valid:
-                # Which line sits in the lowest way depends on the order of earlier fills, which the
-                # ports do not show, so any candidate that aging brings to 3 may be the victim
-                for other in candidates:
-                    if self.slc.row(slc_set)[other].rrip == 3:
-                        choices.setdefault(other, (locked, self.slc.snapshot(slc_set)))
             self.slc.sets[slc_set] = trial
             if observed_victim is None:
                 break
-        dropped_later = []
-        if hinted and observed_victim not in choices:
-            earlier = self._fill_before_drops(slc_set, observed_victim, way_mask, base_locked, own)
-            if earlier is None:
-                observed_victim = None
-            else:
-                dropped_later, row = earlier
-                choices[observed_victim] = (0, row)
         if observed_victim is not None and observed_victim not in choices:
             raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x} is not allowed "
                              f"(allowed: {sorted(w for w in choices if w is not None)})")
@@ -579,7 +568,6 @@ class HomeModel:
         victim_line = None
         if victim.valid:
             victim_line = self.slc.line_of(slc_set, way)
-            if victim_line == 0x3df15f: print("DBG evict by", plan.request.opcode, hex(plan.request.line), "hinted", hinted, "way", way, "obs", observed_victim, "choices", list(choices), "rows", [(e.valid, e.dirty, e.rrip) for e in self.slc.row(slc_set)])
             self.events["SLC_EVICT"] += 1
             self.occupancy[victim.part_id] -= 1
             if victim.dirty:
@@ -588,8 +576,6 @@ class HomeModel:
                 self.mem_write(victim_line, victim_data, victim_poison)
                 plan.mem_writes.append(victim_line)
         self.slc.fill(slc_set, way, request.line, data, dirty, request.part_id)
-        for other in dropped_later:
-            self.slc.row(slc_set)[other] = TagEntry()
         self.occupancy[request.part_id] += 1
         self.slc_poison[(slc_set, way)] = poison
         self.corrupt.pop((slc_set, way), None)
@@ -597,172 +583,6 @@ class HomeModel:
         plan.fill = ("fill", slc_set, way, victim_line)
         plan.fill_undo["post"] = self.slc.snapshot(slc_set)
         self._undo_memory = None
-
-    def _fill_before_drops(self, slc_set, victim, way_mask, locked, own):
-        """Whether the fill, run before the latest drops of the set's lines, ages the set and may take
-        the victim. Passes for different lines are not ordered at the ports, so the node may have
-        filled while those lines were still valid. Returns the ways to drop again and the aged row."""
-        current = self.slc.sets[slc_set]
-        tags = {entry.tag for entry in current if entry.valid}
-        lines = []
-        for _, entry in reversed(self.slc.dropped.get(slc_set, [])):
-            if entry.tag not in tags and all(entry.tag != other.tag for other in lines):
-                lines.append(entry)
-
-        # The dropped lines go in the highest free ways, which the node's order of passes allows
-        free = [way for way in reversed(range(len(current))) if not current[way].valid]
-        trials = [dict(zip(free, lines))] if lines and free else []
-        try:
-            for restored in trials:
-                row = [entry.copy() for entry in current]
-                for way, entry in restored.items():
-                    row[way] = entry.copy()
-                self.slc.sets[slc_set] = row
-                candidates = self.slc.candidates(slc_set, way_mask, locked, self.cfg.group_on, own)
-                way = self.slc.choose_victim(slc_set, candidates)
-                if way is None or not row[way].valid or way in restored:
-                    continue
-                if way == victim or (victim in candidates and row[victim].rrip == 3 and victim not in restored):
-                    return sorted(restored), row
-        finally:
-            self.slc.sets[slc_set] = current
-        return None
-
-    def redo_fill(self, plan, victim_line, possibly_locked, any_at_three=False, moved_behind=False):
-        """The node evicted another SLC line than predicted; accept it if some set of locks explains it.
-
-        Returns the lines whose predicted write-backs are withdrawn, or None if no lock set allows it."""
-        undo = getattr(plan, "fill_undo", None)
-        if undo is None:
-            return None
-        slc_set = undo["set"]
-        rows = undo["rows"]
-        if undo["seq"] != self.fill_seq[slc_set] - 1:
-            if not moved_behind:
-                return None
-
-            # A fill that took a free way can still be moved behind the later fills of its set, because
-            # the node may have run its pass after theirs (Order of passes). It then ages the set.
-            kind, _, way, victim = plan.fill
-            if kind != "fill" or way is None or victim is not None or self.slc.lookup(plan.request.line)[1] != way:
-                return None
-            rows = self.slc.row(slc_set)
-            any_at_three = True
-        ways = [w for w, e in enumerate(rows) if e.valid and e.dirty
-                and self.geo.slc_line(slc_set, e.tag) == victim_line]
-        if not ways:
-            return None
-        placed = self._placed_data(plan)
-        state = self.snapshot_sets({slc_set}, set())
-        saved = (plan.fill, plan.fill_undo, list(plan.mem_writes))
-        withdrawn = self._undo_fill(plan)
-        data, poison, dirty, base_locked = undo["args"]
-        try:
-            self._fill(plan, data, poison, dirty, possibly_locked & ~base_locked, ways[0], base_locked, any_at_three)
-        except ModelError:
-            self.restore_sets(state)
-            plan.fill, plan.fill_undo, plan.mem_writes = saved
-            return None
-        self._replace_data(plan, placed)
-        return withdrawn
-
-    def _placed_data(self, plan):
-        """What a fill's way holds now: a copy-back's data may have arrived after its deciding pass."""
-        kind, slc_set, way, _ = plan.fill
-        entry = self.slc.row(slc_set)[way] if kind == "fill" and way is not None else None
-        if entry is None or not entry.valid or self.slc.line_of(slc_set, way) != plan.request.line:
-            return None
-        return entry.dirty, self.slc.data.get((slc_set, way)), self.slc_poison.get((slc_set, way))
-
-    def _replace_data(self, plan, placed):
-        kind, slc_set, way, _ = plan.fill
-        if placed is None or kind != "fill" or way is None:
-            return
-        dirty, data, poison = placed
-        self.slc.row(slc_set)[way].dirty = dirty
-        self.slc.data[(slc_set, way)] = data
-        if poison is None:
-            self.slc_poison.pop((slc_set, way), None)
-        else:
-            self.slc_poison[(slc_set, way)] = poison
-
-    def redo_fill_locked(self, plan, locked):
-        """The node kept a line that the model's fill evicted: choose again with its way locked.
-
-        Returns the lines whose predicted write-backs are withdrawn, or None if the fill is not the
-        set's latest."""
-        undo = getattr(plan, "fill_undo", None)
-        if undo is None or undo["seq"] != self.fill_seq[undo["set"]] - 1:
-            return None
-        placed = self._placed_data(plan)
-        withdrawn = self._undo_fill(plan)
-        data, poison, dirty, base_locked = undo["args"]
-        self._fill(plan, data, poison, dirty, 0, None, base_locked | locked)
-        self._replace_data(plan, placed)
-        return withdrawn
-
-    def _undo_fill(self, plan):
-        """Take one fill back, keeping what later passes did to the set's other ways."""
-        undo = plan.fill_undo
-        slc_set = undo["set"]
-        row = self.slc.row(slc_set)
-        pre = undo["rows"]
-        post = undo.get("post", pre)
-        kind, _, way, _ = plan.fill
-        for other in range(len(row)):
-            if other == way:
-                continue
-            entry = row[other]
-            if entry.valid and pre[other].valid and entry.tag == pre[other].tag == post[other].tag \
-                    and entry.rrip == post[other].rrip:
-                entry.rrip = pre[other].rrip
-                entry.aged = pre[other].aged
-        if kind == "fill" and way is not None:
-            row[way] = pre[way].copy()
-            for table, key in ((self.slc.data, "data"), (self.slc_poison, "poison")):
-                if undo[key][way] is None:
-                    table.pop((slc_set, way), None)
-                else:
-                    table[(slc_set, way)] = undo[key][way]
-            if pre[way].valid:
-                self.occupancy[pre[way].part_id] += 1
-                self.events["SLC_EVICT"] -= 1
-            self.occupancy[plan.request.part_id] -= 1
-            self.events["SLC_FILL"] -= 1
-        withdrawn = []
-        for line, old in undo["memory"].items():
-            withdrawn.append(line)
-            if old is None:
-                self.memory.pop(line, None)
-            else:
-                self.memory[line] = old
-        plan.mem_writes = [line for line in plan.mem_writes if line not in withdrawn]
-        self.fill_seq[slc_set] -= 1
-        return withdrawn
-
-    def redo_sf_victim(self, plan, line, possibly_locked, base_locked=0):
-        """The node took another SF victim than predicted; accept it if some set of locks explains it."""
-        sf_set = plan.sf_set
-        pre = plan.sf_pre
-        ways = [w for w, e in enumerate(pre) if e.valid and self.geo.sf_line(sf_set, e.tag) == line]
-        if not ways or plan.back_inv is None:
-            return False
-        way = ways[0]
-        trial = SnoopFilter(self.geo)
-        for locked in lock_subsets(possibly_locked & ~base_locked):
-            trial.sets[sf_set] = [e.copy() for e in pre]
-            if trial.choose_victim(sf_set, locked | base_locked) == way:
-                break
-        else:
-            return False
-        victim = pre[way]
-        self.sf.sets[sf_set] = [e.copy() for e in pre]
-        presence, unique = plan.sf_new
-        plan.back_inv = BackInvalidation(line, victim.presence, victim.unique, sf_set, way)
-        self.sf.write(sf_set, way, plan.request.line, presence, unique)
-        self.sf.touch(sf_set, way)
-        plan.sf_way = way
-        return True
 
     # Back-invalidation
     def back_inv_response(self, back_inv, outcome):

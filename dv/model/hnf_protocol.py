@@ -208,7 +208,8 @@ class ProtocolModel(HomeModel):
         self.slc_poison.pop((slc_set, way), None)
 
     def keep_dirty(self, plan, data, poison=0, slc_locked=0, observed_victim=None, base_locked=0):
-        self._fill(plan, data, poison, 1, slc_locked, observed_victim, base_locked)
+        self.array_step(plan, lambda locks: self._fill(plan, data, poison, 1, slc_locked, observed_victim,
+                                                       base_locked | locks))
 
     # ReadOnce and ReadNoSnp
     def decide_read_once(self, request, op):

@@ -220,7 +220,7 @@ def test_stash_and_cmo():
     check(m.mem_read(line)[0] == 0x5151 and m.sf.entry(line) is None, "the dirty line reached memory")
 
 
-def test_victim_repairs():
+def test_victim_locks():
     from hnf_model import Plan
     m = model()
     geo = m.geo
@@ -234,10 +234,9 @@ def test_victim_repairs():
     plan = Plan(Request(1, 0, "ReadShared", lines[16] << 6))
     m._fill(plan, 0xF00D, 0, 1, 0, None)
     check(plan.fill[2] == 0 and writes == [lines[0]], "no locks: way 0 is the victim")
-    withdrawn = m.redo_fill(plan, lines[2], 0b0011)
-    check(withdrawn == [lines[0]] and plan.fill[2] == 2, "ways 0 and 1 locked explain victim way 2")
-    check(m.memory.get(lines[0]) is None and m.memory[lines[2]][0] == 2, "memory follows the repaired victim")
-    check(m.redo_fill(plan, lines[9], 0b0011) is None, "way 9 is not explained by those locks")
+    other = Plan(Request(2, 0, "ReadShared", geo.slc_line(slc_set, 0x200) << 6))
+    m._fill(other, 0xBEEF, 0, 1, 0, None, base_locked=0b0111)
+    check(other.fill[2] == 3 and writes == [lines[0], lines[3]], "ways 0 to 2 locked: way 3 is the victim")
 
 
 def test_atomic_on_a_line_owned_elsewhere():

@@ -1,6 +1,5 @@
 """Shared steps of the top-level tests."""
 
-from hnf_arrays import SfEntry
 from hnf_env import HnfEnv
 from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
 from hnf_links import value_of
@@ -71,31 +70,7 @@ def read_rows(env, kind, sets):
 
 
 def compare_arrays(env):
-    """Every set the model touched, and a few it did not, against the RAM models.
-
-    Completing passes still pending are applied first; where the RAMs show that such a pass found
-    its ways locked (which timing allows), that outcome is taken instead."""
-    scoreboard = env.scoreboard
-    if any(scoreboard.pending.values()):
-        before = env.model.snapshot()
-        log_length = len(scoreboard.write_log)
-        saved = {index: list(queue) for index, queue in scoreboard.pending.items()}
-        scoreboard.apply_pending()
-        mismatches = _compare(env)
-        if not mismatches:
-            return []
-        env.model.restore(before)
-        del scoreboard.write_log[log_length:]
-        scoreboard.pending.update({index: list(queue) for index, queue in saved.items()})
-        scoreboard.apply_pending(all_locked=True)
-        if not _compare(env):
-            scoreboard.notes.append("pending passes found their ways locked")
-            return []
-        return mismatches
-    return _compare(env)
-
-
-def _compare(env):
+    """Every set the model touched, and a few it did not, against the RAM models, way by way."""
     mismatches = []
     model = env.model
     for kind, sets, model_row in (("slc", model.slc.sets, model.slc_row), ("sf", model.sf.sets, model.sf_row)):
@@ -103,120 +78,9 @@ def _compare(env):
                               for _ in range(8)}
         for set_index, row in read_rows(env, kind, sorted(chosen)).items():
             want = model_row(set_index)
-            if row != want and not (kind == "slc" and (_reordered_fills(env, set_index, row, want)
-                                                        or _skipped_aging(env, set_index, row, want)
-                                                        or _fill_moved_by_lock(env, set_index, row))) \
-                    and not (kind == "sf" and _reordered_sf_passes(env, set_index, row, want)):
+            if row != want:
                 mismatches.append(f"{kind} set {set_index:#x}: RAM {row}, model {want}")
     return mismatches
-
-
-def _reordered_fills(env, set_index, row, want):
-    """Fills of one set whose passes ran in another order, or under other locks, than the model applied them.
-
-    Neither is seen at the ports, so the same lines, each with its own state, are taken in the ways
-    where the RAM placed them, an invalid way included."""
-    if row is None or sorted(entry[:4] for entry in row) != sorted(entry[:4] for entry in want):
-        return False
-    if sorted(row) != sorted(want):
-        # Lines whose RRIP also differs must be explained by aging skipped under a lock
-        state = env.model.snapshot_sets({set_index}, set())
-        notes = len(env.scoreboard.notes)
-        if _reordered_fills(env, set_index, [entry[:4] + (0,) if entry[0] else entry for entry in row],
-                            [entry[:4] + (0,) if entry[0] else entry for entry in want]) \
-                and _skipped_aging(env, set_index, row, env.model.slc_row(set_index)):
-            return True
-        env.model.restore_sets(state)
-        del env.scoreboard.notes[notes:]
-        return False
-    moved = [way for way in range(16) if row[way] != want[way]]
-    slc = env.model.slc
-    poison = env.model.slc_poison
-    old = {way: (slc.row(set_index)[way].copy(), slc.data.get((set_index, way)), poison.get((set_index, way)))
-           for way in range(16)}
-    by_tag = {old[way][0].tag: way for way in range(16) if old[way][0].valid}
-    for way in moved:
-        if not row[way][0]:
-            slc.invalidate(set_index, way)
-            poison.pop((set_index, way), None)
-            continue
-        entry, data, word_poison = old[by_tag[row[way][2]]]
-        slc.row(set_index)[way] = entry
-        slc.data[(set_index, way)] = data
-        if word_poison is None:
-            poison.pop((set_index, way), None)
-        else:
-            poison[(set_index, way)] = word_poison
-    env.scoreboard.notes.append(f"SLC set {set_index:#x}: fills placed in another order (ways {moved})")
-    return True
-
-
-def _skipped_aging(env, set_index, row, want):
-    """SLC lines whose RRIP value lacks aging steps that the model applied to them.
-
-    A fill ages only the ways that no tracker locks, and locks depend on timing, so a line may have
-    missed any of the steps since it was last filled or hit. Nothing else may differ. The model then
-    takes the RAM's values."""
-    if row is None:
-        return False
-    entries = env.model.slc.row(set_index)
-    for way, (got, expected) in enumerate(zip(row, want)):
-        if got == expected:
-            continue
-        if not got[0] or not expected[0] or got[:4] != expected[:4]:
-            return False
-        sums = {0}
-        for step in entries[way].aged:
-            sums |= {total + step for total in sums}
-        if expected[4] - got[4] not in sums:
-            return False
-    for way, got in enumerate(row):
-        if got != want[way]:
-            entries[way].rrip = got[4]
-            entries[way].aged = ()
-            env.scoreboard.notes.append(f"SLC set {set_index:#x} way {way}: RRIP {got[4]}, aging skipped under a lock")
-    return True
-
-
-def _fill_moved_by_lock(env, set_index, row):
-    """A fill that a lock moved onto a clean valid line, where that explains the RAM (see the scoreboard)."""
-    if row is None:
-        return False
-    model = env.model
-
-    def explains():
-        want = model.slc_row(set_index)
-        return row == want or _reordered_fills(env, set_index, row, want) or _skipped_aging(env, set_index, row, want)
-
-    ram_rrip = {entry[2]: entry[4] for entry in row if entry[0]}
-    return env.scoreboard.fill_moved_by_lock(set_index, explains, ram_rrip)
-
-
-def _reordered_sf_passes(env, set_index, row, want):
-    """SF entries whose way or NRU bit was decided by passes that ran in another order than the model
-    decided them, which the ports do not show.
-
-    Every entry must hold the same tag, presence and unique flag, in any way, and an NRU bit may differ
-    only where the scoreboard finds it open. The model then takes the RAM's arrangement."""
-    if row is None:
-        return False
-    scoreboard = env.scoreboard
-    model_row = env.model.sf.row(set_index)
-
-    def contents(entries):
-        return sorted(entry[:4] for entry in entries)
-
-    if contents(row) != contents(want):
-        return False
-    way_of = {entry[1]: way for way, entry in enumerate(want) if entry[0]}
-    moved = [way for way in range(len(row)) if row[way][:2] != want[way][:2]]
-    uncertain = scoreboard.sf_uncertain(set_index, model_row)
-    for way, entry in enumerate(row):
-        if entry[0] and entry[4] != want[way_of[entry[1]]][4] and not (uncertain >> way_of[entry[1]]) & 1:
-            return False
-    env.model.sf.sets[set_index] = [SfEntry(*entry) if entry[0] else SfEntry() for entry in row]
-    scoreboard.notes.append(f"SF set {set_index:#x}: ways {moved} and NRU bits as the node's order of passes left them")
-    return True
 
 
 def arrays_status(env):
@@ -240,17 +104,6 @@ async def finish(env, limit=40_000):
     arrays_status(env)
     env.scoreboard.final_check()
     env.log.info(f"{env.scoreboard.checked_responses} responses checked in {env.cycle} cycles")
-
-    # How often the order of passes or timing-dependent locks had to be allowed for
-    notes = env.scoreboard.notes
-    allowances = {"SF victims taken by the set's contents": "taken by the set's contents",
-                  "SF victims of two passes swapped": "taken the other way round",
-                  "SF sets compared by contents": "order of passes left them",
-                  "SLC lines that missed an aging step": "aging skipped",
-                  "SLC sets with fills in other ways": "fills placed in another order",
-                  "SLC fills moved by a lock onto a valid line": "moved by a lock"}
-    counts = [f"{label} {sum(text in note for note in notes)}" for label, text in allowances.items()]
-    env.log.info("allowed for pass order and locks: " + ", ".join(counts))
 
 
 async def read(env, requester, opcode, addr, **fields):
@@ -282,7 +135,6 @@ async def step(env, requester, opcode, addr, events=False, **fields):
     """One request alone on the node: wait for it, drain, compare the arrays and, with events, compare
     the counters' increments over the request with the model's."""
     if events:
-        env.scoreboard.apply_pending()
         before = await read_events(env)
         predicted = dict(env.model.events)
     agent = env.requesters[requester]
@@ -295,7 +147,6 @@ async def step(env, requester, opcode, addr, events=False, **fields):
     if ARRAY_PATHS is not None:
         arrays_status(env)
     if events:
-        env.scoreboard.apply_pending()
         await env.wait_cycles(8)
         after = await read_events(env)
         wrong = []

@@ -11,7 +11,7 @@ from cocotb.triggers import RisingEdge
 from hnf_agents import AgentError, Apb, MemoryNode, MemoryStore, QChannel, Requester
 from hnf_arrays import Geometry
 from hnf_flits import DAT, P, Registers, SNP_NAME, ST_SC, ST_UC, beat_data, resp, unpack
-from hnf_links import Inbound, Outbound
+from hnf_links import Inbound, Outbound, value_of
 from hnf_model import Config, Region, memory_init, reset_regions
 from hnf_protocol import ProtocolModel
 from hnf_scoreboard import Scoreboard
@@ -65,19 +65,63 @@ class HnfEnv:
         self.mem_dat_out = Outbound(dut, "mem_dat_out", "DAT", depth, rng, self._on_mem_dat_out,
                                     has_credits=False)
         self.outbound = [self.rsp_out, self.snp_out, self.dat_out, self.mem_req, self.mem_dat_out]
-        # TB_TRACE=1 writes every flit at the ports, with its cycle, to flits.log in the run folder
+        # TB_TRACE=1 writes every flit at the ports and every tracker event, with its cycle, to
+        # flits.log in the run folder
+        self.trace = None
         if os.environ.get("TB_TRACE") == "1":
             trace = open("flits.log", "a", buffering=1)
             trace.write(f"--- {self.seed}\n")
             for link in self.inbound + self.outbound:
                 link.trace = trace
+            self.trace = trace
         self.mem_write_node = {}
+        self.monitor = self._find_monitor()
+        self.scoreboard.exact = self.monitor is not None
+        if self.monitor is not None:
+            self.model.defer_arrays = self.scoreboard._queue_step
+        else:
+            self.log.warning("no pass monitor in this build: passes are ordered by what the ports show")
         self.apb = Apb(dut, self.clock)
         self.qch = QChannel(dut, self.clock)
         dut.test_en_i.value = int(os.environ.get("TB_TEST_EN", "0"))
         dut.node_id_i.value = NODE_ID
         dut.rst_ni.value = 0
         self.loop = None
+
+    def _find_monitor(self):
+        """The pass monitor's outputs, or None where the build has none (the gate-level runs)."""
+        try:
+            monitor = self.dut.u_pass_monitor
+            names = ("alloc_valid_o", "alloc_trk_o", "alloc_kind_o", "alloc_src_o", "alloc_txn_id_o",
+                     "pass_valid_o", "pass_trk_o", "pass_kind_o", "retire_o")
+            return {name: getattr(monitor, name) for name in names}
+        except AttributeError:
+            return None
+
+    def _sample_monitor(self):
+        """Tracker events of this cycle: the pass result first, then retirements and allocation, so that
+        a back-invalidation made by the pass can take the tracker allocated with it."""
+        monitor = self.monitor
+        values = {name: value_of(handle) for name, handle in monitor.items()}
+        if any(value is None for value in values.values()):
+            unknown = sorted(name for name, value in values.items() if value is None)
+            raise AssertionError(f"cycle {self.cycle}: pass monitor outputs {unknown} are unknown")
+        scoreboard = self.scoreboard
+        if self.trace is not None and (values["pass_valid_o"] or values["retire_o"] or values["alloc_valid_o"]):
+            self.trace.write(f"{self.cycle} TRK " + " ".join(f"{name[:-2]}={value:#x}" for name, value in values.items()
+                                                             if value or name.endswith("valid_o")) + "\n")
+        if values["pass_valid_o"]:
+            scoreboard.pass_taken(values["pass_trk_o"], values["pass_kind_o"])
+        retire = values["retire_o"]
+        trk = 0
+        while retire:
+            if retire & 1:
+                scoreboard.tracker_retired(trk)
+            retire >>= 1
+            trk += 1
+        if values["alloc_valid_o"]:
+            scoreboard.tracker_allocated(values["alloc_trk_o"], values["alloc_kind_o"], values["alloc_src_o"],
+                                         values["alloc_txn_id_o"])
 
     # Time
     def at(self, cycle, action):
@@ -102,6 +146,8 @@ class HnfEnv:
             return
         for link in self.outbound:
             link.sample(self.cycle)
+        if self.monitor is not None:
+            self._sample_monitor()
         for link in self.inbound:
             link.sample(self.cycle)
         while self.timers and self.timers[0][0] <= self.cycle:

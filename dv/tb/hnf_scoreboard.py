@@ -3,8 +3,7 @@
 import collections
 
 import hnf_atomics
-from hnf_arrays import SnoopFilter, lock_subsets
-from hnf_flits import BE_ALL, P, ST_SC, ST_UC, beat_data, beat_poison, resp_state
+from hnf_flits import BE_ALL, P, PKG, ST_SC, ST_UC, beat_data, beat_poison, resp_state
 
 
 def beat_data_join_flits(beats):
@@ -18,6 +17,13 @@ CLEAN_INVALID_SENDERS = ("CleanUnique", "CleanInvalid", "WriteUniquePtl", "Write
 RETIRE_GRACE = 64
 STARVE_THRESH_RESET = 0x100
 GRANT_SLACK = 16
+# A pass compares locks in P1 and its result is taken in P4, so a tracker that retired in the
+# three cycles before the result still locked its ways for that pass
+LOCK_LAG = 3
+DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
+TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
+TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
+PASS_COMPLETE = PKG.enums["shn_pass_kind_e"]["PASS_COMPLETE"]
 
 
 class Mismatch(AssertionError):
@@ -40,8 +46,12 @@ class Scoreboard:
         self.by_slc_set = {}
         self.by_sf_set = {}
         self.trackers = {}
-        self.sf_touches = {}
-        self.sf_clearers = {}
+        self.live = {}
+        self.just_retired = []
+        self.alloc_seq = 0
+        self.unbound_back_invs = []
+        self.unbound_back_inv_trks = []
+        self.exact = False
         self.back_invs = collections.defaultdict(list)
         self.write_log = []
         self.waiting_retry = []
@@ -57,11 +67,11 @@ class Scoreboard:
         self.retry_entries = {}
         self.presumed = []
         self.writes_in_memory = collections.Counter()
-        self.pending = collections.defaultdict(list)
+        # Kept empty for tests that clear it: completing passes no longer wait here
+        self.pending = {}
         self.memory_writes_seen = 0
         self.writes_matched = collections.Counter()
         self.model.on_mem_write = self._model_wrote
-        self.model.victim_hint = self._slc_victim_in_ram
 
     def _model_wrote(self, line, data, poison):
         entry = LoggedWrite((line, data, poison))
@@ -77,8 +87,10 @@ class Scoreboard:
         self.by_slc_set.clear()
         self.by_sf_set.clear()
         self.trackers.clear()
-        self.sf_touches.clear()
-        self.sf_clearers.clear()
+        self.live.clear()
+        self.just_retired.clear()
+        self.unbound_back_invs.clear()
+        self.unbound_back_inv_trks.clear()
         self.back_invs.clear()
         self.waiting_retry.clear()
         self.granted.clear()
@@ -86,7 +98,8 @@ class Scoreboard:
         self.starve_thresh = STARVE_THRESH_RESET
         self.presumed = []
         # A node reset loses every pass still due and every write-back not yet sent
-        self.pending.clear()
+        for plan in self.plans.values():
+            plan.array_steps = []
         self.write_log.clear()
         self.writes_in_memory.clear()
 
@@ -182,82 +195,198 @@ class Scoreboard:
             return txn
         return None
 
-    # Completing passes: their time is not seen at the ports, so they stay pending until an
-    # observation orders them against other passes of their SLC set
+    # Tracker events of the pass monitor. The node's deciding and completing passes are applied in
+    # the order in which it took their results, with the ways of the trackers live at that time locked.
+    def tracker_allocated(self, trk, kind, src, txn_id):
+        if trk in self.live:
+            self.fail(f"tracker {trk} allocated while {self.live[trk]} still holds it")
+        self.alloc_seq += 1
+        if kind == TRK_REQ:
+            found = [txn for queue in self.queues.values() for txn in queue
+                     if txn.src == src and txn.txn_id == txn_id and txn.accepted is not False
+                     and getattr(txn, "tracker", None) is None]
+            if not found:
+                self.fail(f"tracker {trk} allocated to request {src}/{txn_id:#x}, which is not open")
+            txn = max(found, key=lambda t: t.order)
+            txn.tracker = trk
+            txn.alloc_seq = self.alloc_seq
+            self.live[trk] = txn
+        elif kind == TRK_BACK_INV:
+            self.live[trk] = None
+            self.unbound_back_inv_trks.append(trk)
+            self._bind_back_invs()
+        else:
+            self.live[trk] = "flush"
+
+    def _bind_back_invs(self):
+        """Back-invalidations take trackers in the order of the passes that made them."""
+        while self.unbound_back_inv_trks and self.unbound_back_invs:
+            trk = self.unbound_back_inv_trks.pop(0)
+            back_inv = self.unbound_back_invs.pop(0)
+            back_inv.tracker = trk
+            self.live[trk] = back_inv
+
+    def pass_taken(self, trk, kind):
+        if trk not in self.live:
+            self.fail(f"pass result of tracker {trk}, which holds nothing")
+        owner = self.live[trk]
+        if owner is None or not hasattr(owner, "txn_id"):
+            return
+        plan = self.plans.get(owner)
+        if plan is None:
+            if kind == PASS_COMPLETE:
+                self.fail(f"completing pass of tracker {trk} ({owner}) before its deciding pass")
+            self._decide_now(owner)
+        else:
+            self._complete_now(plan)
+
+    def tracker_retired(self, trk):
+        owner = self.live.pop(trk, "none")
+        if owner == "none":
+            self.fail(f"tracker {trk} retired while it held nothing")
+        self.just_retired = [(cycle, other) for cycle, other in self.just_retired
+                             if self.env.cycle - cycle < LOCK_LAG] + [(self.env.cycle, owner)]
+        plan = self.plans.get(owner) if owner is not None and hasattr(owner, "txn_id") else None
+        if plan is not None and plan.array_steps:
+            # A change of the SLC or SF that no completing pass made is a node fault or a model fault
+            self.fail(f"{owner} retired with SLC or SF changes that no completing pass made")
+
+    def live_locks(self, slc_set, sf_set, exclude=None):
+        """SLC and SF ways locked by the live trackers other than exclude."""
+        slc = sf = 0
+        recent = [owner for cycle, owner in self.just_retired if self.env.cycle - cycle <= LOCK_LAG]
+        for owner in list(self.live.values()) + recent:
+            if owner is exclude or owner is None or owner == "flush":
+                continue
+            if hasattr(owner, "presence"):
+                if owner.sf_set == sf_set:
+                    sf |= 1 << owner.sf_way
+                continue
+            plan = self.plans.get(owner)
+            if plan is None:
+                continue
+            if plan.lock_slc_set == slc_set:
+                slc |= plan.slc_lock
+            if plan.lock_sf_set == sf_set:
+                sf |= plan.sf_lock
+        return slc, sf
+
+    def _lock_masks(self, plan, before):
+        """Record the ways that a pass used or allocated: where the line was, and where it is now.
+
+        A line that MakeUnique or MakeInvalid drops, whose data nothing reads, leaves its way unlocked."""
+        geo = self.model.geo
+        line = plan.request.line
+        slc_way = self.model.slc.lookup(line)[1]
+        sf_way = self.model.sf.lookup(line)[1]
+        plan.lock_slc_set = geo.slc_set(line)
+        plan.lock_sf_set = geo.sf_set(line)
+        used = before[0]
+        if used is not None and slc_way is None and plan.request.opcode in DATALESS_DROPS:
+            used = None
+        for way in (used, slc_way, plan.fill[2] if plan.fill and plan.fill[1] == plan.lock_slc_set else None):
+            if way is not None:
+                plan.slc_lock |= 1 << way
+        for way in (before[1], sf_way):
+            if way is not None:
+                plan.sf_lock |= 1 << way
+
+    def _before(self, line):
+        slc_set, slc_way = self.model.slc.lookup(line)
+        dirty = slc_way is not None and self.model.slc.row(slc_set)[slc_way].dirty
+        return slc_way, self.model.sf.lookup(line)[1], dirty
+
+    def _decide_now(self, txn):
+        geo = self.model.geo
+        line = txn.line
+        head = self._pass_retried_heads(txn)
+        if head is not txn:
+            self.fail(f"deciding pass of {txn} while {head} is ahead of it on the line")
+        slc_locked, sf_locked = self.live_locks(geo.slc_set(line), geo.sf_set(line), exclude=txn)
+        before = self._before(line)
+        self.model.defer_arrays = None
+        try:
+            plan = self.plan_for(txn, sf_locked=sf_locked, slc_locked=slc_locked)
+        finally:
+            self.model.defer_arrays = self._queue_step
+        self._lock_masks(plan, before)
+        if self.env.trace is not None:
+            self.env.trace.write(f"{self.env.cycle} DECIDE trk {txn.tracker} {txn} slc set {plan.lock_slc_set:#x} "
+                                 f"lock {plan.slc_lock:#06x} locks slc {slc_locked:#06x} sf "
+                                 f"{sf_locked:#06x} fill {plan.fill} back_inv "
+                                 f"{None if plan.back_inv is None else hex(plan.back_inv.line)} sf_way {plan.sf_way}\n")
+
+        # A victim whose line an older or decided live tracker holds makes the pass replay
+        victims = []
+        if plan.fill and plan.fill[0] == "fill" and plan.fill[3] is not None:
+            victims.append(("SLC", plan.fill[3]))
+        if plan.back_inv is not None:
+            victims.append(("SF", plan.back_inv.line))
+        self._check_victims(txn, victims)
+        if plan.fill_clean and plan.source == "mem_node":
+            self._defer_complete(plan)
+
+    def _check_victims(self, txn, victims):
+        for array, line in victims:
+            for owner in self.live.values():
+                if owner is txn or owner is None or not hasattr(owner, "txn_id") or owner.line != line:
+                    continue
+                if owner.alloc_seq < txn.alloc_seq or owner in self.plans:
+                    self.fail(f"{txn} (tracker {txn.tracker}) passed without a replay, but its {array} victim by "
+                              f"the replacement rule is {line:#x}, the line of {owner} (tracker {owner.tracker}, "
+                              f"{'decided' if owner in self.plans else 'allocated earlier'}), so the pass must replay")
+
+    def _complete_now(self, plan):
+        steps, plan.array_steps = plan.array_steps, []
+        if not steps:
+            plan.completed_early = True
+            return
+        self._run_steps(plan, steps)
+
+    def _run_steps(self, plan, steps):
+        line = plan.request.line
+        geo = self.model.geo
+        slc_locked, _ = self.live_locks(geo.slc_set(line), geo.sf_set(line), exclude=plan.txn)
+        before = self._before(line)
+        self.model.defer_arrays = None
+        try:
+            for step in steps:
+                step(slc_locked)
+        finally:
+            self.model.defer_arrays = self._queue_step if self.exact else None
+        self._lock_masks(plan, before)
+        if self.env.trace is not None:
+            self.env.trace.write(f"{self.env.cycle} COMPLETE trk {plan.txn.tracker} {plan.txn} locks slc "
+                                 f"{slc_locked:#06x} fill {plan.fill}\n")
+
+    def _queue_step(self, plan, step):
+        """A tag change of a completing step waits for the tracker's completing pass."""
+        if getattr(plan, "completed_early", False):
+            self.fail(f"{plan.txn}: completing pass taken before the inputs it places were seen")
+        plan.array_steps.append(step)
+
     def defer(self, plan, action):
-        """action(extra_locks) runs the completing pass with some more ways locked by other trackers."""
-        slc_set = self.model.geo.slc_set(plan.request.line)
-        _, possible = self.slc_locks(slc_set, plan.txn)
-        self.pending[slc_set].append((plan, action, (possible, self.order)))
+        """action(locks) runs at the tracker's completing pass, or at once without the monitor."""
+        if self.exact:
+            self._queue_step(plan, action)
+        else:
+            slc_set = self.model.geo.slc_set(plan.request.line)
+            sure, _ = self.slc_locks(slc_set, plan.txn)
+            action(sure)
 
-    def apply_pending(self, slc_set=None, upto=None, all_locked=False):
-        """Apply pending passes of one set (or all), oldest first, up to and including plan upto."""
-        sets = [slc_set] if slc_set is not None else list(self.pending)
-        for index in sets:
-            queue = self.pending.get(index, [])
-            while queue:
-                plan, action, (possible, since) = queue.pop(0)
-                if all_locked:
-                    # Trackers decided after the pass was due may also have held their ways during it
-                    for other in self.plans.values():
-                        if other is not plan and other.slc_set == index and other.decided_seq >= since:
-                            if other.slc_hit and other.slc_way is not None:
-                                possible |= 1 << other.slc_way
-                action(possible if all_locked else 0)
-                if plan is upto:
-                    return
+    def _defer_complete(self, plan):
+        """The read's completing pass places dirty snoop data or an instruction fill, once."""
+        if not getattr(plan, "complete_queued", False):
+            plan.complete_queued = True
+            self.defer(plan, lambda locks: self.model.complete(plan, base_locked=locks))
 
-    def _decide(self, txn, request, locked, evidence):
-        slc_set = self.model.geo.slc_set(txn.line)
-        # Ways of trackers still live when the decision is seen are taken as locked at its pass, the
-        # likelier case; another victim is still accepted when its write-back shows it
-        slc_locked, _ = self.slc_locks(slc_set, txn)
-        for other, plan in self._near(self.by_slc_set, slc_set):
-            if other is not txn and not plan.retired:
-                if plan.slc_way is not None and plan.slc_hit:
-                    slc_locked |= 1 << plan.slc_way
-                if plan.fill and plan.fill[2] is not None:
-                    slc_locked |= 1 << plan.fill[2]
-        waiting = self.pending.get(slc_set)
-        same_line = [entry[0] for entry in waiting or [] if entry[0].request.line == txn.line]
-        if same_line:
-            self.apply_pending(slc_set, upto=same_line[-1])
-            waiting = self.pending.get(slc_set)
-        if not waiting:
-            return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
-        if evidence is None:
-            self.apply_pending(slc_set)
-            return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
-        before = self.model.snapshot_sets({slc_set}, {self.model.geo.sf_set(txn.line)})
-        log_length = len(self.write_log)
-        saved = list(waiting)
-        self.apply_pending(slc_set)
-        plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
-        if evidence(plan):
-            return plan
-        self.model.restore_sets(before)
-        del self.write_log[log_length:]
-        self.pending[slc_set] = saved
-        plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
-        if evidence(plan):
-            self.notes.append(f"{txn} decided before {len(saved)} pending pass(es) of its set")
-            return plan
-        self.model.restore_sets(before)
-        del self.write_log[log_length:]
-        self.pending[slc_set] = list(saved)
-        self.apply_pending(slc_set, all_locked=True)
-        plan = self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
-        if evidence(plan):
-            self.notes.append(f"{txn} decided after {len(saved)} pending pass(es) that found their ways locked")
-            return plan
-        self.model.restore_sets(before)
-        del self.write_log[log_length:]
-        self.pending[slc_set] = saved
-        self.apply_pending(slc_set)
-        return self.model.decide(request, sf_locked=locked, slc_locked=slc_locked)
+    def apply_pending(self, *args, **kwargs):
+        """Nothing waits: completing passes run when the node takes them."""
 
-    def plan_for(self, txn, evidence=None):
+    def plan_for(self, txn, evidence=None, sf_locked=None, slc_locked=None):
         plan = self.plans.get(txn)
+        if plan is None and self.exact and sf_locked is None:
+            self.fail(f"{txn} is answered before its deciding pass")
         if plan is None:
             if getattr(txn, "presumed_retry", False):
                 self.fail(f"{txn} was served after a later request for its line")
@@ -265,26 +394,18 @@ class Scoreboard:
                 txn.accepted = True
             request = Request(txn.src, txn.txn_id, txn.opcode, txn.addr, txn.qos, txn.excl, txn.instr,
                               txn.part_id, txn.opcode)
-            sure, possible = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
-            locked = sure | possible
-            if possible and locked & 0xFFFF == 0xFFFF:
-                # A pass was seen, so a way only possibly held (by a tracker that retired about then) was free
-                locked = sure
+            if sf_locked is None:
+                sf_locked, _ = self._sf_locks(self.model.geo.sf_set(txn.line), txn)
+                slc_locked, _ = self.slc_locks(self.model.geo.slc_set(txn.line), txn)
             request.stash_valid = 1 if txn.stash_nid is not None else 0
             request.stash_nid = txn.stash_nid or 0
             request.size = getattr(txn, "size", 6)
             request.atomic_op = getattr(txn, "atomic_op", 0)
-            sf_set = self.model.geo.sf_set(txn.line)
-            clears = self.model.sf.clears.get(sf_set, 0)
-            before = [entry.copy() for entry in self.model.sf.row(sf_set)]
-            plan = self._decide(txn, request, locked, evidence)
+            plan = self.model.decide(request, sf_locked=sf_locked, slc_locked=slc_locked)
             plan.txn = txn
-            cleared = self.model.sf.clears.get(sf_set, 0) != clears
-            if plan.sf_way is not None:
-                self._open_nru_bits(sf_set, before, txn, cleared)
-                self.sf_touches[(sf_set, txn.line)] = txn
-            if cleared:
-                self.sf_clearers[sf_set] = self.sf_clearers.get(sf_set, [])[-1:] + [txn]
+            plan.array_steps = []
+            plan.slc_lock = plan.sf_lock = 0
+            plan.lock_slc_set = plan.lock_sf_set = None
             plan.trk = None
             plan.snooped = set()
             plan.mem_reads = 0
@@ -302,6 +423,9 @@ class Scoreboard:
                 plan.back_inv.trk = None
                 plan.back_inv.cause = txn
                 self.back_invs[plan.back_inv.line].append(plan.back_inv)
+                if self.exact:
+                    self.unbound_back_invs.append(plan.back_inv)
+                    self._bind_back_invs()
         return plan
 
     def _near(self, index, key):
@@ -359,295 +483,14 @@ class Scoreboard:
         for back_inv in self.back_invs.get(line, []):
             if not back_inv.retired and may_be_back_inv:
                 return back_inv
-        if back_inv_snoop:
-            repaired = self._repair_victim(line) or self._swap_victims(line)
-            if repaired is not None:
-                return repaired
         txn = self.head(line, cycle)
-        if (back_inv_snoop and txn is not None and txn not in self.plans
-                and (txn.qos != 15 or txn.opcode not in CLEAN_INVALID_SENDERS)):
-            # The victim's own request may still sit in the REQ buffer without a tracker, so the line may
-            # be taken; the back-invalidation then belongs to another request of the SF set
-            found = self._decide_set_waiters(line, cycle, exclude=line)
-            if found is not None:
-                return found
         if txn is None:
-            # A back-invalidation of a request not yet seen: decide the waiting requests of this SF set
-            found = self._decide_set_waiters(line, cycle)
-            if found is not None:
-                return found
-            repaired = self._repair_victim(line)
-            if repaired is not None:
-                return repaired
             sf_set = self.model.geo.sf_set(line)
             row = [(hex(self.model.geo.sf_line(sf_set, e.tag)), hex(e.presence), e.unique, e.nru) if e.valid else "-"
                    for e in self.model.sf.row(sf_set)]
-            ram = ""
-            try:
-                import hnf_common
-                if hnf_common.ARRAY_PATHS is not None:
-                    rows = hnf_common.read_rows(self.env, "sf", [sf_set])[sf_set]
-                    ram = "; the RAM row is " + str([
-                        (hex(self.model.geo.sf_line(sf_set, e[1])), hex(e[2]), e[3], e[4]) if e[0] else "-"
-                        for e in rows])
-            except (AttributeError, KeyError, IndexError, TypeError):
-                ram = "; the RAM row could not be read"
             self.fail(f"{what} for line {line:#x}, which no request or back-invalidation holds; the model's "
-                      f"SF set {sf_set:#x} is {row}{ram}")
+                      f"SF set {sf_set:#x} is {row}")
         return txn
-
-    def _decide_set_waiters(self, line, cycle, exclude=None):
-        """Decide the undecided head requests of the line's SF set, oldest first, until one of them turns
-        out to back-invalidate the line."""
-        sf_set = self.model.geo.sf_set(line)
-        waiting = sorted((other for queue in self.queues.values() for other in queue
-                          if other.accepted is not False and other not in self.plans and other.line != exclude
-                          and self.model.geo.sf_set(other.line) == sf_set), key=lambda t: t.order)
-        for other in waiting:
-            if self.head(other.line, cycle) is not other:
-                continue
-            self.plan_for(other)
-            for back_inv in self.back_invs.get(line, []):
-                if not back_inv.retired:
-                    return back_inv
-            repaired = self._repair_victim(line)
-            if repaired is not None:
-                return repaired
-        return None
-
-    def overlapped(self, first, second):
-        """Whether two requests were in the node at once, so that the ports do not order their passes."""
-        def end(txn):
-            return (txn.done_cycle if txn.done_cycle is not None else self.env.cycle) + RETIRE_GRACE
-        if first.sent_cycle is None or second.sent_cycle is None:
-            return False
-        return first.sent_cycle <= end(second) and second.sent_cycle <= end(first)
-
-    def sf_uncertain(self, sf_set, row, current=None):
-        """Ways of an SF row whose NRU bit depends on the order of passes that the ports do not give.
-
-        An entry's bit is uncertain where it was left open, or where the request that last touched it
-        was in the node together with a request that recently cleared the set's NRU bits, or with the
-        current request."""
-        uncertain = 0
-        clearers = self.sf_clearers.get(sf_set, [])
-        for way, entry in enumerate(row):
-            if not entry.valid:
-                continue
-            if entry.open:
-                uncertain |= 1 << way
-                continue
-            toucher = self.sf_touches.get((sf_set, self.model.geo.sf_line(sf_set, entry.tag)))
-            if toucher is None:
-                continue
-            others = clearers + ([current] if current is not None else [])
-            if any(other is toucher or self.overlapped(toucher, other) for other in others):
-                uncertain |= 1 << way
-        return uncertain
-
-    def _open_nru_bits(self, sf_set, before, txn, cleared):
-        """Mark the NRU bits that another order of passes may have left different after txn's pass.
-
-        A clear that depended on an open bit may not have happened in the node, and one that did not
-        happen may have. An entry touched by a request that was in the node together with txn may have
-        been touched after txn's clear, and txn's own entry may have been cleared by theirs."""
-        geo = self.model.geo
-        row = self.model.sf.row(sf_set)
-        open_before = self.sf_uncertain(sf_set, before, txn)
-        own = None
-        for way, entry in enumerate(row):
-            if entry.valid and geo.sf_line(sf_set, entry.tag) == txn.line:
-                own = way
-        touchers = {way: self.sf_touches.get((sf_set, geo.sf_line(sf_set, entry.tag)))
-                    for way, entry in enumerate(row) if entry.valid and way != own}
-        together = [way for way, toucher in touchers.items() if toucher is not None and self.overlapped(toucher, txn)]
-        if own is not None:
-            row[own].open = False
-        if cleared:
-            depended = any((open_before >> way) & 1 for way, entry in enumerate(before)
-                           if entry.valid and geo.sf_line(sf_set, entry.tag) != txn.line)
-            for way in touchers:
-                if way in together or (depended and before[way].valid and before[way].nru and not row[way].nru):
-                    row[way].open = True
-            if own is not None and together:
-                row[own].open = True
-        elif all(entry.nru or entry.open or (open_before >> way) & 1 for way, entry in enumerate(row) if entry.valid):
-            for way in touchers:
-                row[way].open = True
-
-    def _victim_allowed(self, plan, victim, sure, possible):
-        """How the victim rule can give this way of the row that the pass saw, or False.
-
-        Locks depend on timing, so any subset of the possible locks may be left out. Where a set's
-        entries sit and which NRU bits are set also depend on the order of passes, which the ports do
-        not show, so the rule is applied to the set's contents as well: the victim is not surely
-        locked, and its NRU bit may be clear, or every unlocked entry's bit may be set."""
-        pre = plan.sf_pre
-        trial = SnoopFilter(self.model.geo)
-        for extra in lock_subsets(possible):
-            trial.sets[plan.sf_set] = [entry.copy() for entry in pre]
-            if trial.choose_victim(plan.sf_set, sure | extra) == victim:
-                return "given by the locks"
-        if (sure >> victim) & 1:
-            return False
-        uncertain = self.sf_uncertain(plan.sf_set, pre, plan.txn)
-
-        def may_be(way, value):
-            return pre[way].nru == value or (uncertain >> way) & 1
-
-        unlocked = [way for way in range(len(pre)) if pre[way].valid and not ((sure | possible) >> way) & 1]
-        if may_be(victim, 0) or all(may_be(way, 1) for way in unlocked + [victim]):
-            return f"taken by the set's contents (NRU bits {uncertain:#06x} open)"
-        return False
-
-    def _move_victim(self, plan, line, later):
-        """Give the pass the node's victim after later passes of the set were decided: the predicted
-        victim's entry comes back, and the new entry takes the way of the node's victim."""
-        sf_set = plan.sf_set
-        geo = self.model.geo
-        old = plan.back_inv
-        if any(other.request.line in (line, old.line) for other in later):
-            return False
-        if any(other.back_inv is not None and other.back_inv.line == line for other in later):
-            return False
-        row = self.model.sf.row(sf_set)
-        lines = [geo.sf_line(sf_set, entry.tag) if entry.valid else None for entry in row]
-        if old.line in lines or line not in lines or lines[plan.sf_way] != plan.request.line:
-            return False
-        victim = lines.index(line)
-        entry = row[victim]
-        row[victim] = row[plan.sf_way]
-        row[plan.sf_way] = plan.sf_pre[old.sf_way].copy()
-
-        # Later passes of the set saw the row with the new entry in the predicted victim's way. Give
-        # them the row as the node had it, so that one of them can still take the predicted victim.
-        for other in later:
-            pre = getattr(other, "sf_pre", None)
-            if pre is None or len(pre) <= max(victim, plan.sf_way):
-                continue
-            pre[victim] = pre[plan.sf_way]
-            pre[plan.sf_way] = plan.sf_pre[old.sf_way].copy()
-        plan.back_inv = BackInvalidation(line, entry.presence, entry.unique, sf_set, victim)
-        plan.sf_way = victim
-        return True
-
-    def _repair_victim(self, line):
-        """A back-invalidation of another victim than predicted, which the victim rule also allows."""
-        sf_set = self.model.geo.sf_set(line)
-        every = self.by_sf_set.get(sf_set, {})
-        for txn, plan in self._near(self.by_sf_set, sf_set):
-            back_inv = plan.back_inv
-            if back_inv is None or back_inv.snooped or back_inv.sf_set != sf_set:
-                continue
-            ways = [way for way, entry in enumerate(plan.sf_pre)
-                    if entry.valid and self.model.geo.sf_line(sf_set, entry.tag) == line]
-            if not ways:
-                continue
-            sure, possible = self._sf_locks(sf_set, txn, row=plan.sf_pre)
-            allowed = self._victim_allowed(plan, ways[0], sure, possible)
-            if not allowed:
-                continue
-            later = [other for other in every.values() if other.sf_set == sf_set and other.decided_seq > plan.decided_seq]
-            others = ((1 << len(plan.sf_pre)) - 1) & ~(1 << ways[0])
-            old = back_inv
-            before = self.model.sf.snapshot(sf_set)
-            if later:
-                if not self._move_victim(plan, line, later):
-                    continue
-            elif not self.model.redo_sf_victim(plan, line, 0, base_locked=others):
-                continue
-
-            # The node's victim can change which pass found every bit set and cleared the others, so
-            # the bits of requests in the node together with this one are open
-            self._open_nru_bits(sf_set, before, txn, True)
-            self.sf_clearers[sf_set] = self.sf_clearers.get(sf_set, [])[-1:] + [txn]
-            self.back_invs[old.line].remove(old)
-            new = plan.back_inv
-            new.retired = False
-            new.snooped = set()
-            new.trk = None
-            new.cause = txn
-            self.back_invs[line].append(new)
-            self.notes.append(f"SF victim of {txn} is {line:#x}, not {old.line:#x}, {allowed}")
-            return new
-        return None
-
-    def _swap_victims(self, line):
-        """Two passes of one SF set whose victims the node took the other way round.
-
-        An earlier pass may take the line of a younger undecided tracker (Locks), which a later pass may
-        not, because that tracker is older than the later one. The back-invalidations of the two then
-        tell the ports nothing about which pass took which victim, so the earlier pass gets this line
-        and the later one the victim that the scoreboard gave the earlier one."""
-        geo = self.model.geo
-        sf_set = geo.sf_set(line)
-        row = self.model.sf.row(sf_set)
-        ways = [way for way, entry in enumerate(row) if entry.valid and geo.sf_line(sf_set, entry.tag) == line]
-        if not ways:
-            return None
-        here = ways[0]
-        near = sorted(self._near(self.by_sf_set, sf_set), key=lambda item: item[1].decided_seq)
-        for first_txn, first in near:
-            taken = first.back_inv
-            if taken is None or taken.sf_set != sf_set or not taken.snooped:
-                continue
-            first_ways = [way for way, entry in enumerate(first.sf_pre)
-                          if entry.valid and geo.sf_line(sf_set, entry.tag) == line]
-            if not first_ways:
-                continue
-            sure, possible = self._sf_locks(sf_set, first_txn, row=first.sf_pre)
-            if not self._victim_allowed(first, first_ways[0], sure, possible):
-                continue
-            for second_txn, second in near:
-                predicted = second.back_inv
-                if (second.decided_seq <= first.decided_seq or predicted is None or predicted.snooped
-                        or predicted.sf_set != sf_set or second.sf_way is None or not row[second.sf_way].valid
-                        or geo.sf_line(sf_set, row[second.sf_way].tag) != second.request.line):
-                    continue
-
-                # The row that the later pass saw had the earlier pass taken this line
-                saved = second.sf_pre
-                pre = [entry.copy() for entry in saved]
-                moved = [way for way, entry in enumerate(pre)
-                         if entry.valid and geo.sf_line(sf_set, entry.tag) == first.request.line]
-                kept = [way for way, entry in enumerate(pre)
-                        if entry.valid and geo.sf_line(sf_set, entry.tag) == line]
-                if not moved or not kept:
-                    continue
-                pre[kept[0]] = pre[moved[0]]
-                pre[moved[0]] = first.sf_pre[taken.sf_way].copy()
-                second.sf_pre = pre
-
-                # In this order the earlier pass locks the way it took from this line, and the
-                # back-invalidation it was given belongs to the later pass, so it locks nothing yet
-                first_way, taken_retired = first.sf_way, taken.retired
-                first.sf_way, taken.retired = kept[0], True
-                sure, possible = self._sf_locks(sf_set, second_txn, row=pre)
-                first.sf_way, taken.retired = first_way, taken_retired
-                allowed = self._victim_allowed(second, moved[0], sure, possible)
-                if not allowed:
-                    second.sf_pre = saved
-                    continue
-
-                before = self.model.sf.snapshot(sf_set)
-                entry = row[here]
-                row[here] = row[second.sf_way]
-                row[second.sf_way] = saved[predicted.sf_way].copy()
-                first.back_inv = BackInvalidation(line, entry.presence, entry.unique, sf_set, here)
-                second.back_inv = taken
-                second.sf_way = here
-                taken.cause = second_txn
-                self.back_invs[predicted.line].remove(predicted)
-                new = first.back_inv
-                new.retired = False
-                new.snooped = set()
-                new.trk = None
-                new.cause = first_txn
-                self.back_invs[line].append(new)
-                self._open_nru_bits(sf_set, before, second_txn, True)
-                self.notes.append(f"SF victims of {first_txn} and {second_txn} taken the other way round")
-                return new
-        return None
 
     # Snoops
     def snoop_sent(self, flit, cycle):
@@ -739,8 +582,7 @@ class Scoreboard:
         else:
             self.model.snoop_response(plan, outcome)
             if pass_dirty and data is not None:
-                sure, _ = self.slc_locks(self.model.geo.slc_set(plan.request.line), plan.txn)
-                self.defer(plan, lambda extra: self.model.complete(plan, base_locked=sure | extra))
+                self._defer_complete(plan)
         self._maybe_retire(plan)
 
     # Memory port
@@ -777,15 +619,12 @@ class Scoreboard:
             return
         if owner.opcode == "WriteUniquePtlStash" and owner.stash_nid is not None and owner.stash_nid < N_CLUSTER:
             plan = self.plan_for(owner)
-            self.apply_pending(self.model.geo.slc_set(line))
             if not hnf_atomics.stash_reads_memory(self.model, plan) or plan.mem_reads or name != "ReadNoSnp":
                 self.fail(f"{owner}: memory read {flit}, but the old line of the stash is not in memory")
             plan.mem_reads += 1
             self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
             return
-        if owner not in self.plans:
-            self._evicted_for_read(owner)
-        plan = self.plan_for(owner, lambda plan: plan.expected_data_source() in ("dmt", "mem_node", None))
+        plan = self.plan_for(owner)
         self._bind_tracker(plan, flit["txn_id"], f"memory read {flit}")
         source = plan.expected_data_source()
         if source not in ("dmt", "mem_node"):
@@ -821,7 +660,6 @@ class Scoreboard:
         source = getattr(plan, "atomic_source", None)
         if source is None:
             # Read ahead of the operand: allowed while neither the SLC nor a snoop has the line
-            self.apply_pending(self.model.geo.slc_set(txn.line))
             held = self.model.slc.lookup(txn.line)[1] is not None
             snooped = any(outcome.data is not None for outcome in plan.outcomes.values())
             source = "memory" if not held and not snooped and not plan.atomic_illegal else "the SLC or a snoop"
@@ -839,14 +677,7 @@ class Scoreboard:
         expected_node = self.model.cfg.mem_node(flit["addr"])
         if node.number != expected_node:
             self.fail(f"memory write of {line:#x} went to node {node.number}, the map says {expected_node}")
-        if not any(entry[0] == line for entry in self.write_log):
-            self.apply_pending(self.model.geo.slc_set(line))
-            for slc_set in list(self.pending):
-                if not any(entry[0] == line for entry in self.write_log):
-                    self.apply_pending(slc_set)
-        if not any(entry[0] == line for entry in self.write_log):
-            self._decide_placing_passes(line, cycle)
-        for attempt in range(2):
+        for attempt in range(1):
             for index, entry in enumerate(self.write_log):
                 want_line, want_data, want_poison = entry
                 if want_line == line:
@@ -871,27 +702,9 @@ class Scoreboard:
                     del self.write_log[index]
                     self.writes_matched[line] += 1
                     return
-            if attempt == 0 and not self._repair_fill(line):
-                break
         self.fail(f"memory write of {line:#x} that the model does not expect ({flit.opname()}, byte enables "
                   f"{enables if enables is None else hex(enables)}, {self.writes_matched[line]} writes of the line "
                   f"seen before)")
-
-    def _decide_placing_passes(self, line, cycle):
-        """A write-back decided at a deciding pass (a copy-back's victim, a dropped SLC line) can reach
-        memory before the response that shows the pass, so decide the open requests that may have made it."""
-        slc_set = self.model.geo.slc_set(line)
-        waiting = sorted((txn for queue in self.queues.values() for txn in queue
-                          if txn.accepted is not False and txn not in self.plans
-                          and (txn.line == line or txn.opcode in PLACING_OPS)
-                          and self.model.geo.slc_set(txn.line) == slc_set),
-                         key=lambda txn: txn.order)
-        for txn in waiting:
-            if self.head(txn.line, cycle) is not txn:
-                continue
-            self.plan_for(txn)
-            if any(entry[0] == line for entry in self.write_log):
-                return
 
     def slc_locks(self, slc_set, txn):
         """SLC ways held by live trackers other than txn: (surely held, possibly held)."""
@@ -913,195 +726,6 @@ class Scoreboard:
                 possible |= ways
         return sure, possible & ~sure
 
-    def _evicted_for_read(self, txn):
-        """The node reads memory for a line that the model still holds clean in the SLC. Where no
-        pending pass of the set removes it, a fill that a lock moved onto it may have evicted it."""
-        model = self.model
-        line = txn.line
-        slc_set = model.geo.slc_set(line)
-        if model.slc.lookup(line)[1] is None:
-            return
-        before = model.snapshot_sets({slc_set}, {model.geo.sf_set(line)})
-        log_length = len(self.write_log)
-        saved = list(self.pending.get(slc_set, []))
-        self.apply_pending(slc_set)
-        way = model.slc.lookup(line)[1]
-        model.restore_sets(before)
-        del self.write_log[log_length:]
-        self.pending[slc_set] = saved
-        if way is None or model.slc.row(slc_set)[way].dirty:
-            return
-        self.fill_moved_by_lock(slc_set, lambda: model.slc.lookup(line)[1] is None, victim_line=line)
-
-    def fill_moved_by_lock(self, set_index, explains, ram_rrip=None, victim_line=None):
-        """A fill that took an invalid way which another tracker may still have locked at its pass.
-
-        The node then ages the other candidates and evicts a valid line instead, which the ports do not
-        show for a clean victim. Other ways that trackers in the node at the same time may have locked
-        are left out in every combination, as for any victim. The model takes the first such outcome
-        that explains() accepts: the victim line goes, the filled line moves to the victim's way (or the
-        way empties if the line has left since), and the candidates that no pass has touched since are
-        aged, or take the RAM's values within the aging step where the RAM is given."""
-        model = self.model
-        geo = model.geo
-        plans = self.by_slc_set.get(set_index, {})
-        fills = sorted(((txn, plan) for txn, plan in plans.items()
-                        if plan.fill and plan.fill[0] == "fill" and plan.fill[3] is None
-                        and getattr(plan, "fill_undo", None) is not None),
-                       key=lambda item: -item[1].decided_seq)
-        for txn, plan in fills:
-            way = plan.fill[2]
-            held = 0
-            for other, other_plan in plans.items():
-                if other is txn or not self.overlapped(txn, other):
-                    continue
-                if other_plan.slc_hit and other_plan.slc_way is not None:
-                    held |= 1 << other_plan.slc_way
-                if other_plan.fill and other_plan.fill[2] is not None:
-                    held |= 1 << other_plan.fill[2]
-            if not (held >> way) & 1:
-                continue
-
-            # The fill's choices with its way locked, on the row its pass saw
-            undo = plan.fill_undo
-            request = plan.request
-            own = None
-            if undo["occupancy"][request.part_id] >= model.cfg.cap_limits[request.part_id]:
-                own = request.part_id
-            choices = {}
-            saved_row = model.slc.sets[set_index]
-            for extra in lock_subsets(held & ~(1 << way)):
-                trial = [entry.copy() for entry in undo["rows"]]
-                model.slc.sets[set_index] = trial
-                candidates = model.slc.candidates(set_index, model.cfg.way_masks[request.part_id],
-                                                  (1 << way) | extra | undo["args"][3], model.cfg.group_on, own)
-                before = {w: (trial[w].tag, trial[w].rrip) for w in candidates if trial[w].valid}
-                victim = model.slc.choose_victim(set_index, candidates)
-                if victim is None or not trial[victim].valid or trial[victim].dirty or victim in choices:
-                    continue
-                if victim_line is not None and geo.slc_line(set_index, trial[victim].tag) != victim_line:
-                    continue
-                choices[victim] = (trial[victim].tag, {tag: (rrip, trial[w].rrip - rrip) for w, (tag, rrip) in before.items()})
-            model.slc.sets[set_index] = saved_row
-
-            for victim, (victim_tag, aged) in choices.items():
-                current = model.slc.row(set_index)
-                if not current[victim].valid or current[victim].tag != victim_tag:
-                    continue
-                state = model.snapshot_sets({set_index}, set())
-                filled = [w for w, entry in enumerate(current) if entry.valid and entry.tag == geo.slc_tag(request.line)]
-                model.events["SLC_EVICT"] += 1
-                model.occupancy[current[victim].part_id] -= 1
-                if filled:
-                    current[victim] = current[filled[0]].copy()
-                    for table in (model.slc.data, model.slc_poison, model.corrupt):
-                        if (set_index, filled[0]) in table:
-                            table[(set_index, victim)] = table.pop((set_index, filled[0]))
-                        else:
-                            table.pop((set_index, victim), None)
-                    model.slc.invalidate(set_index, filled[0])
-                else:
-                    model.slc.invalidate(set_index, victim)
-                    model.slc_poison.pop((set_index, victim), None)
-                    model.corrupt.pop((set_index, victim), None)
-                for entry in model.slc.row(set_index):
-                    if not entry.valid or entry.tag not in aged:
-                        continue
-                    rrip, step = aged[entry.tag]
-                    if not step:
-                        continue
-                    if ram_rrip is not None:
-                        if entry.rrip < ram_rrip.get(entry.tag, -1) <= min(3, entry.rrip + step):
-                            entry.rrip = ram_rrip[entry.tag]
-                    elif entry.rrip == rrip:
-                        entry.rrip += step
-                        entry.aged += (step,)
-                if explains():
-                    plan.fill = ("fill", set_index, victim, geo.slc_line(set_index, victim_tag))
-                    self.notes.append(f"SLC set {set_index:#x}: fill of {txn} moved by a lock on way {way} onto a "
-                                      f"clean line")
-                    return True
-                model.restore_sets(state)
-        return False
-
-    def _fills_overlapped(self, slc_set):
-        """Whether two fills of the set were in the node together, so that the ways its lines sit in
-        may differ from the model's (Order of passes)."""
-        fills = [txn for txn, plan in self.by_slc_set.get(slc_set, {}).items()
-                 if plan.fill and plan.fill[0] == "fill"]
-        return any(self.overlapped(first, second) for index, first in enumerate(fills) for second in fills[index + 1:])
-
-    def _slc_victim_in_ram(self, plan, slc_set):
-        """The model's way of the line that the node's SLC row shows evicted by this fill, or None.
-
-        Used only where fills of the set overlapped, so that the ways its lines sit in are not known
-        from the ports. The row must hold exactly the model's lines with the new line in place of one of
-        them, so that no other pass has changed it yet. The model still checks that its rules allow
-        that victim."""
-        import hnf_common
-
-        live = [other for other in self.by_slc_set.get(slc_set, {}).values()
-                if other is not plan and not other.retired and other.fill and other.fill[0] == "fill"]
-        if hnf_common.ARRAY_PATHS is None or not (live or self._fills_overlapped(slc_set)):
-            return None
-        ram = hnf_common.read_rows(self.env, "slc", [slc_set])[slc_set]
-        if ram is None:
-            return None
-        geo = self.model.geo
-        in_ram = {entry[2] for entry in ram if entry[0]}
-        if geo.slc_tag(plan.request.line) not in in_ram:
-            return None
-        row = self.model.slc.row(slc_set)
-        gone = [way for way, entry in enumerate(row) if entry.valid and entry.tag not in in_ram]
-        if len(gone) != 1:
-            return None
-        kept = {entry.tag for entry in row if entry.valid} - {row[gone[0]].tag}
-        if in_ram != kept | {geo.slc_tag(plan.request.line)}:
-            return None
-
-        # A live request for the missing line may already have dropped it in the node (a CMO not yet
-        # decided here), or not yet written it (an atomic whose memory read is still out), so its
-        # absence is then no sign of this fill's victim
-        gone_line = self.model.slc.line_of(slc_set, gone[0])
-        for txn in self.queues.get(gone_line, []):
-            if txn.accepted is not False and (txn not in self.plans or not self.plans[txn].retired):
-                return None
-        self.notes.append(f"SLC set {slc_set:#x}: victim of {plan.request} taken from the node's row (way {gone[0]})")
-        return gone[0]
-
-    def _repair_fill(self, line):
-        """A dirty SLC victim other than the predicted one, which a different set of locks allows."""
-        slc_set = self.model.geo.slc_set(line)
-        candidates = [(txn, plan) for txn, plan in self.plans.items()
-                      if getattr(plan, "fill_undo", None) is not None and plan.fill_undo["set"] == slc_set]
-
-        # The set's latest fill first, then a fill that took a free way moved behind later ones
-        tries = [(txn, plan, False) for txn, plan in candidates]
-        tries += [(txn, plan, True) for txn, plan in sorted(candidates, key=lambda item: -item[1].decided_seq)
-                  if not plan.retired or self.env.cycle - (txn.done_cycle or 0) < RETIRE_GRACE]
-        for txn, plan, moved_behind in tries:
-            locked = 0
-            for other, other_plan in self.plans.items():
-                if other is txn or other_plan.slc_set != slc_set:
-                    continue
-                recent = other_plan.retired and self.env.cycle - (other.done_cycle or 0) < RETIRE_GRACE
-                if not other_plan.retired or recent:
-                    if other_plan.slc_way is not None:
-                        locked |= 1 << other_plan.slc_way
-                    if other_plan.fill and other_plan.fill[2] is not None:
-                        locked |= 1 << other_plan.fill[2]
-            withdrawn = self.model.redo_fill(plan, line, locked, self._fills_overlapped(slc_set), moved_behind)
-            if withdrawn is None:
-                continue
-            for gone in withdrawn:
-                for index, entry in enumerate(self.write_log):
-                    if entry[0] == gone:
-                        del self.write_log[index]
-                        break
-            self.notes.append(f"SLC victim of {txn} is {line:#x} (locks)")
-            return True
-        return False
-
     def memory_write_done(self, line, resp_err=ERR_OK):
         """The memory node sent Comp for a write of this line.
 
@@ -1121,56 +745,20 @@ class Scoreboard:
             self._plan_for_data(txn, cycle)
 
     def _plan_for_data(self, txn, cycle):
-        head = self.head(txn.line, cycle)
-        while head is not txn and head is not None and head not in self.plans and head.allow_retry:
-            # Its RetryAck may still be held up on RSP out; confirmed or refuted when it comes
+        self._pass_retried_heads(txn)
+        return self.plan_for(txn)
+
+    def _pass_retried_heads(self, txn):
+        """Earlier requests of the line that hold no tracker were retried, though their RetryAck may
+        still be held up on RSP out; confirmed or refuted when it comes."""
+        head = self.head(txn.line, self.env.cycle)
+        while (head is not txn and head is not None and head not in self.plans and head.allow_retry
+               and getattr(head, "tracker", None) is None):
             head.accepted = False
             head.presumed_retry = True
             self.presumed.append(head)
-            head = self.head(txn.line, cycle)
-        if head is not txn:
-            self.fail(f"CompData for {txn} while {head} is ahead of it on the line")
-        origin = txn.data_origin
-        entry = self.model.sf.entry(txn.line)
-        snooped = entry and entry.unique and txn.opcode != "ReadNoSnp"
-        if origin == "node" and self.model.cfg.dmt_en and not txn.instr and not snooped:
-            # With direct transfer on, only an SLC hit brings such a read's data from the node
-            self._keep_evicted_line(txn)
-        elif origin.startswith("memory"):
-            self._evicted_for_read(txn)
-
-        def evidence(plan):
-            source = plan.expected_data_source()
-            return source is None or (origin == "node") == (source not in ("dmt", "owner"))
-
-        return self.plan_for(txn, evidence)
-
-    def _keep_evicted_line(self, txn):
-        """The node serves a line from the SLC that an earlier fill of the model evicted. The read's
-        own pass must then have come first and locked the line, so the fill chooses again with that
-        way locked."""
-        slc_set = self.model.geo.slc_set(txn.line)
-        if self.model.slc.lookup(txn.line)[1] is not None:
-            return
-        for other, plan in self._near(self.by_slc_set, slc_set):
-            undo = getattr(plan, "fill_undo", None)
-            if other is txn or not plan.fill or plan.fill[0] != "fill" or plan.fill[3] != txn.line or undo is None:
-                continue
-            ways = [way for way, entry in enumerate(undo["rows"])
-                    if entry.valid and self.model.geo.slc_line(slc_set, entry.tag) == txn.line]
-            if undo["rows"][ways[0]].dirty and not any(entry[0] == txn.line for entry in self.write_log):
-                # Its write-back already reached memory, so the node did evict it
-                continue
-            withdrawn = self.model.redo_fill_locked(plan, 1 << ways[0])
-            if withdrawn is None:
-                continue
-            for gone in withdrawn:
-                for index, entry in enumerate(self.write_log):
-                    if entry[0] == gone:
-                        del self.write_log[index]
-                        break
-            self.notes.append(f"SLC victim of {other} is not {txn.line:#x}, which {txn} kept locked")
-            return
+            head = self.head(txn.line, self.env.cycle)
+        return head
 
     def comp_data(self, txn, cycle):
         plan = self.plans.get(txn)
@@ -1234,10 +822,8 @@ class Scoreboard:
             want_poison = beat_poison(plan.poison, beat)
             if origin != "cluster" and flit["poison"] != want_poison:
                 self.fail(f"{txn}: beat {beat} poison {flit['poison']:#x}, expected {want_poison:#x}")
-        if plan.fill_clean and source == "mem_node" and not getattr(plan, "fill_early", False):
-            # Ways of trackers that surely still hold them are no candidates, and so are not aged
-            sure, _ = self.slc_locks(self.model.geo.slc_set(plan.request.line), plan.txn)
-            self.defer(plan, lambda extra: self.model.complete(plan, base_locked=sure | extra))
+        if plan.fill_clean and source == "mem_node" and not self.exact:
+            self._defer_complete(plan)
         if txn.first_beat_cycle is not None and txn.sent_cycle is not None:
             self.latencies.append((txn, plan.source, txn.first_beat_cycle - txn.sent_cycle))
         self.checked_responses += 1
@@ -1370,8 +956,7 @@ class Scoreboard:
                 plan.placed = True
                 state = txn.sent_state
                 enables = txn.write_be if op == "WriteBackPtl" else LINE_ENABLES
-                self.defer(plan, lambda extra: self.model.copy_back_data(
-                    plan, txn.write_data or 0, enables, state, 0, txn.write_poison))
+                self.model.copy_back_data(plan, txn.write_data or 0, enables, state, 0, txn.write_poison)
                 plan.acked = True
         elif op in ("CleanShared", "CleanInvalid", "MakeInvalid"):
             if answered and not getattr(plan, "placed", False):
@@ -1385,9 +970,7 @@ class Scoreboard:
         elif op in hnf_atomics.ATOMICS:
             if answered and getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
                 plan.placed = True
-                slc_set = self.model.geo.slc_set(txn.line)
-                self.apply_pending(slc_set)
-                sure, _ = self.slc_locks(slc_set, txn)
+                sure = 0 if self.exact else self.slc_locks(self.model.geo.slc_set(txn.line), txn)[0]
                 hnf_atomics.atomic_data(self.model, plan, txn.write_data or 0, txn.write_poison, base_locked=sure)
         elif op.startswith("Write"):
             if answered and getattr(plan, "data_sent", False) and not getattr(plan, "placed", False):
@@ -1416,6 +999,11 @@ class Scoreboard:
             for txn in queue:
                 if txn.accepted is not False and txn not in self.plans:
                     problems.append(f"{txn} got no response")
+        for trk, owner in self.live.items():
+            problems.append(f"tracker {trk} ({owner}) never retired")
+        for txn, plan in self.plans.items():
+            if plan.array_steps:
+                problems.append(f"{txn} never took the completing pass that places its data")
         for line, data, poison in self.write_log:
             problems.append(f"expected memory write of {line:#x} never came")
         for txn in self.waiting_retry:

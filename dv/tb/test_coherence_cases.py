@@ -206,14 +206,12 @@ async def two_new_lines_and_a_read_of_the_victim(dut, reader, opcode):
     await env.wait_cycles(40)
     expect(not any(txn.done.is_set() for txn in reads), "a read finished while its memory read was held")
 
-    # The memory reads first, so that the scoreboard decides both passes before it sees a snoop
+    # The memory reads first, then the snoops
     env.mem_req.held.clear()
     await env.wait_cycles(20)
     env.snp_out.held.clear()
 
     await env.wait_done(reads)
-    victims = [note for note in env.scoreboard.notes if "SF victim" in note]
-    env.log.info("victims other than predicted: " + ("; ".join(victims) or "none"))
     holders = {16: first, 17: second}
     if env.requesters[reader].cache:
         holders[reader] = held_lines[0]
