@@ -1,7 +1,5 @@
 """SLC tags and snoop filter of the reference model, with the node's hashes and replacement."""
 
-import itertools
-
 LINE_W = 42
 SLC_WAYS = 16
 SF_WAYS = 16
@@ -47,19 +45,17 @@ class Geometry:
 
 
 class TagEntry:
-    __slots__ = ("valid", "dirty", "tag", "part_id", "rrip", "aged")
+    __slots__ = ("valid", "dirty", "tag", "part_id", "rrip")
 
-    def __init__(self, valid=0, dirty=0, tag=0, part_id=0, rrip=0, aged=()):
+    def __init__(self, valid=0, dirty=0, tag=0, part_id=0, rrip=0):
         self.valid = valid
         self.dirty = dirty
         self.tag = tag
         self.part_id = part_id
         self.rrip = rrip
-        # Aging steps since the line was filled or hit, which a lock at the time may have skipped
-        self.aged = aged
 
     def copy(self):
-        return TagEntry(self.valid, self.dirty, self.tag, self.part_id, self.rrip, self.aged)
+        return TagEntry(self.valid, self.dirty, self.tag, self.part_id, self.rrip)
 
     def key(self):
         if not self.valid:
@@ -73,19 +69,17 @@ class TagEntry:
 
 
 class SfEntry:
-    __slots__ = ("valid", "tag", "presence", "unique", "nru", "open")
+    __slots__ = ("valid", "tag", "presence", "unique", "nru")
 
-    def __init__(self, valid=0, tag=0, presence=0, unique=0, nru=0, open=False):
+    def __init__(self, valid=0, tag=0, presence=0, unique=0, nru=0):
         self.valid = valid
         self.tag = tag
         self.presence = presence
         self.unique = unique
         self.nru = nru
-        # Set where the order of passes, which the ports do not show, may have left the other NRU value
-        self.open = open
 
     def copy(self):
-        return SfEntry(self.valid, self.tag, self.presence, self.unique, self.nru, self.open)
+        return SfEntry(self.valid, self.tag, self.presence, self.unique, self.nru)
 
     def key(self):
         if not self.valid:
@@ -148,8 +142,6 @@ class Slc:
         step = 3 - oldest
         for way in candidates:
             row[way].rrip += step
-            if step:
-                row[way].aged += (step,)
         for way in candidates:
             if row[way].rrip == 3:
                 return way
@@ -157,7 +149,6 @@ class Slc:
 
     def hit(self, set_index, way):
         self.row(set_index)[way].rrip = 0
-        self.row(set_index)[way].aged = ()
 
     def fill(self, set_index, way, line, data, dirty, part_id):
         self.row(set_index)[way] = TagEntry(1, dirty, self.geo.slc_tag(line), part_id, 2)
@@ -235,10 +226,3 @@ class SnoopFilter:
     def snapshot(self, set_index):
         return [entry.copy() for entry in self.row(set_index)]
 
-
-def lock_subsets(possibly_locked):
-    """Every subset of a lock mask, smallest first, for checking a choice the node made."""
-    ways = [way for way in range(16) if (possibly_locked >> way) & 1]
-    for size in range(len(ways) + 1):
-        for subset in itertools.combinations(ways, size):
-            yield sum(1 << way for way in subset)

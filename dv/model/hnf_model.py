@@ -4,7 +4,7 @@ import collections
 import copy
 import random
 
-from hnf_arrays import Geometry, Slc, SnoopFilter, TagEntry, lock_subsets
+from hnf_arrays import Geometry, Slc, SnoopFilter
 import shn_pkg
 
 REQ_CODES = {}
@@ -218,46 +218,13 @@ class HomeModel:
         # Set by a scoreboard that runs tag changes of completing steps at the node's completing pass
         self.defer_arrays = None
         self.occupancy = collections.Counter()
-        self.fill_seq = collections.Counter()
         self.write_enables = LINE_ENABLES
-        self._undo_memory = None
 
     def snapshot(self):
-        """A copy of the whole state, for trying one order of passes against another."""
+        """A copy of the whole state."""
         state = copy.deepcopy({k: v for k, v in self.__dict__.items()
                                if k not in ("cfg", "geo", "on_mem_write", "defer_arrays")})
         return state
-
-    def snapshot_sets(self, slc_sets, sf_sets):
-        """A cheaper snapshot for trials that touch only the given SLC and SF sets."""
-        return {
-            "slc_rows": {index: self.slc.snapshot(index) for index in slc_sets},
-            "sf_rows": {index: self.sf.snapshot(index) for index in sf_sets},
-            "slc_data": dict(self.slc.data), "slc_poison": dict(self.slc_poison),
-            "corrupt": copy.deepcopy(self.corrupt), "memory": dict(self.memory), "monitors": dict(self.monitors),
-            "errors": {kind: list(items) for kind, items in self.errors.items()},
-            "records": copy.deepcopy(self.records), "irq_status": self.irq_status, "events": self.events.copy(),
-            "occupancy": self.occupancy.copy(), "fill_seq": self.fill_seq.copy(),
-            "write_enables": self.write_enables,
-        }
-
-    def restore_sets(self, state):
-        for index, row in state["slc_rows"].items():
-            self.slc.sets[index] = [entry.copy() for entry in row]
-        for index, row in state["sf_rows"].items():
-            self.sf.sets[index] = [entry.copy() for entry in row]
-        self.slc.data = dict(state["slc_data"])
-        self.slc_poison = dict(state["slc_poison"])
-        self.corrupt = copy.deepcopy(state["corrupt"])
-        self.memory = dict(state["memory"])
-        self.monitors = dict(state["monitors"])
-        self.errors = collections.defaultdict(list, {kind: list(items) for kind, items in state["errors"].items()})
-        self.records = copy.deepcopy(state["records"])
-        self.irq_status = state["irq_status"]
-        self.events = state["events"].copy()
-        self.occupancy = state["occupancy"].copy()
-        self.fill_seq = state["fill_seq"].copy()
-        self.write_enables = state["write_enables"]
 
     def restore(self, state):
         self.__dict__.update(copy.deepcopy({k: v for k, v in state.items()
@@ -286,8 +253,6 @@ class HomeModel:
         if self.cfg.mem_node(line << 6) is None:
             self.record_error(ERRK_UNMAPPED, line << 6, None)
             return False
-        if self._undo_memory is not None and line not in self._undo_memory:
-            self._undo_memory[line] = self.memory.get(line)
         if byte_enables != LINE_ENABLES:
             old, old_poison = self.mem_read(line)
             for byte in range(LINE_BYTES):
@@ -512,8 +477,9 @@ class HomeModel:
         return plan.fill
 
     def array_step(self, plan, step):
-        """A tag change of a completing step: run now, or hand it to the scoreboard, which runs it
-        with the locks of the node's completing pass."""
+        """An allocation of a completing step: run now, or hand it to the scoreboard, which runs it
+        with the locks of the node's completing pass. Other changes of a completing step touch only
+        the tracker's own locked ways, so their time does not matter to other passes."""
         if self.defer_arrays is None:
             step(0)
         else:
@@ -529,40 +495,18 @@ class HomeModel:
             self.slc_poison[(slc_set, hit_way)] = poison
             plan.fill = ("update", slc_set, hit_way, None)
             return
-        plan.fill_undo = {
-            "set": slc_set, "rows": self.slc.snapshot(slc_set),
-            "data": {w: self.slc.data.get((slc_set, w)) for w in range(16)},
-            "poison": {w: self.slc_poison.get((slc_set, w)) for w in range(16)},
-            "occupancy": self.occupancy.copy(), "events": self.events.copy(),
-            "memory": {}, "args": (data, poison, dirty, base_locked), "seq": self.fill_seq[slc_set],
-        }
-        self.fill_seq[slc_set] += 1
-        self._undo_memory = plan.fill_undo["memory"]
-
         way_mask = self.cfg.way_masks[request.part_id]
         own = request.part_id if self.occupancy[request.part_id] >= self.cfg.cap_limits[request.part_id] else None
-        choices = {}
-        for locked in lock_subsets(slc_locked):
-            trial = self.slc.snapshot(slc_set)
-            candidates = self.slc.candidates(slc_set, way_mask, locked | base_locked, self.cfg.group_on, own)
-            way = self.slc.choose_victim(slc_set, candidates)
-            choices.setdefault(way, (locked, self.slc.snapshot(slc_set)))
-            self.slc.sets[slc_set] = trial
-            if observed_victim is None:
-                break
-        if observed_victim is not None and observed_victim not in choices:
-            raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x} is not allowed "
-                             f"(allowed: {sorted(w for w in choices if w is not None)})")
-        way = observed_victim if observed_victim is not None else next(iter(choices))
-        self.slc.sets[slc_set] = choices[way][1]
+        candidates = self.slc.candidates(slc_set, way_mask, slc_locked | base_locked, self.cfg.group_on, own)
+        way = self.slc.choose_victim(slc_set, candidates)
+        if observed_victim is not None and observed_victim != way:
+            raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x}, the rule gives way {way}")
         if way is None:
             # A copy-back's deciding pass only places the line; its data comes later
             if dirty and data is not None:
                 self.mem_write(request.line, data, poison)
                 plan.mem_writes.append(request.line)
             plan.fill = ("memory" if dirty else "dropped", slc_set, None, None)
-            plan.fill_undo["post"] = self.slc.snapshot(slc_set)
-            self._undo_memory = None
             return
         victim = self.slc.row(slc_set)[way]
         victim_line = None
@@ -581,8 +525,6 @@ class HomeModel:
         self.corrupt.pop((slc_set, way), None)
         self.events["SLC_FILL"] += 1
         plan.fill = ("fill", slc_set, way, victim_line)
-        plan.fill_undo["post"] = self.slc.snapshot(slc_set)
-        self._undo_memory = None
 
     # Back-invalidation
     def back_inv_response(self, back_inv, outcome):

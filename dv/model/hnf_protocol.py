@@ -2,7 +2,6 @@
 atomics and stashing writes, as the protocol tables give them."""
 
 import hnf_atomics
-from hnf_arrays import lock_subsets
 from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, LINE_ENABLES, N_CLUSTER,
                        REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation,
                        merge_poison)

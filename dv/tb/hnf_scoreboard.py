@@ -8,7 +8,7 @@ from hnf_flits import BE_ALL, P, PKG, ST_SC, ST_UC, beat_data, beat_poison, resp
 
 def beat_data_join_flits(beats):
     return sum(beats[beat]["data"] << (256 * beat) for beat in beats)
-from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, LINE_ENABLES, N_CLUSTER, N_RSV_TRK, N_TRK, BackInvalidation,
+from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, LINE_ENABLES, N_CLUSTER, N_RSV_TRK, N_TRK,
                        ModelError, Request, SnoopOutcome, STATE_NAMES)
 
 GENERAL_TRACKERS = N_TRK - N_RSV_TRK
