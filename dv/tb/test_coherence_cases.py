@@ -2,7 +2,8 @@
 
 import cocotb
 
-from hnf_common import ST_I, ST_UC, ST_UD, expect, finish, own_line, put_in_slc, start, step
+from hnf_atomics import operand_enables
+from hnf_common import ST_I, ST_UC, ST_UD, expect, fill_slc_set, finish, own_line, put_in_slc, start, step
 
 ADDR = 0x0000_020D_A440
 LINE = ADDR >> 6
@@ -232,3 +233,48 @@ async def back_invalidations_of_two_new_lines_with_a_cluster_read_of_the_victim(
     """The same with a cluster's ReadShared of the victim line, which waits behind the
     back-invalidation, misses the SF and takes an entry of its own."""
     await two_new_lines_and_a_read_of_the_victim(dut, 18, "ReadShared")
+
+
+SWAP_SET = 0x1D9
+
+
+def slc_lines_at_node(env, slc_set, node, count, tag_base):
+    """Lines of one SLC set that memory node `node` serves."""
+    geo = env.model.geo
+    found = []
+    tag = tag_base
+    while len(found) < count:
+        line = geo.slc_line(slc_set, tag)
+        if env.config.mem_node(line << 6) == node:
+            found.append(line)
+        tag += 1
+    return found
+
+
+@cocotb.test()
+async def atomic_fill_after_a_copy_back_of_its_set(dut):
+    """Random-mix seed 24 reduced. An AtomicSwap that misses the SLC places its new line at its
+    completing pass, once memory has sent the old line. A WriteBackFull of the same full set that is
+    decided in the meantime evicts first, so it takes way 0 and the atomic takes way 1. The scoreboard
+    used to place the atomic's line as soon as its operand was in, ahead of the copy-back."""
+    env = await start(dut)
+    swap, = slc_lines_at_node(env, SWAP_SET, 0, 1, 0x7100)
+    copied, = slc_lines_at_node(env, SWAP_SET, 1, 1, 0x7200)
+    await fill_slc_set(env, swap << 6, dirty=False)
+    await own_line(env, 5, copied << 6, dirty=True)
+
+    # The atomic's memory read waits while the copy-back of the same set is decided
+    env.mem_req.held.add(0)
+    size = 3
+    atomic = env.requesters[33].request("AtomicSwap", swap << 6, data=env.rng.getrandbits(512), size=size,
+                                        be=operand_enables("AtomicSwap", size, swap << 6))
+    await env.wait_cycles(40)
+    expect(not atomic.done.is_set(), f"{atomic} finished while its memory read was held")
+    copy_back = env.requesters[5].request("WriteBackFull", copied << 6)
+    await env.wait_done([copy_back])
+    env.mem_req.held.clear()
+    await env.wait_done([atomic])
+
+    ways = (copy_back.plan.fill[2], atomic.plan.fill[2])
+    expect(ways == (0, 1), f"the copy-back and the atomic took SLC ways {ways}, expected 0 and 1")
+    await finish(env)
