@@ -732,3 +732,43 @@ synchronized copy, which adds two cycles to each answer. ``qactive_o`` stays com
 the flit-pending inputs, because it is how a stopped node gets the controller to raise its
 request again, and a flit that comes anyway lands in a receive buffer on the free-running
 clock.
+
+Testbench
+---------
+
+The top-level testbench drives and checks the node at its ports, and the transaction-level model
+predicts every response, the SLC and SF rows, and memory. The ports do not show in which order the
+node runs the passes of requests for different lines, nor when a tracker's locks are released, and
+both decide victims, fill ways, RRIP values and NRU bits. So the testbench has one view inside the
+node, the pass monitor (``dv/tb/shn_hnf_pass_monitor.sv``), which is bound into the testbench top and
+reads the POC queue by hierarchical reference. It reports three events and nothing else:
+
+.. list-table:: Pass monitor events
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Fields
+   * - Tracker allocated
+     - tracker, kind (request, back-invalidation, flush), source and transaction ID of the request
+   * - Pass result taken without a replay
+     - tracker, pass kind (first, complete)
+   * - Tracker retired
+     - tracker
+
+The monitor carries no way, victim, state or data. The scoreboard ties each tracker to its request
+and applies the request's deciding pass when the tracker's first result is taken. An allocation of
+a completing step (an instruction fill, dirty snoop data, an atomic's or a declined stash's new
+line) waits for the tracker's completing pass. Each pass sees as locked the ways of every other
+live tracker and of trackers that retired in the three cycles before the result, because a pass
+compares locks in P1 and its result is taken in P4. A back-invalidation takes the trackers
+allocated for back-invalidations in the order of the passes that made them. Flush trackers are
+reported but not followed pass by pass, and the power tests apply a way group's whole flush to the
+model once the walk has ended. The model then predicts
+every victim and every way exactly, and the array check compares the rows way by way.
+
+A pass whose victim by the rule is the line of an older or decided live tracker fails the check,
+because the node must replay it. A line that MakeUnique or MakeInvalid drops leaves its way
+unlocked, as the node does. The gate-level run leaves the monitor out, so there the scoreboard
+decides a request when the ports first show it, which is exact only for requests that do not
+overlap in one set.
