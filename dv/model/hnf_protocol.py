@@ -2,7 +2,6 @@
 atomics and stashing writes, as the protocol tables give them."""
 
 import hnf_atomics
-from hnf_arrays import lock_subsets
 from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, LINE_ENABLES, N_CLUSTER,
                        REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation,
                        merge_poison)
@@ -208,7 +207,8 @@ class ProtocolModel(HomeModel):
         self.slc_poison.pop((slc_set, way), None)
 
     def keep_dirty(self, plan, data, poison=0, slc_locked=0, observed_victim=None, base_locked=0):
-        self._fill(plan, data, poison, 1, slc_locked, observed_victim, base_locked)
+        self.array_step(plan, lambda locks: self._fill(plan, data, poison, 1, slc_locked, observed_victim,
+                                                       base_locked | locks))
 
     # ReadOnce and ReadNoSnp
     def decide_read_once(self, request, op):
