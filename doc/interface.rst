@@ -1651,7 +1651,11 @@ set, every other entry's bit is cleared. A new entry starts with the bit set, an
 entry has it clear.
 
 **Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
-retires. A locked way is never a victim, never scrubbed and never flushed. An SLC or SF victim
+retires. A deciding pass that drops its SLC line unread (MakeUnique, MakeInvalid) does not lock
+that way, while one that drops it after reading or snooping (ReadUnique, CleanUnique,
+CleanInvalid) does. A pass compares locks when it enters the pipeline, three cycles before its
+result is taken, so a tracker that retires in those three cycles still locks its ways for that
+pass. A locked way is never a victim, never scrubbed and never flushed. An SLC or SF victim
 whose line is the line of a live tracker that was allocated before the request or has had its
 deciding pass is not taken either, and the pass replays instead. A victim whose line belongs only
 to younger trackers without their deciding pass is taken. For an SLC victim their passes then miss
