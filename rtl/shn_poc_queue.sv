@@ -160,6 +160,12 @@ module shn_poc_queue
       assign ev_here[p] = ev_ok[p] && ev_i[p].trk == TRK_W'(t);
     end
 
+    // Each tracker checks its own expectation, which keeps the 64-way pick of snp_ok off the
+    // summary's path into the tracker
+    logic snp_here;
+
+    assign snp_here = snp_done_valid_i && snp_done_i.trk == TRK_W'(t) && exp_snp[t];
+
     shn_trk_entry #(
         .IDX(t)
     ) u_entry (
@@ -181,7 +187,7 @@ module shn_poc_queue
         .mem_gnt_i       (mem_gnt[t]),
         .da_gnt_i        (da_gnt[t] && da_cmd_ready_i),
         .rsp_gnt_i       (rsp_gnt[t]),
-        .snp_done_valid_i(snp_ok && snp_done_i.trk == TRK_W'(t)),
+        .snp_done_valid_i(snp_here),
         .snp_done_i      (snp_done_i),
         .mem_done_valid_i(mem_ok && mem_done_i.trk == TRK_W'(t)),
         .mem_done_i      (mem_done_i),

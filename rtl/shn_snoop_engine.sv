@@ -5,6 +5,8 @@
 // entry reports one summary. The data goes to the line buffer through the
 // response unit, so only headers arrive here. A stash offer goes to one target,
 // whose SnpResp UD (accept) or I (decline) is reported as stash_accepted.
+// The summary leaves from registers that are loaded from the table's next
+// state, so it goes out in the same cycle as if it were read from the table.
 module shn_snoop_engine
   import shn_pkg::*;
 (
@@ -88,7 +90,6 @@ module shn_snoop_engine
   logic         [TRK_W-1:0] send_trk;
   logic                     send_any;
   logic                     load;
-  cluster_vec_t             send_vec;
   logic         [ CL_W-1:0] send_tgt;
   snp_info_t                send_info;
 
@@ -96,6 +97,7 @@ module shn_snoop_engine
   // known before arbitration. The winner's one-hot grant then picks it, which keeps the 64-way
   // multiplexer and the target encoder out of the loop back into the table.
   cluster_vec_t             unsent_rest[N_TRK];
+  logic         [ CL_W-1:0] lowest_tgt [N_TRK];
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
@@ -118,15 +120,24 @@ module shn_snoop_engine
       .gnt_valid_o(send_any)
   );
 
-  assign send_vec  = unsent_q[send_trk];
-  assign send_info = info_q[send_trk];
-
+  // Each entry's next target is encoded ahead of the grant, and the target and the snoop come
+  // through an AND-OR over the one-hot grant. A multiplexer on the grant's index followed by the
+  // encoder missed the clock into the output register.
   always_comb begin
-    send_tgt = '0;
-    for (int c = N_CLUSTER - 1; c >= 0; c--) begin
-      if (send_vec[c]) begin
-        send_tgt = CL_W'(c);
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      lowest_tgt[t] = '0;
+      for (int c = N_CLUSTER - 1; c >= 0; c--) begin
+        if (unsent_q[t][c]) begin
+          lowest_tgt[t] = CL_W'(c);
+        end
       end
+    end
+
+    send_tgt  = '0;
+    send_info = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      send_tgt  = send_tgt | (send_gnt[t] ? lowest_tgt[t] : '0);
+      send_info = send_info | (send_gnt[t] ? info_q[t] : '0);
     end
   end
 
@@ -215,46 +226,90 @@ module shn_snoop_engine
 
   assign proto_err_o = (rsp_valid_i && !rsp_ok) || (dat_valid_i && !dat_ok);
 
-  // Completion: one summary a cycle, lowest tracker first. The pick is a one-hot vector from a
-  // prefix OR, and the summary an AND-OR over it. A loop over the index gave a 64-deep chain,
-  // which missed the clock into the trackers.
-  logic [N_TRK-1:0] complete;
-  logic [N_TRK-1:0] lower_complete;
-  logic [N_TRK-1:0] done_pick;
-  logic [TRK_W-1:0] done_trk;
-  snp_sum_t         done_sum;
-  cluster_vec_t     done_holding;
+  // Table update
+  logic         [N_TRK-1:0] active_d;
+  cluster_vec_t             unsent_d [N_TRK];
+  cluster_vec_t             waiting_d[N_TRK];
+  cluster_vec_t             half_d   [N_TRK];
+  cluster_vec_t             holding_d[N_TRK];
+  snp_sum_t                 sum_d    [N_TRK];
+
+  // Reported summary
+  logic                     done_valid_q;
+  logic         [N_TRK-1:0] done_pick_q;
+  logic         [TRK_W-1:0] done_trk_q;
+  snp_sum_t                 done_sum_q;
+  cluster_vec_t             done_holding_q;
 
   always_comb begin
+    active_d = active_q;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      complete[t] = active_q[t] && (waiting_q[t] == '0);
-    end
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      lower_complete[t] = ((complete & ((N_TRK'(1) << t) - 1'b1)) != '0);
-      done_pick[t] = complete[t] && !lower_complete[t];
+      unsent_d[t]  = unsent_q[t];
+      waiting_d[t] = waiting_q[t];
+      half_d[t]    = half_q[t];
+      holding_d[t] = holding_q[t];
+      sum_d[t]     = sum_q[t];
     end
 
-    done_trk = '0;
-    done_sum = '0;
-    done_holding = '0;
+    if (done_valid_q) begin
+      active_d = active_d & ~done_pick_q;
+    end
+
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      done_trk = done_trk | (done_pick[t] ? TRK_W'(t) : '0);
-      done_sum = done_sum | (done_pick[t] ? sum_q[t] : '0);
-      done_holding = done_holding | (done_pick[t] ? holding_q[t] : '0);
+      if (load && send_gnt[t]) begin
+        unsent_d[t] = unsent_rest[t];
+      end
+    end
+
+    if (rsp_ok) begin
+      waiting_d[rsp_trk][rsp_src] = 1'b0;
+      holding_d[rsp_trk][rsp_src] = (rsp_flit_i.resp.state != ST_I);
+      if (rsp_flit_i.resp.pass_dirty) begin
+        sum_d[rsp_trk].dirty = 1'b1;
+      end
+      if (rsp_flit_i.opcode == RSP_SNP_RESP_FWDED) begin
+        sum_d[rsp_trk].fwded = 1'b1;
+      end
+      if (rsp_is_stash && (rsp_flit_i.resp.state == ST_UD)) begin
+        sum_d[rsp_trk].stash_accepted = 1'b1;
+      end
+      if (rsp_flit_i.resp_err inside {ERR_DERR, ERR_NDERR}) begin
+        sum_d[rsp_trk].err = 1'b1;
+      end
+    end
+
+    if (dat_ok) begin
+      half_d[dat_trk][dat_src] = !dat_last;
+      if (dat_last) begin
+        waiting_d[dat_trk][dat_src] = 1'b0;
+        holding_d[dat_trk][dat_src] = (dat_flit_i.resp.state != ST_I);
+      end
+      sum_d[dat_trk].data = 1'b1;
+      if (dat_flit_i.resp.pass_dirty) begin
+        sum_d[dat_trk].dirty = 1'b1;
+      end
+      if (dat_flit_i.poison != '0) begin
+        sum_d[dat_trk].poison = 1'b1;
+      end
+      if (dat_flit_i.opcode == DAT_SNP_RESP_DATA_FWDED) begin
+        sum_d[dat_trk].fwded = 1'b1;
+      end
+      if (dat_flit_i.resp_err inside {ERR_DERR, ERR_NDERR}) begin
+        sum_d[dat_trk].err = 1'b1;
+      end
+    end
+
+    // A new command never lands on an entry that is active, so it overrides nothing above
+    if (cmd_take) begin
+      active_d[cmd_i.trk]  = 1'b1;
+      unsent_d[cmd_i.trk]  = cmd_i.targets;
+      waiting_d[cmd_i.trk] = cmd_i.targets;
+      half_d[cmd_i.trk]    = '0;
+      holding_d[cmd_i.trk] = '0;
+      sum_d[cmd_i.trk]     = '0;
     end
   end
 
-  assign done_valid_o = (complete != '0);
-  assign done_o.trk = done_trk;
-  assign done_o.data_rcvd = done_sum.data;
-  assign done_o.data_dirty = done_sum.dirty;
-  assign done_o.data_poison = done_sum.poison;
-  assign done_o.fwded = done_sum.fwded;
-  assign done_o.still_holding = done_holding;
-  assign done_o.err = done_sum.err;
-  assign done_o.stash_accepted = done_sum.stash_accepted;
-
-  // Table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
@@ -266,65 +321,75 @@ module shn_snoop_engine
         sum_q[t]     <= '0;
       end
     end else begin
-      if (done_valid_o) begin
-        active_q[done_trk] <= 1'b0;
-      end
-
+      active_q <= active_d;
       for (int unsigned t = 0; t < N_TRK; t++) begin
-        if (load && send_gnt[t]) begin
-          unsent_q[t] <= unsent_rest[t];
-        end
-      end
-
-      if (rsp_ok) begin
-        waiting_q[rsp_trk][rsp_src] <= 1'b0;
-        holding_q[rsp_trk][rsp_src] <= (rsp_flit_i.resp.state != ST_I);
-        if (rsp_flit_i.resp.pass_dirty) begin
-          sum_q[rsp_trk].dirty <= 1'b1;
-        end
-        if (rsp_flit_i.opcode == RSP_SNP_RESP_FWDED) begin
-          sum_q[rsp_trk].fwded <= 1'b1;
-        end
-        if (rsp_is_stash && (rsp_flit_i.resp.state == ST_UD)) begin
-          sum_q[rsp_trk].stash_accepted <= 1'b1;
-        end
-        if (rsp_flit_i.resp_err inside {ERR_DERR, ERR_NDERR}) begin
-          sum_q[rsp_trk].err <= 1'b1;
-        end
-      end
-
-      if (dat_ok) begin
-        half_q[dat_trk][dat_src] <= !dat_last;
-        if (dat_last) begin
-          waiting_q[dat_trk][dat_src] <= 1'b0;
-          holding_q[dat_trk][dat_src] <= (dat_flit_i.resp.state != ST_I);
-        end
-        sum_q[dat_trk].data <= 1'b1;
-        if (dat_flit_i.resp.pass_dirty) begin
-          sum_q[dat_trk].dirty <= 1'b1;
-        end
-        if (dat_flit_i.poison != '0) begin
-          sum_q[dat_trk].poison <= 1'b1;
-        end
-        if (dat_flit_i.opcode == DAT_SNP_RESP_DATA_FWDED) begin
-          sum_q[dat_trk].fwded <= 1'b1;
-        end
-        if (dat_flit_i.resp_err inside {ERR_DERR, ERR_NDERR}) begin
-          sum_q[dat_trk].err <= 1'b1;
-        end
-      end
-
-      // A new command never lands on an entry that is active, so it overrides nothing above
-      if (cmd_take) begin
-        active_q[cmd_i.trk]  <= 1'b1;
-        unsent_q[cmd_i.trk]  <= cmd_i.targets;
-        waiting_q[cmd_i.trk] <= cmd_i.targets;
-        half_q[cmd_i.trk]    <= '0;
-        holding_q[cmd_i.trk] <= '0;
-        sum_q[cmd_i.trk]     <= '0;
+        unsent_q[t]  <= unsent_d[t];
+        waiting_q[t] <= waiting_d[t];
+        half_q[t]    <= half_d[t];
+        holding_q[t] <= holding_d[t];
+        sum_q[t]     <= sum_d[t];
       end
     end
   end
+
+  // Completion: one summary a cycle, lowest tracker first. We pick from the table's next state
+  // and register the pick and its summary, so the summary reaches the trackers straight from
+  // registers in the cycle in which the table shows its entry complete. Read from the table in
+  // that cycle, through the pick and a 64-way AND-OR, it missed the clock into the trackers.
+  // A complete entry takes no more answers and no command, so the registered summary is its
+  // entry's, not a cycle stale.
+  logic         [N_TRK-1:0] complete_d;
+  logic         [N_TRK-1:0] pick_d;
+  logic         [TRK_W-1:0] pick_trk_d;
+  snp_sum_t                 pick_sum_d;
+  cluster_vec_t             pick_holding_d;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      complete_d[t] = active_d[t] && (waiting_d[t] == '0);
+    end
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      pick_d[t] = complete_d[t] && ((complete_d & ((N_TRK'(1) << t) - 1'b1)) == '0);
+    end
+
+    pick_trk_d = '0;
+    pick_sum_d = '0;
+    pick_holding_d = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      pick_trk_d = pick_trk_d | (pick_d[t] ? TRK_W'(t) : '0);
+      pick_sum_d = pick_sum_d | (pick_d[t] ? sum_d[t] : '0);
+      pick_holding_d = pick_holding_d | (pick_d[t] ? holding_d[t] : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_pick_q  <= '0;
+    end else begin
+      done_valid_q <= (complete_d != '0);
+      done_pick_q  <= pick_d;
+    end
+  end
+
+  // Payload needs no reset
+  always_ff @(posedge clk_i) begin
+    if (complete_d != '0) begin
+      done_trk_q     <= pick_trk_d;
+      done_sum_q     <= pick_sum_d;
+      done_holding_q <= pick_holding_d;
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o.trk = done_trk_q;
+  assign done_o.data_rcvd = done_sum_q.data;
+  assign done_o.data_dirty = done_sum_q.dirty;
+  assign done_o.data_poison = done_sum_q.poison;
+  assign done_o.fwded = done_sum_q.fwded;
+  assign done_o.still_holding = done_holding_q;
+  assign done_o.err = done_sum_q.err;
+  assign done_o.stash_accepted = done_sum_q.stash_accepted;
 
   always_ff @(posedge clk_i) begin
     if (cmd_take) begin
@@ -346,7 +411,7 @@ module shn_snoop_engine
   // A tracker has one snoop in flight, and a forwarding snoop goes to the single owner
   `SHN_ASSERT_NEVER(
       a_snp_cmd_busy_trk,
-      cmd_valid_i && active_q[cmd_i.trk] && !(done_valid_o && (done_trk == cmd_i.trk)), clk_i,
+      cmd_valid_i && active_q[cmd_i.trk] && !(done_valid_o && (done_o.trk == cmd_i.trk)), clk_i,
       rst_ni)
   `SHN_ASSERT(a_snp_fwd_single, cmd_valid_i && is_fwd(cmd_i.op) |-> $onehot(cmd_i.targets), clk_i,
               rst_ni)
@@ -356,9 +421,23 @@ module shn_snoop_engine
       a_snp_sends_lowest,
       load |-> (unsent_q[send_trk] ^ unsent_rest[send_trk]) == (cluster_vec_t'(1) << send_tgt),
       clk_i, rst_ni)
-  `SHN_ASSERT(a_snp_done_active, done_valid_o |-> active_q[done_o.trk], clk_i, rst_ni)
-  `SHN_ASSERT(a_snp_done_lowest, done_valid_o |-> $onehot(done_pick)
-              && (complete & ((N_TRK'(1) << done_trk) - 1'b1)) == '0, clk_i, rst_ni)
+
+  // The registered summary is exactly what the present table shows: the lowest complete entry
+  // and its own answers
+  logic [N_TRK-1:0] complete_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      complete_q[t] = active_q[t] && (waiting_q[t] == '0);
+    end
+  end
+
+  `SHN_ASSERT(a_snp_done_valid, done_valid_o == (complete_q != '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_done_active, done_valid_o |-> complete_q[done_o.trk], clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_done_lowest, done_valid_o |-> (done_pick_q == (N_TRK'(1) << done_o.trk))
+              && (complete_q & ((N_TRK'(1) << done_o.trk) - 1'b1)) == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_done_summary, done_valid_o |-> (done_sum_q == sum_q[done_o.trk])
+              && (done_o.still_holding == holding_q[done_o.trk]), clk_i, rst_ni)
   `SHN_ASSERT(a_snp_flit_target, snp_valid_o |-> snp_flit_o.tgt_id < NID_W'(N_CLUSTER), clk_i,
               rst_ni)
 
@@ -373,7 +452,7 @@ module shn_snoop_engine
   // Cases the tests must reach
   `SHN_COVER(c_snp_fwd_sent, evt_dct_o, clk_i, rst_ni)
   `SHN_COVER(c_snp_rsp_and_dat, rsp_ok && dat_ok, clk_i, rst_ni)
-  `SHN_COVER(c_snp_two_done, $countones(complete) > 1, clk_i, rst_ni)
+  `SHN_COVER(c_snp_two_done, $countones(complete_q) > 1, clk_i, rst_ni)
   `SHN_COVER(c_snp_backpressure, snp_valid_o && !snp_ready_i && send_any, clk_i, rst_ni)
   `SHN_COVER(c_snp_stash_accepted, done_valid_o && done_o.stash_accepted, clk_i, rst_ni)
 
