@@ -51,13 +51,13 @@ module shn_req_ingress
     return {<<{reversed}};
   endfunction
 
+  // An AND-OR of the indices, for a one-hot or empty vector. A priority loop here became a
+  // 64-deep chain.
   function automatic logic [TRK_W-1:0] index_of(input logic [N_TRK-1:0] onehot);
     logic [TRK_W-1:0] idx;
     idx = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      if (onehot[t]) begin
-        idx = TRK_W'(t);
-      end
+      idx = idx | (onehot[t] ? TRK_W'(t) : '0);
     end
     return idx;
   endfunction
@@ -77,6 +77,7 @@ module shn_req_ingress
   logic           [          3:0] alloc_code_q;
   logic                           bi_valid_q;
   logic           [    N_TRK-1:0] bi_pick_q;
+  logic           [    TRK_W-1:0] bi_trk_q;
   shn_trk_alloc_t                 bi_q;
 
   // Free trackers. The registered picks are not busy yet, so they are masked here.
@@ -287,10 +288,12 @@ module shn_req_ingress
     if (!rst_ni) begin
       bi_valid_q <= 1'b0;
       bi_pick_q  <= '0;
+      bi_trk_q   <= '0;
     end else begin
       bi_valid_q <= bi_fire;
       if (bi_fire) begin
         bi_pick_q <= bi_pick;
+        bi_trk_q  <= index_of(bi_pick);
       end
     end
   end
@@ -346,7 +349,7 @@ module shn_req_ingress
   end
 
   assign alloc_valid_o = bi_valid_q || alloc_valid_q;
-  assign alloc_trk_o   = bi_valid_q ? index_of(bi_pick_q) : alloc_trk_q;
+  assign alloc_trk_o   = bi_valid_q ? bi_trk_q : alloc_trk_q;
   assign alloc_o       = bi_valid_q ? bi_q : alloc_q;
 
   // Held trackers
@@ -430,9 +433,21 @@ module shn_req_ingress
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_flit_o  = rsp_flit_q;
 
-  // Events, counted when the tracker reaches the POC queue
+  // Events, counted when the tracker reaches the POC queue. The PCrdGrant event leaves a
+  // register a cycle after the grant, because the grant starts at req_flit_i and rsp_ready_i and
+  // ran from port to port.
+  logic evt_pcrd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_pcrd_q <= 1'b0;
+    end else begin
+      evt_pcrd_q <= gnt_fire;
+    end
+  end
+
   assign evt_retry_o = req_retry;
-  assign evt_pcrd_o  = gnt_fire;
+  assign evt_pcrd_o  = evt_pcrd_q;
   assign evt_alloc_o = bi_valid_q || (alloc_leave && !alloc_drop_q);
 
   // Protocol error of a dropped request: 1 for an illegal opcode, 4 for a cluster-only request
@@ -457,7 +472,7 @@ module shn_req_ingress
 
   assign busy_o = rsp_valid_q || rt_waiting || (held_q != '0) || bi_wait_q || alloc_valid_q
       || bi_valid_q
-      || err_valid_q;
+      || err_valid_q || evt_pcrd_q;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.dmt_en, cfg_i.dct_en, cfg_i.instr_alloc_en, cfg_i.scrub_en,

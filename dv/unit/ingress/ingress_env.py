@@ -157,8 +157,9 @@ class IngressEnv:
         if bi is not None and int(dut.bi_avail_o.value):
             self.bi.popleft()
             self.bi_taken.append((now, bi[1]))
+        # The PCrdGrant event leaves a register in the cycle after its grant was decided
         if int(dut.evt_pcrd_o.value):
-            self.grant_cycles.append(now)
+            self.grant_cycles.append(now - 1)
         if accepted:
             self.queue.popleft()
             if retried:
