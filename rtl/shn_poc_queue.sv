@@ -154,17 +154,26 @@ module shn_poc_queue
 
   // Trackers
   for (genvar t = 0; t < N_TRK; t++) begin : g_trk
+    // Each tracker checks its own expectation of a completion. The *_ok terms pick the
+    // expectation by index across all 64 trackers, and on a completion's path into the tracker
+    // that pick missed the clock.
     logic [2:0] ev_here;
+    logic       res_here;
+    logic       snp_here;
+    logic       mem_here;
+    logic       da_here;
+    logic       atom_here;
 
-    for (genvar p = 0; p < 3; p++) begin : g_ev
-      assign ev_here[p] = ev_ok[p] && ev_i[p].trk == TRK_W'(t);
-    end
-
-    // Each tracker checks its own expectation, which keeps the 64-way pick of snp_ok off the
-    // summary's path into the tracker
-    logic snp_here;
-
+    assign ev_here[0] = ev_valid_i[0] && ev_i[0].trk == TRK_W'(t) && ev_kind_ok[0] && exp_ack[t];
+    assign ev_here[1] = ev_valid_i[1] && ev_i[1].trk == TRK_W'(t) && ev_kind_ok[1]
+        && exp_wdata[t];
+    assign ev_here[2] = ev_valid_i[2] && ev_i[2].trk == TRK_W'(t) && ev_kind_ok[2] && exp_rsp[t];
+    assign res_here = res_valid_i && res_i.trk == TRK_W'(t) && exp_res[t];
     assign snp_here = snp_done_valid_i && snp_done_i.trk == TRK_W'(t) && exp_snp[t];
+    assign mem_here = mem_done_valid_i && mem_done_i.trk == TRK_W'(t) && exp_mem[t]
+        && exp_mem_kind[t] == mem_done_i.kind;
+    assign da_here = da_done_valid_i && da_done_i.trk == TRK_W'(t) && exp_da[t];
+    assign atom_here = atom_done_valid_i && atom_done_trk_i == TRK_W'(t) && exp_atom[t];
 
     shn_trk_entry #(
         .IDX(t)
@@ -176,7 +185,7 @@ module shn_poc_queue
         .head_i          (head[t]),
         .pass_gnt_i      (pass_gnt[t]),
         .pass_held_i     (pass_held[t]),
-        .res_valid_i     (res_ok && res_i.trk == TRK_W'(t)),
+        .res_valid_i     (res_here),
         .res_i           (res_i),
         .wbq_release_i   (wbq_release_i),
         .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt_i),
@@ -189,14 +198,14 @@ module shn_poc_queue
         .rsp_gnt_i       (rsp_gnt[t]),
         .snp_done_valid_i(snp_here),
         .snp_done_i      (snp_done_i),
-        .mem_done_valid_i(mem_ok && mem_done_i.trk == TRK_W'(t)),
+        .mem_done_valid_i(mem_here),
         .mem_done_i      (mem_done_i),
-        .da_done_valid_i (da_ok && da_done_i.trk == TRK_W'(t)),
+        .da_done_valid_i (da_here),
         .da_done_i       (da_done_i),
         .ev_valid_i      (ev_here),
         .ev_i            (ev_i),
         .alu_gnt_i       (atom_gnt[t] && atom_cmd_ready_i),
-        .alu_done_valid_i(atom_ok && atom_done_trk_i == TRK_W'(t)),
+        .alu_done_valid_i(atom_here),
         .alu_done_i      (atom_done),
         .busy_o          (busy[t]),
         .retire_o        (retire[t]),
