@@ -1176,5 +1176,8 @@ module shn_hnf_top
       a_top_cfg_clocked,
       (psel_i && penable_i) || (err_valid != '0) || (evt[EVT_CYCLES-1:EVT_SLC_HIT] != '0) |-> cg_en[U_CFG],
       clk_i, rst_n)
+  // The PCrdGrant event leaves a register of ingress, so ingress must be clocked while it is high
+  // or the event would be counted again in every gated cycle
+  `SHN_ASSERT(a_top_pcrd_event_clocked, evt[EVT_PCRD_GRANT] |-> cg_en[U_INGRESS], clk_i, rst_n)
 
 endmodule

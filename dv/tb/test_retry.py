@@ -34,6 +34,41 @@ async def retry_and_grant_by_qos(dut):
 
 
 @cocotb.test()
+async def grant_counted_once_with_a_late_resend(dut):
+    """The PCrdGrant event is counted once when the requester resends only after the node has
+    been idle for longer than any clock-enable hold, so that ingress may gate its clock right
+    after the grant."""
+    env = await start(dut, dmt=True, dct=True)
+    regs = env.regs
+    await env.apb.write(regs.SHN_STARVE_THRESH, 0xFFFF)
+    env.scoreboard.starve_thresh = 0xFFFF
+    await env.apb.write(regs.SHN_EVT_SEL(0), regs.SHN_EVT_PCRD_GRANT)
+    await env.apb.write(regs.SHN_EVT_CNT(0), 0)
+    requester = env.requesters[5]
+    send_now = requester._send_request
+
+    def send_late(txn):
+        async def later():
+            await env.wait_cycles(100)
+            send_now(txn)
+        if txn.allow_retry:
+            send_now(txn)
+        else:
+            cocotb.start_soon(later())
+
+    requester._send_request = send_late
+    reads = await fill_trackers(env, latency=300)
+    late = requester.read("ReadShared", 0x20_0000 << 6, qos=9)
+    await env.wait_done(reads + [late], limit=30_000)
+    await env.wait_cycles(100)
+    expect(late.retries == 1, f"the late read was retried {late.retries} times")
+    expect(env.scoreboard.grants == 1, f"{env.scoreboard.grants} PCrdGrants")
+    count = await env.apb.read(regs.SHN_EVT_CNT(0))
+    expect(count == 1, f"the PCrdGrant counter reads {count} after one grant")
+    await finish(env)
+
+
+@cocotb.test()
 async def low_qos_not_starved(dut):
     """A low-QoS waiter is granted once it has waited past the starvation threshold."""
     env = await start(dut, dmt=True, dct=True)
