@@ -68,7 +68,8 @@ Units
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
-       one summary per tracker. Snoop data goes straight to the line buffers.
+       one summary per tracker from registers (see Trackers). Snoop data goes straight to the
+       line buffers.
    * - Memory interface
      - ``shn_mem_if``
      - Address map, DMT and node reads, the 16-entry write-back queue, per-node credits and the
@@ -249,6 +250,11 @@ because the request cannot be counted (``head_stuck``). A grant therefore fires 
 at the request's tracker pick, and ``a_ing_gnt_holds`` checks that the two never take the same
 tracker.
 
+The PCrdGrant event (``EVT_PCRD_GRANT``) leaves a register of ingress in the cycle after the
+grant, because the grant depends on the head request and on the RSP port's ready and the event
+would otherwise run from port to port of the unit. The register counts as ingress work, so the
+unit is clocked while the event is high and it is counted once.
+
 Trackers
 --------
 
@@ -279,6 +285,15 @@ matters when two events meet in one cycle.
    * - ``shn_trk_place``
      - The start of a data path to the requester, the placement of line-buffer data, Comp and
        DBIDResp, and the request for a completing pass.
+
+Each tracker checks for itself that it expects a completion that carries its index, so the
+check does not pick one of 64 expectations on the completion's way into the tracker. The snoop
+engine works out its table's next state, picks from it the lowest entry that will be complete
+and registers that pick with its summary. The summary therefore leaves a register in the cycle
+in which the entry completes, exactly as a summary read from the table would. A complete entry
+takes no more answers and no new command, so the registered summary cannot be stale, and
+assertions compare it with the table in every simulation. Read from the table, through the pick
+and a 64-way AND-OR, it missed the clock into the trackers.
 
 ``shn_trk_entry`` holds the state register, decodes the request kind for the stages, frees the
 line buffer, retires and allocates. The state and the steps that one stage asks of a later one

@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and recomputed 
 every finding below comes with the case that fails. Rows 1 to 12 are from the first review of the
 plan and rows 13 to 16 from a second review of the plan as fixed. Later changes to the
 architecture had reviews of their own, in the sections below: rows 17 to 20 for the data array
-and the retry grant, and rows 21 to 24 for the SF victim rule. No requirement was eased by any
+and the retry grant, rows 21 to 24 for the SF victim rule, and rows 25 and 26 for the
+registered snoop summary and PCrdGrant event. No requirement was eased by any
 fix. A row that names no passing test says so.
 
 .. list-table::
@@ -299,3 +300,30 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
        whatever their ages.
      - ``dv/unit/pipe/test_tag_pipe.py::back_to_back_and_interlock``, ``make formal``
        (``shn_inclusion``)
+
+Review of the snoop summary and ingress event changes
+-----------------------------------------------------
+
+A reviewer who had no part in the changes read the requirements and the change note: the snoop
+summary registered from the snoop table's next state, the next SNP flit through an AND-OR over
+the grant, and the PCrdGrant event of ingress registered. Rows 25 and 26 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 25
+     - A grant goes to the last waiter, and nothing else keeps ingress busy. Its clock enable
+       drops, the event register keeps its 1, and the configuration unit counts one grant in every
+       gated cycle until the requester resends.
+     - medium
+     - The event register is part of ingress's busy term, and the configuration unit wakes on
+       every event input. ``a_top_pcrd_event_clocked`` checks on the free-running clock that
+       ingress is clocked whenever the event is high.
+     - ``dv/tb/test_retry.py::grant_counted_once_with_a_late_resend`` (the requester resends 100
+       cycles after its grant, and the counter must read one)
