@@ -5,8 +5,8 @@
 // entry reports one summary. The data goes to the line buffer through the
 // response unit, so only headers arrive here. A stash offer goes to one target,
 // whose SnpResp UD (accept) or I (decline) is reported as stash_accepted.
-// The summary leaves from registers that are loaded from the table's next
-// state, so it goes out in the same cycle as if it were read from the table.
+// The reported entry is picked from the table's next state into a register,
+// so its summary goes out in the same cycle as if it were picked from the table.
 module shn_snoop_engine
   import shn_pkg::*;
 (
@@ -234,12 +234,10 @@ module shn_snoop_engine
   cluster_vec_t             holding_d[N_TRK];
   snp_sum_t                 sum_d    [N_TRK];
 
-  // Reported summary
+  // Reported entry
   logic                     done_valid_q;
   logic         [N_TRK-1:0] done_pick_q;
   logic         [TRK_W-1:0] done_trk_q;
-  snp_sum_t                 done_sum_q;
-  cluster_vec_t             done_holding_q;
 
   always_comb begin
     active_d = active_q;
@@ -333,16 +331,17 @@ module shn_snoop_engine
   end
 
   // Completion: one summary a cycle, lowest tracker first. We pick from the table's next state
-  // and register the pick and its summary, so the summary reaches the trackers straight from
-  // registers in the cycle in which the table shows its entry complete. Read from the table in
-  // that cycle, through the pick and a 64-way AND-OR, it missed the clock into the trackers.
-  // A complete entry takes no more answers and no command, so the registered summary is its
-  // entry's, not a cycle stale.
-  logic         [N_TRK-1:0] complete_d;
-  logic         [N_TRK-1:0] pick_d;
-  logic         [TRK_W-1:0] pick_trk_d;
-  snp_sum_t                 pick_sum_d;
-  cluster_vec_t             pick_holding_d;
+  // and register the pick, so in the cycle in which the table shows an entry complete its pick
+  // already sits in a register, and the summary is only an AND-OR over the one-hot pick. The
+  // pick from the present table, a 64-bit prefix OR in front of that AND-OR, missed the clock
+  // into the trackers. The AND-OR stays after the register, because with the answers' decode and
+  // the pick in front of it, it missed the clock into the register. A complete entry takes no
+  // more answers and no command, so its row does not change while it is reported.
+  logic [N_TRK-1:0] complete_d;
+  logic [N_TRK-1:0] pick_d;
+  logic [TRK_W-1:0] pick_trk_d;
+  snp_sum_t         done_sum;
+  cluster_vec_t     done_holding;
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
@@ -353,12 +352,8 @@ module shn_snoop_engine
     end
 
     pick_trk_d = '0;
-    pick_sum_d = '0;
-    pick_holding_d = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
       pick_trk_d = pick_trk_d | (pick_d[t] ? TRK_W'(t) : '0);
-      pick_sum_d = pick_sum_d | (pick_d[t] ? sum_d[t] : '0);
-      pick_holding_d = pick_holding_d | (pick_d[t] ? holding_d[t] : '0);
     end
   end
 
@@ -366,30 +361,32 @@ module shn_snoop_engine
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
       done_pick_q  <= '0;
+      done_trk_q   <= '0;
     end else begin
       done_valid_q <= (complete_d != '0);
       done_pick_q  <= pick_d;
+      done_trk_q   <= pick_trk_d;
     end
   end
 
-  // Payload needs no reset
-  always_ff @(posedge clk_i) begin
-    if (complete_d != '0) begin
-      done_trk_q     <= pick_trk_d;
-      done_sum_q     <= pick_sum_d;
-      done_holding_q <= pick_holding_d;
+  always_comb begin
+    done_sum = '0;
+    done_holding = '0;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      done_sum = done_sum | (done_pick_q[t] ? sum_q[t] : '0);
+      done_holding = done_holding | (done_pick_q[t] ? holding_q[t] : '0);
     end
   end
 
   assign done_valid_o = done_valid_q;
   assign done_o.trk = done_trk_q;
-  assign done_o.data_rcvd = done_sum_q.data;
-  assign done_o.data_dirty = done_sum_q.dirty;
-  assign done_o.data_poison = done_sum_q.poison;
-  assign done_o.fwded = done_sum_q.fwded;
-  assign done_o.still_holding = done_holding_q;
-  assign done_o.err = done_sum_q.err;
-  assign done_o.stash_accepted = done_sum_q.stash_accepted;
+  assign done_o.data_rcvd = done_sum.data;
+  assign done_o.data_dirty = done_sum.dirty;
+  assign done_o.data_poison = done_sum.poison;
+  assign done_o.fwded = done_sum.fwded;
+  assign done_o.still_holding = done_holding;
+  assign done_o.err = done_sum.err;
+  assign done_o.stash_accepted = done_sum.stash_accepted;
 
   always_ff @(posedge clk_i) begin
     if (cmd_take) begin
@@ -436,7 +433,7 @@ module shn_snoop_engine
   `SHN_ASSERT(a_snp_done_active, done_valid_o |-> complete_q[done_o.trk], clk_i, rst_ni)
   `SHN_ASSERT(a_snp_done_lowest, done_valid_o |-> (done_pick_q == (N_TRK'(1) << done_o.trk))
               && (complete_q & ((N_TRK'(1) << done_o.trk) - 1'b1)) == '0, clk_i, rst_ni)
-  `SHN_ASSERT(a_snp_done_summary, done_valid_o |-> (done_sum_q == sum_q[done_o.trk])
+  `SHN_ASSERT(a_snp_done_summary, done_valid_o |-> (done_sum == sum_q[done_o.trk])
               && (done_o.still_holding == holding_q[done_o.trk]), clk_i, rst_ni)
   `SHN_ASSERT(a_snp_flit_target, snp_valid_o |-> snp_flit_o.tgt_id < NID_W'(N_CLUSTER), clk_i,
               rst_ni)
