@@ -237,7 +237,6 @@ module shn_snoop_engine
   // Reported entry
   logic                     done_valid_q;
   logic         [N_TRK-1:0] done_pick_q;
-  logic         [TRK_W-1:0] done_trk_q;
 
   always_comb begin
     active_d = active_q;
@@ -334,12 +333,12 @@ module shn_snoop_engine
   // and register the pick, so in the cycle in which the table shows an entry complete its pick
   // already sits in a register, and the summary is only an AND-OR over the one-hot pick. The
   // pick from the present table, a 64-bit prefix OR in front of that AND-OR, missed the clock
-  // into the trackers. The AND-OR stays after the register, because with the answers' decode and
-  // the pick in front of it, it missed the clock into the register. A complete entry takes no
+  // into the trackers. The AND-OR and the index stay after the register, because with the
+  // answers' decode and the pick in front of them, they missed the clock into the register. A complete entry takes no
   // more answers and no command, so its row does not change while it is reported.
   logic [N_TRK-1:0] complete_d;
   logic [N_TRK-1:0] pick_d;
-  logic [TRK_W-1:0] pick_trk_d;
+  logic [TRK_W-1:0] done_trk;
   snp_sum_t         done_sum;
   cluster_vec_t     done_holding;
 
@@ -350,36 +349,31 @@ module shn_snoop_engine
     for (int unsigned t = 0; t < N_TRK; t++) begin
       pick_d[t] = complete_d[t] && ((complete_d & ((N_TRK'(1) << t) - 1'b1)) == '0);
     end
-
-    pick_trk_d = '0;
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      pick_trk_d = pick_trk_d | (pick_d[t] ? TRK_W'(t) : '0);
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
       done_pick_q  <= '0;
-      done_trk_q   <= '0;
     end else begin
       done_valid_q <= (complete_d != '0);
       done_pick_q  <= pick_d;
-      done_trk_q   <= pick_trk_d;
     end
   end
 
   always_comb begin
+    done_trk = '0;
     done_sum = '0;
     done_holding = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
+      done_trk = done_trk | (done_pick_q[t] ? TRK_W'(t) : '0);
       done_sum = done_sum | (done_pick_q[t] ? sum_q[t] : '0);
       done_holding = done_holding | (done_pick_q[t] ? holding_q[t] : '0);
     end
   end
 
   assign done_valid_o = done_valid_q;
-  assign done_o.trk = done_trk_q;
+  assign done_o.trk = done_trk;
   assign done_o.data_rcvd = done_sum.data;
   assign done_o.data_dirty = done_sum.dirty;
   assign done_o.data_poison = done_sum.poison;
