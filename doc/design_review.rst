@@ -327,3 +327,16 @@ the grant, and the PCrdGrant event of ingress registered. Rows 25 and 26 are its
        ingress is clocked whenever the event is high.
      - ``dv/tb/test_retry.py::grant_counted_once_with_a_late_resend`` (the requester resends 100
        cycles after its grant, and the counter must read one)
+   * - 26
+     - The registered summary moves the answers' decode, the snoop table's next state, the
+       completion pick and the 64-way AND-OR in front of the summary registers, and the change
+       gave no slack for that path. (The answers reach the snoop engine from registers of the
+       data buffer, not from the mesh ports.)
+     - low
+     - Measured: full-size synthesis estimated -91.5 ps into the summary registers and -44 ps into
+       the registered tracker index. Only the one-hot pick is registered now, and the index and
+       summary are AND-ORs over it. The pick itself still misses by 40.3 ps (15 endpoints), which
+       is listed in the README's known issues.
+     - ``make synth``; ``dv/unit/snoop/test_snoop_engine.py`` with ``a_snp_done_summary`` and
+       ``a_snp_done_lowest``; every seed of ``dv/tb/test_random_mix.py`` and
+       ``dv/tb/test_random_reads.py``
