@@ -68,8 +68,8 @@ Units
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
-       one summary per tracker from registers (see Trackers). Snoop data goes straight to the
-       line buffers.
+       one summary per tracker from a registered pick (see Trackers). Snoop data goes straight
+       to the line buffers.
    * - Memory interface
      - ``shn_mem_if``
      - Address map, DMT and node reads, the 16-entry write-back queue, per-node credits and the
@@ -289,11 +289,13 @@ matters when two events meet in one cycle.
 Each tracker checks for itself that it expects a completion that carries its index, so the
 check does not pick one of 64 expectations on the completion's way into the tracker. The snoop
 engine works out its table's next state, picks from it the lowest entry that will be complete
-and registers that pick with its summary. The summary therefore leaves a register in the cycle
-in which the entry completes, exactly as a summary read from the table would. A complete entry
-takes no more answers and no new command, so the registered summary cannot be stale, and
-assertions compare it with the table in every simulation. Read from the table, through the pick
-and a 64-way AND-OR, it missed the clock into the trackers.
+and registers that one-hot pick. In the cycle in which the table shows the entry complete, its
+index and summary are an AND-OR of the table over the registered pick, exactly as a summary
+picked from the table would be. A complete entry takes no more answers and no new command, so
+its row does not change while it is reported, and assertions compare the report with the table
+in every simulation. With the pick from the present table in front of the AND-OR, the summary
+missed the clock into the trackers. With the AND-OR also in front of the register, it missed
+the clock into the register.
 
 ``shn_trk_entry`` holds the state register, decodes the request kind for the stages, frees the
 line buffer, retires and allocates. The state and the steps that one stage asks of a later one
