@@ -324,7 +324,10 @@ the grant, and the PCrdGrant event of ingress registered. Rows 25 and 26 are its
      - medium
      - The event register is part of ingress's busy term, and the configuration unit wakes on
        every event input. ``a_top_pcrd_event_clocked`` checks on the free-running clock that
-       ingress is clocked whenever the event is high.
+       ingress is clocked whenever the event is high. The case does not arise as described,
+       because a grant holds its tracker for the requester and a held tracker keeps ingress busy
+       until the resend: with the event register taken out of the busy term on a copy, the test
+       below still passed.
      - ``dv/tb/test_retry.py::grant_counted_once_with_a_late_resend`` (the requester resends 100
        cycles after its grant, and the counter must read one)
    * - 26
