@@ -6,8 +6,9 @@ requirements and the plan. They worked concrete cases through it and recomputed 
 every finding below comes with the case that fails. Rows 1 to 12 are from the first review of the
 plan and rows 13 to 16 from a second review of the plan as fixed. Later changes to the
 architecture had reviews of their own, in the sections below: rows 17 to 20 for the data array
-and the retry grant, rows 21 to 24 for the SF victim rule, and rows 25 to 28 for the data
-array's input register and the bound on a hit's wait. No requirement was eased by any
+and the retry grant, rows 21 to 24 for the SF victim rule, rows 25 to 28 for the data
+array's input register and the bound on a hit's wait, and rows 29 and 30 for the registered
+snoop summary and PCrdGrant event. No requirement was eased by any
 fix. A row that names no passing test says so.
 
 .. list-table::
@@ -333,3 +334,46 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
        waiting.
      - ``test_slc_data.py::test_hit_wait_bounded`` (41 cycles from the command to the first
        beat, against 32 and 9 to drain)
+
+Review of the snoop summary and ingress event changes
+-----------------------------------------------------
+
+A reviewer who had no part in the changes read the requirements and the change note: the snoop
+summary registered from the snoop table's next state, the next SNP flit through an AND-OR over
+the grant, and the PCrdGrant event of ingress registered. Rows 29 and 30 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 29
+     - A grant goes to the last waiter, and nothing else keeps ingress busy. Its clock enable
+       drops, the event register keeps its 1, and the configuration unit counts one grant in every
+       gated cycle until the requester resends.
+     - medium
+     - The event register is part of ingress's busy term, and the configuration unit wakes on
+       every event input. ``a_top_pcrd_event_clocked`` checks on the free-running clock that
+       ingress is clocked whenever the event is high. The case does not arise as described,
+       because a grant holds its tracker for the requester and a held tracker keeps ingress busy
+       until the resend: with the event register taken out of the busy term on a copy, the test
+       below still passed.
+     - ``dv/tb/test_retry.py::grant_counted_once_with_a_late_resend`` (the requester resends 100
+       cycles after its grant, and the counter must read one)
+   * - 30
+     - The registered summary moves the answers' decode, the snoop table's next state, the
+       completion pick and the 64-way AND-OR in front of the summary registers, and the change
+       gave no slack for that path. (The answers reach the snoop engine from registers of the
+       data buffer, not from the mesh ports.)
+     - low
+     - Measured: full-size synthesis estimated -91.5 ps into the summary registers and -44 ps into
+       the registered tracker index. Only the one-hot pick is registered now, and the index and
+       summary are AND-ORs over it. The pick itself still misses by 40.3 ps (15 endpoints), which
+       is listed in the README's known issues.
+     - ``make synth``; ``dv/unit/snoop/test_snoop_engine.py`` with ``a_snp_done_summary`` and
+       ``a_snp_done_lowest``; every seed of ``dv/tb/test_random_mix.py`` and
+       ``dv/tb/test_random_reads.py``

@@ -1178,5 +1178,8 @@ module shn_hnf_top
       clk_i, rst_n)
   // The data array's victim-tag table is written on the data array's clock
   `SHN_ASSERT(a_top_wbq_tag_clocked, wbq_alloc_valid |-> cg_en[U_DATA] || test_en_i, clk_i, rst_n)
+  // The PCrdGrant event leaves a register of ingress, so ingress must be clocked while it is high
+  // or the event would be counted again in every gated cycle
+  `SHN_ASSERT(a_top_pcrd_event_clocked, evt[EVT_PCRD_GRANT] |-> cg_en[U_INGRESS], clk_i, rst_n)
 
 endmodule
