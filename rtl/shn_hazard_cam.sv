@@ -176,6 +176,9 @@ module shn_hazard_cam
   `SHN_ASSERT(a_cam_alloc_head, alloc_valid_i && alloc_head_o |=> head_o[$past(alloc_trk_i)],
               clk_i, rst_ni)
   `SHN_ASSERT(a_cam_decided_busy, (decided_i & ~busy_i) == '0, clk_i, rst_ni)
+  // The placement in front relies on this: a head that retires has decided, so a back-invalidation
+  // allocated in the same cycle never displaces it
+  `SHN_ASSERT(a_cam_retire_decided, (retire_i & ~(decided_q | decided_i)) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_cam_one_head_match, $onehot0(head_match), clk_i, rst_ni)
   `SHN_ASSERT(a_cam_demote_undecided, demote |-> !decided_q[demote_trk], clk_i, rst_ni)
   `SHN_ASSERT(a_cam_front_heads, alloc_valid_i && front |=> head_o[$past(alloc_trk_i)], clk_i,
