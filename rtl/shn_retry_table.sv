@@ -278,13 +278,23 @@ module shn_retry_table
   logic    [N_POOL-1:0][ENTRIES-1:0] granted_level;
   logic    [ENTRIES-1:0]             new_level;
   logic                              new_entry;
+  logic    [ENTRIES-1:0]             free_below;
+
+  // A free entry below each index
+  assign free_below[0] = 1'b0;
+
+  for (genvar e = 1; e < ENTRIES; e++) begin : g_free_below
+    assign free_below[e] = !(&valid_q[e-1:0]);
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < N_POOL; p++) begin
       granted_last[p]  = ((pick_q[p].onehot & ~count_one) == '0);
       granted_match[p] = ((pick_q[p].onehot & match) != '0);
-      // Two entries that enter together are ordered by index
-      new_older[p]     = ((free_first & (pick_q[p].onehot - 1'b1)) != '0);
+      // Two entries that enter together are ordered by index. The compare takes a prefix of the
+      // valid bits, not a decrement of the pick, so that no carry chain starts at the pick.
+      new_older[p]     = (pick_q[p].onehot == '0) ? (free_first != '0)
+                                                  : ((pick_q[p].onehot & free_below) != '0);
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         granted_level[p][e] = entry_q[e].qos >= pick_q[p].qos;
       end
