@@ -5,6 +5,7 @@ module shn_storage_fv
     parameter int unsigned ROW_W = 3,
     parameter int unsigned SETS = 8,
     parameter int unsigned BANKS = 2,
+    parameter int unsigned WB_DEPTH = 4,
     parameter int unsigned WR_LAT = 3,
     localparam int unsigned SET_W = $clog2(SETS)
 ) (
@@ -29,10 +30,11 @@ module shn_storage_fv
   assign pwr = on_i ? PWR_ON : PWR_RETAIN;
 
   shn_set_array #(
-      .ROW_W (ROW_W),
-      .SETS  (SETS),
-      .BANKS (BANKS),
-      .WR_LAT(WR_LAT)
+      .ROW_W   (ROW_W),
+      .SETS    (SETS),
+      .BANKS   (BANKS),
+      .WB_DEPTH(WB_DEPTH),
+      .WR_LAT  (WR_LAT)
   ) u_array (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
