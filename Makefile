@@ -1,5 +1,5 @@
 # Serchio-HNF build, lint, test and implementation targets
-# CI runs: make lint test elab
+# CI runs: make lint test elab formal coverage mutants
 
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
@@ -22,12 +22,31 @@ BUILD_TIMEOUT ?= 2700
 JOBS ?= $(shell nproc)
 COVERAGE_TARGET ?= 90
 
+# make test also runs these at a second simulator seed of the random initial state
+SECOND_SEED ?= 2
+SECOND_SEED_TESTS ?= $(TB_DIR)/test_reset.py $(TB_DIR)/test_random_mix.py
+
+# The CI goals run as one job graph, JOBS at a time, unless make was given its own -j. Each job
+# prints its output when it ends.
+ci_goals := lint test elab formal coverage mutants
+ifneq ($(MAKECMDGOALS),)
+ifeq ($(filter-out $(ci_goals),$(MAKECMDGOALS)),)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+MAKEFLAGS += --output-sync=target
+endif
+endif
+
+# Wall and CPU seconds of a job, for dv/run/times.py
+time_job = /usr/bin/time -f '%e %U %S' -o $(1)
+
 include tools/tools.mk
 
 # Each shipped build: full size, and the reduced arrays of the layout run
 BUILDS := full small
 
-.PHONY: help lint test coverage elab model formal mutants synth synth-ports pnr eq gate-test gate-reset clean check-filelist FORCE
+.PHONY: help lint lint-builds test coverage elab elab-builds model formal mutants synth synth-ports pnr eq gate-test gate-reset clean check-filelist FORCE
 
 help:
 	@echo "CI:      make lint test elab formal coverage mutants"
@@ -38,7 +57,11 @@ check-filelist:
 	@test -f $(FILELIST) || { echo "error: $(FILELIST) does not exist, so there is no design to read"; exit 1; }
 
 # Lint
-lint: check-filelist
+lint: check-filelist $$(ci_first)
+	@mkdir -p $(BUILD_DIR)
+	@$(call time_job,$(BUILD_DIR)/lint.time) $(MAKE) --no-print-directory lint-builds
+
+lint-builds:
 	@for build in $(BUILDS); do \
 	  defines=$$([[ $$build == small ]] && echo +define+$(SMALL_DEFINE) || true); \
 	  echo "lint ($$build): verilator"; \
@@ -48,7 +71,11 @@ lint: check-filelist
 	done
 
 # Elaboration in synthesis, refusing latches, loops, undriven and multiply driven nets
-elab: check-filelist
+elab: check-filelist $$(ci_first)
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(call time_job,$(BUILD_DIR)/elab.time) $(MAKE) --no-print-directory elab-builds
+
+elab-builds:
 	@mkdir -p $(BUILD_DIR)/elab
 	@for build in $(BUILDS); do \
 	  defines=$$([[ $$build == small ]] && echo +define+$(SMALL_DEFINE) || true); \
@@ -65,35 +92,44 @@ unit_tests := $(sort $(wildcard $(UNIT_DIR)/*/test_*.py))
 tb_tests := $(sort $(wildcard $(TB_DIR)/test_*.py))
 tests := $(strip $(or $(TESTS),$(unit_tests) $(tb_tests)))
 
-# Under coverage the top level's build is the longest step, so its suite starts first
-run_order = $(if $(filter coverage,$(1)),$(filter $(TB_DIR)/%,$(tests)) $(filter-out $(TB_DIR)/%,$(tests)),$(tests))
-test_runs = $(foreach test,$(call run_order,$(1)),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
-check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_ISSUES) \
-  --timeout $(TEST_TIMEOUT) $(tests) | tee $(BUILD_DIR)/$(1)/summary.txt
+second_seed_tests := $(filter $(SECOND_SEED_TESTS),$(tests))
 
-# Runs go in parallel, JOBS at a time, also when make itself runs one job.
-# coverage runs the same tests in Verilator, for line and branch coverage.
-test coverage:
-	@mkdir -p $(BUILD_DIR)/$@
-	@$(if $(tests),$(MAKE) --no-print-directory -j$(JOBS) $(call test_runs,$@))
-	@status=0; $(call check_runs,$@) || status=$$?; \
-	  $(if $(filter coverage,$@),$(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET) $(tests) \
-	    | tee $(BUILD_DIR)/coverage/report.txt || status=1;) \
+# The top level's tests are the longest, so they start first
+run_order = $(filter $(TB_DIR)/%,$(1)) $(filter-out $(TB_DIR)/%,$(1))
+test_runs = $(foreach test,$(call run_order,$(2)),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
+check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_ISSUES) \
+  --timeout $(TEST_TIMEOUT) $(3) $(2) | tee $(BUILD_DIR)/$(1)/summary.txt
+
+# test runs every module in the simulator, and the modules of SECOND_SEED_TESTS again at
+# SECOND_SEED (mode reseed). coverage runs the same tests in Verilator, for line and branch
+# coverage. Runs go in parallel, JOBS at a time.
+test: $$(ci_first) $$(call test_runs,test,$$(tests)) $$(call test_runs,reseed,$$(second_seed_tests))
+	@mkdir -p $(BUILD_DIR)/test
+	@status=0; $(call check_runs,test,$(tests)) || status=$$?; \
+	  $(if $(second_seed_tests),mkdir -p $(BUILD_DIR)/reseed; echo "at simulator seed $(SECOND_SEED):"; \
+	    $(call check_runs,reseed,$(second_seed_tests),--tag 'seed $(SECOND_SEED)') || status=1;) \
+	  exit $$status
+
+coverage: $$(ci_first) $$(call test_runs,coverage,$$(tests))
+	@mkdir -p $(BUILD_DIR)/coverage
+	@status=0; $(call check_runs,coverage,$(tests)) || status=$$?; \
+	  $(PYTHON) dv/run/coverage.py --out $(BUILD_DIR)/coverage --target $(COVERAGE_TARGET) $(tests) \
+	    | tee $(BUILD_DIR)/coverage/report.txt || status=1; \
 	  exit $$status
 
 # A path below BUILD_DIR starts with the mode (test or coverage) and goes on with the suite or module.
 # Each run records its exit code, so that the checker sees every module, also after a failed build.
 run_mode = $(firstword $(subst /, ,$(1)))
 run_path = $(patsubst $(call run_mode,$(1))/%,%,$(1))
-run_env = SEED=$(SEED) TB_TOPLEVEL=$(TB_TOPLEVEL) \
-  SIM_COMMAND='$(if $(filter test,$(call run_mode,$(1))),$(DEFAULT_SIM_COMMAND))' \
+run_env = SEED=$(if $(filter reseed,$(call run_mode,$(1))),$(SECOND_SEED),$(SEED)) TB_TOPLEVEL=$(TB_TOPLEVEL) \
+  SIM_COMMAND='$(if $(filter test reseed,$(call run_mode,$(1))),$(DEFAULT_SIM_COMMAND))' \
   LINE_COVERAGE=$(if $(filter coverage,$(call run_mode,$(1))),1,0) \
   BUILD_JOBS=$(if $(filter $(TB_DIR)%,$(call run_path,$(1))),$(JOBS),2)
 
 $(BUILD_DIR)/%/build.rc: FORCE
 	@mkdir -p $(@D)
 	@echo "build $(call run_path,$*)"
-	@rc=0; $(call run_env,$*) timeout -k 30 $(BUILD_TIMEOUT) \
+	@rc=0; $(call run_env,$*) $(call time_job,$@.time) timeout -k 30 $(BUILD_TIMEOUT) \
 	  $(PYTHON) dv/run/run.py build $(call run_path,$*) $(@D) > $(@D)/build.log 2>&1 || rc=$$?; \
 	  echo $$rc > $@
 
@@ -101,7 +137,7 @@ $(BUILD_DIR)/%/rc: $$(dir $$(@D))build.rc
 	@echo "run $(call run_path,$*)"
 	@mkdir -p $(@D)
 	@rc=0; if [[ $$(cat $<) != 0 ]]; then echo "build failed: $(<D)/build.log" > $(@D)/log; rm -f $(@D)/coverage.dat; rc=3; else \
-	  $(call run_env,$*) timeout -k 30 $(TEST_TIMEOUT) \
+	  $(call run_env,$*) $(call time_job,$@.time) timeout -k 30 $(TEST_TIMEOUT) \
 	  $(PYTHON) dv/run/run.py test $(call run_path,$*).py $(@D) > $(@D)/log 2>&1 || rc=$$?; fi; \
 	  echo $$rc > $@
 
@@ -116,27 +152,46 @@ model:
 	@echo "error: $(MODEL_FRAGMENT) does not exist, so no model was checked"; exit 1
 endif
 
-# Proofs; sby runs in the job's folder, which its file paths count from. Each proof's properties
-# also run as concurrent assertions in the simulator, from dv/formal/<job>_sim.f and <job>_tb.
+# Proofs; sby runs in the job's folder, which its file paths count from, and its tasks take job
+# slots from make. Each proof's properties also run as concurrent assertions in the simulator,
+# from dv/formal/<job>_sim.f and <job>_tb. Every proof and simulation records its exit code.
 formal_jobs := $(wildcard dv/formal/*.sby)
+formal_names := $(basename $(notdir $(formal_jobs)))
 formal_dir := $(abspath $(BUILD_DIR)/formal)
-formal:
+formal_proofs := $(formal_names:%=$(formal_dir)/%.rc)
+formal_sims := $(formal_names:%=$(formal_dir)/%.sim.rc)
+
+# The proofs and the top level's coverage build take longest, so with formal or coverage among the
+# goals they come first in every CI goal's prerequisites, and make starts them first
+ci_first = $(if $(filter formal,$(MAKECMDGOALS)),$(formal_proofs)) \
+  $(if $(filter coverage,$(MAKECMDGOALS)),$(BUILD_DIR)/coverage/$(TB_DIR)/build.rc)
+
+$(formal_dir)/%.rc: FORCE
+	@mkdir -p $(@D)
+	@echo "prove $*"
+	@rc=0; (cd dv/formal && $(call time_job,$@.time) sby -f --prefix $(formal_dir)/$* $*.sby) \
+	  > $(formal_dir)/$*.log 2>&1 || rc=$$?; echo $$rc > $@
+
+$(formal_dir)/%.sim.rc: FORCE
+	@mkdir -p $(@D)
+	@echo "simulate $* assertions"
+	@rc=0; if [[ ! -f dv/formal/$*_sim.f ]]; then echo "dv/formal/$*_sim.f is missing" > $(formal_dir)/$*.sim.log; rc=3; \
+	  else (cd $(formal_dir) && $(call time_job,$@.time) $(call sv_sim_run,$(CURDIR)/dv/formal/$*_sim.f,$*_tb)) \
+	  > $(formal_dir)/$*.sim.log 2>&1 || rc=$$?; fi; echo $$rc > $@
+
+formal: $$(ci_first) $(formal_proofs) $(formal_sims)
 	@[[ -n "$(formal_jobs)" ]] || { echo "error: no dv/formal/*.sby, so nothing was proved"; exit 1; }
-	@mkdir -p $(formal_dir)
-	@failed=0; for job in $(formal_jobs); do \
-	  name=$$(basename $$job .sby); \
-	  if (cd $$(dirname $$job) && sby -f --prefix $(formal_dir)/$$name $$name.sby) > $(formal_dir)/$$name.log 2>&1; \
-	  then echo "PASS   $$name proof"; else echo "FAIL   $$name proof (log: $(formal_dir)/$$name.log)"; failed=1; fi; \
-	  list=dv/formal/$${name}_sim.f; \
-	  if [[ ! -f $$list ]]; then echo "FAIL   $$name assertions: $$list is missing"; failed=1; continue; fi; \
-	  if (cd $(formal_dir) && $(call sv_sim_run,$(CURDIR)/$$list,$${name}_tb)) > $(formal_dir)/$$name.sim.log 2>&1; \
-	  then echo "PASS   $$name assertions in simulation"; \
+	@failed=0; for name in $(formal_names); do \
+	  if [[ $$(cat $(formal_dir)/$$name.rc) == 0 ]]; then echo "PASS   $$name proof"; \
+	  else echo "FAIL   $$name proof (log: $(formal_dir)/$$name.log)"; failed=1; fi; \
+	  if [[ $$(cat $(formal_dir)/$$name.sim.rc) == 0 ]]; then echo "PASS   $$name assertions in simulation"; \
 	  else echo "FAIL   $$name assertions in simulation (log: $(formal_dir)/$$name.sim.log)"; failed=1; fi; \
 	done; exit $$failed
 
 # Planted faults, applied to copies of the design; MUTANTS may name some ids (m01,m07)
-mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT) \
+mutants: $$(ci_first)
+	@mkdir -p $(BUILD_DIR)
+	@$(call time_job,$(BUILD_DIR)/mutants.time) $(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT) \
 	  $(if $(MUTANTS),--only $(MUTANTS))
 
 # Synthesis at full size, and the layout at reduced sizes one unit at a time (every unit below

@@ -3,9 +3,11 @@
 
 import argparse
 import os
+import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -41,7 +43,7 @@ def run_tests(tree: Path, tests: str, timeout: int) -> str:
     if test_filter:
         env["COCOTB_TEST_FILTER"] = test_filter
     command = ["make", "-C", str(tree), "--no-print-directory", "test", "JOBS=1", f"TEST_TIMEOUT={timeout}",
-               f"KNOWN_ISSUES={empty}", f"TESTS={' '.join(files)}", "BUILD_DIR=build"]
+               f"KNOWN_ISSUES={empty}", f"TESTS={' '.join(files)}", "BUILD_DIR=build", "SECOND_SEED_TESTS="]
     with (tree / "mutant.log").open("w") as log:
         subprocess.run(command, env=env, stdout=log, stderr=subprocess.STDOUT)
 
@@ -66,6 +68,41 @@ def run_tests(tree: Path, tests: str, timeout: int) -> str:
         if status in outcomes:
             return status
     return "survived"
+
+
+class JobSlots:
+    """Job slots shared with a calling make through its jobserver (fifo style), so that the pool
+    and the other CI goals together run no more jobs than make was given. This process owns one
+    slot already. Without a jobserver the pool size alone limits the jobs."""
+
+    def __init__(self):
+        self.fifo = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+            if flag.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(flag.split(":", 1)[1], os.O_RDWR)
+
+    def acquire(self) -> bytes | None:
+        with self.lock:
+            if self.own_free or self.fifo is None:
+                self.own_free = False
+                return None
+        return os.read(self.fifo, 1)
+
+    def release(self, token: bytes | None) -> None:
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.fifo, token)
+
+    def run(self, function, *args):
+        token = self.acquire()
+        try:
+            return function(*args)
+        finally:
+            self.release(token)
 
 
 def copy_tree(destination: Path) -> None:
@@ -134,10 +171,11 @@ def main() -> int:
             return "line-gone"
         return run_tests(tree, row["test"], args.timeout)
 
+    slots = JobSlots()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         named = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
-        baselines = dict(pool.map(baseline, named))
-        outcomes = list(pool.map(mutant, rows))
+        baselines = dict(pool.map(lambda tests: slots.run(baseline, tests), named))
+        outcomes = list(pool.map(lambda row: slots.run(mutant, row), rows))
 
     counts: dict[str, int] = {}
     waived = 0

@@ -73,10 +73,12 @@ def main() -> int:
     parser.add_argument("--out", type=Path, required=True, help="run folder of the simulator")
     parser.add_argument("--known", type=Path, required=True, help="known-issues list")
     parser.add_argument("--timeout", default="?", help="wall-clock limit, for messages")
+    parser.add_argument("--tag", default="", help="added to every printed name, such as a second seed")
     parser.add_argument("tests", type=Path, nargs="*", help="test modules that were run")
     args = parser.parse_args()
 
     known = read_known(args.known)
+    tag = f" ({args.tag})" if args.tag else ""
     passed = failed = known_failed = 0
     still_listed = []
 
@@ -93,21 +95,22 @@ def main() -> int:
             listed = known.get(name) or known.get(label)
             if failure is None:
                 passed += 1
-                print(f"PASS   {name}")
+                print(f"PASS   {name}{tag}")
                 if name in known:
                     still_listed.append(name)
             elif listed:
                 failed += 1
                 known_failed += 1
-                print(f"KNOWN  {name}: {failure} [{listed}]")
+                print(f"KNOWN  {name}{tag}: {failure} [{listed}]")
             else:
                 failed += 1
-                print(f"FAIL   {name}: {failure} (log: {out / 'log'})")
+                print(f"FAIL   {name}{tag}: {failure} (log: {out / 'log'})")
         if label in known and problem is None and all(f is None for _, f in outcomes):
             still_listed.append(label)
 
     for name in still_listed:
-        print(f"WARNING: {name} passes but is listed in {args.known.name}; take it off the list")
+        where = f" at {args.tag}" if args.tag else ""
+        print(f"WARNING: {name} passes{where} but is listed in {args.known.name}; take it off the list if it passes everywhere")
     unexpected = failed - known_failed
     if not args.tests:
         print("no test modules were found")

@@ -1,0 +1,62 @@
+#!/usr/bin/env python3
+"""Wall time and CPU time of each CI step, from the .time files that make's jobs leave."""
+
+import argparse
+import sys
+from pathlib import Path
+
+# Step, and the .time files below the build folder that belong to it
+STEPS = [
+    ("lint", ["lint.time"]),
+    ("elab", ["elab.time"]),
+    ("test", ["test/**/*.time"]),
+    ("test at the second seed", ["reseed/**/*.time"]),
+    ("formal", ["formal/*.time"]),
+    ("coverage", ["coverage/**/*.time"]),
+    ("mutants", ["mutants.time"]),
+]
+
+
+def read_time(path: Path) -> tuple[float, float, float]:
+    """Start, end and CPU seconds of one job. The last line holds wall, user and system seconds;
+    a line before it may give a non-zero exit code."""
+    fields = path.read_text().split("\n")
+    numbers = [line.split() for line in fields if line.strip()][-1]
+    wall, user, system = (float(number) for number in numbers)
+    end = path.stat().st_mtime
+    return end - wall, end, user + system
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build", type=Path, help="build folder")
+    args = parser.parse_args()
+
+    status = 0
+    starts, ends = [], []
+    total_cpu = 0.0
+    print(f"{'step':26} {'jobs':>5} {'wall min':>9} {'CPU min':>8}")
+    for step, patterns in STEPS:
+        files = sorted({path for pattern in patterns for path in args.build.glob(pattern)})
+        if not files:
+            continue
+        try:
+            times = [read_time(path) for path in files]
+        except (OSError, ValueError, IndexError) as error:
+            print(f"error: {step}: unreadable time file ({error})")
+            status = 1
+            continue
+        start = min(time[0] for time in times)
+        end = max(time[1] for time in times)
+        cpu = sum(time[2] for time in times)
+        starts.append(start)
+        ends.append(end)
+        total_cpu += cpu
+        print(f"{step:26} {len(files):5d} {(end - start) / 60:9.1f} {cpu / 60:8.1f}")
+    if starts:
+        print(f"{'all steps':26} {'':5} {(max(ends) - min(starts)) / 60:9.1f} {total_cpu / 60:8.1f}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
