@@ -117,7 +117,7 @@ coverage: $$(ci_first) $$(call test_runs,coverage,$$(tests))
 	    | tee $(BUILD_DIR)/coverage/report.txt || status=1; \
 	  exit $$status
 
-# A path below BUILD_DIR starts with the mode (test or coverage) and goes on with the suite or module.
+# A path below BUILD_DIR starts with the mode (test, reseed or coverage) and goes on with the suite or module.
 # Each run records its exit code, so that the checker sees every module, also after a failed build.
 run_mode = $(firstword $(subst /, ,$(1)))
 run_path = $(patsubst $(call run_mode,$(1))/%,%,$(1))
