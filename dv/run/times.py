@@ -40,11 +40,17 @@ def main() -> int:
         files = sorted({path for pattern in patterns for path in args.build.glob(pattern)})
         if not files:
             continue
-        try:
-            times = [read_time(path) for path in files]
-        except (OSError, ValueError, IndexError) as error:
-            print(f"error: {step}: unreadable time file ({error})")
+        times = []
+        unfinished = 0
+        for path in files:
+            try:
+                times.append(read_time(path))
+            except (OSError, ValueError, IndexError):
+                unfinished += 1
+        if unfinished:
+            print(f"error: {step}: {unfinished} jobs left no time (not finished, or killed), so the figures leave them out")
             status = 1
+        if not times:
             continue
         start = min(time[0] for time in times)
         end = max(time[1] for time in times)
@@ -52,7 +58,7 @@ def main() -> int:
         starts.append(start)
         ends.append(end)
         total_cpu += cpu
-        print(f"{step:26} {len(files):5d} {(end - start) / 60:9.1f} {cpu / 60:8.1f}")
+        print(f"{step:26} {len(times):5d} {(end - start) / 60:9.1f} {cpu / 60:8.1f}")
     if starts:
         print(f"{'all steps':26} {'':5} {(max(ends) - min(starts)) / 60:9.1f} {total_cpu / 60:8.1f}")
     return status
