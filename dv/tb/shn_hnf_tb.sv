@@ -92,14 +92,14 @@ module shn_hnf_tb
   logic node_clk;
   logic node_rst_n;
 
-  // The synchronized reset is forced high until the power-on edge. A synchronizer that starts at
+  // The reset synchronizer's output is forced high until the power-on edge. One that starts at
   // zero would give no falling edge, so the flops behind it would keep their random values until
   // the first clock edge and meet the RAM models' power check there. Silicon holds them in reset
   // by level.
   initial begin
-    force u_dut.rst_n = 1'b1;
+    force u_dut.u_rst_sync.rst_no = 1'b1;
     #1ps power_on_done = 1'b1;
-    release u_dut.rst_n;
+    release u_dut.u_rst_sync.rst_no;
     wait (rst_ni === 1'b0);
     reset_driven = 1'b1;
     @(negedge clk_i);
