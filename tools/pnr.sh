@@ -9,9 +9,20 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cores=${NUM_CORES:-4}
 netlist=$out/synth/netlist.v
 
-# Synthesis, again only where a source, a setting or this script is newer than the netlist
-if [[ ! -f $netlist ]] || [[ -n $(find "$root/rtl" "$root/syn" "$root/tools" "$filelist" -newer "$netlist" -type f | head -n 1) ]]; then
+# Synthesis, again only where a source or a setting that it reads is newer than the netlist
+sources=("$root/rtl" "$filelist" "$root/syn/config.mk" "$root/syn/units.py" "$root/tools/synth.sh" "$root/tools/synth_ports.tcl")
+if [[ ! -f $netlist ]] || [[ -n $(find "${sources[@]}" -newer "$netlist" -type f | head -n 1) ]]; then
   SYNTH_KEEP_PORTS=1 NUM_CORES=$cores "$root/tools/synth.sh" "$out/synth" small "$filelist"
+fi
+
+# Port budgets of the units, from a timing of this netlist as a whole. PNR_BUDGETS=1 writes the
+# table again; otherwise a table made from another netlist stops the run.
+budgets=$root/syn/unit_budgets.txt
+if [[ "${PNR_BUDGETS:-0}" == 1 ]]; then
+  (set +u; source "$(find "$out/synth/objects" -name vars.sh)"; set -u
+   "$root/tools/unit_budgets.py" "$netlist" "$out/budgets" "$budgets")
+else
+  "$root/tools/unit_budgets.py" "$netlist" "$out/budgets" "$budgets" --check
 fi
 
 # Every unit below the top, or those named
