@@ -1,19 +1,60 @@
 # Serchio-HNF timing constraints (ASAP7, times in ps), for the top and for each unit alone
 
 set clock_period 2500.0
-set input_max 500.0
+set top_input_max 500.0
+set top_output_max 500.0
 set input_min 50.0
-set output_max 500.0
 set output_min 0.0
 
 # Clock
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 25.0 [get_clocks clk_i]
 
-# Ports
-set_input_delay -max $input_max -clock clk_i [all_inputs -no_clocks]
+# Port budgets. The top's own pins leave 500 ps to the outside on each side. A unit alone takes
+# its budgets from unit_budgets.txt, which is generated from a timing of the whole reduced
+# netlist with every unit's ports kept. There each border gets one time, the arrival of its
+# signal plus half the slack of the worst path through it. The receiving unit's input gets that
+# time as input delay and the driving unit's output the period less it, so the two sides of a
+# border add up to exactly one period (a module with several instances takes the latest input
+# and the earliest output of them, which adds up to less). A port that no timed path reaches,
+# such as the synchronized reset, is split in half.
+if {$::env(DESIGN_NAME) eq "shn_hnf_top"} {
+  set_input_delay -max $top_input_max -clock clk_i [all_inputs -no_clocks]
+  set_output_delay -max $top_output_max -clock clk_i [all_outputs]
+} else {
+  set budgets [open $::env(SHN_BUDGETS)]
+  array set input_ports {}
+  array set output_ports {}
+  set found 0
+  while {[gets $budgets line] >= 0} {
+    lassign $line module port direction time
+    if {$module ne $::env(DESIGN_NAME)} {
+      continue
+    }
+    incr found
+    if {$time eq "-"} {
+      set time [expr {$clock_period / 2}]
+    }
+    if {$direction eq "input"} {
+      lappend input_ports($time) $port
+    } else {
+      lappend output_ports([expr {$clock_period - $time}]) $port
+    }
+  }
+  close $budgets
+  if {$found == 0} {
+    error "$::env(SHN_BUDGETS) has no budgets for $::env(DESIGN_NAME); generate it again from this netlist"
+  }
+  foreach time [array names input_ports] {
+    set_input_delay -max $time -clock clk_i [get_ports $input_ports($time)]
+  }
+  foreach time [array names output_ports] {
+    set_output_delay -max $time -clock clk_i [get_ports $output_ports($time)]
+  }
+}
+
+# Hold budgets, the same on every port
 set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
-set_output_delay -max $output_max -clock clk_i [all_outputs]
 set_output_delay -min $output_min -clock clk_i [all_outputs]
 
 # At the top and in the reset synchronizer, rst_ni only clears the synchronizer, whose release
