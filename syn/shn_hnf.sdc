@@ -64,6 +64,12 @@ if {$::env(DESIGN_NAME) in {shn_hnf_top shn_rst_sync}} {
   set_false_path -from [get_ports rst_ni]
 }
 
+# The clock gate's output is the unit clock, whose delay the receiving unit sees as clock
+# latency, so the paths from the gate's latch through the AND to it are not data paths.
+if {$::env(DESIGN_NAME) eq "shn_clk_gate"} {
+  set_false_path -to [get_ports clk_o]
+}
+
 # The internal reset net is not buffered until placement, so only data pins are timed
 # before it. The layout times the reset pins again before the clock tree (time_resets.tcl).
 # The clock gate has no such pins, and an empty list is an error.
