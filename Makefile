@@ -152,9 +152,16 @@ synth-ports: check-filelist
 	$(call synth_ports_run,$(BUILD_DIR)/synth_ports)
 
 # Equivalence to the RTL of the full-size netlist of synth-ports and of every routed unit; a missing
-# one fails
+# one fails. EQ_PNR_DIR can name the layout of another build folder, which is only read, and
+# EQ_STEPS one of the two parts.
+EQ_OUT_DIR ?= $(BUILD_DIR)/eq
+EQ_SYNTH_DIR ?= $(BUILD_DIR)/synth_ports
+EQ_PNR_DIR ?= $(BUILD_DIR)/pnr
+EQ_STEPS ?= synth routed
 eq:
-	$(call eq_run,$(BUILD_DIR)/eq,$(BUILD_DIR)/synth_ports,$(BUILD_DIR)/pnr)
+	@[[ -n "$(strip $(EQ_STEPS))" && -z "$(filter-out synth routed,$(EQ_STEPS))" ]] || \
+	  { echo "error: EQ_STEPS must name synth, routed or both, not '$(EQ_STEPS)'"; exit 1; }
+	$(call eq_run,$(EQ_OUT_DIR),$(EQ_SYNTH_DIR),$(EQ_PNR_DIR))
 
 # The reduced build's netlist in simulation, with our RAM macro models: one top-level test, and
 # reset from unknown state. The netlist is the one make pnr lays out, synthesized here if missing.
