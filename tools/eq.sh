@@ -2,25 +2,42 @@
 # eqcheck of netlists against the RTL reference of their synthesis run
 #   eq.sh OUT_DIR SYNTH_DIR                 the synthesized netlist, whole, then unit by unit
 #   eq.sh OUT_DIR SYNTH_DIR PNR_DIR         each routed unit of make pnr
-# EQ_ONLY names the units to check, for a second try of some; the whole netlist is then left out.
+# EQ_ONLY names the checks to run, for a second try of some: "whole", units of the synthesized
+# netlist, or paths of routed units. A name that matches no check fails.
+# EQ_BUDGETS gives some checks a budget of their own, such as "u_snoop=3600".
 set -euo pipefail
 out=$(realpath -m "$1")
-synth=$(realpath "$2")
+synth=$(realpath -m "$2")
 pnr=${3:+$(realpath -m "$3")}
 named=" ${EQ_ONLY:-} "
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
 threads=${EQ_THREADS:-4}
 
-for file in "$synth/netlist.v" "$synth/ref.v"; do
-  [[ -f $file ]] || { echo "equivalence check failed: $file does not exist"; exit 1; }
-done
-set +u
-source "$(find "$synth/objects" -name vars.sh)"
-set -u
-libs=$(for lib in $WC_LIB_FILES; do printf "'%s', " "$lib"; done)
+# A netlist or reference that should be checked and is missing fails
 rm -rf "$out"
 mkdir -p "$out"
+missing() {
+  echo "equivalence check FAILED: $1" | tee -a "$out/summary.txt"
+  exit 1
+}
+for file in "$synth/netlist.v" "$synth/ref.v" "$synth/ref.v.boxes" "$synth/ref.v.found"; do
+  [[ -f $file ]] || missing "$file does not exist"
+done
+vars=$(find "$synth/objects" -name vars.sh 2> /dev/null)
+[[ $(wc -l <<< "$vars") == 1 && -f $vars ]] || missing "no single vars.sh below $synth/objects"
+set +u
+source "$vars"
+set -u
+libs=$(for lib in $WC_LIB_FILES; do printf "'%s', " "$lib"; done)
+
+budget_of() {
+  local name=$1 budget=$2 entry
+  for entry in ${EQ_BUDGETS:-}; do
+    [[ ${entry%%=*} == "$name" ]] && budget=${entry#*=}
+  done
+  echo "$budget"
+}
 
 # Reference of the same sources and settings with the named units as black boxes
 reference() {
@@ -77,7 +94,7 @@ report_json: report.json
 log_file: eq.log
 JOB
 
-  local rc=0
+  local rc=0 start=$SECONDS
   (cd "$dir" && eqcheck --config job.yaml > eq.out 2>&1) || rc=$?
   local verdict
   case $rc in
@@ -86,38 +103,41 @@ JOB
     2) verdict="FAILED, no answer within ${budget} s" ;;
     *) verdict="FAILED, exit $rc" ;;
   esac
-  printf '%-28s %-8s %s (%s)\n' "$name" "x:$golden_x" "$verdict" "$(grep -m1 'Verdict' "$dir/eq.out" || tail -n 1 "$dir/eq.out")" | tee -a "$out/summary.txt"
+  printf '%-28s %-8s %s in %d s on %d threads (%s)\n' "$name" "x:$golden_x" "$verdict" "$((SECONDS - start))" \
+    "$threads" "$(grep -m1 'Verdict' "$dir/eq.out" || tail -n 1 "$dir/eq.out")" | tee -a "$out/summary.txt"
   return $rc
 }
 
 groups=$out/groups.txt
 python3 "$root/syn/units.py" "$synth/netlist.v" --eq-groups > "$groups"
+[[ -s $groups ]] || missing "no unit checks listed for $synth/netlist.v"
 failed=0
 
 if [[ -z $pnr ]]; then
-  # The whole netlist, and where that gets no answer, each unit with the others boxed
+  # The whole netlist, and where that gets no answer, each unit with the others boxed. The
+  # whole's missing answer stays a failure when every unit is proved.
   rc=2
-  if [[ $named == "  " ]]; then
+  if [[ $named == "  " || $named == *" whole "* ]]; then
     rc=0
-    check whole "$synth" "$synth/netlist.v" "${EQ_BUDGET_S:-1800}" || rc=$?
+    check whole "$synth" "$synth/netlist.v" "$(budget_of whole "${EQ_BUDGET_S:-1800}")" || rc=$?
+    [[ $rc == 0 ]] || failed=1
   fi
-  if [[ $rc == 2 ]]; then
+  units_named=$(echo ${named// whole / })
+  if [[ ($named == "  " && $rc == 2) || -n $units_named ]]; then
     while read -r -u 3 name module cells boxed; do
       if [[ $named != "  " && $named != *" $name "* ]]; then
         continue
       fi
       boxes=$(python3 "$root/syn/units.py" "$synth/netlist.v" --boxes "$name")
-      reference "$out/refs/$name" "$boxes" || { echo "$name: no reference"; failed=1; continue; }
+      reference "$out/refs/$name" "$boxes" || { echo "$name: FAILED, no reference" | tee -a "$out/summary.txt"; failed=1; continue; }
       python3 "$root/syn/units.py" "$synth/netlist.v" --candidate "$name" --out "$out/refs/$name/net.v"
-      check "$name" "$out/refs/$name" "$out/refs/$name/net.v" "${EQ_UNIT_BUDGET_S:-900}" || failed=1
+      check "$name" "$out/refs/$name" "$out/refs/$name/net.v" "$(budget_of "$name" "${EQ_UNIT_BUDGET_S:-900}")" || failed=1
     done 3< "$groups"
-  elif [[ $rc != 0 ]]; then
-    failed=1
   fi
 else
   # Each routed unit in place of its synthesized module, in the check of its unit
   list=$pnr/units/all.txt
-  [[ -f $list ]] || { echo "equivalence check failed: $list does not exist (make pnr)"; exit 1; }
+  [[ -s $list ]] || missing "$list does not exist or is empty (make pnr)"
 
   # Units named by EQ_ONLY may lie deeper than those of make pnr, such as one tracker entry
   if [[ $named != "  " ]]; then
@@ -141,9 +161,25 @@ else
     name=$(awk -v unit="${path%%/*}" '$1 == unit { print $1 }' "$groups")
     name=${name:-top}
     boxes=$(python3 "$root/syn/units.py" "$synth/netlist.v" --boxes "$name")
-    reference "$out/refs/$name" "$boxes" || { echo "$variant: no reference"; failed=1; continue; }
+    reference "$out/refs/$name" "$boxes" || { echo "$variant: FAILED, no reference" | tee -a "$out/summary.txt"; failed=1; continue; }
     python3 "$root/syn/units.py" "$synth/netlist.v" --candidate "$name" --replace "$routed" --out "$out/refs/$name/$variant.v"
-    check "$variant" "$out/refs/$name" "$out/refs/$name/$variant.v" "${EQ_UNIT_BUDGET_S:-900}" || failed=1
+    check "$variant" "$out/refs/$name" "$out/refs/$name/$variant.v" "$(budget_of "$path" "${EQ_UNIT_BUDGET_S:-900}")" || failed=1
   done 3< "$list"
 fi
+
+# Every check that EQ_ONLY names must have run
+for name in $named; do
+  variant=$(echo "$name" | sed -e 's/[^A-Za-z0-9]\+/_/g' -e 's/^_//' -e 's/_$//')
+  if ! awk -v name="$name" -v variant="$variant" \
+    '$1 == name || $1 == variant || $1 == name ":" || $1 == variant ":" { found = 1 } END { exit !found }' \
+    "$out/summary.txt"; then
+    echo "$name: FAILED, EQ_ONLY names it but no such check ran" | tee -a "$out/summary.txt"
+    failed=1
+  fi
+done
+
+proved=$(grep -c ' proved in ' "$out/summary.txt" || true)
+total=$(grep -c . "$out/summary.txt" || true)
+echo "equivalence: $proved of $total checks proved, $([[ $failed == 0 ]] && echo passed || echo FAILED)" |
+  tee -a "$out/summary.txt"
 exit $failed

@@ -29,5 +29,7 @@ gate_reset_run = tools/gate_reset.sh $(1) $(2)
 
 # Equivalence with eqcheck: the synthesized netlist, whole and then unit by unit where the whole
 # gets no answer, and each routed unit of the layout; a netlist that is missing fails
-eq_run = status=0; tools/eq.sh $(1)/synth $(2) || status=1; \
-  tools/eq.sh $(1)/routed $(3)/synth $(3) || status=1; exit $$status
+eq_run = status=0; \
+  $(if $(filter synth,$(EQ_STEPS)),tools/eq.sh $(1)/synth $(2) || status=1;) \
+  $(if $(filter routed,$(EQ_STEPS)),tools/eq.sh $(1)/routed $(3)/synth $(3) || status=1;) \
+  exit $$status
