@@ -16,7 +16,6 @@ module shn_gate_reset_tb;
   logic [$bits(shn_dat_flit_t)-1:0] mem_dat_flit_out;
   logic [                     31:0] prdata;
 
-  // Control outputs, in port order
   logic req_lnkup, req_lcrdv, rsp_in_lnkup, rsp_in_lcrdv, dat_in_lnkup, dat_in_lcrdv;
   logic rsp_out_txact, rsp_out_flitpend, rsp_out_flitv;
   logic snp_out_txact, snp_out_flitpend, snp_out_flitv;
@@ -26,18 +25,6 @@ module shn_gate_reset_tb;
   logic mem_rsp_in_lnkup, mem_rsp_in_lcrdv, mem_dat_in_lnkup, mem_dat_in_lcrdv;
   logic pready, pslverr, qacceptn, qdeny, qactive, irq_err, irq_evt;
   logic [N_RAM_GRP*$bits(shn_pwr_e)-1:0] sram_pwr;
-  logic [                          31:0] controls;
-
-  assign controls = {
-    req_lnkup, req_lcrdv, rsp_in_lnkup, rsp_in_lcrdv, dat_in_lnkup, dat_in_lcrdv,
-    rsp_out_txact, rsp_out_flitpend, rsp_out_flitv,
-    snp_out_txact, snp_out_flitpend, snp_out_flitv,
-    dat_out_txact, dat_out_flitpend, dat_out_flitv,
-    mem_req_txact, mem_req_flitpend, mem_req_flitv,
-    mem_dat_out_txact, mem_dat_out_flitpend, mem_dat_out_flitv,
-    mem_rsp_in_lnkup, mem_rsp_in_lcrdv, mem_dat_in_lnkup, mem_dat_in_lcrdv,
-    pready, pslverr, qacceptn, qdeny, qactive, irq_err, irq_evt
-  };
 
   shn_hnf_top u_dut (
       .clk_i                 (clk),
@@ -122,33 +109,87 @@ module shn_gate_reset_tb;
     forever #1.25 clk = !clk;
   end
 
-  // Reset from unknown state, then the outbound links come up
+  // Each control output of the top by its port name, which the run's script matches against
+  // the netlist's output ports
+`define SHN_CONTROL(port) \
+  if (names) $display("control output %s", `"port`"); \
+  if ($isunknown(u_dut.port)) begin \
+    unknown++; \
+    if (report) $display("%t: %s unknown (%b)", $time, `"port`", u_dut.port); \
+  end
+
+  function automatic int unsigned unknown_controls(bit names, bit report);
+    int unsigned unknown = 0;
+    `SHN_CONTROL(req_lnkup_o)
+    `SHN_CONTROL(req_lcrdv_o)
+    `SHN_CONTROL(rsp_in_lnkup_o)
+    `SHN_CONTROL(rsp_in_lcrdv_o)
+    `SHN_CONTROL(dat_in_lnkup_o)
+    `SHN_CONTROL(dat_in_lcrdv_o)
+    `SHN_CONTROL(rsp_out_txact_o)
+    `SHN_CONTROL(rsp_out_flitpend_o)
+    `SHN_CONTROL(rsp_out_flitv_o)
+    `SHN_CONTROL(snp_out_txact_o)
+    `SHN_CONTROL(snp_out_flitpend_o)
+    `SHN_CONTROL(snp_out_flitv_o)
+    `SHN_CONTROL(dat_out_txact_o)
+    `SHN_CONTROL(dat_out_flitpend_o)
+    `SHN_CONTROL(dat_out_flitv_o)
+    `SHN_CONTROL(mem_req_txact_o)
+    `SHN_CONTROL(mem_req_flitpend_o)
+    `SHN_CONTROL(mem_req_flitv_o)
+    `SHN_CONTROL(mem_dat_out_txact_o)
+    `SHN_CONTROL(mem_dat_out_flitpend_o)
+    `SHN_CONTROL(mem_dat_out_flitv_o)
+    `SHN_CONTROL(mem_rsp_in_lnkup_o)
+    `SHN_CONTROL(mem_rsp_in_lcrdv_o)
+    `SHN_CONTROL(mem_dat_in_lnkup_o)
+    `SHN_CONTROL(mem_dat_in_lcrdv_o)
+    `SHN_CONTROL(pready_o)
+    `SHN_CONTROL(pslverr_o)
+    `SHN_CONTROL(qacceptn_o)
+    `SHN_CONTROL(qdeny_o)
+    `SHN_CONTROL(qactive_o)
+    `SHN_CONTROL(irq_err_o)
+    `SHN_CONTROL(irq_evt_o)
+    `SHN_CONTROL(sram_pwr_o)
+    return unknown;
+  endfunction
+
+`undef SHN_CONTROL
+
+  // Reset from unknown state, then the outbound links come up. Every cycle from the end of
+  // reset is checked, those before the links come up included.
   initial begin
     int unsigned unknown_cycles;
+    int unsigned reported;
 
+    void'(unknown_controls(1'b1, 1'b0));
     rst_n = 1'b0;
     links_up = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    repeat (RESET_CYCLES) @(negedge clk);
-    links_up = 1'b1;
 
     unknown_cycles = 0;
-    repeat (CHECK_CYCLES) begin
+    reported = 0;
+    for (int unsigned cycle = 0; cycle < RESET_CYCLES + CHECK_CYCLES; cycle++) begin
+      if (cycle == RESET_CYCLES) links_up = 1'b1;
       @(negedge clk);
-      if ($isunknown(controls) || $isunknown(sram_pwr)) begin
-        if (unknown_cycles < 10) begin
-          $display("%t: unknown control outputs %b, sram_pwr %b", $time, controls, sram_pwr);
+      if (unknown_controls(1'b0, 1'b0) != 0) begin
+        if (reported < 3) begin
+          void'(unknown_controls(1'b0, 1'b1));
+          reported++;
         end
         unknown_cycles++;
       end
     end
     if (unknown_cycles != 0) begin
       $error("control outputs unknown in %0d of %0d cycles after reset", unknown_cycles,
-             CHECK_CYCLES);
+             RESET_CYCLES + CHECK_CYCLES);
     end else begin
-      $display("PASS: every control output known for %0d cycles after reset", CHECK_CYCLES);
+      $display("PASS: every control output known for %0d cycles after reset",
+               RESET_CYCLES + CHECK_CYCLES);
     end
     $finish;
   end
