@@ -104,7 +104,7 @@ JOB
     *) verdict="FAILED, exit $rc" ;;
   esac
   printf '%-28s %-8s %s in %d s on %d threads (%s)\n' "$name" "x:$golden_x" "$verdict" "$((SECONDS - start))" \
-    "$threads" "$(grep -m1 'Verdict' "$dir/eq.out" || tail -n 1 "$dir/eq.out")" | tee -a "$out/summary.txt"
+    "$threads" "$(grep -m1 -o 'Verdict.*' "$dir/eq.out" || tail -n 1 "$dir/eq.out")" | tee -a "$out/summary.txt"
   return $rc
 }
 
