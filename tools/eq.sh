@@ -103,8 +103,8 @@ JOB
     2) verdict="FAILED, no answer within ${budget} s" ;;
     *) verdict="FAILED, exit $rc" ;;
   esac
-  printf '%-28s %-8s %s in %d s on %d threads (%s)\n' "$name" "x:$golden_x" "$verdict" "$((SECONDS - start))" \
-    "$threads" "$(grep -m1 -o 'Verdict.*' "$dir/eq.out" || tail -n 1 "$dir/eq.out")" | tee -a "$out/summary.txt"
+  printf '%-28s %-8s %s in %d s on %d thread%s (%s)\n' "$name" "x:$golden_x" "$verdict" "$((SECONDS - start))" \
+    "$threads" "$([[ $threads == 1 ]] || echo s)" "$(grep -m1 -o 'Verdict.*' "$dir/eq.out" || tail -n 1 "$dir/eq.out")" | tee -a "$out/summary.txt"
   return $rc
 }
 
