@@ -39,6 +39,7 @@ module shn_retry_table
   localparam int unsigned POOL_ALL = 0;
   localparam int unsigned POOL_CB = 1;
   localparam int unsigned N_POOL = 2;
+  localparam int unsigned PCRD_W = $bits(shn_pcrd_e);
 
   typedef struct packed {
     logic [NID_W-1:0] src;
@@ -129,6 +130,47 @@ module shn_retry_table
     return result;
   endfunction
 
+  // Fields of a one-hot choice. Each bit is an OR over the entries, not an if-chain, because
+  // synthesis cannot see that the choice is one-hot and would build a 32-deep priority multiplexer.
+  function automatic logic [NID_W-1:0] select_src(input logic [ENTRIES-1:0] onehot,
+                                                  input entry_t [ENTRIES-1:0] entries);
+    logic [NID_W-1:0][ENTRIES-1:0] masked;
+    logic [NID_W-1:0]              result;
+    for (int unsigned b = 0; b < NID_W; b++) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        masked[b][e] = onehot[e] && entries[e].src[b];
+      end
+      result[b] = |masked[b];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [QOS_W-1:0] select_qos(input logic [ENTRIES-1:0] onehot,
+                                                  input entry_t [ENTRIES-1:0] entries);
+    logic [QOS_W-1:0][ENTRIES-1:0] masked;
+    logic [QOS_W-1:0]              result;
+    for (int unsigned b = 0; b < QOS_W; b++) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        masked[b][e] = onehot[e] && entries[e].qos[b];
+      end
+      result[b] = |masked[b];
+    end
+    return result;
+  endfunction
+
+  function automatic shn_pcrd_e select_pcrd(input logic [ENTRIES-1:0] onehot,
+                                            input entry_t [ENTRIES-1:0] entries);
+    logic [PCRD_W-1:0][ENTRIES-1:0] masked;
+    logic [PCRD_W-1:0]              result;
+    for (int unsigned b = 0; b < PCRD_W; b++) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        masked[b][e] = onehot[e] && entries[e].pcrd[b];
+      end
+      result[b] = |masked[b];
+    end
+    return shn_pcrd_e'(result);
+  endfunction
+
   // Grant order over a set of entries, from registered state alone. Outside starvation an
   // entry wins when no other entry of the set ranks above it (a higher class, or the same class
   // and older), which is one level of AND-OR over a rank matrix instead of finding the top class
@@ -151,13 +193,9 @@ module shn_retry_table
     result.valid = (pool != '0);
     result.starving = (starving != '0);
     result.onehot = result.starving ? first_starving : first_ranked;
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (result.onehot[e]) begin
-        result.src  = entries[e].src;
-        result.qos  = entries[e].qos;
-        result.pcrd = entries[e].pcrd;
-      end
-    end
+    result.src = select_src(result.onehot, entries);
+    result.qos = select_qos(result.onehot, entries);
+    result.pcrd = select_pcrd(result.onehot, entries);
     return result;
   endfunction
 
