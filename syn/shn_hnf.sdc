@@ -10,6 +10,11 @@ set output_min 0.0
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 25.0 [get_clocks clk_i]
 
+# Fan-out limit. Synthesis builds buffer trees only under a limit on the design, and without one
+# a unit's output that feeds all 64 tracker entries was left to a single small driver, which the
+# timing of the whole netlist with the unit ports kept saw as more than 2 ns late.
+set_max_fanout 24 [current_design]
+
 # Port budgets. The top's own pins leave 500 ps to the outside on each side. A unit alone takes
 # its budgets from unit_budgets.txt, which is generated from a timing of the whole reduced
 # netlist with every unit's ports kept. There each border gets one time, the arrival of its
