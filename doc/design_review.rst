@@ -325,7 +325,11 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
        one cycle of every 64.
      - unbounded wait
      - None needed. The counter saturates at 32, which the design description now states.
-     - none runs DAT-out back-pressure across 64 cycles of waiting
+     - ``test_slc_data.py::test_hit_wait_after_dat_backpressure`` (DAT out withheld for 70, 100 and
+       133 cycles of the hit's wait, then freed). A copy whose counter wraps failed it, with the hit
+       starting 26 cycles after room came back, and so did a copy that also holds at any count from
+       32 to 63, which passes the other two hit-wait tests. The test fails on the design too, by a
+       cycle (README, known issues).
    * - 28
      - The hold is a register set from the counter, so a fill can still start in the cycle after
        the 32nd cycle of waiting, against the rule as first worded.

@@ -81,6 +81,9 @@ class Bench:
         self.accepted = []
         self.taken = {}
         self.dat_valid_cycles = []
+        self.flit_cycles = []
+        self.lb_reads = []
+        self.dat_withheld_until = 0
 
     async def start(self):
         dut = self.dut
@@ -167,7 +170,8 @@ class Bench:
                 self.holding = self.queue.pop(0)
             dut.cmd_valid_i.value = int(self.holding is not None)
             dut.cmd_i.value = CMD.pack(self.holding) if self.holding else 0
-            dut.dat_ready_i.value = int(random.random() < self.ready_prob)
+            dut.dat_ready_i.value = int(self.cycle >= self.dat_withheld_until
+                                        and random.random() < self.ready_prob)
             dut.lb_wr_ready_i.value = int(random.random() < self.ready_prob)
             dut.lb_rd_ready_i.value = int(random.random() < self.ready_prob)
             if self.rd_pending is not None:
@@ -198,6 +202,7 @@ class Bench:
                 self.dat_valid_cycles.append(self.cycle)
             if int(dut.dat_valid_o.value) and int(dut.dat_ready_i.value):
                 self.flits.append(DAT.unpack(dut.dat_flit_o.value))
+                self.flit_cycles.append(self.cycle)
             if int(dut.lb_wr_valid_o.value) and int(dut.lb_wr_ready_i.value):
                 wr = LB_WR.unpack(dut.lb_wr_o.value)
                 assert wr["merge"] == 0 and wr["be"] == (1 << 32) - 1
@@ -208,6 +213,7 @@ class Bench:
             if int(dut.lb_rd_valid_o.value) and int(dut.lb_rd_ready_i.value):
                 rd = LB_RD.unpack(dut.lb_rd_o.value)
                 self.rd_pending = self.lb[rd["lb"]][rd["beat"]]
+                self.lb_reads.append((self.cycle, rd["lb"], rd["beat"]))
                 dut._log.debug("lb read lb %d beat %d", rd["lb"], rd["beat"])
             if int(dut.done_valid_o.value):
                 self.dones.append(DONE.unpack(dut.done_o.value))
@@ -1005,3 +1011,136 @@ async def test_full_read_queue_swap_then_read(dut):
     for beat in range(2):
         assert bench.read_row(swap_line[1], swap_line[0], beat) == bench.expected_row(*new_line[beat])
     await bench.idle()
+
+
+# DAT out is withheld for this many cycles after the hit is taken, so that its wait passes 64 cycles
+# while the hit path has no room for its line, and ends at a different point of a 64-cycle count
+WITHHELD_CYCLES = (70, 100, 133)
+# From the first cycle with room to the hit's first beat: a fill started in the cycle before writes
+# its second beat 4 cycles later (two line-buffer reads, the registered read data, two RAM writes),
+# the hit starts in that cycle, and its first beat follows 3 cycles after its start
+ROOM_TO_FIRST_BEAT = 6
+
+
+async def watch_rams(bench, rams, accesses):
+    """Every access of the given RAM wrappers, as (cycle, write, row) per RAM."""
+    dut = bench.dut
+    ports = {ram: dut.g_ram[ram].u_ram for ram in rams}
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        for ram, port in ports.items():
+            if int(port.req_i.value):
+                accesses[ram].append((bench.cycle, int(port.we_i.value), int(port.addr_i.value)))
+
+
+def read_starts(accesses, set_idx):
+    """Cycles in which reads of beat 0 of the set started; the RAM inputs come from registers, so
+    a read reaches the RAM one cycle after it starts."""
+    return [cycle - 1 for cycle, write, row in accesses if not write and row == 2 * set_idx]
+
+
+@cocotb.test()
+async def test_hit_wait_after_dat_backpressure(dut):
+    """A hit that waits over 64 cycles behind fills and line reads while DAT out is withheld closes its
+    RAM as soon as the hit path has room again, and starts within the bound."""
+    bench = Bench(dut)
+    await bench.start()
+    ram, probe_ram = 5, 10
+    hit_line = (3, way_in_ram(3, ram))
+    await preload_line(bench, *hit_line)
+    stream_sets = [s for s in range(8, SETS) if s != hit_line[0]][:24]
+    for index, set_idx in enumerate(stream_sets):
+        await preload_line(bench, set_idx, way_in_ram(set_idx, ram), lb=index)
+    filler_lines = [(40, way_in_ram(40, other)) for other in (6, 7, 9)]
+    probe_line = (41, way_in_ram(41, probe_ram))
+    for line in filler_lines + [probe_line]:
+        await preload_line(bench, *line)
+    await bench.idle()
+    accesses = {ram: [], probe_ram: []}
+    cocotb.start_soon(watch_rams(bench, [ram, probe_ram], accesses))
+
+    async def fill_output_buffer():
+        """Three lines of other RAMs fill the six beats of the hit path's output buffer."""
+        bench.dat_withheld_until = 1 << 30
+        for index, line in enumerate(filler_lines):
+            bench.cmd(trk=50 + index, op=READ_OUT, set_idx=line[0], way=line[1])
+
+    # The hit path's room is not seen at the ports. We time it once with a hit to an idle RAM
+    # behind the same full output buffer, which starts in the first cycle with room.
+    await fill_output_buffer()
+    dones = len(bench.dones)
+    probe = bench.cmd(trk=2, op=READ_OUT, set_idx=probe_line[0], way=probe_line[1])
+    while id(probe) not in bench.taken:
+        await FallingEdge(dut.clk_i)
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+    free = bench.cycle + 2
+    bench.dat_withheld_until = free
+    await bench.wait_dones(dones + 4)
+    probe_starts = read_starts(accesses[probe_ram], probe_line[0])
+    assert len(probe_starts) == 1 and probe_starts[0] >= free, (probe_starts, free)
+    room_delay = probe_starts[0] - free
+    dut._log.info("room for a line %d cycles after DAT out is free", room_delay)
+    await bench.idle()
+
+    def stream(count, first):
+        for index in range(first, first + count):
+            set_idx = stream_sets[index % len(stream_sets)]
+            way = way_in_ram(set_idx, ram)
+            if index % 2:
+                bench.cmd(trk=10 + index % 40, op=READ_LB, set_idx=set_idx, way=way, lb=index % 16)
+            else:
+                bench.cmd(trk=10 + index % 40, op=WRITE_LB, set_idx=set_idx, way=way,
+                          lb=16 + index % 16)
+
+    findings = []
+    for withheld in WITHHELD_CYCLES:
+        dones = len(bench.dones)
+        start = len(bench.flits)
+        lb_reads = len(bench.lb_reads)
+        del accesses[ram][:]
+        await fill_output_buffer()
+        stream(24, 0)
+        hit = bench.cmd(trk=1, op=READ_OUT, set_idx=hit_line[0], way=hit_line[1])
+        stream(160, 24)
+        while id(hit) not in bench.taken:
+            await FallingEdge(dut.clk_i)
+        free = bench.taken[id(hit)] + withheld
+        bench.dat_withheld_until = free
+        for _ in range(withheld + 200):
+            if any(f["dbid"] == 1 for f in bench.flits[start:]):
+                break
+            await FallingEdge(dut.clk_i)
+        left = len(bench.queue)
+        await bench.wait_dones(dones + 3 + 1 + 184, limit=6000)
+        await bench.idle()
+
+        # A fill starts at its first line-buffer read, as its writes follow without waiting, and a
+        # line read or the hit at its first RAM read
+        fill_starts = [cycle for cycle, lb, beat in bench.lb_reads[lb_reads:] if lb >= 16 and beat == 0]
+        line_starts = sorted(c for s in stream_sets for c in read_starts(accesses[ram], s))
+        hit_starts = read_starts(accesses[ram], hit_line[0])
+        hit_beats = [cycle for cycle, flit in zip(bench.flit_cycles[start:], bench.flits[start:])
+                     if flit["dbid"] == 1]
+        assert len(hit_starts) == 1 and len(hit_beats) == 2, (withheld, hit_starts, hit_beats)
+        # The rule holds again from the first cycle with room, as the hit has waited over 32
+        room = free + room_delay
+        late_fills = [cycle for cycle in fill_starts if room <= cycle < hit_starts[0]]
+        late_reads = [cycle for cycle in line_starts if room <= cycle < hit_starts[0]]
+        before = [cycle for cycle in fill_starts + line_starts if free - 32 <= cycle < free]
+        dut._log.info("withheld %d cycles: room from cycle %d, fills started %s and line reads %s "
+                      "before the hit started in %d, first beat %d, %d stream commands still to send",
+                      withheld, room, late_fills, late_reads, hit_starts[0], hit_beats[0], left)
+
+        # The stream must still be running, or the hit waited for nothing but DAT out
+        assert len(before) >= 8, f"withheld {withheld}: {len(before)} stream starts before DAT out was free"
+        assert left > 0, f"withheld {withheld}: the stream ended before the hit left"
+        if late_fills or late_reads:
+            findings.append(f"withheld {withheld}: room from cycle {room}, fills started in {late_fills} "
+                            f"and line reads in {late_reads}, hit started in {hit_starts[0]}")
+        if hit_beats[0] - room > ROOM_TO_FIRST_BEAT:
+            findings.append(f"withheld {withheld}: first beat {hit_beats[0] - room} cycles after room "
+                            f"came back, against {ROOM_TO_FIRST_BEAT}")
+        bench.check_flits(hit, [f for f in bench.flits[start:] if f["dbid"] == 1], bench.model[hit_line])
+    assert not findings, findings
