@@ -320,16 +320,20 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
        hit until its RAM has drained.
      - ``test_slc_data.py::test_hit_wait_bounded_beside_hits`` (hits to three other RAMs beside
        the stream, 39 cycles). It also passed before the fix, so it does not reproduce the case.
+       ``test_slc_data.py::test_hit_wait_paced_dat_out`` reproduces it with DAT out freeing room
+       for one line at a time, and fails, because the hold is set a cycle after the room comes back
+       (README, known issues).
    * - 27
      - A wait counter that wraps past 63 while DAT out is back-pressured sets the hold only in
        one cycle of every 64.
      - unbounded wait
      - None needed. The counter saturates at 32, which the design description now states.
      - ``test_slc_data.py::test_hit_wait_after_dat_backpressure`` (DAT out withheld for 70, 100 and
-       133 cycles of the hit's wait, then freed). A copy whose counter wraps failed it, with the hit
-       starting 26 cycles after room came back, and so did a copy that also holds at any count from
-       32 to 63, which passes the other two hit-wait tests. The test fails on the design too, by a
-       cycle (README, known issues).
+       133 cycles of the hit's wait, then freed). A copy whose counter wraps, and so holds only at a
+       count of 32, failed it and the other two hit-wait tests, with the hit starting 26 to 252
+       cycles after room came back. A copy that wraps and holds at any count from 32 to 63 passes
+       those two and failed this one, the hit starting 26 and 28 cycles after room came back in two
+       of the three rounds. The test fails on the design too, by a cycle (README, known issues).
    * - 28
      - The hold is a register set from the counter, so a fill can still start in the cycle after
        the 32nd cycle of waiting, against the rule as first worded.

@@ -83,7 +83,7 @@ class Bench:
         self.dat_valid_cycles = []
         self.flit_cycles = []
         self.lb_reads = []
-        self.dat_withheld_until = 0
+        self.dat_open = lambda cycle: True
 
     async def start(self):
         dut = self.dut
@@ -170,8 +170,7 @@ class Bench:
                 self.holding = self.queue.pop(0)
             dut.cmd_valid_i.value = int(self.holding is not None)
             dut.cmd_i.value = CMD.pack(self.holding) if self.holding else 0
-            dut.dat_ready_i.value = int(self.cycle >= self.dat_withheld_until
-                                        and random.random() < self.ready_prob)
+            dut.dat_ready_i.value = int(self.dat_open(self.cycle) and random.random() < self.ready_prob)
             dut.lb_wr_ready_i.value = int(random.random() < self.ready_prob)
             dut.lb_rd_ready_i.value = int(random.random() < self.ready_prob)
             if self.rd_pending is not None:
@@ -1016,10 +1015,11 @@ async def test_full_read_queue_swap_then_read(dut):
 # DAT out is withheld for this many cycles after the hit is taken, so that its wait passes 64 cycles
 # while the hit path has no room for its line, and ends at a different point of a 64-cycle count
 WITHHELD_CYCLES = (70, 100, 133)
-# From the first cycle with room to the hit's first beat: a fill started in the cycle before writes
-# its second beat 4 cycles later (two line-buffer reads, the registered read data, two RAM writes),
-# the hit starts in that cycle, and its first beat follows 3 cycles after its start
-ROOM_TO_FIRST_BEAT = 6
+# From the first cycle with room to the hit's start: a fill started in the cycle before writes its
+# second beat 4 cycles later (two line-buffer reads, the registered read data, two RAM writes), and
+# the hit starts in that cycle. Its first beat follows 3 cycles after its start.
+ROOM_TO_START = 3
+ROOM_TO_FIRST_BEAT = ROOM_TO_START + 3
 
 
 async def watch_rams(bench, rams, accesses):
@@ -1040,74 +1040,106 @@ def read_starts(accesses, set_idx):
     return [cycle - 1 for cycle, write, row in accesses if not write and row == 2 * set_idx]
 
 
+class HoldBench:
+    """One RAM kept busy by a stream of fills and line reads, a line of it to hit, lines of other RAMs,
+    and the cycles from a free DAT out to room for a line in the hit path."""
+
+    RAM = 5
+    PROBE_RAM = 10
+    OTHER_RAMS = (6, 7, 9, 11, 12)
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.bench = Bench(dut)
+        self.hit_line = (3, way_in_ram(3, self.RAM))
+        self.stream_sets = [s for s in range(8, SETS) if s != self.hit_line[0]][:24]
+        self.filler_lines = [(40, way_in_ram(40, other)) for other in (6, 7, 9)]
+        self.probe_line = (41, way_in_ram(41, self.PROBE_RAM))
+        self.other_lines = [(set_idx, way_in_ram(set_idx, other))
+                            for set_idx in (42, 43) for other in self.OTHER_RAMS]
+        rams = [self.RAM, self.PROBE_RAM, *self.OTHER_RAMS]
+        self.accesses = {ram: [] for ram in rams}
+        self.room_delay = None
+
+    async def start(self):
+        bench = self.bench
+        await bench.start()
+        await preload_line(bench, *self.hit_line)
+        for index, set_idx in enumerate(self.stream_sets):
+            await preload_line(bench, set_idx, way_in_ram(set_idx, self.RAM), lb=index)
+        for line in self.filler_lines + [self.probe_line] + self.other_lines:
+            await preload_line(bench, *line)
+        await bench.idle()
+        cocotb.start_soon(watch_rams(bench, list(self.accesses), self.accesses))
+
+        # The hit path's room is not seen at the ports. We time it once with a hit to an idle RAM
+        # behind the same full output buffer, which starts in the first cycle with room.
+        self.fill_output_buffer()
+        dones = len(bench.dones)
+        probe = bench.cmd(trk=2, op=READ_OUT, set_idx=self.probe_line[0], way=self.probe_line[1])
+        while id(probe) not in bench.taken:
+            await FallingEdge(self.dut.clk_i)
+        for _ in range(20):
+            await FallingEdge(self.dut.clk_i)
+        free = bench.cycle + 2
+        bench.dat_open = lambda cycle: cycle >= free
+        await bench.wait_dones(dones + 4)
+        probe_starts = read_starts(self.accesses[self.PROBE_RAM], self.probe_line[0])
+        assert len(probe_starts) == 1 and probe_starts[0] >= free, (probe_starts, free)
+        self.room_delay = probe_starts[0] - free
+        self.dut._log.info("room for a line %d cycles after DAT out is free", self.room_delay)
+        await bench.idle()
+
+    def fill_output_buffer(self):
+        """Three lines of other RAMs fill the six beats of the hit path's output buffer."""
+        self.bench.dat_open = lambda cycle: False
+        for index, line in enumerate(self.filler_lines):
+            self.bench.cmd(trk=50 + index, op=READ_OUT, set_idx=line[0], way=line[1])
+
+    def stream(self, count, first):
+        for index in range(first, first + count):
+            set_idx = self.stream_sets[index % len(self.stream_sets)]
+            way = way_in_ram(set_idx, self.RAM)
+            if index % 2:
+                self.bench.cmd(trk=10 + index % 40, op=READ_LB, set_idx=set_idx, way=way, lb=index % 16)
+            else:
+                self.bench.cmd(trk=10 + index % 40, op=WRITE_LB, set_idx=set_idx, way=way,
+                               lb=16 + index % 16)
+
+    def stream_starts(self, lb_reads):
+        """Fills start at their first line-buffer read, as their writes follow without waiting, and
+        line reads at their first RAM read."""
+        fills = [cycle for cycle, lb, beat in self.bench.lb_reads[lb_reads:] if lb >= 16 and beat == 0]
+        reads = sorted(c for s in self.stream_sets for c in read_starts(self.accesses[self.RAM], s))
+        return fills, reads
+
+    def hit_start(self):
+        starts = read_starts(self.accesses[self.RAM], self.hit_line[0])
+        assert len(starts) == 1, starts
+        return starts[0]
+
+
 @cocotb.test()
 async def test_hit_wait_after_dat_backpressure(dut):
     """A hit that waits over 64 cycles behind fills and line reads while DAT out is withheld closes its
     RAM as soon as the hit path has room again, and starts within the bound."""
-    bench = Bench(dut)
-    await bench.start()
-    ram, probe_ram = 5, 10
-    hit_line = (3, way_in_ram(3, ram))
-    await preload_line(bench, *hit_line)
-    stream_sets = [s for s in range(8, SETS) if s != hit_line[0]][:24]
-    for index, set_idx in enumerate(stream_sets):
-        await preload_line(bench, set_idx, way_in_ram(set_idx, ram), lb=index)
-    filler_lines = [(40, way_in_ram(40, other)) for other in (6, 7, 9)]
-    probe_line = (41, way_in_ram(41, probe_ram))
-    for line in filler_lines + [probe_line]:
-        await preload_line(bench, *line)
-    await bench.idle()
-    accesses = {ram: [], probe_ram: []}
-    cocotb.start_soon(watch_rams(bench, [ram, probe_ram], accesses))
-
-    async def fill_output_buffer():
-        """Three lines of other RAMs fill the six beats of the hit path's output buffer."""
-        bench.dat_withheld_until = 1 << 30
-        for index, line in enumerate(filler_lines):
-            bench.cmd(trk=50 + index, op=READ_OUT, set_idx=line[0], way=line[1])
-
-    # The hit path's room is not seen at the ports. We time it once with a hit to an idle RAM
-    # behind the same full output buffer, which starts in the first cycle with room.
-    await fill_output_buffer()
-    dones = len(bench.dones)
-    probe = bench.cmd(trk=2, op=READ_OUT, set_idx=probe_line[0], way=probe_line[1])
-    while id(probe) not in bench.taken:
-        await FallingEdge(dut.clk_i)
-    for _ in range(20):
-        await FallingEdge(dut.clk_i)
-    free = bench.cycle + 2
-    bench.dat_withheld_until = free
-    await bench.wait_dones(dones + 4)
-    probe_starts = read_starts(accesses[probe_ram], probe_line[0])
-    assert len(probe_starts) == 1 and probe_starts[0] >= free, (probe_starts, free)
-    room_delay = probe_starts[0] - free
-    dut._log.info("room for a line %d cycles after DAT out is free", room_delay)
-    await bench.idle()
-
-    def stream(count, first):
-        for index in range(first, first + count):
-            set_idx = stream_sets[index % len(stream_sets)]
-            way = way_in_ram(set_idx, ram)
-            if index % 2:
-                bench.cmd(trk=10 + index % 40, op=READ_LB, set_idx=set_idx, way=way, lb=index % 16)
-            else:
-                bench.cmd(trk=10 + index % 40, op=WRITE_LB, set_idx=set_idx, way=way,
-                          lb=16 + index % 16)
-
+    setup = HoldBench(dut)
+    await setup.start()
+    bench = setup.bench
     findings = []
     for withheld in WITHHELD_CYCLES:
         dones = len(bench.dones)
         start = len(bench.flits)
         lb_reads = len(bench.lb_reads)
-        del accesses[ram][:]
-        await fill_output_buffer()
-        stream(24, 0)
-        hit = bench.cmd(trk=1, op=READ_OUT, set_idx=hit_line[0], way=hit_line[1])
-        stream(160, 24)
+        del setup.accesses[setup.RAM][:]
+        setup.fill_output_buffer()
+        setup.stream(24, 0)
+        hit = bench.cmd(trk=1, op=READ_OUT, set_idx=setup.hit_line[0], way=setup.hit_line[1])
+        setup.stream(160, 24)
         while id(hit) not in bench.taken:
             await FallingEdge(dut.clk_i)
         free = bench.taken[id(hit)] + withheld
-        bench.dat_withheld_until = free
+        bench.dat_open = lambda cycle, free=free: cycle >= free
         for _ in range(withheld + 200):
             if any(f["dbid"] == 1 for f in bench.flits[start:]):
                 break
@@ -1116,31 +1148,88 @@ async def test_hit_wait_after_dat_backpressure(dut):
         await bench.wait_dones(dones + 3 + 1 + 184, limit=6000)
         await bench.idle()
 
-        # A fill starts at its first line-buffer read, as its writes follow without waiting, and a
-        # line read or the hit at its first RAM read
-        fill_starts = [cycle for cycle, lb, beat in bench.lb_reads[lb_reads:] if lb >= 16 and beat == 0]
-        line_starts = sorted(c for s in stream_sets for c in read_starts(accesses[ram], s))
-        hit_starts = read_starts(accesses[ram], hit_line[0])
+        fill_starts, line_starts = setup.stream_starts(lb_reads)
+        hit_start = setup.hit_start()
         hit_beats = [cycle for cycle, flit in zip(bench.flit_cycles[start:], bench.flits[start:])
                      if flit["dbid"] == 1]
-        assert len(hit_starts) == 1 and len(hit_beats) == 2, (withheld, hit_starts, hit_beats)
+        assert len(hit_beats) == 2, (withheld, hit_beats)
+
         # The rule holds again from the first cycle with room, as the hit has waited over 32
-        room = free + room_delay
-        late_fills = [cycle for cycle in fill_starts if room <= cycle < hit_starts[0]]
-        late_reads = [cycle for cycle in line_starts if room <= cycle < hit_starts[0]]
+        room = free + setup.room_delay
+        late_fills = [cycle for cycle in fill_starts if room <= cycle < hit_start]
+        late_reads = [cycle for cycle in line_starts if room <= cycle < hit_start]
         before = [cycle for cycle in fill_starts + line_starts if free - 32 <= cycle < free]
         dut._log.info("withheld %d cycles: room from cycle %d, fills started %s and line reads %s "
                       "before the hit started in %d, first beat %d, %d stream commands still to send",
-                      withheld, room, late_fills, late_reads, hit_starts[0], hit_beats[0], left)
+                      withheld, room, late_fills, late_reads, hit_start, hit_beats[0], left)
 
         # The stream must still be running, or the hit waited for nothing but DAT out
         assert len(before) >= 8, f"withheld {withheld}: {len(before)} stream starts before DAT out was free"
         assert left > 0, f"withheld {withheld}: the stream ended before the hit left"
         if late_fills or late_reads:
             findings.append(f"withheld {withheld}: room from cycle {room}, fills started in {late_fills} "
-                            f"and line reads in {late_reads}, hit started in {hit_starts[0]}")
+                            f"and line reads in {late_reads}, hit started in {hit_start}")
         if hit_beats[0] - room > ROOM_TO_FIRST_BEAT:
             findings.append(f"withheld {withheld}: first beat {hit_beats[0] - room} cycles after room "
                             f"came back, against {ROOM_TO_FIRST_BEAT}")
-        bench.check_flits(hit, [f for f in bench.flits[start:] if f["dbid"] == 1], bench.model[hit_line])
+        bench.check_flits(hit, [f for f in bench.flits[start:] if f["dbid"] == 1],
+                          bench.model[setup.hit_line])
     assert not findings, findings
+
+
+# DAT out lets two beats go once in this many cycles, so the hit path has room for one line at a time
+DAT_PERIOD = 24
+
+
+@cocotb.test()
+async def test_hit_wait_paced_dat_out(dut):
+    """With DAT out freeing room for one line at a time and hits to other RAMs waiting, a hit held
+    behind fills and line reads takes the first room after its 32nd cycle of waiting."""
+    setup = HoldBench(dut)
+    await setup.start()
+    bench = setup.bench
+    dones = len(bench.dones)
+    start = len(bench.flits)
+    lb_reads = len(bench.lb_reads)
+    setup.fill_output_buffer()
+    setup.stream(24, 0)
+    hit = bench.cmd(trk=1, op=READ_OUT, set_idx=setup.hit_line[0], way=setup.hit_line[1])
+    others = 0
+    for index in range(24, 324, 10):
+        for _ in range(3 if index == 24 else 1):
+            line = setup.other_lines[others % len(setup.other_lines)]
+            bench.cmd(trk=53 + others % 10, op=READ_OUT, set_idx=line[0], way=line[1])
+            others += 1
+        setup.stream(10, index)
+    while id(hit) not in bench.taken:
+        await FallingEdge(dut.clk_i)
+
+    # Windows of two cycles from 40 cycles after the hit is taken, well past its 32nd of waiting
+    first_window = bench.taken[id(hit)] + 40
+    bench.dat_open = lambda cycle: cycle >= first_window and (cycle - first_window) % DAT_PERIOD < 2
+    # Until the hit starts or the stream runs out
+    for _ in range(3000):
+        if read_starts(setup.accesses[setup.RAM], setup.hit_line[0]) or not bench.queue:
+            break
+        await FallingEdge(dut.clk_i)
+    left = len(bench.queue)
+    bench.dat_open = lambda cycle: True
+    await bench.wait_dones(dones + 3 + 1 + others + 324, limit=6000)
+    await bench.idle()
+
+    hit_start = setup.hit_start()
+    room = first_window + setup.room_delay
+    other_starts = sorted(c for s, w in setup.other_lines
+                          for c in read_starts(setup.accesses[ram_index(s, w)], s))
+    fill_starts, line_starts = setup.stream_starts(lb_reads)
+    late_others = [cycle for cycle in other_starts if room <= cycle < hit_start]
+    late_stream = [cycle for cycle in fill_starts + line_starts if room <= cycle < hit_start]
+    before = [cycle for cycle in fill_starts + line_starts if room - 32 <= cycle < room]
+    dut._log.info("room from cycle %d, hit starts %d, other hits started in %s, %d fills or line reads "
+                  "started in between, %d stream commands still to send",
+                  room, hit_start, late_others, len(late_stream), left)
+    bench.check_flits(hit, [f for f in bench.flits[start:] if f["dbid"] == 1],
+                      bench.model[setup.hit_line])
+    assert len(before) >= 8, f"{len(before)} stream starts in the 32 cycles before room came back"
+    assert hit_start - room <= ROOM_TO_START and not late_others, (
+        f"room from cycle {room}, hit started in {hit_start}, other hits started in {late_others}")
