@@ -66,7 +66,20 @@ module shn_partition
     end
   end
 
-  // Occupancy: an allocation and an eviction of one partition in a cycle cancel
+  // Occupancy: an allocation and an eviction of one partition in a cycle cancel. Both neighbours
+  // of every count are formed from the registers, and the late decision only picks one. The
+  // decrement is written as an inverted increment so that synthesis cannot fold the two into one
+  // adder behind the select.
+  logic [N_PART-1:0][OCC_W-1:0] occupancy_up;
+  logic [N_PART-1:0][OCC_W-1:0] occupancy_down;
+
+  always_comb begin
+    for (int unsigned p = 0; p < N_PART; p++) begin
+      occupancy_up[p]   = occupancy_q[p] + 1'b1;
+      occupancy_down[p] = ~(~occupancy_q[p] + 1'b1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupancy_q <= '0;
@@ -76,10 +89,8 @@ module shn_partition
         logic down;
         up   = inc_valid_i && (inc_id_i == PART_W'(p));
         down = dec_valid_i && (dec_id_i == PART_W'(p));
-        if (up && !down) begin
-          occupancy_q[p] <= occupancy_q[p] + 1'b1;
-        end else if (down && !up) begin
-          occupancy_q[p] <= occupancy_q[p] - 1'b1;
+        if (up != down) begin
+          occupancy_q[p] <= up ? occupancy_up[p] : occupancy_down[p];
         end
       end
     end
