@@ -104,6 +104,12 @@ into a buffer row in the same cycle. The result goes to the trackers in P4 too, 
 because the decision and the exclusive-monitor check do not fit in one cycle together with the
 fan-out to 64 trackers.
 
+The exclusive-monitor check of a pass is made while the pass is in P2, and its answer is
+registered into P3 with the rest of the lookup. The P2 line is compared with the monitors as they
+will stand after the update of the pass in P3 (a monitor that P3 sets holds the P3 line), so the
+answer is exactly the one a check in P3 would give, and the decision starts from a register
+instead of from a 32-way line compare.
+
 A younger pass to a set that an older pass in P1 to P3 will write waits in P0 until the older
 pass has left P3. It may then read the set while the older pass is in P4, and it still gets the
 new row, because the buffer is searched in the cycle after the read, when the write has reached

@@ -9,26 +9,27 @@
 module shn_atomics
   import shn_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        cmd_valid_i,
-    input  shn_atom_cmd_t               cmd_i,
-    output logic                        cmd_ready_o,
-    output logic                        done_valid_o,
-    output shn_atom_done_t              done_o,
-    output logic                        lb_wr_valid_o,
-    output shn_lb_wr_t                  lb_wr_o,
-    input  logic                        lb_wr_ready_i,
-    output logic                        lb_rd_valid_o,
-    output shn_lb_rd_t                  lb_rd_o,
-    input  logic                        lb_rd_ready_i,
-    input  shn_lb_data_t                lb_rd_data_i,
-    input  logic                        excl_valid_i,
-    input  shn_excl_op_e                excl_op_i,
-    input  logic           [  CL_W-1:0] excl_cluster_i,
-    input  logic           [LINE_W-1:0] excl_line_i,
-    output logic                        excl_pass_o,
-    output logic                        busy_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           cmd_valid_i,
+    input  shn_atom_cmd_t                  cmd_i,
+    output logic                           cmd_ready_o,
+    output logic                           done_valid_o,
+    output shn_atom_done_t                 done_o,
+    output logic                           lb_wr_valid_o,
+    output shn_lb_wr_t                     lb_wr_o,
+    input  logic                           lb_wr_ready_i,
+    output logic                           lb_rd_valid_o,
+    output shn_lb_rd_t                     lb_rd_o,
+    input  logic                           lb_rd_ready_i,
+    input  shn_lb_data_t                   lb_rd_data_i,
+    input  logic                           excl_valid_i,
+    input  shn_excl_op_e                   excl_op_i,
+    input  logic           [     CL_W-1:0] excl_cluster_i,
+    input  logic           [   LINE_W-1:0] excl_line_i,
+    input  logic           [   LINE_W-1:0] excl_next_line_i,
+    output logic           [N_CLUSTER-1:0] excl_next_match_o,
+    output logic                           busy_o
 );
 
   `include "shn_assert.svh"
@@ -248,6 +249,8 @@ module shn_atomics
   // Exclusive monitors
   logic [N_CLUSTER-1:0]             mon_valid_q;
   logic [N_CLUSTER-1:0][LINE_W-1:0] mon_line_q;
+  logic [N_CLUSTER-1:0]             mon_valid_d;
+  logic [N_CLUSTER-1:0]             mon_written;
   logic [N_CLUSTER-1:0]             mon_match;
   logic [N_CLUSTER-1:0]             mon_cleared;
 
@@ -257,8 +260,6 @@ module shn_atomics
     end
   end
 
-  assign excl_pass_o = mon_match[excl_cluster_i];
-
   // Clears spare the requester's own monitor except for CleanUnique
   always_comb begin
     mon_cleared = mon_match;
@@ -267,23 +268,50 @@ module shn_atomics
     end
   end
 
+  always_comb begin
+    mon_valid_d = mon_valid_q;
+    mon_written = '0;
+    if (excl_valid_i) begin
+      unique case (excl_op_i)
+        EXCL_SET: begin
+          mon_valid_d[excl_cluster_i] = 1'b1;
+          mon_written[excl_cluster_i] = 1'b1;
+        end
+        EXCL_CLEAR, EXCL_CLEAR_OTHERS: mon_valid_d = mon_valid_q & ~mon_cleared;
+        EXCL_SET_UNIQUE: begin
+          mon_valid_d = (mon_valid_q & ~mon_cleared) | (N_CLUSTER'(1) << excl_cluster_i);
+          mon_written[excl_cluster_i] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mon_valid_q <= '0;
       mon_line_q  <= '0;
-    end else if (excl_valid_i) begin
-      unique case (excl_op_i)
-        EXCL_SET: begin
-          mon_valid_q[excl_cluster_i] <= 1'b1;
-          mon_line_q[excl_cluster_i]  <= excl_line_i;
+    end else begin
+      mon_valid_q <= mon_valid_d;
+      for (int unsigned c = 0; c < N_CLUSTER; c++) begin
+        if (mon_written[c]) begin
+          mon_line_q[c] <= excl_line_i;
         end
-        EXCL_CLEAR, EXCL_CLEAR_OTHERS: mon_valid_q <= mon_valid_q & ~mon_cleared;
-        EXCL_SET_UNIQUE: begin
-          mon_valid_q <= (mon_valid_q & ~mon_cleared) | (N_CLUSTER'(1) << excl_cluster_i);
-          mon_line_q[excl_cluster_i] <= excl_line_i;
-        end
-        default: ;
-      endcase
+      end
+    end
+  end
+
+  // The pipeline's next pass is checked against the monitors as they will be after this cycle's
+  // update. Both line compares come from registers, so the update only selects between them.
+  logic next_same_line;
+
+  assign next_same_line = (excl_line_i == excl_next_line_i);
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_CLUSTER; c++) begin
+      excl_next_match_o[c] = mon_valid_d[c]
+                           && (mon_written[c] ? next_same_line
+                                              : (mon_line_q[c] == excl_next_line_i));
     end
   end
 
@@ -314,6 +342,8 @@ module shn_atomics
       a_excl_spared,
       excl_valid_i && excl_op_i == EXCL_CLEAR_OTHERS && mon_match[excl_cluster_i] |=> mon_valid_q[$past
       (excl_cluster_i)], clk_i, rst_ni)
+  `SHN_ASSERT(a_excl_next_match, excl_line_i == $past(excl_next_line_i) |-> mon_match == $past
+                                 (excl_next_match_o), clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_excl_op_known, excl_valid_i && (excl_op_i > EXCL_SET_UNIQUE), clk_i, rst_ni)
 
 endmodule

@@ -515,7 +515,8 @@ module shn_hnf_top
   shn_excl_op_e                               excl_op;
   logic           [     CL_W-1:0]             excl_cluster;
   logic           [   LINE_W-1:0]             excl_line;
-  logic                                       excl_pass;
+  logic           [   LINE_W-1:0]             excl_next_line;
+  logic           [N_CLUSTER-1:0]             excl_next_match;
   logic                                       flush_valid;
   logic           [SLC_SET_W-1:0]             flush_set;
   logic           [          1:0]             flush_grp;
@@ -706,7 +707,8 @@ module shn_hnf_top
       .excl_op_o         (excl_op),
       .excl_cluster_o    (excl_cluster),
       .excl_line_o       (excl_line),
-      .excl_pass_i       (excl_pass),
+      .excl_next_line_o  (excl_next_line),
+      .excl_next_match_i (excl_next_match),
       .grp_closed_i      (grp_closed),
       .grp_off_i         (grp_off),
       .flush_valid_i     (flush_valid),
@@ -940,26 +942,27 @@ module shn_hnf_top
 
   // Atomics and exclusive monitors
   shn_atomics u_atom (
-      .clk_i         (unit_clk[U_ATOM]),
-      .rst_ni        (rst_n),
-      .cmd_valid_i   (atom_cmd_valid),
-      .cmd_i         (atom_cmd),
-      .cmd_ready_o   (atom_cmd_ready),
-      .done_valid_o  (atom_done_valid),
-      .done_o        (atom_done),
-      .lb_wr_valid_o (lb_wr_valid[2]),
-      .lb_wr_o       (lb_wr[2]),
-      .lb_wr_ready_i (lb_wr_ready[2]),
-      .lb_rd_valid_o (lb_rd_valid[2]),
-      .lb_rd_o       (lb_rd[2]),
-      .lb_rd_ready_i (lb_rd_ready[2]),
-      .lb_rd_data_i  (lb_rd_data[2]),
-      .excl_valid_i  (excl_valid),
-      .excl_op_i     (excl_op),
-      .excl_cluster_i(excl_cluster),
-      .excl_line_i   (excl_line),
-      .excl_pass_o   (excl_pass),
-      .busy_o        (unit_busy[U_ATOM])
+      .clk_i            (unit_clk[U_ATOM]),
+      .rst_ni           (rst_n),
+      .cmd_valid_i      (atom_cmd_valid),
+      .cmd_i            (atom_cmd),
+      .cmd_ready_o      (atom_cmd_ready),
+      .done_valid_o     (atom_done_valid),
+      .done_o           (atom_done),
+      .lb_wr_valid_o    (lb_wr_valid[2]),
+      .lb_wr_o          (lb_wr[2]),
+      .lb_wr_ready_i    (lb_wr_ready[2]),
+      .lb_rd_valid_o    (lb_rd_valid[2]),
+      .lb_rd_o          (lb_rd[2]),
+      .lb_rd_ready_i    (lb_rd_ready[2]),
+      .lb_rd_data_i     (lb_rd_data[2]),
+      .excl_valid_i     (excl_valid),
+      .excl_op_i        (excl_op),
+      .excl_cluster_i   (excl_cluster),
+      .excl_line_i      (excl_line),
+      .excl_next_line_i (excl_next_line),
+      .excl_next_match_o(excl_next_match),
+      .busy_o           (unit_busy[U_ATOM])
   );
 
   // Partition table

@@ -65,7 +65,8 @@ module shn_tag_pipe
     output shn_excl_op_e                               excl_op_o,
     output logic           [     CL_W-1:0]             excl_cluster_o,
     output logic           [   LINE_W-1:0]             excl_line_o,
-    input  logic                                       excl_pass_i,
+    output logic           [   LINE_W-1:0]             excl_next_line_o,
+    input  logic           [N_CLUSTER-1:0]             excl_next_match_i,
     input  logic           [ N_WAYGRP-1:0]             grp_closed_i,
     input  logic           [ N_WAYGRP-1:0]             grp_off_i,
     input  logic                                       flush_valid_i,
@@ -407,6 +408,7 @@ module shn_tag_pipe
     logic                     clean_any;
     logic                     dirty_any;
     logic                     flush_whole;
+    logic                     excl_pass;
   } p3_t;
 
   p3_t p3_q;
@@ -438,6 +440,7 @@ module shn_tag_pipe
       p3_q.clean_any    <= p2_clean_any && p2_flush;
       p3_q.dirty_any    <= p2_dirty_any && p2_flush;
       p3_q.flush_whole  <= (p2_flush_left == '0);
+      p3_q.excl_pass    <= excl_next_match_i[p2_pass_q.src_id[CL_W-1:0]];
     end
   end
 
@@ -514,7 +517,7 @@ module shn_tag_pipe
       .wbq_full_i      (wbq_full_i),
       .wbq_idx_i       (wbq_alloc_idx_i),
       .bi_avail_i      (bi_avail_i),
-      .excl_pass_i     (excl_pass_i),
+      .excl_pass_i     (p3_q.excl_pass),
       .res_o           (dec_res),
       .slc_touch_o     (dec_touch),
       .slc_fill_o      (dec_fill),
@@ -704,6 +707,11 @@ module shn_tag_pipe
   end
   assign excl_cluster_o = p3_q.pass.src_id[CL_W-1:0];
   assign excl_line_o    = p3_q.pass.line;
+
+  // The monitor check of an exclusive CleanUnique is made in P2 and registered, because the
+  // compare would otherwise sit in front of the whole decision. The monitor unit forwards the
+  // update of the pass in P3, so the result is the one P3 would have seen.
+  assign excl_next_line_o = p2_pass_q.line;
 
   // Events, registered so that the decision does not reach the counters and their clock gate in
   // the same cycle

@@ -44,7 +44,8 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         dut.rst_ni.value = 0
         for name in ("cmd_valid_i", "cmd_i", "lb_wr_ready_i", "lb_rd_ready_i", "lb_rd_data_i",
-                     "excl_valid_i", "excl_op_i", "excl_cluster_i", "excl_line_i"):
+                     "excl_valid_i", "excl_op_i", "excl_cluster_i", "excl_line_i",
+                     "excl_next_line_i"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk_i, 2)
         await FallingEdge(dut.clk_i)
@@ -70,6 +71,7 @@ class Bench:
                 dut.excl_op_i.value = op[0]
                 dut.excl_cluster_i.value = op[1]
                 dut.excl_line_i.value = op[2]
+                dut.excl_next_line_i.value = op[3]
             await ReadOnly()
             if self.cmds and int(dut.cmd_ready_o.value):
                 self.cmds.pop(0)
@@ -88,7 +90,7 @@ class Bench:
             if int(dut.done_valid_o.value):
                 self.dones.append(DONE.unpack(dut.done_o.value))
             if op is not None:
-                self.excl_seen.append((op, int(dut.excl_pass_o.value)))
+                self.excl_seen.append((op, int(dut.excl_next_match_o.value)))
 
     async def wait(self, cond, limit=5000):
         for _ in range(limit):
@@ -232,20 +234,25 @@ async def test_read_errors_stay_with_their_beat(dut):
 
 @cocotb.test()
 async def test_exclusive_monitors(dut):
-    """Every monitor operation against a model of 32 monitors, with few lines so they collide."""
+    """Every monitor operation against a model of 32 monitors, with few lines so they collide.
+    The match for the next pass's line must give the monitors as they are after the operation
+    of the same cycle."""
     bench = Bench(dut)
     await bench.start()
     lines = [random.getrandbits(P["LINE_W"]) for _ in range(5)]
+    clusters = P["N_CLUSTER"]
     model = {}
     expected = []
     spared = 0
     cleared = 0
+    forwarded = 0
     for _ in range(4000):
         op = random.choice([EXCL_SET, EXCL_CHECK, EXCL_CHECK, EXCL_CLEAR, EXCL_CLEAR_OTHERS,
                             EXCL_SET_UNIQUE])
-        cluster = random.randrange(32)
+        cluster = random.randrange(clusters)
         line = random.choice(lines)
-        expected.append(int(model.get(cluster) == line) if op == EXCL_CHECK else None)
+        next_line = random.choice(lines)
+        before = {c for c in range(clusters) if model.get(c) == next_line}
         if op == EXCL_SET:
             model[cluster] = line
         elif op == EXCL_CLEAR:
@@ -257,12 +264,13 @@ async def test_exclusive_monitors(dut):
             cleared += sum(1 for c, l in model.items() if l == line and c != cluster)
             model = {c: l for c, l in model.items() if l != line}
             model[cluster] = line
-        bench.excl.append((op, cluster, line))
+        after = {c for c in range(clusters) if model.get(c) == next_line}
+        forwarded += int(after != before)
+        expected.append(sum(1 << c for c in after))
+        bench.excl.append((op, cluster, line, next_line))
     await bench.wait(lambda: len(bench.excl_seen) == len(expected))
-    checks = 0
     for (op, seen), expect in zip(bench.excl_seen, expected):
-        if expect is not None:
-            assert seen == expect, op
-            checks += 1
-    assert checks > 1000 and any(e == 1 for e in expected) and any(e == 0 for e in expected)
+        assert seen == expect, (op, f"{seen:#x}", f"{expect:#x}")
+    assert any(e != 0 for e in expected) and any(e == 0 for e in expected)
+    assert forwarded > 100, forwarded
     assert spared > 10 and cleared > 10
