@@ -35,6 +35,7 @@ rtl/shn_rsp_arb.sv
 rtl/shn_rst_sync.sv
 rtl/shn_scrubber.sv
 rtl/shn_set_array.sv
+rtl/shn_set_bank.sv
 rtl/shn_slc_data.sv
 rtl/shn_slc_data_err.sv
 rtl/shn_slc_hit_path.sv

@@ -43,7 +43,8 @@ module shn_storage_tb;
   always @(posedge clk) begin
     if (rst_n && u_fv.check_q && (u_fv.expect_q != '0)) begin
       checked++;
-      if (u_fv.u_array.fwd_hit != '0) begin
+      if ((u_fv.track_q[0] ? u_fv.u_array.g_bank[1].u_bank.fwd_hit
+                           : u_fv.u_array.g_bank[0].u_bank.fwd_hit) != '0) begin
         forwarded++;
       end
     end

@@ -8,8 +8,8 @@ from hnf_links import value_of
 # {bank} in it, number of banks). Set s lives in bank s % banks at row s // banks. The names were
 # read from the simulator's hierarchy and the row order from the contents, so they wait for the
 # designers' confirmation; with ARRAY_PATHS = None every test reports the contents as not checked.
-ARRAY_PATHS = {"slc": ("u_dut.u_pipe.u_tag_array.g_bank[{bank}].u_ram.mem", 8),
-               "sf": ("u_dut.u_sf.u_array.g_bank[{bank}].u_ram.mem", 16)}
+ARRAY_PATHS = {"slc": ("u_dut.u_pipe.u_tag_array.g_bank[{bank}].u_bank.u_ram.mem", 8),
+               "sf": ("u_dut.u_sf.u_array.g_bank[{bank}].u_bank.u_ram.mem", 16)}
 
 
 # The SLC data RAMs: (path of a RAM's storage array with {ram} in it, RAM of (set, way), row of
