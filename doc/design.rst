@@ -54,7 +54,8 @@ Units
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
-     - ``shn_tag_pipe``, ``shn_pipe_decide``, ``shn_rrip_victim``, ``shn_set_array``
+     - ``shn_tag_pipe``, ``shn_pipe_decide``, ``shn_rrip_victim``, ``shn_set_array``,
+       ``shn_set_bank``
      - One pass a cycle: tag read, compare, decision, victim choice, write-back. Also array
        initialization after reset, flush passes and scrub passes.
    * - Snoop filter
@@ -94,15 +95,18 @@ Units
 Pipeline
 --------
 
-Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo
-8 for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
+Tags and SF entries are kept one set to a RAM row, in single-port RAMs banked by set (set modulo 8
+for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set back, so each bank
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
-buffered write takes the buffered row. The rows are registered at the end of P1, the compare and
-the victim choice take P2, and the decision is made in P3. The updated rows are registered once
-and enter the write buffers in the next cycle (P4), because the decision is too deep to be merged
-into a buffer row in the same cycle. The result goes to the trackers in P4 too, from a register,
-because the decision and the exclusive-monitor check do not fit in one cycle together with the
-fan-out to 64 trackers.
+buffered write takes the buffered row. Each bank, with its buffer, its forwarding and its RAM, is
+one ``shn_set_bank``, so that the layout can take a bank alone. The ``shn_set_array`` around the
+banks keeps what they share: the initialization walk, the reads in flight that decide whether a
+read is accepted, the write register and the read-data multiplexer. The rows are registered at the
+end of P1, the compare and the victim choice take P2, and the decision is made in P3. The updated
+rows are registered once and enter the write buffers in the next cycle (P4), because the decision
+is too deep to be merged into a buffer row in the same cycle. The result goes to the trackers in P4
+too, from a register, because the decision and the exclusive-monitor check do not fit in one cycle
+together with the fan-out to 64 trackers.
 
 A younger pass to a set that an older pass in P1 to P3 will write waits in P0 until the older
 pass has left P3. It may then read the set while the older pass is in P4, and it still gets the
@@ -633,10 +637,10 @@ RAMs
      - Wrapper
    * - SLC tags
      - 2,048 sets x 16 entries (valid, dirty, tag, PartID, RRIP), 8 banks
-     - ``shn_ram_sp`` per bank, write buffer in ``shn_set_array``
+     - ``shn_set_bank`` per bank, with its write buffer and its ``shn_ram_sp``
    * - Snoop filter
      - 4,096 sets x 16 entries (valid, tag, presence, unique, NRU), 16 banks
-     - ``shn_ram_sp`` per bank, write buffer in ``shn_set_array``
+     - ``shn_set_bank`` per bank, with its write buffer and its ``shn_ram_sp``
    * - SLC data
      - 16 RAMs, each 4,096 rows of four 64-bit words with poison and 8 check bits, way w of set s
        in RAM (w + s) mod 4 of its group
