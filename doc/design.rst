@@ -556,11 +556,15 @@ starts no new first beat on it (line read, swap victim or scrub read) and the fi
 fill for it from its queue. While a RAM is held, only hits of held RAMs may start, so hits to
 other RAMs cannot use up the output buffer's room while the held RAM drains. Reads and fill writes
 already started finish, the RAM opens, and the hit starts. The counter saturates at 32, and the
-hold takes effect in the second cycle after the count reaches 32, because it is registered. In the unit test that streams fills and line reads to one RAM
+RAM becomes due in the second cycle after the count reaches 32, because that flag is registered.
+In the unit test that streams fills and line reads to one RAM
 (``test_slc_data.py::test_hit_wait_bounded`` in ``make test``), the hit's first beat leaves 41
-cycles after the data array takes the command. The hold is set only while the hit path has room for a line
-in its output buffer and fix-up queue. A hit that waits because DAT out is back-pressured is not
-waiting for its RAM, and holding the fills back would not help it. Because the counter clears at
+cycles after the data array takes the command. A due RAM is held only in cycles in which the hit
+path has room for a line in its output buffer and fix-up queue. A hit that waits because DAT out
+is back-pressured is not waiting for its RAM, and holding the fills back would not help it. The
+room is taken from the counts of this cycle, not registered, because with DAT out freeing room for
+one line at a time a hold one cycle late let another RAM's hit take the room each time it came
+back (review row 31). Because the counter clears at
 each start, a stream of hits to one RAM still leaves the fills at least 32 cycles between holds.
 
 The start choice of the hit path is the data array's longest path at 400 MHz, so what it needs

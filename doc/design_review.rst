@@ -321,8 +321,8 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
      - ``test_slc_data.py::test_hit_wait_bounded_beside_hits`` (hits to three other RAMs beside
        the stream, 39 cycles). It also passed before the fix, so it does not reproduce the case.
        ``test_slc_data.py::test_hit_wait_paced_dat_out`` reproduces it with DAT out freeing room
-       for one line at a time, and fails, because the hold is set a cycle after the room comes back
-       (README, known issues).
+       for one line at a time. It failed while the hold was set a cycle after the room came back
+       (row 31) and passes now.
    * - 27
      - A wait counter that wraps past 63 while DAT out is back-pressured sets the hold only in
        one cycle of every 64.
@@ -333,7 +333,7 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
        count of 32, failed it and the other two hit-wait tests, with the hit starting 26 to 252
        cycles after room came back. A copy that wraps and holds at any count from 32 to 63 passes
        those two and failed this one, the hit starting 26 and 28 cycles after room came back in two
-       of the three rounds. The test fails on the design too, by a cycle (README, known issues).
+       of the three rounds. The test failed on the design too, by a cycle, until the fix of row 31.
    * - 28
      - The hold is a register set from the counter, so a fill can still start in the cycle after
        the 32nd cycle of waiting, against the rule as first worded.
@@ -385,3 +385,15 @@ the grant, and the PCrdGrant event of ingress registered. Rows 29 and 30 are its
      - ``make synth``; ``dv/unit/snoop/test_snoop_engine.py`` with ``a_snp_done_summary`` and
        ``a_snp_done_lowest``; every seed of ``dv/tb/test_random_mix.py`` and
        ``dv/tb/test_random_reads.py``
+   * - 31
+     - The hold is registered from the room for a line, so in the cycle in which DAT out frees room
+       the held RAM is not yet closed. A hit to another RAM, a fill or a line read takes the room,
+       and with DAT out freeing room for one line at a time the held hit waits for as long as the
+       stream of fills and line reads lasts (622 cycles in the test).
+     - unbounded wait
+     - The counter's limit is registered as the RAM being due, and a due RAM is held in every
+       cycle that has room for a line, the same cycle included. The RAM still closes in the second
+       cycle after the 32nd cycle of waiting when there is room.
+     - ``test_slc_data.py::test_hit_wait_paced_dat_out`` and
+       ``test_slc_data.py::test_hit_wait_after_dat_backpressure`` (both failed before the fix),
+       with ``test_hit_wait_bounded`` and ``test_hit_wait_bounded_beside_hits``

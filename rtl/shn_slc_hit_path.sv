@@ -59,7 +59,8 @@ module shn_slc_hit_path
   } out_ent_t;
 
   // Waiting hits
-  logic        [  SLC_RAMS-1:0]           hold_q;
+  logic        [  SLC_RAMS-1:0]           due_q;
+  logic        [  SLC_RAMS-1:0]           hold;
   logic        [HIT_SLOTS-1:0]            slot_valid_q;
   shn_da_cmd_t [HIT_SLOTS-1:0]            slot_cmd_q;
   logic        [HIT_SLOTS-1:0][RAM_W-1:0] slot_ram_q;
@@ -103,7 +104,7 @@ module shn_slc_hit_path
 
   for (genvar s = 0; s < HIT_SLOTS; s++) begin : g_slot
     assign slot_eligible[s] = slot_valid_q[s] && ram_open_i[slot_ram_q[s]] && can_start
-                            && ((hold_q == '0) || hold_q[slot_ram_q[s]]);
+                            && ((hold == '0) || hold[slot_ram_q[s]]);
   end
 
   // Only the pick is used
@@ -124,7 +125,7 @@ module shn_slc_hit_path
 
   // A new hit goes straight to its RAM when no waiting hit can start
   assign direct = push_valid_i && any_free && can_start && ram_open_i[push_ram]
-                && (slot_eligible == '0) && (hold_q == '0);
+                && (slot_eligible == '0) && (hold == '0);
   assign start = direct || (slot_eligible != '0);
 
   always_comb begin
@@ -167,10 +168,13 @@ module shn_slc_hit_path
   assign cont_ram_o   = cont_ram_q;
 
   // Wait limit. Each RAM counts the cycles in which a hit for it waits, from the last start of a
-  // hit on it. At the limit the RAM is held: the buffer path starts no new read and no fill on it
-  // until the hit starts. A hit without room for its line is waiting on DAT out, not on its RAM,
-  // so it holds nothing. While a RAM is held only its hits may start, which keeps the room for
-  // the held hit until its RAM has drained.
+  // hit on it. At the limit the RAM is due, and a due RAM is held in every cycle with room for a
+  // line: the buffer path starts no new read and no fill on it until the hit starts. A hit
+  // without room for its line is waiting on DAT out, not on its RAM, so it holds nothing. While a
+  // RAM is held only its hits may start, which keeps the room for the held hit until its RAM has
+  // drained. The hold follows the room in the same cycle, because a hold registered from the
+  // room let another RAM's hit, a fill or a line read take the room in the cycle it came back,
+  // and with DAT out freeing room for one line at a time the held hit never started.
   localparam int unsigned WAIT_W = $clog2(HIT_WAIT_MAX + 1);
 
   logic [SLC_RAMS-1:0]             ram_waiting;
@@ -197,7 +201,7 @@ module shn_slc_hit_path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_cnt_q <= '0;
-      hold_q     <= '0;
+      due_q      <= '0;
     end else begin
       for (int unsigned r = 0; r < SLC_RAMS; r++) begin
         if (!ram_waiting[r] || ram_started[r]) begin
@@ -205,13 +209,13 @@ module shn_slc_hit_path
         end else if (32'(wait_cnt_q[r]) != HIT_WAIT_MAX) begin
           wait_cnt_q[r] <= wait_cnt_q[r] + 1'b1;
         end
-        hold_q[r] <= ram_waiting[r] && !ram_started[r] && (32'(wait_cnt_q[r]) == HIT_WAIT_MAX)
-                   && line_room;
+        due_q[r] <= ram_waiting[r] && !ram_started[r] && (32'(wait_cnt_q[r]) == HIT_WAIT_MAX);
       end
     end
   end
 
-  assign hold_o = hold_q;
+  assign hold = line_room ? due_q : '0;
+  assign hold_o = hold;
 
   // Beat reads
   // A hit has no line buffer
@@ -335,7 +339,7 @@ module shn_slc_hit_path
   `SHN_ASSERT(a_pick_onehot, $countones(slot_pick) + 32'(direct) <= 1, clk_i, rst_ni)
   `SHN_ASSERT(a_beat_follows, cont_q |-> iss_valid_o && iss_ctx_o.beat, clk_i, rst_ni)
   `SHN_ASSERT(a_pick_ram_open, start |-> ram_open_i[pick_ram], clk_i, rst_ni)
-  `SHN_ASSERT(a_hold_waits, hold_q != '0 |-> (hold_q & ~ram_waiting & ~ram_started) == '0, clk_i,
+  `SHN_ASSERT(a_hold_waits, hold != '0 |-> (hold & ~ram_waiting & ~ram_started) == '0, clk_i,
               rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_dat_stable, dat_valid_o, dat_ready_i, dat_flit_o, clk_i, rst_ni)
 
