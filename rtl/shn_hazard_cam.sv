@@ -184,6 +184,14 @@ module shn_hazard_cam
   `SHN_ASSERT(a_cam_front_heads, alloc_valid_i && front |=> head_o[$past(alloc_trk_i)], clk_i,
               rst_ni)
 
+  // What the queue must give the chain logic
+  `SHN_ASSERT(a_cam_one_decided, $onehot0(decided_i), clk_i, rst_ni)
+  // A decided tracker of the line sends the allocation into the fallback link, which the proof
+  // leaves out. One that decides in this cycle is not in decided_q yet and would be displaced.
+  `SHN_ASSERT(a_cam_front_undecided,
+              alloc_valid_i && alloc_decided_i |-> (line_match & (decided_q | decided_i)) == '0,
+              clk_i, rst_ni)
+
 `ifndef SYNTHESIS
   logic [N_TRK-1:0] head_clash;
   logic [N_TRK-1:0] tail_clash;
