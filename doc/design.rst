@@ -159,6 +159,7 @@ reads A and B of line L waiting for their first pass (A at the head), a miss tha
 entry gives the chain BI, A, B, and a read C that arrives afterwards makes it BI, A, B, C. The CAM
 goes by its own decided bits here too: should the head of the line be decided, the
 back-invalidation links behind the tail instead, although the search never lets that happen.
+In simulation the CAM's assertion ``a_cam_front_undecided`` fails if it does.
 
 The oldest live tracker now replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
