@@ -18,6 +18,7 @@ module shn_hnf_pass_monitor
     output logic [            1:0] alloc_kind_o,
     output logic [      NID_W-1:0] alloc_src_o,
     output logic [      TXN_W-1:0] alloc_txn_id_o,
+    output logic [       PA_W-1:0] alloc_addr_o,
     output logic                   pass_valid_o,
     output logic [      TRK_W-1:0] pass_trk_o,
     output logic [            1:0] pass_kind_o,
@@ -32,6 +33,7 @@ module shn_hnf_pass_monitor
   assign alloc_kind_o   = alloc_i.kind;
   assign alloc_src_o    = alloc_i.req.src_id;
   assign alloc_txn_id_o = alloc_i.req.txn_id;
+  assign alloc_addr_o   = alloc_i.req.addr;
 
   // Pass result taken without replay
   assign taken          = res_ok_i && (res_replay_i == RPL_NONE);
@@ -72,6 +74,7 @@ bind shn_hnf_tb shn_hnf_pass_monitor u_pass_monitor (
     .alloc_kind_o  (),
     .alloc_src_o   (),
     .alloc_txn_id_o(),
+    .alloc_addr_o  (),
     .pass_valid_o  (),
     .pass_trk_o    (),
     .pass_kind_o   (),
