@@ -3,46 +3,60 @@
 from hnf_model import ERRK_ECC_CE, ERRK_ECC_UE
 
 WAYS_PER_GROUP = 4
+N_GROUPS = 4
 
 
 def group_ways(group):
     return range(WAYS_PER_GROUP * group, WAYS_PER_GROUP * group + WAYS_PER_GROUP)
 
 
-def flush_set(model, set_index, group):
-    """One flush pass: the group's dirty lines go to memory, and its four ways become invalid and
-    leave their partition's occupancy. Returns the lines written back."""
-    slc = model.slc
-    row = slc.sets.get(set_index)
-    if row is None:
-        return []
-    written = []
-    for way in group_ways(group):
-        entry = row[way]
-        if not entry.valid:
-            continue
-        line = slc.line_of(set_index, way)
-        if entry.dirty:
-            model.mem_write(line, slc.data[(set_index, way)], model.slc_poison.get((set_index, way), 0))
-            written.append(line)
-        model.occupancy[entry.part_id] -= 1
-        slc.invalidate(set_index, way)
-        model.slc_poison.pop((set_index, way), None)
-        model.corrupt.pop((set_index, way), None)
-    return written
+def way_group(way):
+    return way // WAYS_PER_GROUP
 
 
 def close_group(model, group):
     model.cfg.group_on &= ~(1 << group)
 
 
-def flush_group(model, group):
-    """The whole walk of a power-down: the group closes and every set is flushed."""
-    close_group(model, group)
-    written = []
-    for set_index in sorted(model.slc.sets):
-        written += flush_set(model, set_index, group)
-    return written
+def flush_line(model, line):
+    """The pass of a flush tracker: the dirty line goes to memory, and its way becomes invalid and
+    leaves its partition's occupancy. Returns the way, or None where the model holds no such line."""
+    slc = model.slc
+    set_index, way = slc.lookup(line)
+    if way is None or not slc.row(set_index)[way].dirty:
+        return None
+    entry = slc.row(set_index)[way]
+    poison = model.read_out_poison(set_index, way, line)
+    model.mem_write(line, slc.data[(set_index, way)], poison)
+    model.occupancy[entry.part_id] -= 1
+    slc.invalidate(set_index, way)
+    model.slc_poison.pop((set_index, way), None)
+    return way
+
+
+def group_lines(model, group):
+    """(set, way, dirty) of every valid way of the group."""
+    found = []
+    for set_index, row in model.slc.sets.items():
+        for way in group_ways(group):
+            if row[way].valid:
+                found.append((set_index, way, row[way].dirty))
+    return found
+
+
+def drop_clean_lines(model, group):
+    """A group that went OFF: its clean lines were dropped by flush passes, which write nothing.
+    Returns the dirty lines left, which no flush tracker took."""
+    left = []
+    for set_index, way, dirty in group_lines(model, group):
+        if dirty:
+            left.append(model.slc.line_of(set_index, way))
+            continue
+        model.occupancy[model.slc.row(set_index)[way].part_id] -= 1
+        model.slc.invalidate(set_index, way)
+        model.slc_poison.pop((set_index, way), None)
+        model.corrupt.pop((set_index, way), None)
+    return left
 
 
 def power_up_group(model, group):

@@ -4,7 +4,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from hnf_common import expect
 from hnf_flits import BE_ALL, DAT, DAT_OP, P, REQ, REQ_OP, RSP, RSP_OP, beat_data, unpack
-from hnf_power import flush_group, power_up_group
+from hnf_power import power_up_group
 
 N_UNIT = P["N_UNIT"]
 UNIT_NAMES = ["ingress", "poc", "pipe", "sf", "data", "snoop", "mem", "dbuf", "atom", "part", "cfg"]
@@ -148,12 +148,7 @@ __all__ = ["clock_enables", "cycles_until_enables_low", "FlitLog", "RequestLog",
            "ram_states", "RawPort", "line_from_beats", "made_by", "unpack", "UNIT_NAMES"]
 
 
-# Way-group flush in the model
-def model_flush_group(env, group):
-    """Apply a way group's whole flush walk to the model; returns the lines it must write back."""
-    return flush_group(env.model, group)
-
-
+# Way groups in the model
 def model_power_up_group(env, group):
     power_up_group(env.model, group)
 
@@ -184,6 +179,7 @@ async def wait_group_state(env, group, off, limit=200_000, poll=16):
 
 async def set_off_req(env, mask):
     await env.apb.write(env.regs.SHN_WAYGRP_CTRL, mask)
+    env.scoreboard.off_request(mask)
 
 
 def slc_set_lines(env, slc_set, count, tag_base=0x3000):

@@ -13,6 +13,7 @@ from hnf_arrays import Geometry
 from hnf_flits import DAT, P, Registers, SNP_NAME, ST_SC, ST_UC, beat_data, resp, unpack
 from hnf_links import Inbound, Outbound, value_of
 from hnf_model import Config, Region, memory_init, reset_regions
+from hnf_power import N_GROUPS
 from hnf_protocol import ProtocolModel
 from hnf_scoreboard import Scoreboard
 
@@ -75,6 +76,7 @@ class HnfEnv:
                 link.trace = trace
             self.trace = trace
         self.mem_write_node = {}
+        self.groups_off = 0
         self.monitor = self._find_monitor()
         self.scoreboard.exact = self.monitor is not None
         if self.monitor is not None:
@@ -93,7 +95,7 @@ class HnfEnv:
         try:
             monitor = self.dut.u_pass_monitor
             names = ("alloc_valid_o", "alloc_trk_o", "alloc_kind_o", "alloc_src_o", "alloc_txn_id_o",
-                     "pass_valid_o", "pass_trk_o", "pass_kind_o", "retire_o")
+                     "alloc_addr_o", "pass_valid_o", "pass_trk_o", "pass_kind_o", "retire_o")
             return {name: getattr(monitor, name) for name in names}
         except AttributeError:
             return None
@@ -121,7 +123,18 @@ class HnfEnv:
             trk += 1
         if values["alloc_valid_o"]:
             scoreboard.tracker_allocated(values["alloc_trk_o"], values["alloc_kind_o"], values["alloc_src_o"],
-                                         values["alloc_txn_id_o"])
+                                         values["alloc_txn_id_o"], values["alloc_addr_o"])
+
+    def _sample_group_power(self):
+        """A data-way group whose sram_pwr_o turns OFF has ended its power-down."""
+        value = value_of(self.dut.sram_pwr_o)
+        if value is None:
+            return
+        for group in range(N_GROUPS):
+            off = (value >> (2 * group)) & 3 == P["PWR_OFF"]
+            if off and not self.groups_off >> group & 1:
+                self.scoreboard.group_went_off(group)
+            self.groups_off = (self.groups_off & ~(1 << group)) | (int(off) << group)
 
     # Time
     def at(self, cycle, action):
@@ -148,6 +161,7 @@ class HnfEnv:
             link.sample(self.cycle)
         if self.monitor is not None:
             self._sample_monitor()
+        self._sample_group_power()
         for link in self.inbound:
             link.sample(self.cycle)
         while self.timers and self.timers[0][0] <= self.cycle:

@@ -3,6 +3,7 @@
 import collections
 
 import hnf_atomics
+import hnf_power
 from hnf_flits import BE_ALL, P, PKG, ST_SC, ST_UC, beat_data, beat_poison, resp_state
 
 
@@ -23,7 +24,11 @@ LOCK_LAG = 3
 DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
 TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
+TRK_FLUSH = PKG.enums["shn_trk_kind_e"]["TRK_FLUSH"]
 PASS_COMPLETE = PKG.enums["shn_pass_kind_e"]["PASS_COMPLETE"]
+# A flush pass that was on its way when OFF_REQ was withdrawn may still hand a line to a flush
+# tracker, so a group counts as flushing for a few cycles after it opened again
+FLUSH_GRACE = 16
 
 
 class Mismatch(AssertionError):
@@ -34,6 +39,20 @@ class LoggedWrite(tuple):
     """A memory write the model made: (line, data, poison), with its byte enables beside."""
 
     enables = LINE_ENABLES
+
+
+class FlushTracker:
+    """A dirty line of a closing way group, handed by a flush pass to a tracker of its own."""
+
+    def __init__(self, trk, line, group):
+        self.trk = trk
+        self.line = line
+        self.group = group
+        self.slc_set = None
+        self.way = None
+
+    def __repr__(self):
+        return f"flush of {self.line:#x} (tracker {self.trk}, group {self.group})"
 
 
 class Scoreboard:
@@ -72,6 +91,12 @@ class Scoreboard:
         self.memory_writes_seen = 0
         self.writes_matched = collections.Counter()
         self.model.on_mem_write = self._model_wrote
+        # Way groups: OFF_REQ as last written, groups closing to a power-down, and the cycle each
+        # withdrawn power-down opened its group again
+        self.off_req = 0
+        self.closing = 0
+        self.reopened = {}
+        self.flushes = 0
 
     def _model_wrote(self, line, data, poison):
         entry = LoggedWrite((line, data, poison))
@@ -97,6 +122,11 @@ class Scoreboard:
         self.retry_entries = {}
         self.starve_thresh = STARVE_THRESH_RESET
         self.presumed = []
+        # A node reset returns every way group to ON and open
+        self.off_req = 0
+        self.closing = 0
+        self.reopened = {}
+        self.model.cfg.group_on = 0xF
         # A node reset loses every pass still due and every write-back not yet sent
         for plan in self.plans.values():
             plan.array_steps = []
@@ -121,7 +151,8 @@ class Scoreboard:
         recent = sum(1 for t in self.completed if self.env.cycle - t.done_cycle < RETIRE_GRACE)
         held = sum(self.granted.values())
         back_invs = sum(1 for items in self.back_invs.values() for b in items if not b.retired)
-        return live + recent + held + back_invs
+        flushes = sum(1 for owner in self.live.values() if isinstance(owner, FlushTracker))
+        return live + recent + held + back_invs + flushes
 
     def retry(self, txn, flit, cycle):
         if flit["src_id"] != self.node_id or flit["dbid"] != 0 or flit["qos"] != txn.qos:
@@ -197,7 +228,7 @@ class Scoreboard:
 
     # Tracker events of the pass monitor. The node's deciding and completing passes are applied in
     # the order in which it took their results, with the ways of the trackers live at that time locked.
-    def tracker_allocated(self, trk, kind, src, txn_id):
+    def tracker_allocated(self, trk, kind, src, txn_id, addr=None):
         if trk in self.live:
             self.fail(f"tracker {trk} allocated while {self.live[trk]} still holds it")
         self.alloc_seq += 1
@@ -215,8 +246,87 @@ class Scoreboard:
             self.live[trk] = None
             self.unbound_back_inv_trks.append(trk)
             self._bind_back_invs()
+        elif kind == TRK_FLUSH:
+            self.live[trk] = self._flush_allocated(trk, addr)
         else:
-            self.live[trk] = "flush"
+            self.fail(f"tracker {trk} allocated with kind {kind}, which the node does not have")
+
+    # Way-group power-down. The flush walk's own passes are not reported, but a dirty line leaves
+    # through a flush tracker, whose pass the model follows like any other.
+    def off_request(self, mask):
+        """WAYGRP_CTRL.OFF_REQ was written: a group closes to allocation at once, and a power-down that
+        is withdrawn before the group is OFF opens the group again."""
+        model = self.model
+        for group in range(hnf_power.N_GROUPS):
+            bit = 1 << group
+            if mask & bit and not self.off_req & bit:
+                hnf_power.close_group(model, group)
+                self.closing |= bit
+            elif self.off_req & bit and not mask & bit and self.closing & bit:
+                self.closing &= ~bit
+                self.reopened[group] = self.env.cycle
+                hnf_power.power_up_group(model, group)
+                clean = [hex(model.slc.line_of(s, w)) for s, w, dirty in hnf_power.group_lines(model, group)
+                         if not dirty]
+                if clean:
+                    self.fail(f"power-down of way group {group} withdrawn while it holds clean lines {clean[:4]}: "
+                              f"the pass monitor reports no flush pass that drops a clean line, so which of "
+                              f"them the walk dropped is unknown")
+        self.off_req = mask
+
+    def group_went_off(self, group):
+        """sram_pwr_o shows the group OFF: the walk is over, so every clean line of it was dropped."""
+        self.closing &= ~(1 << group)
+        left = hnf_power.drop_clean_lines(self.model, group)
+        if left:
+            self.fail(f"way group {group} went OFF while the model holds dirty lines "
+                      f"{[hex(line) for line in left[:4]]} in it, which no flush tracker wrote back")
+
+    def _flushing(self, group):
+        since = self.reopened.get(group)
+        return bool(self.closing >> group & 1) or (since is not None and self.env.cycle - since <= FLUSH_GRACE)
+
+    def _flush_allocated(self, trk, addr):
+        line = addr >> 6
+        slc_set, way = self.model.slc.lookup(line)
+        if way is None or not self.model.slc.row(slc_set)[way].dirty:
+            self.fail(f"flush tracker {trk} allocated for line {line:#x}, which the model does not hold dirty "
+                      f"in the SLC")
+        group = hnf_power.way_group(way)
+        if not self._flushing(group):
+            self.fail(f"flush tracker {trk} allocated for line {line:#x} in way {way} of set {slc_set:#x}, "
+                      f"but way group {group} is not going down")
+        for owner in self.live.values():
+            if isinstance(owner, FlushTracker) and owner.line == line:
+                self.fail(f"flush tracker {trk} allocated for line {line:#x}, which {owner} already holds")
+        return FlushTracker(trk, line, group)
+
+    def _flush_pass(self, flush, kind):
+        if flush.way is not None or kind == PASS_COMPLETE:
+            self.fail(f"a second pass result of {flush}")
+        way = hnf_power.flush_line(self.model, flush.line)
+        if way is None:
+            self.fail(f"pass of {flush}, but the model no longer holds the line dirty in the SLC")
+        flush.slc_set = self.model.geo.slc_set(flush.line)
+        flush.way = way
+        self.flushes += 1
+        if self.env.trace is not None:
+            self.env.trace.write(f"{self.env.cycle} FLUSH trk {flush.trk} line {flush.line:#x} set "
+                                 f"{flush.slc_set:#x} way {way}\n")
+
+    def _unfollowed(self, txn):
+        """Why the model cannot apply a pass of txn where the node took it, or None."""
+        line = txn.line
+        for owner in self.live.values():
+            if isinstance(owner, FlushTracker) and owner.line == line:
+                return f"{owner} holds its line, and a flush tracker counts as decided from allocation"
+        slc_set, way = self.model.slc.lookup(line)
+        if (way is not None and self.closing >> hnf_power.way_group(way) & 1
+                and not self.model.slc.row(slc_set)[way].dirty):
+            return (f"its line is clean in way {way} of set {slc_set:#x}, in a way group that is going down. "
+                    f"The pass monitor reports no flush pass that drops a clean line, so whether the walk "
+                    f"dropped it before this pass is unknown")
+        return None
 
     def _bind_back_invs(self):
         """Back-invalidations take trackers in the order of the passes that made them."""
@@ -230,6 +340,9 @@ class Scoreboard:
         if trk not in self.live:
             self.fail(f"pass result of tracker {trk}, which holds nothing")
         owner = self.live[trk]
+        if isinstance(owner, FlushTracker):
+            self._flush_pass(owner, kind)
+            return
         if owner is None or not hasattr(owner, "txn_id"):
             return
         plan = self.plans.get(owner)
@@ -256,7 +369,11 @@ class Scoreboard:
         slc = sf = 0
         recent = [owner for cycle, owner in self.just_retired if self.env.cycle - cycle <= LOCK_LAG]
         for owner in list(self.live.values()) + recent:
-            if owner is exclude or owner is None or owner == "flush":
+            if owner is exclude or owner is None:
+                continue
+            if isinstance(owner, FlushTracker):
+                if owner.way is not None and owner.slc_set == slc_set:
+                    slc |= 1 << owner.way
                 continue
             if hasattr(owner, "presence"):
                 if owner.sf_set == sf_set:
@@ -302,6 +419,9 @@ class Scoreboard:
         head = self._pass_retried_heads(txn)
         if head is not txn:
             self.fail(f"deciding pass of {txn} while {head} is ahead of it on the line")
+        reason = self._unfollowed(txn)
+        if reason:
+            self.fail(f"deciding pass of {txn}: {reason}")
         slc_locked, sf_locked = self.live_locks(geo.slc_set(line), geo.sf_set(line), exclude=txn)
         before = self._before(line)
         self.model.defer_arrays = None
@@ -329,6 +449,9 @@ class Scoreboard:
     def _check_victims(self, txn, victims):
         for array, line in victims:
             for owner in self.live.values():
+                if isinstance(owner, FlushTracker) and owner.line == line:
+                    self.fail(f"{txn} (tracker {txn.tracker}) passed without a replay, but its {array} victim by "
+                              f"the replacement rule is {line:#x}, the line of {owner}, so the pass must replay")
                 if owner is txn or owner is None or not hasattr(owner, "txn_id") or owner.line != line:
                     continue
                 if owner.alloc_seq < txn.alloc_seq or owner in self.plans:
@@ -345,6 +468,9 @@ class Scoreboard:
 
     def _run_steps(self, plan, steps):
         line = plan.request.line
+        reason = self._unfollowed(plan.txn)
+        if reason:
+            self.fail(f"completing pass of {plan.txn}: {reason}")
         geo = self.model.geo
         slc_locked, _ = self.live_locks(geo.slc_set(line), geo.sf_set(line), exclude=plan.txn)
         before = self._before(line)

@@ -3,7 +3,7 @@ starvation under retry, and full write-back queue with every line buffer held.""
 
 import cocotb
 
-from hnf_accept import model_flush_group, set_off_req, slc_set_lines, wait_group_state
+from hnf_accept import set_off_req, slc_set_lines, wait_group_state
 from hnf_atomics import atomic_line, operand_enables
 from hnf_common import ST_I, ST_UC, ST_UD, arrays_status, expect, finish, read, read_rows, sf_set_lines, start, step
 
@@ -128,8 +128,6 @@ async def way_group_power_down_during_miss_fill(dut):
     while sum(node.reads for node in env.memory) < len(fills):
         await env.wait_cycles(1)
         expect(env.cycle < 50_000, "the fills never reached memory")
-    env.scoreboard.apply_pending()
-    model_flush_group(env, 0)
     await set_off_req(env, 1)
     await env.wait_done(fills, limit=5_000)
     await wait_group_state(env, 0, off=1, limit=50_000)

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from hnf_accept import (clock_enables, lines_in_group, model_flush_group, model_power_up_group, ram_states,
+from hnf_accept import (clock_enables, lines_in_group, model_power_up_group, ram_states,
                         set_off_req, slc_set_lines, wait_group_state, waygroup_status)
 from hnf_common import ST_UC, expect, finish, read, read_rows, start
 from hnf_flits import P
@@ -175,10 +175,7 @@ async def place_lines(env, slc_set, count, dirty, first_cluster=0):
 
 
 async def power_down(env, group, mask=None):
-    env.scoreboard.apply_pending()
-    expected = model_flush_group(env, group)
     await set_off_req(env, (1 << group) if mask is None else mask)
-    return expected
 
 
 def expect_group_invalid_in_rams(env, group, sets):

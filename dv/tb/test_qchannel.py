@@ -6,7 +6,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from hnf_accept import clock_enables, set_off_req, wait_group_state, waygroup_status
 from hnf_common import ST_UC, ST_UD, expect, finish, read, start
 from hnf_flits import P
-from hnf_power import flush_group, power_up_group
+from hnf_power import power_up_group
 
 RETAIN = P["PWR_RETAIN"]
 ON = P["PWR_ON"]
@@ -378,7 +378,6 @@ async def deny_during_way_group_transition(dut):
     regs = env.regs
     await env.drain()
     await env.apb.write(regs.SHN_PWR_UP_DELAY, 3_000)
-    flush_group(env.model, 3)
     await set_off_req(env, 0b1000)
     await env.wait_cycles(20)
     answer = await ask(env, 700)

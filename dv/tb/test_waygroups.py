@@ -6,7 +6,7 @@ from hnf_accept import (lines_in_group, ram_states, reset_node, set_off_req, slc
                         waygroup_status)
 from hnf_common import ST_UC, ST_UD, expect, finish, read, read_rows, start
 from hnf_flits import P
-from hnf_power import flush_group, power_up_group
+from hnf_power import power_up_group
 from test_power import LateCredits, expect_group_invalid_in_rams, place_lines, power_down
 
 ON = P["PWR_ON"]
@@ -59,8 +59,6 @@ async def several_groups_down_at_once(dut):
     dirty = dirty_count(lines_in_group(env, 1)) + dirty_count(lines_in_group(env, 2))
     expect(dirty == 24, f"groups 1 and 2 hold {dirty} dirty lines, not 24")
     writes_before = env.scoreboard.memory_writes_seen
-    flush_group(env.model, 1)
-    flush_group(env.model, 2)
     await set_off_req(env, 0b0110)
     seen = await wait_groups_off(env, [1, 2])
     env.log.info(f"groups OFF at cycles {seen} after OFF_REQ for both")
@@ -96,7 +94,6 @@ async def down_up_down_in_quick_succession(dut):
     env.scoreboard.apply_pending()
     dirty = dirty_count(lines_in_group(env, 1))
     writes_before = env.scoreboard.memory_writes_seen
-    flush_group(env.model, 1)
 
     # Set, withdraw, set: every dirty line is written back exactly once
     await set_off_req(env, 0b0010)
