@@ -794,7 +794,8 @@ reads the POC queue by hierarchical reference. It reports three events and nothi
    * - Event
      - Fields
    * - Tracker allocated
-     - tracker, kind (request, back-invalidation, flush), source and transaction ID of the request
+     - tracker, kind (request, back-invalidation, flush), source, transaction ID and address of the
+       request (for a flush tracker, the dirty line it writes back)
    * - Pass result taken without a replay
      - tracker, pass kind (first, complete)
    * - Tracker retired
@@ -806,10 +807,18 @@ a completing step (an instruction fill, dirty snoop data, an atomic's or a decli
 line) waits for the tracker's completing pass. Each pass sees as locked the ways of every other
 live tracker and of trackers that retired in the three cycles before the result, because a pass
 compares locks in P1 and its result is taken in P4. A back-invalidation takes the trackers
-allocated for back-invalidations in the order of the passes that made them. Flush trackers are
-reported but not followed pass by pass, and the power tests apply a way group's whole flush to the
-model once the walk has ended. The model then predicts
-every victim and every way exactly, and the array check compares the rows way by way.
+allocated for back-invalidations in the order of the passes that made them. The model then
+predicts every victim and every way exactly, and the array check compares the rows way by way.
+
+The testbench closes a way group in the model when it writes ``OFF_REQ``. A flush pass hands each
+dirty line of the group to a flush tracker, and the model writes the line to memory and invalidates
+its way when that tracker's pass is taken. A read of the line is therefore a hit before that pass
+and a miss after it, and a request that arrives in between waits behind the flush tracker as it
+would behind any other tracker of its line. The flush passes that drop clean lines take no tracker,
+and the monitor does not report them, so the model drops a group's clean lines only once
+``sram_pwr_o`` shows the group OFF. Until then the scoreboard cannot place a pass on such a line,
+and it fails the check instead. It also fails when a power-down is withdrawn while the group still
+holds clean lines, because it cannot tell which of them the walk dropped.
 
 A pass whose victim by the rule is the line of an older or decided live tracker fails the check,
 because the node must replay it. A line that MakeUnique or MakeInvalid drops leaves its way
