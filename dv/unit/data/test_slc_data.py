@@ -84,6 +84,7 @@ class Bench:
         self.flit_cycles = []
         self.lb_reads = []
         self.dat_open = lambda cycle: True
+        self.lb_open = lambda cycle: True
 
     async def start(self):
         dut = self.dut
@@ -172,7 +173,7 @@ class Bench:
             dut.cmd_i.value = CMD.pack(self.holding) if self.holding else 0
             dut.dat_ready_i.value = int(self.dat_open(self.cycle) and random.random() < self.ready_prob)
             dut.lb_wr_ready_i.value = int(random.random() < self.ready_prob)
-            dut.lb_rd_ready_i.value = int(random.random() < self.ready_prob)
+            dut.lb_rd_ready_i.value = int(self.lb_open(self.cycle) and random.random() < self.ready_prob)
             if self.rd_pending is not None:
                 data, poison = self.rd_pending
                 dut.lb_rd_data_i.value = LB_DATA.pack(be=(1 << 32) - 1, data=data, poison=poison)
@@ -1233,3 +1234,266 @@ async def test_hit_wait_paced_dat_out(dut):
     assert len(before) >= 8, f"{len(before)} stream starts in the 32 cycles before room came back"
     assert hit_start - room <= ROOM_TO_START and not late_others, (
         f"room from cycle {room}, hit started in {hit_start}, other hits started in {late_others}")
+
+
+# A hit waits from the cycle after the data array takes it, and once a hit of its RAM has started in
+# cycle s, from cycle s + 2. The RAM closes in the second cycle after the 32nd cycle of waiting
+# (Ordering, data-array RAMs).
+CLOSE_AFTER_TAKEN = HIT_WAIT_LIMIT + 2
+CLOSE_AFTER_START = HIT_WAIT_LIMIT + 3
+# A fill taken in the cycle before the RAM closes writes its second beat four cycles later (two
+# line-buffer reads, the registered read data, two RAM writes), so the hit starts at most four
+# cycles after the close
+CLOSE_TO_START = 4
+
+
+def fill_takes(bench, first_read, lbs):
+    """Cycles in which the fill engine took a fill from the given line buffers, the cycle before its
+    first line-buffer read."""
+    return [cycle - 1 for cycle, lb, beat in bench.lb_reads[first_read:] if beat == 0 and lb in lbs]
+
+
+def dense_until(takes, first, last):
+    """Whether fills were taken in every second cycle from first up to last, so that the stream had a
+    fill ready in each cycle in which the RAM was open."""
+    seen = [cycle for cycle in takes if first <= cycle <= last]
+    return bool(seen) and seen[0] <= first + 1 and seen[-1] >= last - 1 and all(
+        later - earlier <= 2 for earlier, later in zip(seen, seen[1:]))
+
+
+async def wait_read(bench, accesses, ram, set_idx, limit=400):
+    for _ in range(limit):
+        starts = read_starts(accesses[ram], set_idx)
+        if starts:
+            return starts[0]
+        await FallingEdge(bench.dut.clk_i)
+    raise AssertionError(f"no read of set {set_idx} on RAM {ram} after {limit} cycles")
+
+
+@cocotb.test()
+async def test_hit_wait_hold_first_cycle(dut):
+    """A RAM that streams fills closes in the 34th cycle after a hit is taken, and in the 35th after a
+    start for the hit that waited behind it."""
+    bench = Bench(dut)
+    await bench.start()
+    ram = 5
+    lines = [(set_idx, way_in_ram(set_idx, ram)) for set_idx in (3, 4, 5)]
+    for line in lines:
+        await preload_line(bench, *line)
+    stream_sets = list(range(8, 40))
+    await bench.idle()
+    accesses = {ram: []}
+    cocotb.start_soon(watch_rams(bench, [ram], accesses))
+    fill_lbs = range(16, 32)
+
+    def fills(first, count):
+        for index in range(first, first + count):
+            set_idx = stream_sets[index % len(stream_sets)]
+            bench.cmd(trk=10 + index % 40, op=WRITE_LB, set_idx=set_idx, way=way_in_ram(set_idx, ram),
+                      lb=16 + index % 16)
+
+    # Hit A joins a stream of fills, B and C join while A waits. A line-buffer stall of one cycle
+    # in the second round moves the fills by a cycle, so that one of the two rounds has a fill ready
+    # in the last open cycle before each close.
+    open_before = {"taken": [], "start": []}
+    for shifted in (False, True):
+        del accesses[ram][:]
+        first_read = len(bench.lb_reads)
+        start = len(bench.flits)
+        dones = len(bench.dones)
+        fills(0, 12)
+        hit_a = bench.cmd(trk=1, op=READ_OUT, set_idx=lines[0][0], way=lines[0][1])
+        fills(12, 18)
+        hit_b = bench.cmd(trk=2, op=READ_OUT, set_idx=lines[1][0], way=lines[1][1])
+        hit_c = bench.cmd(trk=3, op=READ_OUT, set_idx=lines[2][0], way=lines[2][1])
+        fills(30, 90)
+        while id(hit_a) not in bench.taken:
+            await FallingEdge(dut.clk_i)
+        taken = bench.taken[id(hit_a)]
+        if shifted:
+            bench.lb_open = lambda cycle, taken=taken: cycle != taken + 10
+        start_b = await wait_read(bench, accesses, ram, lines[1][0])
+        if shifted:
+            bench.lb_open = lambda cycle, start_b=start_b: cycle != start_b + 10
+        start_c = await wait_read(bench, accesses, ram, lines[2][0])
+        bench.lb_open = lambda cycle: True
+        await bench.wait_dones(dones + 3 + 120, limit=3000)
+        await bench.idle()
+        start_a = read_starts(accesses[ram], lines[0][0])[0]
+        takes = fill_takes(bench, first_read, fill_lbs)
+        close_a = taken + CLOSE_AFTER_TAKEN
+        close_c = start_b + CLOSE_AFTER_START
+        dut._log.info("round %d: A taken %d, closed %d, started %d; B started %d; C taken %d, closed %d, "
+                      "started %d; fills taken %s", shifted, taken, close_a, start_a, start_b,
+                      bench.taken[id(hit_c)], close_c, start_c,
+                      [cycle for cycle in takes if close_a - 4 <= cycle <= close_c + 4])
+
+        # B and C wait behind A, and C behind B's start
+        assert start_a < start_b < start_c, (start_a, start_b, start_c)
+        assert bench.taken[id(hit_c)] < start_b
+        assert dense_until(takes, taken + 12, close_a - 1), "the fills left the RAM open before A's close"
+        assert dense_until(takes, start_b + 12, close_c - 1), "the fills left the RAM open before C's close"
+        late_a = [cycle for cycle in takes if close_a <= cycle <= start_a]
+        late_c = [cycle for cycle in takes if close_c <= cycle <= start_c]
+        assert not late_a, f"fills taken in {late_a}, after A's RAM closed in {close_a}"
+        assert not late_c, f"fills taken in {late_c}, after C's RAM closed in {close_c}"
+        assert start_a - close_a <= CLOSE_TO_START and start_c - close_c <= CLOSE_TO_START
+        open_before["taken"].append(close_a - 1 in takes)
+        open_before["start"].append(close_c - 1 in takes)
+        for fields, line in zip((hit_a, hit_b, hit_c), lines):
+            bench.check_flits(fields, [f for f in bench.flits[start:] if f["dbid"] == fields["trk"]],
+                              bench.model[line])
+    # The RAM is still open in the cycle before each close
+    assert any(open_before["taken"]), "no fill in the cycle before the close counted from arrival"
+    assert any(open_before["start"]), "no fill in the cycle before the close counted from a start"
+
+
+# DAT out lets two beats go in each window, so the full output buffer has room for one line
+WINDOW_GAP = 14
+
+
+@cocotb.test()
+async def test_hit_wait_two_held_rams(dut):
+    """With several RAMs held and room for one line at a time, hits of held RAMs start oldest first, and
+    an older hit of a RAM that is no longer held waits behind them."""
+    bench = Bench(dut)
+    await bench.start()
+    fillers = [(50, way_in_ram(50, ram)) for ram in (10, 11, 12)]
+    lines = {"first": (51, way_in_ram(51, 9)), "second": (52, way_in_ram(52, 9)),
+             "low": (51, way_in_ram(51, 3)), "high": (51, way_in_ram(51, 7))}
+    for line in fillers + list(lines.values()):
+        await preload_line(bench, *line)
+    await bench.idle()
+    accesses = {ram: [] for ram in (3, 7, 9)}
+    cocotb.start_soon(watch_rams(bench, list(accesses), accesses))
+
+    # Two hits of RAM 9, then one of RAM 3 and one of RAM 7 in either order, all behind three lines
+    # that fill the output buffer while DAT out is withheld
+    for arrival in (("first", "second", "low", "high"), ("first", "second", "high", "low")):
+        for ram in accesses:
+            del accesses[ram][:]
+        start = len(bench.flits)
+        dones = len(bench.dones)
+        bench.dat_open = lambda cycle: False
+        for index, line in enumerate(fillers):
+            bench.cmd(trk=50 + index, op=READ_OUT, set_idx=line[0], way=line[1])
+        for _ in range(10):
+            await FallingEdge(dut.clk_i)
+        hits = {name: bench.cmd(trk=1 + index, op=READ_OUT, set_idx=lines[name][0], way=lines[name][1])
+                for index, name in enumerate(arrival)}
+        while not all(id(fields) in bench.taken for fields in hits.values()):
+            await FallingEdge(dut.clk_i)
+        taken = {name: bench.taken[id(fields)] for name, fields in hits.items()}
+        assert sorted(taken, key=taken.get) == list(arrival), taken
+
+        # Room for one line in each window, well past every hit's 32nd cycle of waiting. RAM 9's
+        # count starts again with the first hit, so the second hit is not held in the next two.
+        first_window = taken["first"] + 50
+        windows = [first_window + WINDOW_GAP * index for index in range(4)]
+        bench.dat_open = lambda cycle, windows=windows: (
+            any(window <= cycle < window + 2 for window in windows) or cycle >= windows[-1] + WINDOW_GAP)
+        await bench.wait_dones(dones + 3 + 4, limit=600)
+        await bench.idle()
+        starts = {}
+        for name, (set_idx, way) in lines.items():
+            found = read_starts(accesses[ram_index(set_idx, way)], set_idx)
+            assert len(found) == 1, (name, found)
+            starts[name] = found[0]
+        before_window = [cycle for cycle in bench.flit_cycles[start:] if cycle < first_window]
+        dut._log.info("taken %s, windows %s, starts %s", taken, windows, starts)
+        assert not before_window, f"beats left DAT out before the first window: {before_window}"
+        assert all(starts[name] >= first_window for name in starts), starts
+
+        # One start in each window: the oldest hit of a held RAM, and the second hit of RAM 9 last
+        expected = ["first", arrival[2], arrival[3], "second"]
+        order = sorted(starts, key=starts.get)
+        assert order == expected, f"hits started in the order {order}, expected {expected}"
+        for index, name in enumerate(expected):
+            end = windows[index + 1] if index + 1 < len(windows) else windows[-1] + WINDOW_GAP
+            assert windows[index] <= starts[name] < end, (name, starts[name], windows)
+        for name, fields in hits.items():
+            bench.check_flits(fields, [f for f in bench.flits[start:] if f["dbid"] == fields["trk"]],
+                              bench.model[lines[name]])
+        bench.dat_open = lambda cycle: True
+
+
+@cocotb.test()
+async def test_hit_wait_fixup_queue_full(dut):
+    """A RAM whose hit is due is not held while the hit path's fix-up queue, counting the beats in
+    flight, has no room for a line, even with room in the output buffer, and is held once it has."""
+    setup = HoldBench(dut)
+    await setup.start()
+    bench = setup.bench
+    fix_rams = (6, 7)
+    fix_lines = [(44, way_in_ram(44, ram)) for ram in fix_rams]
+    for line in fix_lines:
+        await preload_line(bench, *line)
+    await bench.idle()
+    fix_accesses = {ram: [] for ram in fix_rams}
+    cocotb.start_soon(watch_rams(bench, fix_rams, fix_accesses))
+
+    # Two hits to idle RAMs are taken in the cycles before the due hit's RAM closes, with a
+    # single-bit error in every beat or with none. Their beats leave DAT out at once in both rounds,
+    # so only the fix-up queue differs.
+    beats_out = {}
+    for errors in (True, False):
+        for accesses in list(setup.accesses.values()) + list(fix_accesses.values()):
+            del accesses[:]
+        start = len(bench.flits)
+        lb_reads = len(bench.lb_reads)
+        dones = len(bench.dones)
+        ce = len(bench.ce)
+        setup.stream(24, 0)
+        hit = bench.cmd(trk=1, op=READ_OUT, set_idx=setup.hit_line[0], way=setup.hit_line[1])
+        setup.stream(8, 24)
+        while id(hit) not in bench.taken:
+            await FallingEdge(dut.clk_i)
+        taken = bench.taken[id(hit)]
+        close = taken + CLOSE_AFTER_TAKEN
+        while bench.cycle < close - 4:
+            await FallingEdge(dut.clk_i)
+        assert not bench.queue and bench.holding is None, "the stream still blocks the command port"
+        if errors:
+            for set_idx, way in fix_lines:
+                for beat in range(2):
+                    bench.flip(way, set_idx, beat, 1, [5])
+        fixed = [bench.cmd(trk=40 + index, op=READ_OUT, set_idx=set_idx, way=way)
+                 for index, (set_idx, way) in enumerate(fix_lines)]
+        setup.stream(40, 32)
+        await bench.wait_dones(dones + 1 + 2 + 72, limit=3000)
+        await bench.idle()
+
+        hit_start = setup.hit_start()
+        fill_starts = [cycle - 1 for cycle, lb, beat in bench.lb_reads[lb_reads:] if lb >= 16 and beat == 0]
+        _, line_starts = setup.stream_starts(lb_reads)
+        fix_writes = sorted(cycle - 1 for ram in fix_rams for cycle, write, _ in fix_accesses[ram] if write)
+        late_fills = [cycle for cycle in fill_starts if close <= cycle <= hit_start]
+        late_reads = [cycle for cycle in line_starts if close <= cycle <= hit_start]
+        beats_out[errors] = [cycle - taken for cycle, flit in zip(bench.flit_cycles[start:], bench.flits[start:])
+                             if flit["dbid"] in (40, 41)]
+        dut._log.info("errors %s: hit taken %d, closes %d, starts %d; fix-up hits taken %s; fix-ups "
+                      "written %s; fills taken %s and line reads started %s from the close",
+                      errors, taken, close, hit_start, [bench.taken[id(f)] for f in fixed], fix_writes,
+                      late_fills, late_reads)
+        assert all(bench.taken[id(f)] < close for f in fixed)
+        assert not late_fills, f"fills taken in {late_fills}, after the RAM closed in {close}"
+        if errors:
+            # Four corrected beats go back to their rows through the fix-up queue
+            assert len(bench.ce) - ce == 4 and len(fix_writes) == 4, (len(bench.ce) - ce, fix_writes)
+            for set_idx, way in fix_lines:
+                for beat in range(2):
+                    assert bench.read_row(way, set_idx, beat) == bench.expected_row(
+                        *bench.model[(set_idx, way)][beat])
+            # The buffer path may start a line read only while the fix-ups and the beats in flight
+            # leave no room, and the RAM is held from the first cycle that has room
+            assert late_reads, "no line read started while the fix-up queue had no room"
+            assert all(cycle < fix_writes[-1] for cycle in late_reads), (late_reads, fix_writes)
+            assert hit_start - fix_writes[-1] <= CLOSE_TO_START, (hit_start, fix_writes)
+        else:
+            assert not late_reads, f"line reads started in {late_reads}, after the RAM closed in {close}"
+            assert hit_start - close <= CLOSE_TO_START, (hit_start, close)
+        bench.check_flits(hit, [f for f in bench.flits[start:] if f["dbid"] == 1], bench.model[setup.hit_line])
+        for fields, line in zip(fixed, fix_lines):
+            bench.check_flits(fields, [f for f in bench.flits[start:] if f["dbid"] == fields["trk"]],
+                              bench.model[line])
+    assert beats_out[True] == beats_out[False], beats_out
