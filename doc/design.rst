@@ -553,19 +553,24 @@ reads to one RAM would hold a hit back for as long as the stream lasts. Each RAM
 wait counter in the hit path. It counts the cycles in which a hit for the RAM waits in the pool,
 and it clears when a hit of the RAM starts. Once it reaches 32, the RAM is held: the buffer path
 starts no new first beat on it (line read, swap victim or scrub read) and the fill engine takes no
-fill for it from its queue. While a RAM is held, only hits of held RAMs may start, so hits to
-other RAMs cannot use up the output buffer's room while the held RAM drains. Reads and fill writes
-already started finish, the RAM opens, and the hit starts. The counter saturates at 32, and the
-RAM becomes due in the second cycle after the count reaches 32, because that flag is registered.
-In the unit test that streams fills and line reads to one RAM
-(``test_slc_data.py::test_hit_wait_bounded`` in ``make test``), the hit's first beat leaves 41
-cycles after the data array takes the command. A due RAM is held only in cycles in which the hit
-path has room for a line in its output buffer and fix-up queue. A hit that waits because DAT out
-is back-pressured is not waiting for its RAM, and holding the fills back would not help it. The
-room is taken from the counts of this cycle, not registered, because with DAT out freeing room for
-one line at a time a hold one cycle late let another RAM's hit take the room each time it came
-back (review row 31). Because the counter clears at
-each start, a stream of hits to one RAM still leaves the fills at least 32 cycles between holds.
+fill for it from its queue. While a RAM is held, only hits of held RAMs may start, the oldest
+first, so hits to other RAMs cannot use up the output buffer's room while the held RAM drains. With
+two RAMs held and room for one line, the younger hit waits for the next room (review row 32). Reads
+and fill writes already started finish, the RAM opens, and the hit starts. The counter saturates at
+32, and the RAM becomes due in the second cycle after the count reaches 32, because that flag is
+registered. Neither the cycle in which a hit starts nor the next one is counted for the hits of the
+RAM still waiting, so a hit queued behind another closes the RAM 35 cycles after that start,
+against 34 cycles after a hit is taken (review row 34). In the unit test that streams fills and
+line reads to one RAM (``test_slc_data.py::test_hit_wait_bounded`` in ``make test``), the hit's
+first beat leaves 41 cycles after the data array takes the command. A due RAM is held only in
+cycles in which the hit path has room for a line in its output buffer and fix-up queue, counting
+the beats still in the read path. Corrected beats of earlier hits can therefore leave a due RAM
+unheld for a few cycles while DAT out has room (review row 33). A hit that waits because DAT out is
+back-pressured is not waiting for its RAM, and holding the fills back would not help it. The room
+is taken from the counts of this cycle, not registered, because with DAT out freeing room for one
+line at a time a hold one cycle late let another RAM's hit take the room each time it came back
+(review row 31). Because the counter clears at each start, a stream of hits to one RAM still leaves
+the fills at least 32 cycles between holds.
 
 The start choice of the hit path is the data array's longest path at 400 MHz, so what it needs
 from the buffer path comes from registers. The buffer path registers the RAM of its next read

@@ -1784,11 +1784,25 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
    * - Data-array RAMs
      - Each RAM serves its own commands in pass order, and a hit to an idle RAM does not wait
        for a busy one. CompData of two transactions may therefore leave in either order, also
-       for two hits. Once a hit has waited 32 cycles for its RAM, counted from the later of its
-       arrival and the last start of a hit on that RAM, the RAM starts no new fill write or line
-       read from the second cycle after the 32nd until the hit starts, and no hit of another
-       RAM starts meanwhile. This does not apply in a cycle in which the hit path lacks room on
-       DAT out for the hit's line.
+       for two hits.
+
+       Each RAM counts the cycles in which a hit of it waits. A hit that does not start in the
+       cycle in which the data array takes it waits from the next cycle. When a hit of the RAM
+       starts in cycle s, the hits of the RAM still waiting are counted again from cycle s + 2.
+       From the second cycle after the 32nd counted cycle until a hit of the RAM starts, that
+       cycle included, the RAM is held in every cycle in which the hit path has room for a
+       line. This is from cycle a + 34 for a hit taken in cycle a, and from cycle s + 35 after a
+       start in cycle s. A held RAM starts no fill write and no line read. While any RAM is
+       held, only hits of held RAMs start, and of these the oldest whose RAM is free goes first.
+       A hit of a RAM that is not held therefore waits even when it is older.
+
+       The hit path has room for a line when its output buffer (6 beats) and its fix-up queue
+       (4 beats) can each take two more beats, counting in each the beats read from a RAM that
+       have not reached it yet. A hit or a line read starts in the cycle before its RAM receives
+       the read of beat 0, and a fill write in the cycle before its first line-buffer read. For
+       example, a hit taken in cycle 100 behind a stream of fills holds its RAM from cycle 134
+       while the hit path has room. If it starts in cycle 138 and a second hit of the RAM starts
+       in cycle 140, a third hit that waited behind both holds the RAM from cycle 175.
    * - Data-array ways
      - A hit and a fill never use one way at once, because the fill's way is locked and a locked
        way is never a victim. Scrub and flush skip locked ways.
