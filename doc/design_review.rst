@@ -7,8 +7,9 @@ every finding below comes with the case that fails. Rows 1 to 12 are from the fi
 plan and rows 13 to 16 from a second review of the plan as fixed. Later changes to the
 architecture had reviews of their own, in the sections below: rows 17 to 20 for the data array
 and the retry grant, rows 21 to 24 for the SF victim rule, rows 25 to 28 for the data
-array's input register and the bound on a hit's wait, and rows 29 and 30 for the registered
-snoop summary and PCrdGrant event. No requirement was eased by any
+array's input register and the bound on a hit's wait, rows 29 and 30 for the registered
+snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM in the cycle
+that has room. No requirement was eased by any
 fix. A row that names no passing test says so.
 
 .. list-table::
@@ -397,3 +398,61 @@ the grant, and the PCrdGrant event of ingress registered. Rows 29 and 30 are its
      - ``test_slc_data.py::test_hit_wait_paced_dat_out`` and
        ``test_slc_data.py::test_hit_wait_after_dat_backpressure`` (both failed before the fix),
        with ``test_hit_wait_bounded`` and ``test_hit_wait_bounded_beside_hits``
+
+Review of the hit-wait hold and exclusive monitor changes
+---------------------------------------------------------
+
+A reviewer who had no part in the changes read the requirements and the change note: a due RAM
+held in the same cycle as the hit path has room for a line, and the exclusive monitor check moved
+from P3 to P2 with the answer registered into P3. Rows 32 to 34 are its findings. All three are
+gaps in the wording of the ordering rule for the data-array RAMs, and the design was left as it
+was. The reviewer found no fault in the exclusive monitor change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 32
+     - Hits of RAM 3 and RAM 7 wait behind a full output buffer until both RAMs are due, and DAT
+       out then frees room for one line. Only one of the two can start, and the rule forbade a
+       hit of another RAM to start while a held hit waited, so no design could meet it. Nor did
+       it say which of the two goes first.
+     - medium (spec gap)
+     - The rule now lets only hits of held RAMs start while any RAM is held, the oldest first
+       among those whose RAM is free. A hit of a RAM that is not held waits even when it is
+       older. This is what the design does.
+     - ``test_slc_data.py::test_hit_wait_two_held_rams`` (two hits of RAM 9, then one each of
+       RAMs 3 and 7 in either order, with room for one line every 14 cycles. The first hit of
+       RAM 9 goes first and the RAM 3 and RAM 7 hits follow in age order. The second hit of RAM
+       9 is older than both but its count started again, so it goes last.)
+   * - 33
+     - A RAM is due while corrected beats of earlier hits take up the fix-up queue and DAT out
+       has room. The design does not hold the RAM, because its room counts the fix-up queue, and
+       a line read starts on it. A model of the rule as worded, with room on DAT out alone, flags
+       that read.
+     - low (wording)
+     - The rule defines room as the design computes it: the output buffer (6 beats) and the
+       fix-up queue (4 beats) can each take two more beats, counting the beats still in the
+       read path.
+     - ``test_slc_data.py::test_hit_wait_fixup_queue_full`` (two hits with a single-bit error in
+       every beat are taken 3 and 2 cycles before the due RAM closes. A line read starts on it in
+       the closing cycle, before the last fix-up is written, and the hit starts 2 cycles later.
+       The same run without errors, with the same beats on DAT out, starts nothing on the RAM
+       from its close to the hit.)
+   * - 34
+     - Hits A and B wait for RAM 2 and A starts in cycle 100. The rule did not say whether that
+       cycle counts for B, so a model could expect B's hold one or two cycles before the design
+       gives it and flag a fill that the design takes.
+     - low (figure)
+     - The rule now says that a hit waits from the cycle after it is taken, and after a start in
+       cycle s from cycle s + 2. The RAM therefore closes in cycle a + 34 for a hit taken in
+       cycle a and in cycle s + 35 after a start in cycle s, as measured on the design.
+     - ``test_slc_data.py::test_hit_wait_hold_first_cycle`` (a RAM streaming fills, in two rounds
+       one cycle apart. For both starting points no fill is taken from the close to the hit's
+       start, and one round takes a fill in the cycle before the close. Moving either expected
+       close by one cycle, earlier or later, makes the test fail.)
