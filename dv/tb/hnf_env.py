@@ -3,6 +3,7 @@
 import heapq
 import os
 import random
+from collections import namedtuple
 
 import cocotb
 from cocotb.clock import Clock
@@ -20,6 +21,15 @@ from hnf_scoreboard import Scoreboard
 NODE_ID = 0x40
 N_IO = 4
 CLOCK_PS = 2500
+
+TRACKER_OUTPUTS = ("alloc_valid_o", "alloc_trk_o", "alloc_kind_o", "alloc_src_o", "alloc_txn_id_o", "alloc_addr_o",
+                   "pass_valid_o", "pass_trk_o", "pass_kind_o", "retire_o")
+FLUSH_OUTPUTS = ("flush_valid_o", "flush_set_o", "flush_grp_o", "flush_clean_valid_o", "flush_clean_way_o",
+                 "flush_dirty_valid_o", "flush_dirty_way_o")
+
+# A flush pass taken: the way whose clean line it dropped and the dirty way it handed to a flush
+# tracker, each None where the pass did not
+FlushPass = namedtuple("FlushPass", "slc_set group clean_way dirty_way")
 
 
 class WatchdogError(AssertionError):
@@ -77,6 +87,7 @@ class HnfEnv:
             self.trace = trace
         self.mem_write_node = {}
         self.groups_off = 0
+        self.flush_pass_listeners = []
         self.monitor = self._find_monitor()
         self.scoreboard.exact = self.monitor is not None
         if self.monitor is not None:
@@ -94,15 +105,14 @@ class HnfEnv:
         """The pass monitor's outputs, or None where the build has none (the gate-level runs)."""
         try:
             monitor = self.dut.u_pass_monitor
-            names = ("alloc_valid_o", "alloc_trk_o", "alloc_kind_o", "alloc_src_o", "alloc_txn_id_o",
-                     "alloc_addr_o", "pass_valid_o", "pass_trk_o", "pass_kind_o", "retire_o")
-            return {name: getattr(monitor, name) for name in names}
+            return {name: getattr(monitor, name) for name in TRACKER_OUTPUTS + FLUSH_OUTPUTS}
         except AttributeError:
             return None
 
     def _sample_monitor(self):
         """Tracker events of this cycle: the pass result first, then retirements and allocation, so that
-        a back-invalidation made by the pass can take the tracker allocated with it."""
+        a back-invalidation made by the pass can take the tracker allocated with it. A flush pass never
+        shares its cycle with a pass result, and goes ahead of the flush tracker it allocates."""
         monitor = self.monitor
         values = {name: value_of(handle) for name, handle in monitor.items()}
         if any(value is None for value in values.values()):
@@ -110,10 +120,19 @@ class HnfEnv:
             raise AssertionError(f"cycle {self.cycle}: pass monitor outputs {unknown} are unknown")
         scoreboard = self.scoreboard
         if self.trace is not None and (values["pass_valid_o"] or values["retire_o"] or values["alloc_valid_o"]):
-            self.trace.write(f"{self.cycle} TRK " + " ".join(f"{name[:-2]}={value:#x}" for name, value in values.items()
-                                                             if value or name.endswith("valid_o")) + "\n")
+            self.trace.write(f"{self.cycle} TRK " + " ".join(f"{name[:-2]}={values[name]:#x}" for name in TRACKER_OUTPUTS
+                                                             if values[name] or name.endswith("valid_o")) + "\n")
         if values["pass_valid_o"]:
             scoreboard.pass_taken(values["pass_trk_o"], values["pass_kind_o"])
+        if values["flush_valid_o"]:
+            flush = FlushPass(values["flush_set_o"], values["flush_grp_o"],
+                              values["flush_clean_way_o"] if values["flush_clean_valid_o"] else None,
+                              values["flush_dirty_way_o"] if values["flush_dirty_valid_o"] else None)
+            if self.trace is not None:
+                self.trace.write(f"{self.cycle} FLUSH_PASS set {flush.slc_set:#x} group {flush.group} clean way "
+                                 f"{flush.clean_way} dirty way {flush.dirty_way}\n")
+            for listener in self.flush_pass_listeners:
+                listener(flush)
         retire = values["retire_o"]
         trk = 0
         while retire:
