@@ -800,7 +800,8 @@ predicts every response, the SLC and SF rows, and memory. The ports do not show 
 node runs the passes of requests for different lines, nor when a tracker's locks are released, and
 both decide victims, fill ways, RRIP values and NRU bits. So the testbench has one view inside the
 node, the pass monitor (``dv/tb/shn_hnf_pass_monitor.sv``), which is bound into the testbench top and
-reads the POC queue by hierarchical reference. It reports three events and nothing else:
+reads the POC queue and the tag pipeline by hierarchical reference. It reports four events and
+nothing else:
 
 .. list-table:: Pass monitor events
    :header-rows: 1
@@ -815,8 +816,11 @@ reads the POC queue by hierarchical reference. It reports three events and nothi
      - tracker, pass kind (first, complete)
    * - Tracker retired
      - tracker
+   * - Flush pass taken
+     - SLC set, way group, the way whose clean line it invalidated, and the dirty way it handed to
+       a flush tracker
 
-The monitor carries no way, victim, state or data. The scoreboard ties each tracker to its request
+Apart from the flush pass, the monitor carries no way, victim, state or data. The scoreboard ties each tracker to its request
 and applies the request's deciding pass when the tracker's first result is taken. An allocation of
 a completing step (an instruction fill, dirty snoop data, an atomic's or a declined stash's new
 line) waits for the tracker's completing pass. Each pass sees as locked the ways of every other
@@ -829,11 +833,55 @@ The testbench closes a way group in the model when it writes ``OFF_REQ``. A flus
 dirty line of the group to a flush tracker, and the model writes the line to memory and invalidates
 its way when that tracker's pass is taken. A read of the line is therefore a hit before that pass
 and a miss after it, and a request that arrives in between waits behind the flush tracker as it
-would behind any other tracker of its line. The flush passes that drop clean lines take no tracker,
-and the monitor does not report them, so the model drops a group's clean lines only once
-``sram_pwr_o`` shows the group OFF. Until then the scoreboard cannot place a pass on such a line,
-and it fails the check instead. It also fails when a power-down is withdrawn while the group still
-holds clean lines, because it cannot tell which of them the walk dropped.
+would behind any other tracker of its line. The flush passes that drop clean lines take no tracker.
+The monitor reports them, but the scoreboard does not follow them yet, so the model drops a group's
+clean lines only once ``sram_pwr_o`` shows the group OFF. Until then the scoreboard cannot place a
+pass on such a line, and it fails the check instead. It also fails when a power-down is withdrawn
+while the group still holds clean lines, because it cannot tell which of them the walk dropped.
+
+A flush pass writes its tag row in P3, a cycle before a tracker's result is taken in P4. The monitor
+holds the flush pass for that cycle, so that flush passes and pass results come out in the order in
+which they wrote the tag array. Only one pass is in P3 at a time, so the two never share a cycle. A
+flush pass that hands a dirty way comes out in the same cycle as the allocation of its flush
+tracker. A pass that neither drops a clean way nor hands a dirty way changed nothing and is not
+reported. This happens when the group's only unlocked lines are dirty and their line already has a
+tracker, or no tracker is free for the flush. The event has these ports:
+
+.. list-table:: Flush pass taken
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``flush_valid_o``
+     - 1
+     - A flush pass took effect
+   * - ``flush_set_o``
+     - ``SLC_SET_W``
+     - SLC set of the pass
+   * - ``flush_grp_o``
+     - 2
+     - Way group being flushed
+   * - ``flush_clean_valid_o``
+     - 1
+     - The pass invalidated a clean line
+   * - ``flush_clean_way_o``
+     - 4
+     - Its way, the lowest clean and unlocked way of the group
+   * - ``flush_dirty_valid_o``
+     - 1
+     - The pass handed a dirty line to a flush tracker
+   * - ``flush_dirty_way_o``
+     - 4
+     - Its way, the lowest dirty and unlocked way of the group
+
+The testbench hands each event to the callables in ``flush_pass_listeners`` as a ``FlushPass``
+(SLC set, group, clean way, dirty way), with ``None`` for a way the pass did not touch. For
+example, when group 2 of a set holds clean lines in ways 8 and 10 and a dirty line in way 9, the
+first pass reports clean way 8 and dirty way 9, and the next one clean way 10 and no dirty way.
+``test_flush_pass_events.py`` places clean and dirty lines in four sets, powers the group down and
+checks that every line placed comes out in exactly one event, with its set and way.
 
 A pass whose victim by the rule is the line of an older or decided live tracker fails the check,
 because the node must replay it. A line that MakeUnique or MakeInvalid drops leaves its way
