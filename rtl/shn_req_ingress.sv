@@ -270,12 +270,17 @@ module shn_req_ingress
 
   // The pipeline searched the hazard CAM for the victim line in this cycle, and the tracker
   // enters the CAM only next cycle. A request that enters the CAM now on that same line would
-  // get ahead of the back-invalidation unseen, so the pipeline is told to replay instead.
+  // get ahead of the back-invalidation unseen, so the pipeline is told to replay instead. A
+  // back-invalidation or flush tracker that enters now is not seen by the search either, and a
+  // second one of its line would link behind it as a decided head, so that is refused too.
   always_comb begin
     bi_clash = 1'b0;
     for (int unsigned p = 0; p < 2; p++) begin
       if (alloc_leave && !alloc_drop_q && vcam_valid_i[p]
           && alloc_q.req.addr[PA_W-1:LINE_OFS_W] == vcam_line_i[p]) begin
+        bi_clash = 1'b1;
+      end
+      if (bi_valid_q && vcam_valid_i[p] && bi_q.req.addr[PA_W-1:LINE_OFS_W] == vcam_line_i[p]) begin
         bi_clash = 1'b1;
       end
     end
