@@ -171,6 +171,14 @@ goes by its own decided bits here too: should the head of the line be decided, t
 back-invalidation links behind the tail instead, although the search never lets that happen.
 In simulation the CAM's assertion ``a_cam_front_undecided`` fails if it does.
 
+The search sees a tracker only from the cycle after it reaches the allocation port, when it shows
+busy. In that cycle ingress compares the searched lines with the tracker at the port, and on a
+match it refuses a back-invalidation or flush tracker to the searching pass. This covers a request
+for the victim line, which would otherwise get ahead of the back-invalidation, and a
+back-invalidation or flush tracker of that line, which would otherwise get a second decided
+tracker of the line behind it. The evicting pass then replays, and the flush walk comes back to
+the set.
+
 The oldest live tracker now replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
 

@@ -8,8 +8,8 @@ plan and rows 13 to 16 from a second review of the plan as fixed. Later changes 
 architecture had reviews of their own, in the sections below: rows 17 to 20 for the data array
 and the retry grant, rows 21 to 24 for the SF victim rule, rows 25 to 28 for the data
 array's input register and the bound on a hit's wait, and rows 29 and 30 for the registered
-snoop summary and PCrdGrant event. No requirement was eased by any
-fix. A row that names no passing test says so.
+snoop summary and PCrdGrant event. Row 32 came from a reading of the RTL, not from a review.
+No requirement was eased by any fix. A row that names no passing test says so.
 
 .. list-table::
    :header-rows: 1
@@ -397,3 +397,20 @@ the grant, and the PCrdGrant event of ingress registered. Rows 29 and 30 are its
      - ``test_slc_data.py::test_hit_wait_paced_dat_out`` and
        ``test_slc_data.py::test_hit_wait_after_dat_backpressure`` (both failed before the fix),
        with ``test_hit_wait_bounded`` and ``test_hit_wait_bounded_beside_hits``
+   * - 32
+     - A pass evicts line L from the SF and is given a back-invalidation tracker, and the flush
+       pass one cycle behind it hands L, dirty in the SLC, to a flush tracker. The first tracker is
+       at the allocation port in that cycle and not yet busy, so the flush pass's CAM search misses
+       it, and ingress compared only a request's line with the searched lines. The flush tracker
+       was allocated next and linked behind the decided back-invalidation through the CAM's
+       fallback, which the hazard proof leaves out. The mirror case (an evicting pass one cycle
+       behind the flush pass of its SF victim) is the same. Two cycles apart, the first tracker is
+       busy and the search finds it.
+     - medium
+     - Ingress also compares the back-invalidation or flush tracker at its allocation port with
+       the lines searched in that cycle, and refuses a second tracker of that line. The flush walk
+       comes back to the set and the evicting pass replays. Other lines and ordinary requests do
+       not wait.
+     - ``dv/unit/ingress/test_req_ingress_bi_line.py::flush_refused_beside_back_invalidation_of_its_line``
+       and ``::back_invalidation_refused_beside_flush_of_its_line`` (both failed before the fix),
+       with ``::other_lines_not_held``. No top-level test produces the case.
