@@ -28,6 +28,8 @@ export SDC_FILE = $(SHN_ROOT)/syn/shn_hnf.sdc
 export SHN_BUDGETS = $(SHN_ROOT)/syn/unit_budgets.txt
 export PRE_CTS_TCL = $(SHN_ROOT)/syn/time_resets.tcl
 export POST_CTS_TCL = $(SHN_ROOT)/syn/hold_repair.tcl
+# hold_repair.tcl repairs timing after it has shifted the port budgets
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_FINAL_REPORT_TCL = $(SHN_ROOT)/syn/unit_figures.tcl
 
 # Corners

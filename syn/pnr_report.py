@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Routed nets, DRC count and worst slack by corner of each unit's layout."""
+"""Routed nets, DRC count, port clock latency and worst slack by corner of each unit's layout."""
 import argparse
 import json
 import re
@@ -10,6 +10,11 @@ PLATFORM = "asap7"
 DESIGN = "shn_hnf"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+LATENCY = re.compile(r"^Port clock latency (-?\d+(?:\.\d+)?) ps ", re.MULTILINE)
+SDC_LATENCY = re.compile(r"^set_clock_latency -source .*$", re.MULTILINE)
+SDC_PORT_LATENCY = re.compile(
+    r"set_clock_latency -source (?:-(?:min|max|early|late|rise|fall) )*(-?\d+(?:\.\d+)?) "
+    r"\[get_clocks \{?(\w+)\}?\]")
 
 
 class Unreadable(Exception):
@@ -60,29 +65,56 @@ def figures(path):
     return nets, routed, slacks
 
 
+def port_latency(log, sdc):
+    """The port clock latency that the clock tree step set, checked against the final
+    constraints, which must still carry it."""
+    try:
+        values = LATENCY.findall(log.read_text())
+        final = SDC_LATENCY.findall(sdc.read_text())
+    except OSError as error:
+        raise Unreadable(str(error))
+    if len(values) != 1:
+        raise Unreadable(f"{log}: {len(values)} port clock latency lines")
+    latency = float(values[0])
+    found = []
+    for line in final:
+        match = SDC_PORT_LATENCY.fullmatch(line.strip())
+        if not match:
+            raise Unreadable(f"{sdc}: cannot read {line.strip()!r}")
+        if match.group(2) == "clk_ports":
+            found.append(float(match.group(1)))
+    if not found and latency != 0:
+        raise Unreadable(f"{sdc}: no source latency on clk_ports")
+    if any(abs(value - latency) > 0.05 for value in found):
+        raise Unreadable(f"{sdc}: clk_ports latency {found} differs from {latency} in {log}")
+    return latency
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=Path, help="WORK_HOME of the layout runs")
     parser.add_argument("variants", nargs="+", help="FLOW_VARIANT of each unit")
     args = parser.parse_args()
 
-    header = f"{'unit':28} {'cells':>8} {'nets':>8} {'routed':>8} {'DRC':>5}"
+    header = f"{'unit':28} {'cells':>8} {'nets':>8} {'routed':>8} {'DRC':>5} {'latency':>8}"
     header += "".join(f" {corner + ' ' + check:>10}" for corner in CORNERS for check in CHECKS)
     print(header + "  result")
     status = 0
     for variant in args.variants:
         logs = args.work / "logs" / PLATFORM / DESIGN / variant
         reports = args.work / "reports" / PLATFORM / DESIGN / variant
+        results = args.work / "results" / PLATFORM / DESIGN / variant
         try:
             cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
             drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
             nets, routed, slacks = figures(reports / "unit_figures.rpt")
+            latency = port_latency(logs / "4_1_cts.log", results / "6_final.sdc")
         except Unreadable as error:
             print(f"{variant:28} not read: {error}")
             status = 2
             continue
         met = routed == nets and drc == 0 and min(slacks.values()) >= 0
-        row = f"{variant:28} {cells:8} {nets:8} {routed:8} {drc:5}"
+        row = f"{variant:28} {cells:8} {nets:8} {routed:8} {drc:5} {latency:8.1f}"
         row += "".join(f" {slacks[corner, check]:10.1f}" for corner in CORNERS for check in CHECKS)
         print(row + ("  met" if met else "  not met"))
         if not met:

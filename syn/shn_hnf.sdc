@@ -10,6 +10,17 @@ set output_min 0.0
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 25.0 [get_clocks clk_i]
 
+# A unit's port delays refer to a virtual clock of the same period. After the unit's own clock
+# tree, port_latency.tcl gives it the latency that the unit's registers see, as a top-level tree
+# that balances every unit's insertion delay would. Until then both clocks are ideal and equal.
+if {$::env(DESIGN_NAME) eq "shn_hnf_top"} {
+  set port_clock clk_i
+} else {
+  set port_clock clk_ports
+  create_clock -name $port_clock -period $clock_period
+  set_clock_uncertainty 25.0 [get_clocks $port_clock]
+}
+
 # Fan-out limit. Synthesis builds buffer trees only under a limit on the design, and without one
 # a unit's output that feeds all 64 tracker entries was left to a single small driver, which the
 # timing of the whole netlist with the unit ports kept saw as more than 2 ns late.
@@ -51,16 +62,16 @@ if {$::env(DESIGN_NAME) eq "shn_hnf_top"} {
     error "$::env(SHN_BUDGETS) has no budgets for $::env(DESIGN_NAME); generate it again from this netlist"
   }
   foreach time [array names input_ports] {
-    set_input_delay -max $time -clock clk_i [get_ports $input_ports($time)]
+    set_input_delay -max $time -clock $port_clock [get_ports $input_ports($time)]
   }
   foreach time [array names output_ports] {
-    set_output_delay -max $time -clock clk_i [get_ports $output_ports($time)]
+    set_output_delay -max $time -clock $port_clock [get_ports $output_ports($time)]
   }
 }
 
 # Hold budgets, the same on every port
-set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+set_input_delay -min $input_min -clock $port_clock [all_inputs -no_clocks]
+set_output_delay -min $output_min -clock $port_clock [all_outputs]
 
 # At the top and in the reset synchronizer, rst_ni only clears the synchronizer, whose release
 # is synchronous, so the path from the port is asynchronous. Every other unit gets the
