@@ -26,6 +26,7 @@ export SYNTH_OPT_HIER = 0
 export SYNTH_KEEP_MODULES := $(shell python3 $(SHN_ROOT)/syn/units.py --keep $(SHN_ROOT)/rtl/shn_hnf_top.sv)
 export SDC_FILE = $(SHN_ROOT)/syn/shn_hnf.sdc
 export SHN_BUDGETS = $(SHN_ROOT)/syn/unit_budgets.txt
+export SHN_PORT_BUDGETS = $(SHN_ROOT)/syn/port_budgets.tcl
 export PRE_CTS_TCL = $(SHN_ROOT)/syn/time_resets.tcl
 export POST_CTS_TCL = $(SHN_ROOT)/syn/hold_repair.tcl
 # hold_repair.tcl repairs timing after it has shifted the port budgets

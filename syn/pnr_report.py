@@ -10,11 +10,10 @@ PLATFORM = "asap7"
 DESIGN = "shn_hnf"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-LATENCY = re.compile(r"^Port clock latency (-?\d+(?:\.\d+)?) ps ", re.MULTILINE)
-SDC_LATENCY = re.compile(r"^set_clock_latency -source .*$", re.MULTILINE)
-SDC_PORT_LATENCY = re.compile(
-    r"set_clock_latency -source (?:-(?:min|max|early|late|rise|fall) )*(-?\d+(?:\.\d+)?) "
-    r"\[get_clocks \{?(\w+)\}?\]")
+LATENCY = re.compile(
+    r"^Port clock latency (-?\d+(?:\.\d+)?) ps \((?:no register clock pins|.* at (\S+))\)$",
+    re.MULTILINE)
+PORT_DELAY = re.compile(r"^set_(?:input|output)_delay .*$", re.MULTILINE)
 
 
 class Unreadable(Exception):
@@ -66,28 +65,26 @@ def figures(path):
 
 
 def port_latency(log, sdc):
-    """The port clock latency that the clock tree step set, checked against the final
-    constraints, which must still carry it."""
+    """The port clock latency that the clock tree step measured. Every port delay of the final
+    constraints must count from the clock at the register that it names, or, where the unit has
+    no registers, from the ideal clock."""
     try:
         values = LATENCY.findall(log.read_text())
-        final = SDC_LATENCY.findall(sdc.read_text())
+        delays = PORT_DELAY.findall(sdc.read_text())
     except OSError as error:
         raise Unreadable(str(error))
     if len(values) != 1:
         raise Unreadable(f"{log}: {len(values)} port clock latency lines")
-    latency = float(values[0])
-    found = []
-    for line in final:
-        match = SDC_PORT_LATENCY.fullmatch(line.strip())
-        if not match:
-            raise Unreadable(f"{sdc}: cannot read {line.strip()!r}")
-        if match.group(2) == "clk_ports":
-            found.append(float(match.group(1)))
-    if not found and latency != 0:
-        raise Unreadable(f"{sdc}: no source latency on clk_ports")
-    if any(abs(value - latency) > 0.05 for value in found):
-        raise Unreadable(f"{sdc}: clk_ports latency {found} differs from {latency} in {log}")
-    return latency
+    latency, reference = values[0]
+    if not delays:
+        raise Unreadable(f"{sdc}: no port delays")
+    expected = f"-reference_pin [get_pins {{{reference}}}]" if reference else None
+    for line in delays:
+        if expected and expected not in line:
+            raise Unreadable(f"{sdc}: a port delay without the reference {reference}: {line!r}")
+        if not expected and "-reference_pin" in line:
+            raise Unreadable(f"{sdc}: a port delay with a reference pin: {line!r}")
+    return float(latency)
 
 
 def main():
