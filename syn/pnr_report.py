@@ -11,7 +11,7 @@ DESIGN = "shn_hnf"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 LATENCY = re.compile(
-    r"^Port clock latency (-?\d+(?:\.\d+)?) ps \((?:no register clock pins|.* at (\S+))\)$",
+    r"^Port clock latency (-?\d+(?:\.\d+)?) ps \((?:no register clock pins, ideal clock|.* at (\S+))\)$",
     re.MULTILINE)
 PORT_DELAY = re.compile(r"^set_(?:input|output)_delay .*$", re.MULTILINE)
 
