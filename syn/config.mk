@@ -29,7 +29,7 @@ export SHN_BUDGETS = $(SHN_ROOT)/syn/unit_budgets.txt
 export SHN_PORT_BUDGETS = $(SHN_ROOT)/syn/port_budgets.tcl
 export PRE_CTS_TCL = $(SHN_ROOT)/syn/time_resets.tcl
 export POST_CTS_TCL = $(SHN_ROOT)/syn/hold_repair.tcl
-# hold_repair.tcl repairs timing after it has shifted the port budgets
+# hold_repair.tcl repairs timing once it has set the port delays from a register's clock
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_FINAL_REPORT_TCL = $(SHN_ROOT)/syn/unit_figures.tcl
 
