@@ -178,7 +178,16 @@ module shn_power_ctrl
   assign flush_set_o = issue_set_q;
   assign flush_grp_o = walk_grp_q;
   assign issue = flush_valid_o && flush_ready_i;
-  assign outstanding_d = outstanding_q + OUT_W'(issue) - OUT_W'(flush_done_valid_i);
+
+  // The pipeline's ready and result come late in the cycle, so the count's next value is picked
+  // from values prepared from the register, not added after them
+  always_comb begin
+    unique case ({issue, flush_done_valid_i})
+      2'b10:   outstanding_d = outstanding_q + 1'b1;
+      2'b01:   outstanding_d = outstanding_q - 1'b1;
+      default: outstanding_d = outstanding_q;
+    endcase
+  end
 
   // Failures of this walk, including a result arriving in this cycle
   assign retry_lo_now = flush_done_valid_i && !flush_done_whole_i;
@@ -186,8 +195,10 @@ module shn_power_ctrl
   assign retry_lo = (fail_q && !(retry_lo_now && (result_set_q < fail_lo_q))) ? fail_lo_q : result_set_q;
   assign retry_hi = (fail_q && !(retry_lo_now && (result_set_q > fail_hi_q))) ? fail_hi_q : result_set_q;
 
-  // The walk (or a stop after an abort) ends when nothing is left to issue or return
-  assign walk_end = walk_q && !issuing_q && (outstanding_d == '0);
+  // The walk (or a stop after an abort) ends when nothing is left to issue or return. Nothing
+  // issues once issuing_q is low, so only a result can still change the count.
+  assign walk_end = walk_q && !issuing_q
+                  && (outstanding_q == (flush_done_valid_i ? OUT_W'(1) : OUT_W'(0)));
   assign walk_clean = walk_end && !walk_abort && !retry_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
