@@ -50,7 +50,7 @@ Units
    * - POC queue
      - ``shn_poc_queue``, ``shn_trk_entry`` (with ``shn_trk_plan``, ``shn_trk_done``,
        ``shn_trk_steps``, ``shn_trk_place`` and ``shn_trk_pkg``), ``shn_hazard_cam``,
-       ``shn_poc_issue``, ``shn_poc_arb``, ``shn_age_matrix``
+       ``shn_poc_issue``, ``shn_poc_arb``, ``shn_poc_mux_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
@@ -314,9 +314,16 @@ On an idle node that cycle would land on every SLC hit, so the pass port has a s
 request that is allocated while no tracker asks for a pass, heads its line and needs no line
 buffer first is put into the register in its allocation cycle, with the payload that its tracker
 will show from the next cycle. The register checks in simulation that the two agree. The
-data-array port keeps its plain arbiter (``shn_poc_arb``), because a register there would add a
-cycle to every hit. So do the line-buffer ports, which are granted in the cycle they ask, and the
-atomics port.
+data-array port has no register, because one there would add a cycle to every hit. So do the
+line-buffer ports, which are granted in the cycle they ask, and the atomics port.
+
+The data-array port's arbiter (``shn_poc_mux_arb``) selects the command as well as the tracker.
+It grants exactly as the round robin of ``shn_poc_arb`` does, but in two levels. The 64 trackers
+form eight groups of eight, each group picks its own winner and command, and the pick among the
+groups then chooses one of eight commands. The command therefore leaves two narrow selects soon
+after the pick, where the flat form waited for the pick across all 64 and then drove a 64-way
+select. This path, from a tracker's state through the pick into the data array's hit path, was
+the data array's worst at 400 MHz.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it

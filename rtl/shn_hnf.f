@@ -22,6 +22,7 @@ rtl/shn_partition.sv
 rtl/shn_pipe_decide.sv
 rtl/shn_poc_arb.sv
 rtl/shn_poc_issue.sv
+rtl/shn_poc_mux_arb.sv
 rtl/shn_poc_queue.sv
 rtl/shn_power_ctrl.sv
 rtl/shn_ram_1r1w.sv

@@ -408,17 +408,20 @@ module shn_poc_queue
   );
 
   // The data-array port keeps a plain arbiter. An issue register here would bring the SLC hit
-  // on an idle node to 15 cycles, past the 14 that the node must meet.
-  shn_poc_arb #(
-      .N(N_TRK)
+  // on an idle node to 15 cycles, past the 14 that the node must meet. The arbiter selects the
+  // command itself, in two levels, to keep the command's path into the data array short.
+  shn_poc_mux_arb #(
+      .N(N_TRK),
+      .T(shn_da_cmd_t)
   ) u_da_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (da_req),
-      .oldest_i('0),
-      .ready_i (da_cmd_ready_i),
-      .valid_o (da_cmd_valid_o),
-      .gnt_o   (da_gnt)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (da_req),
+      .data_i (da_all),
+      .ready_i(da_cmd_ready_i),
+      .valid_o(da_cmd_valid_o),
+      .gnt_o  (da_gnt),
+      .data_o (da_cmd_o)
   );
   shn_poc_issue #(
       .N(N_TRK),
@@ -483,12 +486,10 @@ module shn_poc_queue
 
   assign lb_free_valid_o = main_free_valid || alt_free_valid;
 
-  // Data-array command and freed buffer index
+  // Freed buffer index
   always_comb begin
-    da_cmd_o = '0;
     lb_free_idx_o = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      da_cmd_o |= da_gnt[t] ? da_all[t] : '0;
       lb_free_idx_o |= lb_free_gnt[t] ? trk_lb_o[t] : '0;
       lb_free_idx_o |= (alt_free_gnt[t] && !main_free_valid) ? alt_lb[t] : '0;
     end
