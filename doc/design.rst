@@ -568,6 +568,16 @@ as taken, whether or not that read goes in this cycle. A buffer read only waits 
 a second beat or a fix-up holds its RAM now or a fill write is due there next cycle, and each of
 these closes the RAM to hits as well, so no hit is held back by the rule.
 
+The command from the POC queue arrives late in the cycle, so the hit path keeps it away from wide
+enables. The lowest free slot of the pool takes the command and enters the age order in every
+cycle, and only its valid bit depends on whether a hit arrived and whether it went straight to its
+RAM. A free slot's contents and age are never read, and it enters again when it is taken. The
+second-beat registers load in every cycle for the same reason, since they are read only in the
+cycle after a start. The RAMs open to a direct start are decided before the command arrives, and
+the command's RAM only indexes them. The pick among waiting hits is prepared in the same way.
+For each slot, the RAMs of the older waiting hits come from registers, and the slot starts when
+its own RAM is open and none of those RAMs is.
+
 Reads leave the RAMs on two paths, each one beat a cycle through its own SECDED decoders: the hit
 path to DAT out, and the buffer path (``shn_slc_lb_engine``) to the line buffers for line reads
 (merges, atomics, flushes, drops), swap victims and scrub reads. A path starts a line only when

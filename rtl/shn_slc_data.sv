@@ -199,6 +199,7 @@ module shn_slc_data
   logic     [RAM_W-1:0]   hit_cont_ram;
   logic     [SLC_RAMS-1:0] hit_open;
   logic     [SLC_RAMS-1:0] hit_hold;
+  logic     [SLC_RAMS-1:0] hit_rams;
   done_ent_t              done_out_q;
   logic                   emit_out;
   logic                   hit_busy;
@@ -216,6 +217,7 @@ module shn_slc_data
       .cont_ram_o      (hit_cont_ram),
       .iss_valid_o     (iss_fire[P_OUT]),
       .iss_ctx_o       (iss_ctx[P_OUT]),
+      .iss_rams_o      (hit_rams),
       .inflight_i      (pipe_inflight[P_OUT]),
       .fix_count_i     (fix_count[P_OUT]),
       .rd_valid_i      (c2_valid_q[P_OUT]),
@@ -353,8 +355,30 @@ module shn_slc_data
     if (lb_want) begin
       taken_lb[lb_ctx.ram] = 1'b1;
     end
-    hit_open = ~taken_lb & ~ws_next;
   end
+
+  // RAMs open to a hit. This is taken_lb and ws_next, written without the fix-up order: a waiting
+  // fix-up closes its RAM whether it goes now or its RAM is already taken, and the buffer path's
+  // second beat is already counted in its wanted RAM. The late buffer-path request then passes
+  // one OR on its way to the hit path.
+  logic [SLC_RAMS-1:0] hit_closed;
+
+  always_comb begin
+    hit_closed = taken_ws | ws_next;
+    if (hit_cont) begin
+      hit_closed[hit_cont_ram] = 1'b1;
+    end
+    for (int unsigned p = 0; p < N_PIPE; p++) begin
+      if (fix_valid[p]) begin
+        hit_closed[fix_head[p].ram] = 1'b1;
+      end
+    end
+    if (lb_want) begin
+      hit_closed[lb_ctx.ram] = 1'b1;
+    end
+  end
+
+  assign hit_open = ~hit_closed;
 
   for (genvar p = 0; p < N_PIPE; p++) begin : g_fix_row
     assign fix_row[p] = encode_row(fix_head[p].data, fix_head[p].poison);
@@ -383,7 +407,7 @@ module shn_slc_data
       end else if (lb_go && (lb_ctx.ram == RAM_W'(r))) begin
         ram_req[r]  = 1'b1;
         ram_addr[r] = row_of(lb_ctx.set, lb_ctx.beat);
-      end else if (iss_fire[P_OUT] && (iss_ctx[P_OUT].ram == RAM_W'(r))) begin
+      end else if (hit_rams[r]) begin
         ram_req[r]  = 1'b1;
         ram_addr[r] = row_of(iss_ctx[P_OUT].set, iss_ctx[P_OUT].beat);
       end
@@ -561,6 +585,7 @@ module shn_slc_data
   `SHN_ASSERT(a_ws_never_blocked, ws_valid |-> ram_req[ws_ram] && ram_we[ws_ram], clk_i, rst_ni)
   `SHN_ASSERT(a_hit_second_beat, hit_cont |-> ram_req[hit_cont_ram] && !ram_we[hit_cont_ram],
               clk_i, rst_ni)
+  `SHN_ASSERT(a_hit_open, hit_open == (~taken_lb & ~ws_next), clk_i, rst_ni)
   `SHN_ASSERT(a_no_scrub_cmd, cmd_valid_i |-> cmd_i.op != DA_SCRUB, clk_i, rst_ni)
   `SHN_ASSERT(a_done_out_last, emit_out |-> !emit_ws && !emit_lbw, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)

@@ -25,6 +25,7 @@ module shn_slc_hit_path
     output logic          [         RAM_W-1:0]     cont_ram_o,
     output logic                                   iss_valid_o,
     output rd_ctx_t                                iss_ctx_o,
+    output logic          [      SLC_RAMS-1:0]     iss_rams_o,
     input  logic          [               1:0]     inflight_i,
     input  logic          [     FIX_CNT_W-1:0]     fix_count_i,
     input  logic                                   rd_valid_i,
@@ -64,6 +65,7 @@ module shn_slc_hit_path
   shn_da_cmd_t [HIT_SLOTS-1:0]            slot_cmd_q;
   logic        [HIT_SLOTS-1:0][RAM_W-1:0] slot_ram_q;
   logic        [HIT_SLOTS-1:0]            slot_enter;
+  logic        [HIT_SLOTS-1:0]            slot_free;
   logic        [HIT_SLOTS-1:0]            slot_eligible;
   logic        [HIT_SLOTS-1:0]            slot_pick;
   logic        [  SLOT_W-1:0]             free_slot;
@@ -71,6 +73,8 @@ module shn_slc_hit_path
   logic        [   RAM_W-1:0]             push_ram;
   logic                                   can_start;
   logic                                   direct;
+  logic                                   slot_start;
+  logic        [ SLC_RAMS-1:0]            direct_open;
   logic                                   start;
   shn_da_cmd_t                            pick_cmd;
   logic        [   RAM_W-1:0]             pick_ram;
@@ -101,44 +105,78 @@ module shn_slc_hit_path
                    && (32'(out_buf_count) + 32'(inflight_i) + 2 <= OUT_BUF_DEPTH)
                    && (32'(fix_count_i) + 32'(inflight_i) + 2 <= FIX_DEPTH);
 
-  for (genvar s = 0; s < HIT_SLOTS; s++) begin : g_slot
-    assign slot_eligible[s] = slot_valid_q[s] && ram_open_i[slot_ram_q[s]] && can_start
-                            && ((hold_q == '0) || hold_q[slot_ram_q[s]]);
+  // RAMs a waiting hit may start on, and for each slot the RAMs that hold an older waiting hit
+  logic [ SLC_RAMS-1:0]                           ram_start_ok;
+  logic [HIT_SLOTS-1:0][ SLC_RAMS-1:0]            slot_ram_hot;
+  logic [HIT_SLOTS-1:0][HIT_SLOTS-1:0]            slot_older;
+  logic [HIT_SLOTS-1:0][ SLC_RAMS-1:0]            older_rams;
+  logic [HIT_SLOTS-1:0]                           age_pick;
+
+  assign ram_start_ok = ram_open_i & ((hold_q == '0) ? '1 : hold_q);
+
+  always_comb begin
+    for (int unsigned i = 0; i < HIT_SLOTS; i++) begin
+      slot_ram_hot[i] = SLC_RAMS'(1) << slot_ram_q[i];
+    end
+    for (int unsigned i = 0; i < HIT_SLOTS; i++) begin
+      older_rams[i] = '0;
+      for (int unsigned j = 0; j < HIT_SLOTS; j++) begin
+        if (j != i && slot_valid_q[j] && slot_older[j][i]) begin
+          older_rams[i] = older_rams[i] | slot_ram_hot[j];
+        end
+      end
+    end
   end
 
-  // Only the pick is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [HIT_SLOTS-1:0][HIT_SLOTS-1:0] unused_order;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The oldest eligible hit starts. The age order is read from registers ahead of the RAMs'
+  // state, so the late open RAMs only pass two AND-OR levels: a slot is picked when its own RAM
+  // is open and no RAM with an older waiting hit is.
+  for (genvar s = 0; s < HIT_SLOTS; s++) begin : g_slot
+    assign slot_eligible[s] = slot_valid_q[s] && can_start
+                            && ((slot_ram_hot[s] & ram_start_ok) != '0);
+    assign slot_pick[s] = slot_eligible[s] && ((older_rams[s] & ram_start_ok) == '0);
+  end
+
+  // The free slot takes the command and enters the age order in every cycle, whether or not a
+  // hit arrives or goes straight to its RAM. Only its valid bit waits for the command, so the
+  // command's late arrival does not reach the age order and the slot registers. An invalid slot's
+  // age does not matter, and it enters again when it is taken.
+  assign slot_free = any_free ? (HIT_SLOTS'(1) << free_slot) : '0;
 
   shn_age_matrix #(
       .N(HIT_SLOTS)
   ) u_age (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .enter_i (slot_enter),
+      .enter_i (slot_free),
       .req_i   (slot_eligible),
-      .oldest_o(slot_pick),
-      .older_o (unused_order)
+      .oldest_o(age_pick),
+      .older_o (slot_older)
   );
 
-  // A new hit goes straight to its RAM when no waiting hit can start
-  assign direct = push_valid_i && any_free && can_start && ram_open_i[push_ram]
-                && (slot_eligible == '0) && (hold_q == '0);
-  assign start = direct || (slot_eligible != '0);
+  // A new hit goes straight to its RAM when no waiting hit can start. The RAMs open to it are
+  // known before the command arrives, so the command only indexes them.
+  assign slot_start = (slot_eligible != '0);
+  assign direct_open = ram_open_i & {SLC_RAMS{can_start && !slot_start && (hold_q == '0)}};
+  assign direct = push_valid_i && any_free && direct_open[push_ram];
+  assign start = direct || slot_start;
 
   always_comb begin
-    pick_cmd = direct ? push_cmd_i : '0;
-    pick_ram = direct ? push_ram : '0;
+    pick_cmd = '0;
+    pick_ram = '0;
     for (int unsigned s = 0; s < HIT_SLOTS; s++) begin
       if (slot_pick[s]) begin
         pick_cmd = pick_cmd | slot_cmd_q[s];
         pick_ram = pick_ram | slot_ram_q[s];
       end
     end
+    if (!slot_start) begin
+      pick_cmd = push_cmd_i;
+      pick_ram = push_ram;
+    end
   end
 
-  assign slot_enter = (push_valid_i && any_free && !direct) ? (HIT_SLOTS'(1) << free_slot) : '0;
+  assign slot_enter = (push_valid_i && !direct) ? slot_free : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,17 +188,17 @@ module shn_slc_hit_path
     end
   end
 
+  // The continuation registers load in every cycle, because they are read only in the cycle
+  // after a start. This keeps the late start off their enables.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < HIT_SLOTS; s++) begin
-      if (slot_enter[s]) begin
+      if (slot_free[s]) begin
         slot_cmd_q[s] <= push_cmd_i;
         slot_ram_q[s] <= push_ram;
       end
     end
-    if (start) begin
-      cont_cmd_q <= pick_cmd;
-      cont_ram_q <= pick_ram;
-    end
+    cont_cmd_q <= pick_cmd;
+    cont_ram_q <= pick_ram;
   end
 
   assign cont_valid_o = cont_q;
@@ -223,6 +261,19 @@ module shn_slc_hit_path
   assign beat_cmd = cont_q ? cont_cmd_q : pick_cmd;
   assign beat_ram = cont_q ? cont_ram_q : pick_ram;
   assign iss_valid_o = cont_q || start;
+
+  // RAM of the beat read, decoded per RAM so that a direct hit's RAM select does not wait for
+  // the direct decision
+  always_comb begin
+    iss_rams_o = '0;
+    if (cont_q) begin
+      iss_rams_o[cont_ram_q] = 1'b1;
+    end else if (slot_start) begin
+      iss_rams_o[pick_ram] = 1'b1;
+    end else if (push_valid_i && any_free) begin
+      iss_rams_o = direct_open & (SLC_RAMS'(1) << push_ram);
+    end
+  end
 
   always_comb begin
     iss_ctx_o          = '0;
@@ -333,6 +384,9 @@ module shn_slc_hit_path
   `SHN_ASSERT(a_done_taken_valid, done_taken_i |-> done_valid, clk_i, rst_ni)
   `SHN_ASSERT(a_done_count, 32'(done_count) <= DONE_DEPTH, clk_i, rst_ni)
   `SHN_ASSERT(a_pick_onehot, $countones(slot_pick) + 32'(direct) <= 1, clk_i, rst_ni)
+  `SHN_ASSERT(a_pick_oldest, slot_pick == age_pick, clk_i, rst_ni)
+  `SHN_ASSERT(a_iss_rams, iss_rams_o == (iss_valid_o ? SLC_RAMS'(1) << iss_ctx_o.ram : '0), clk_i,
+              rst_ni)
   `SHN_ASSERT(a_beat_follows, cont_q |-> iss_valid_o && iss_ctx_o.beat, clk_i, rst_ni)
   `SHN_ASSERT(a_pick_ram_open, start |-> ram_open_i[pick_ram], clk_i, rst_ni)
   `SHN_ASSERT(a_hold_waits, hold_q != '0 |-> (hold_q & ~ram_waiting & ~ram_started) == '0, clk_i,
