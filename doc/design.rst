@@ -560,9 +560,9 @@ in its output buffer and fix-up queue. A hit that waits because DAT out is back-
 waiting for its RAM, and holding the fills back would not help it. Because the counter clears at
 each start, a stream of hits to one RAM still leaves the fills at least 32 cycles between holds.
 
-The start choice of the hit path is the data array's longest path at 400 MHz, so what it needs
-from the buffer path comes from registers. The buffer path registers the RAM of its next read
-when it takes a command or moves on to the next way of a scrub step, instead of decoding it from
+The start choice of the hit path is one of the data array's longest paths at 400 MHz, so what it
+needs from the buffer path comes from registers. The buffer path registers the RAM of its next
+read when it takes a command or moves on to the next way of a scrub step, instead of decoding it from
 the step's remaining ways in the same cycle. A hit also treats the RAM that the buffer path wants
 as taken, whether or not that read goes in this cycle. A buffer read only waits when a fill write,
 a second beat or a fix-up holds its RAM now or a fill write is due there next cycle, and each of
