@@ -50,7 +50,7 @@ Units
    * - POC queue
      - ``shn_poc_queue``, ``shn_trk_entry`` (with ``shn_trk_plan``, ``shn_trk_done``,
        ``shn_trk_steps``, ``shn_trk_place`` and ``shn_trk_pkg``), ``shn_hazard_cam``,
-       ``shn_poc_issue``, ``shn_poc_arb``, ``shn_age_matrix``
+       ``shn_poc_issue``, ``shn_poc_arb``, ``shn_poc_mux_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
    * - Tag pipeline
@@ -333,9 +333,16 @@ On an idle node that cycle would land on every SLC hit, so the pass port has a s
 request that is allocated while no tracker asks for a pass, heads its line and needs no line
 buffer first is put into the register in its allocation cycle, with the payload that its tracker
 will show from the next cycle. The register checks in simulation that the two agree. The
-data-array port keeps its plain arbiter (``shn_poc_arb``), because a register there would add a
-cycle to every hit. So do the line-buffer ports, which are granted in the cycle they ask, and the
-atomics port.
+data-array port has no register, because one there would add a cycle to every hit. So do the
+line-buffer ports, which are granted in the cycle they ask, and the atomics port.
+
+The data-array port's arbiter (``shn_poc_mux_arb``) selects the command as well as the tracker.
+It grants exactly as the round robin of ``shn_poc_arb`` does, but in two levels. The 64 trackers
+form eight groups of eight, each group picks its own winner and command, and the pick among the
+groups then chooses one of eight commands. The command therefore leaves two narrow selects soon
+after the pick, where the flat form waited for the pick across all 64 and then drove a 64-way
+select. This path, from a tracker's state through the pick into the data array's hit path, was
+the data array's worst at 400 MHz.
 
 Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
 pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
@@ -581,13 +588,23 @@ line at a time a hold one cycle late let another RAM's hit take the room each ti
 (review row 31). Because the counter clears at each start, a stream of hits to one RAM still leaves
 the fills at least 32 cycles between holds.
 
-The start choice of the hit path is the data array's longest path at 400 MHz, so what it needs
-from the buffer path comes from registers. The buffer path registers the RAM of its next read
-when it takes a command or moves on to the next way of a scrub step, instead of decoding it from
+The start choice of the hit path is one of the data array's longest paths at 400 MHz, so what it
+needs from the buffer path comes from registers. The buffer path registers the RAM of its next
+read when it takes a command or moves on to the next way of a scrub step, instead of decoding it from
 the step's remaining ways in the same cycle. A hit also treats the RAM that the buffer path wants
 as taken, whether or not that read goes in this cycle. A buffer read only waits when a fill write,
 a second beat or a fix-up holds its RAM now or a fill write is due there next cycle, and each of
 these closes the RAM to hits as well, so no hit is held back by the rule.
+
+The command from the POC queue arrives late in the cycle, so the hit path keeps it away from wide
+enables. The lowest free slot of the pool takes the command and enters the age order in every
+cycle, and only its valid bit depends on whether a hit arrived and whether it went straight to its
+RAM. A free slot's contents and age are never read, and it enters again when it is taken. The
+second-beat registers load in every cycle for the same reason, since they are read only in the
+cycle after a start. The RAMs open to a direct start are decided before the command arrives, and
+the command's RAM only indexes them. The pick among waiting hits is prepared in the same way.
+For each slot, the RAMs of the older waiting hits come from registers, and the slot starts when
+its own RAM is open and none of those RAMs is.
 
 Reads leave the RAMs on two paths, each one beat a cycle through its own SECDED decoders: the hit
 path to DAT out, and the buffer path (``shn_slc_lb_engine``) to the line buffers for line reads
