@@ -44,19 +44,16 @@ def group_lines(model, group):
     return found
 
 
-def drop_clean_lines(model, group):
-    """A group that went OFF: its clean lines were dropped by flush passes, which write nothing.
-    Returns the dirty lines left, which no flush tracker took."""
-    left = []
-    for set_index, way, dirty in group_lines(model, group):
-        if dirty:
-            left.append(model.slc.line_of(set_index, way))
-            continue
-        model.occupancy[model.slc.row(set_index)[way].part_id] -= 1
-        model.slc.invalidate(set_index, way)
-        model.slc_poison.pop((set_index, way), None)
-        model.corrupt.pop((set_index, way), None)
-    return left
+def drop_clean_line(model, set_index, way):
+    """A flush pass dropped the clean line of this way: it writes nothing and leaves its partition's
+    occupancy. Returns the line."""
+    entry = model.slc.row(set_index)[way]
+    line = model.slc.line_of(set_index, way)
+    model.occupancy[entry.part_id] -= 1
+    model.slc.invalidate(set_index, way)
+    model.slc_poison.pop((set_index, way), None)
+    model.corrupt.pop((set_index, way), None)
+    return line
 
 
 def power_up_group(model, group):

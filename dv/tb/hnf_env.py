@@ -87,7 +87,7 @@ class HnfEnv:
             self.trace = trace
         self.mem_write_node = {}
         self.groups_off = 0
-        self.flush_pass_listeners = []
+        self.flush_pass_listeners = [self.scoreboard.flush_pass]
         self.monitor = self._find_monitor()
         self.scoreboard.exact = self.monitor is not None
         if self.monitor is not None:
@@ -143,6 +143,7 @@ class HnfEnv:
         if values["alloc_valid_o"]:
             scoreboard.tracker_allocated(values["alloc_trk_o"], values["alloc_kind_o"], values["alloc_src_o"],
                                          values["alloc_txn_id_o"], values["alloc_addr_o"])
+        scoreboard.monitor_cycle_done()
 
     def _sample_group_power(self):
         """A data-way group whose sram_pwr_o turns OFF has ended its power-down."""

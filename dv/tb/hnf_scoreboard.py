@@ -26,8 +26,8 @@ TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
 TRK_FLUSH = PKG.enums["shn_trk_kind_e"]["TRK_FLUSH"]
 PASS_COMPLETE = PKG.enums["shn_pass_kind_e"]["PASS_COMPLETE"]
-# A flush pass that was on its way when OFF_REQ was withdrawn may still hand a line to a flush
-# tracker, so a group counts as flushing for a few cycles after it opened again
+# A flush pass that was on its way when OFF_REQ was withdrawn may still drop a clean line or hand
+# a dirty one to a flush tracker, so a group counts as flushing for a few cycles after it opened again
 FLUSH_GRACE = 16
 
 
@@ -48,6 +48,7 @@ class FlushTracker:
         self.trk = trk
         self.line = line
         self.group = group
+        self.handed_way = None
         self.slc_set = None
         self.way = None
 
@@ -97,6 +98,9 @@ class Scoreboard:
         self.closing = 0
         self.reopened = {}
         self.flushes = 0
+        self.clean_drops = 0
+        # Dirty ways handed on by flush passes of this cycle: (cycle, set, way, line)
+        self.handoffs = []
 
     def _model_wrote(self, line, data, poison):
         entry = LoggedWrite((line, data, poison))
@@ -126,6 +130,7 @@ class Scoreboard:
         self.off_req = 0
         self.closing = 0
         self.reopened = {}
+        self.handoffs = []
         self.model.cfg.group_on = 0xF
         # A node reset loses every pass still due and every write-back not yet sent
         for plan in self.plans.values():
@@ -251,11 +256,11 @@ class Scoreboard:
         else:
             self.fail(f"tracker {trk} allocated with kind {kind}, which the node does not have")
 
-    # Way-group power-down. The flush walk's own passes are not reported, but a dirty line leaves
-    # through a flush tracker, whose pass the model follows like any other.
+    # Way-group power-down. The model follows the flush walk pass by pass: a clean line leaves at
+    # the flush pass that drops it, and a dirty line at the pass of the flush tracker it was handed to.
     def off_request(self, mask):
         """WAYGRP_CTRL.OFF_REQ was written: a group closes to allocation at once, and a power-down that
-        is withdrawn before the group is OFF opens the group again."""
+        is withdrawn before the group is OFF opens the group again with the lines the walk left."""
         model = self.model
         for group in range(hnf_power.N_GROUPS):
             bit = 1 << group
@@ -266,21 +271,61 @@ class Scoreboard:
                 self.closing &= ~bit
                 self.reopened[group] = self.env.cycle
                 hnf_power.power_up_group(model, group)
-                clean = [hex(model.slc.line_of(s, w)) for s, w, dirty in hnf_power.group_lines(model, group)
-                         if not dirty]
-                if clean:
-                    self.fail(f"power-down of way group {group} withdrawn while it holds clean lines {clean[:4]}: "
-                              f"the pass monitor reports no flush pass that drops a clean line, so which of "
-                              f"them the walk dropped is unknown")
         self.off_req = mask
 
     def group_went_off(self, group):
-        """sram_pwr_o shows the group OFF: the walk is over, so every clean line of it was dropped."""
+        """sram_pwr_o shows the group OFF, so every line of it has left through a flush pass."""
         self.closing &= ~(1 << group)
-        left = hnf_power.drop_clean_lines(self.model, group)
+        left = hnf_power.group_lines(self.model, group)
         if left:
-            self.fail(f"way group {group} went OFF while the model holds dirty lines "
-                      f"{[hex(line) for line in left[:4]]} in it, which no flush tracker wrote back")
+            lines = [f"{self.model.slc.line_of(s, w):#x} ({'dirty' if dirty else 'clean'}, set {s:#x} way {w})"
+                     for s, w, dirty in left[:4]]
+            self.fail(f"way group {group} went OFF while the model still holds {len(left)} lines in it, "
+                      f"which no flush pass dropped or handed on: {', '.join(lines)}")
+
+    def flush_pass(self, flush):
+        """A flush pass of the walk: its clean line leaves the model now, and its dirty line goes to the
+        flush tracker allocated in the same cycle."""
+        group = flush.group
+        slc_set = flush.slc_set
+        if not self._flushing(group):
+            self.fail(f"{flush} while way group {group} is not going down")
+        if flush.clean_way is None and flush.dirty_way is None:
+            self.fail(f"{flush} reported with neither a clean nor a dirty way")
+        row = self.model.slc.row(slc_set)
+        for way, dirty in ((flush.clean_way, False), (flush.dirty_way, True)):
+            if way is None:
+                continue
+            entry = row[way]
+            if hnf_power.way_group(way) != group:
+                self.fail(f"{flush} names way {way}, outside way group {group}")
+            if not entry.valid or entry.dirty != dirty:
+                held = "nothing" if not entry.valid else (
+                    f"line {self.model.slc.line_of(slc_set, way):#x} {'dirty' if entry.dirty else 'clean'}")
+                self.fail(f"{flush} {'hands on' if dirty else 'drops'} way {way}, where the model holds {held}")
+
+        # The lowest clean way that no tracker locks
+        if flush.clean_way is not None:
+            locked, _ = self.live_locks(slc_set, None)
+            lower = [way for way in hnf_power.group_ways(group) if way < flush.clean_way and row[way].valid
+                     and not row[way].dirty and not locked >> way & 1]
+            if lower:
+                self.fail(f"{flush} drops way {flush.clean_way}, but clean way {lower[0]} below it is not locked "
+                          f"(locks {locked:#06x})")
+            line = hnf_power.drop_clean_line(self.model, slc_set, flush.clean_way)
+            self.clean_drops += 1
+            if self.env.trace is not None:
+                self.env.trace.write(f"{self.env.cycle} DROP line {line:#x} set {slc_set:#x} way "
+                                     f"{flush.clean_way}\n")
+        if flush.dirty_way is not None:
+            line = self.model.slc.line_of(slc_set, flush.dirty_way)
+            self.handoffs.append((self.env.cycle, slc_set, flush.dirty_way, line))
+
+    def monitor_cycle_done(self):
+        """Every dirty way handed on in this cycle has its flush tracker by now."""
+        if self.handoffs:
+            left = ", ".join(f"line {line:#x} (set {slc_set:#x} way {way})" for _, slc_set, way, line in self.handoffs)
+            self.fail(f"flush pass handed on {left}, but no flush tracker was allocated for it in the same cycle")
 
     def _flushing(self, group):
         since = self.reopened.get(group)
@@ -288,6 +333,12 @@ class Scoreboard:
 
     def _flush_allocated(self, trk, addr):
         line = addr >> 6
+        handed = [entry for entry in self.handoffs if entry[3] == line and entry[0] == self.env.cycle]
+        if not handed:
+            given = ", ".join(f"{entry[3]:#x}" for entry in self.handoffs) or "none"
+            self.fail(f"flush tracker {trk} allocated for line {line:#x}, which no flush pass of this cycle "
+                      f"handed on (lines handed on: {given})")
+        self.handoffs.remove(handed[0])
         slc_set, way = self.model.slc.lookup(line)
         if way is None or not self.model.slc.row(slc_set)[way].dirty:
             self.fail(f"flush tracker {trk} allocated for line {line:#x}, which the model does not hold dirty "
@@ -299,7 +350,9 @@ class Scoreboard:
         for owner in self.live.values():
             if isinstance(owner, FlushTracker) and owner.line == line:
                 self.fail(f"flush tracker {trk} allocated for line {line:#x}, which {owner} already holds")
-        return FlushTracker(trk, line, group)
+        flush = FlushTracker(trk, line, group)
+        flush.handed_way = handed[0][2]
+        return flush
 
     def _flush_pass(self, flush, kind):
         if flush.way is not None or kind == PASS_COMPLETE:
@@ -307,6 +360,8 @@ class Scoreboard:
         way = hnf_power.flush_line(self.model, flush.line)
         if way is None:
             self.fail(f"pass of {flush}, but the model no longer holds the line dirty in the SLC")
+        if way != flush.handed_way:
+            self.fail(f"pass of {flush} writes back way {way}, but the flush pass handed on way {flush.handed_way}")
         flush.slc_set = self.model.geo.slc_set(flush.line)
         flush.way = way
         self.flushes += 1
@@ -320,12 +375,6 @@ class Scoreboard:
         for owner in self.live.values():
             if isinstance(owner, FlushTracker) and owner.line == line:
                 return f"{owner} holds its line, and a flush tracker counts as decided from allocation"
-        slc_set, way = self.model.slc.lookup(line)
-        if (way is not None and self.closing >> hnf_power.way_group(way) & 1
-                and not self.model.slc.row(slc_set)[way].dirty):
-            return (f"its line is clean in way {way} of set {slc_set:#x}, in a way group that is going down. "
-                    f"The pass monitor reports no flush pass that drops a clean line, so whether the walk "
-                    f"dropped it before this pass is unknown")
         return None
 
     def _bind_back_invs(self):
