@@ -1,5 +1,7 @@
 """Fills and hits that meet the flush walk of a way group in the sets it flushes."""
 
+import collections
+
 import cocotb
 
 from hnf_accept import ram_states, set_off_req, slc_set_lines, wait_group_state
@@ -38,34 +40,33 @@ def free_cluster(env, line, busy_lines):
     return None
 
 
-@cocotb.test()
-async def flush_walk_meets_fills_and_hits(dut):
-    """Group 1 goes down while reads hit the six flushed sets, in every group and on the group's own dirty
-    lines, and copy-backs and instruction fills allocate there. The model follows each flush tracker at
-    its pass, so every hit or miss, victim, fill way, SF entry and memory write is checked exactly.
-    The group's clean lines are left alone, since no monitored pass drops them."""
+async def walk_under_traffic(dut, clean_ways):
+    """Place lines in the sets, with the group's ways clean_ways[index] of set index clean and its other
+    ways dirty, then power the group down while reads of the group's lines and of the other groups'
+    lines, copy-backs and instruction fills arrive in those sets. Returns the environment, the
+    group's lines ({line: dirty}) and the counts of what the traffic saw."""
     env = await start(dut, instr_alloc=True, watchdog=150_000)
     rng = env.rng
 
-    # Sets with four dirty lines in group 1, or three dirty and one clean
+    # Lines placed
     targets = []
-    group_dirty = []
+    group_lines = {}
     for index, slc_set in enumerate(SETS):
         dirty = [rng.random() < 0.5 for _ in range(PLACED)]
         for way in group_ways(GROUP):
-            dirty[way] = not (index % 2 and way == 4 * GROUP + 3)
+            dirty[way] = way % 4 not in clean_ways[index]
         lines = await place_set(env, slc_set, dirty)
         for way, addr in enumerate(lines):
             if way // 4 != GROUP:
                 targets.append(addr >> 6)
-            elif dirty[way]:
-                group_dirty.append(addr >> 6)
-    expect(len(group_dirty) == 21, f"{len(group_dirty)} dirty lines placed in group {GROUP}, not 21")
+            else:
+                group_lines[addr >> 6] = dirty[way]
     writes_before = env.scoreboard.memory_writes_seen
     flushes_before = env.scoreboard.flushes
+    drops_before = env.scoreboard.clean_drops
 
     state = {"stop": False, "serial": 0}
-    outcomes = {"group_hit": 0, "group_miss": 0, "fills": 0, "reads": 0}
+    outcomes = collections.Counter()
     busy_lines = {}
     pending = []
     background = []
@@ -79,8 +80,10 @@ async def flush_walk_meets_fills_and_hits(dut):
             agent, line, txn = entry
             pending.remove(entry)
             busy_lines[agent.nid].discard(line)
-            if line in group_dirty:
-                outcomes["group_hit" if txn.data_origin == "node" else "group_miss"] += 1
+            if line in group_lines:
+                origin = txn.data_origin
+                result = "hit" if origin == "node" else "miss" if origin.startswith("memory") else "forwarded"
+                outcomes["dirty" if group_lines[line] else "clean", result] += 1
 
     async def copy_back(agent, addr, dirty):
         txn = agent.read("ReadShared", addr)
@@ -98,8 +101,8 @@ async def flush_walk_meets_fills_and_hits(dut):
             choice = rng.random()
             slc_set = rng.choice(SETS)
             if choice < 0.35:
-                # A hit, or a miss where the line has left, on the group's own dirty lines
-                line = rng.choice(group_dirty)
+                # The group's own lines, which hit until their flush pass and miss after it
+                line = rng.choice(list(group_lines))
                 agent = free_cluster(env, line, busy_lines)
                 if agent is not None:
                     track(agent, line, agent.read(rng.choice(("ReadShared", "ReadClean")), line << 6))
@@ -143,19 +146,48 @@ async def flush_walk_meets_fills_and_hits(dut):
     await wait_group_state(env, GROUP, off=1, limit=50_000)
     await env.drain()
     retire_done()
-    env.log.info(f"group {GROUP} OFF {env.cycle - requested} cycles after OFF_REQ: {outcomes['group_hit']} "
-                 f"hits and {outcomes['group_miss']} misses on its dirty lines, {outcomes['fills']} copy-backs and "
-                 f"{outcomes['reads']} instruction reads in its sets, {env.scoreboard.flushes - flushes_before} "
-                 f"flush trackers, {env.scoreboard.memory_writes_seen - writes_before} memory writes")
+    outcomes["flushes"] = env.scoreboard.flushes - flushes_before
+    outcomes["drops"] = env.scoreboard.clean_drops - drops_before
+    env.log.info(f"group {GROUP} OFF {env.cycle - requested} cycles after OFF_REQ: reads of its lines "
+                 f"{dict((key, value) for key, value in outcomes.items() if isinstance(key, tuple))}, "
+                 f"{outcomes['fills']} copy-backs and {outcomes['reads']} instruction reads in its sets, "
+                 f"{outcomes['flushes']} flush trackers, {outcomes['drops']} clean lines dropped, "
+                 f"{env.scoreboard.memory_writes_seen - writes_before} memory writes")
 
+    # Nothing but the walk takes a line out of a closing group, and reads keep their lines
+    dirty_count = sum(group_lines.values())
     expect(ram_states(dut)[GROUP] == P["PWR_OFF"], f"sram_pwr_o group {GROUP} is {ram_states(dut)[GROUP]}")
-    expect(env.scoreboard.flushes - flushes_before == len(group_dirty),
-           f"{env.scoreboard.flushes - flushes_before} flush trackers for {len(group_dirty)} dirty lines")
-    expect(outcomes["group_hit"] and outcomes["group_miss"],
-           f"reads of the group's dirty lines all {'hit' if outcomes['group_hit'] else 'missed'}, so no read met "
-           f"the walk in the middle of a set ({outcomes})")
+    expect(outcomes["flushes"] == dirty_count,
+           f"{outcomes['flushes']} flush trackers for {dirty_count} dirty lines")
+    expect(outcomes["drops"] == len(group_lines) - dirty_count,
+           f"{outcomes['drops']} flush passes dropped a clean line, {len(group_lines) - dirty_count} were placed")
+    expect(outcomes["dirty", "hit"] and outcomes["dirty", "miss"],
+           f"reads of the group's dirty lines all {'hit' if outcomes['dirty', 'hit'] else 'missed'}, so no read "
+           f"met the walk in the middle of a set ({outcomes})")
     expect(outcomes["fills"] >= 10, f"only {outcomes['fills']} copy-backs landed in the flushed sets")
     for slc_set, row in read_rows(env, "slc", SETS).items():
         valid = [way for way in group_ways(GROUP) if row[way][0]]
         expect(not valid, f"SLC set {slc_set:#x}: ways {valid} of OFF group {GROUP} still valid")
+    return env, group_lines, outcomes
+
+
+@cocotb.test()
+async def flush_walk_meets_fills_and_hits(dut):
+    """Group 1 goes down while reads hit the six flushed sets, in every group and on the group's own
+    lines, and copy-backs and instruction fills allocate there. Each set holds four dirty lines in the
+    group, or three dirty and one clean. The model follows each flush pass and each flush tracker at
+    its pass, so every hit or miss, victim, fill way, SF entry and memory write is checked exactly."""
+    env, _, _ = await walk_under_traffic(dut, [(), (3,)] * 3)
+    await finish(env)
+
+
+@cocotb.test()
+async def flush_walk_drops_clean_lines_under_reads(dut):
+    """As above with two clean and two dirty lines of group 1 in every set, in six different places.
+    Reads of the clean lines hit until the flush pass that drops them and miss after it, while fills
+    land in the other groups of the same sets."""
+    env, _, outcomes = await walk_under_traffic(dut, [(0, 2), (1, 2), (0, 1), (2, 3), (0, 3), (1, 3)])
+    expect(outcomes["clean", "hit"] and outcomes["clean", "miss"],
+           f"reads of the group's clean lines all {'hit' if outcomes['clean', 'hit'] else 'missed'}, so no read "
+           f"met a flush pass that drops a clean line ({outcomes})")
     await finish(env)
