@@ -834,15 +834,17 @@ compares locks in P1 and its result is taken in P4. A back-invalidation takes th
 allocated for back-invalidations in the order of the passes that made them. The model then
 predicts every victim and every way exactly, and the array check compares the rows way by way.
 
-The testbench closes a way group in the model when it writes ``OFF_REQ``. A flush pass hands each
-dirty line of the group to a flush tracker, and the model writes the line to memory and invalidates
-its way when that tracker's pass is taken. A read of the line is therefore a hit before that pass
-and a miss after it, and a request that arrives in between waits behind the flush tracker as it
-would behind any other tracker of its line. The flush passes that drop clean lines take no tracker.
-The monitor reports them, but the scoreboard does not follow them yet, so the model drops a group's
-clean lines only once ``sram_pwr_o`` shows the group OFF. Until then the scoreboard cannot place a
-pass on such a line, and it fails the check instead. It also fails when a power-down is withdrawn
-while the group still holds clean lines, because it cannot tell which of them the walk dropped.
+The testbench closes a way group in the model when it writes ``OFF_REQ``, and from then on the
+model follows the walk pass by pass. A flush pass that drops a clean line takes it out of the model
+at once, and the line leaves its partition's occupancy in that cycle. The scoreboard checks that the
+way is the lowest clean way of the group that no tracker locks, with the lock rules above. A flush
+pass that hands a dirty line on is matched with the flush tracker allocated for that line in the
+same cycle, and the model writes the line to memory and invalidates its way when that tracker's
+pass is taken. A read of a line of the group is therefore a hit before the pass that
+takes the line out and a miss after it, and a request that arrives while a flush tracker holds the
+line waits behind it as it would behind any other tracker of its line. When a power-down is
+withdrawn, the lines that no flush pass took out stay in the model, and when ``sram_pwr_o`` shows
+the group OFF, the model must hold no line of it.
 
 A flush pass writes its tag row in P3, a cycle before a tracker's result is taken in P4. The monitor
 holds the flush pass for that cycle, so that flush passes and pass results come out in the order in
@@ -882,14 +884,20 @@ tracker, or no tracker is free for the flush. The event has these ports:
      - Its way, the lowest dirty and unlocked way of the group
 
 The testbench hands each event to the callables in ``flush_pass_listeners`` as a ``FlushPass``
-(SLC set, group, clean way, dirty way), with ``None`` for a way the pass did not touch. For
+(SLC set, group, clean way, dirty way), with ``None`` for a way the pass did not touch. The
+scoreboard is the first of them. For
 example, when group 2 of a set holds clean lines in ways 8 and 10 and a dirty line in way 9, the
 first pass reports clean way 8 and dirty way 9, and the next one clean way 10 and no dirty way.
 ``test_flush_pass_events.py`` places clean and dirty lines in four sets, powers the group down and
-checks that every line placed comes out in exactly one event, with its set and way.
+checks that every line placed comes out in exactly one event, with its set and way. The model's
+side is exercised by ``test_flush_walk.py``, where reads of a group's clean and dirty lines, copy-backs
+and instruction fills meet the walk in its sets, and by ``test_flush_clean_lines.py``, where a
+power-down is withdrawn while its group holds clean lines and a partition at its capacity limit
+sends copy-backs while the walk drops its lines.
 
 A pass whose victim by the rule is the line of an older or decided live tracker fails the check,
 because the node must replay it. A line that MakeUnique or MakeInvalid drops leaves its way
 unlocked, as the node does. The gate-level run leaves the monitor out, so there the scoreboard
 decides a request when the ports first show it, which is exact only for requests that do not
-overlap in one set.
+overlap in one set. It sees no flush pass either, so a power-down of a group that holds lines
+fails the check when the group goes OFF, and no gate-level test powers a group down.
