@@ -728,13 +728,21 @@ module shn_pipe_decide
 
   assign sf_alloc_full = need_sf_alloc && sf_vic_valid_i;
 
+  // A back-invalidation has no deciding pass, so its line can still have a write-back queue entry
+  // when it completes (an SLC victim taken in the tracker's allocation cycle, for example). Its
+  // dirty data waits for that entry to retire, because the queue sends ready entries in any order.
+  logic bi_dirty;
+
+  assign bi_dirty = complete && (pass_i.cls == CLS_BACK_INV) && pass_i.data_in_lb
+                  && pass_i.data_dirty;
+
   // A pass of a tracker that a back-invalidation displaced from the head of its line is replayed,
   // because the back-invalidation must act on the line first
   always_comb begin
     replay = RPL_NONE;
     if (demoted_i) begin
       replay = RPL_DEMOTED;
-    end else if (!complete && (pass_i.cls != CLS_EVICT) && wbq_hit_i) begin
+    end else if ((!complete || bi_dirty) && (pass_i.cls != CLS_EVICT) && wbq_hit_i) begin
       replay = RPL_WBQ_HIT;
     end else if (sf_alloc_full && sf_vic_none_i) begin
       replay = RPL_WAYS_LOCKED;

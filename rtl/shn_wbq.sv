@@ -244,6 +244,22 @@ module shn_wbq
     `SHN_ASSERT(a_wbq_comp_seen_sent, comp_seen_q[e] |-> state_q[e] == WB_SENT, clk_i, rst_ni)
   end
 
+`ifndef SYNTHESIS
+  // At most one entry per line, so that memory takes two writes of a line in the order decided
+  logic line_queued;
+
+  always_comb begin
+    line_queued = 1'b0;
+    for (int unsigned e = 0; e < N_WBQ; e++) begin
+      if (!free[e] && (line_q[e] == alloc_i.line)) begin
+        line_queued = 1'b1;
+      end
+    end
+  end
+
+  `SHN_ASSERT_NEVER(a_wbq_line_once, alloc_valid_i && line_queued, clk_i, rst_ni)
+`endif
+
   // Cases the tests must reach
   `SHN_COVER(c_wbq_full, full_o, clk_i, rst_ni)
   `SHN_COVER(c_wbq_comp_early, comp_valid_i && comp_ok_o && (state_q[comp_idx_i] == WB_SENT),

@@ -715,7 +715,8 @@ class PipeModel:
         replay = RPL_NONE
         if env.get("demoted"):
             replay = RPL_DEMOTED
-        elif not s.complete and cls != CLS_EVICT and line in env["wbq_lines"]:
+        elif (not s.complete or (cls == CLS_BACK_INV and p["data_in_lb"] and p["data_dirty"])) \
+                and cls != CLS_EVICT and line in env["wbq_lines"]:
             replay = RPL_WBQ_HIT
         elif sf_none:
             replay = RPL_WAYS_LOCKED
