@@ -179,6 +179,12 @@ back-invalidation or flush tracker of that line, which would otherwise get a sec
 tracker of the line behind it. The evicting pass then replays, and the flush walk comes back to
 the set.
 
+An SLC victim in that cycle is not refused. A dirty one takes a write-back queue entry of its
+line, and a back-invalidation has no deciding pass that would wait for the entry, only its
+completing pass. That pass, when it carries dirty data, therefore replays while the queue holds
+its line, so memory takes the older SLC copy before the cluster's data. The queue sends ready
+entries in any order, and without the replay the two writes could swap.
+
 The oldest live tracker now replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
 

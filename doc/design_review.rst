@@ -9,7 +9,7 @@ architecture had reviews of their own, in the sections below: rows 17 to 20 for 
 and the retry grant, rows 21 to 24 for the SF victim rule, rows 25 to 28 for the data
 array's input register and the bound on a hit's wait, rows 29 and 30 for the registered
 snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM in the cycle
-that has room. Row 35 came from a reading of the RTL, not from a review. No requirement was
+that has room. Rows 35 and 36 came from a reading of the RTL, not from a review. No requirement was
 eased by any fix. A row that names no passing test says so.
 
 .. list-table::
@@ -486,3 +486,18 @@ Found by reading the RTL
      - ``dv/unit/ingress/test_req_ingress_bi_line.py::flush_refused_beside_back_invalidation_of_its_line``
        and ``::back_invalidation_refused_beside_flush_of_its_line`` (both failed before the fix),
        with ``::other_lines_not_held``. No top-level test produces the case.
+   * - 36
+     - Line L is dirty in the SLC after WriteCleanFull and dirty again in its cluster. A pass
+       evicts L from the SF and is given a back-invalidation tracker, and the pass one cycle
+       behind it takes L as its SLC victim. The victim search misses the tracker, which is not
+       busy yet, and the victim's write-back takes a write-back queue entry of L. The tracker's
+       completing pass misses in the SLC and queues the cluster's data as a second entry of L.
+       A completing pass did not search the queue, and the queue sends ready entries in any
+       order, so the older SLC data could reach memory last. A victim write-back that is still
+       queued when L is chosen as SF victim later gives the same pair of entries.
+     - high
+     - A back-invalidation's completing pass with dirty data replays while the queue holds its
+       line, as a deciding pass does, and asks again when an entry is released. The queue's
+       ``a_wbq_line_once`` checks that no line has two entries.
+     - ``dv/unit/pipe/test_tag_pipe_bi_wbq.py::back_invalidation_waits_for_victim_write_back``
+       (failed before the fix). No top-level test produces the case.

@@ -1587,7 +1587,9 @@ tracker (reserved ones included) ahead of any PCrdGrant, and the new entry takes
 same pass. If no tracker is free the pass replays. The back-invalidation sends SnpCleanInvalid to
 every cluster present in the victim entry. Returned dirty data is written into the SLC line if the
 SLC holds the victim line (dirty set, RRIP kept), and to memory otherwise. Clean data is dropped.
-A request for the victim line that arrives meanwhile waits behind it.
+A request for the victim line that arrives meanwhile waits behind it. Dirty data bound for
+memory waits until memory has answered Comp for an earlier write of the line (the write-back of
+the SLC copy as a victim, for example), so that memory keeps the cluster's data.
 
 The SLC update matters after WriteCleanFull, which leaves an SLC copy beside a unique holder. If
 the holder then writes the line and the back-invalidation sent its data to memory only, the older
