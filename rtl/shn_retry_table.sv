@@ -214,8 +214,19 @@ module shn_retry_table
     end
   end
 
-  assign free_first = ~valid_q & (valid_q + 1'b1);
-  assign ins_ready_o = (match != '0) || (free_first != '0);
+  // A free entry below each index, by a log-depth prefix OR. The carry of valid_q + 1, and an
+  // AND of the valid bits below each index, both became ripple chains.
+  logic [ENTRIES-1:0] free_below;
+
+  always_comb begin
+    free_below = ~valid_q << 1;
+    for (int unsigned shift = 1; shift < ENTRIES; shift *= 2) begin
+      free_below = free_below | (free_below << shift);
+    end
+  end
+
+  assign free_first = ~valid_q & ~free_below;
+  assign ins_ready_o = (match != '0) || !(&valid_q);
   assign ins = ins_valid_i && ins_ready_o;
   assign ins_any_new = ins && match == '0;
   assign ins_hit = ins ? match : '0;
@@ -316,14 +327,6 @@ module shn_retry_table
   logic    [N_POOL-1:0][ENTRIES-1:0] granted_level;
   logic    [ENTRIES-1:0]             new_level;
   logic                              new_entry;
-  logic    [ENTRIES-1:0]             free_below;
-
-  // A free entry below each index
-  assign free_below[0] = 1'b0;
-
-  for (genvar e = 1; e < ENTRIES; e++) begin : g_free_below
-    assign free_below[e] = !(&valid_q[e-1:0]);
-  end
 
   always_comb begin
     for (int unsigned p = 0; p < N_POOL; p++) begin
@@ -348,7 +351,7 @@ module shn_retry_table
     inserted.pcrd   = ins_type_i;
   end
 
-  assign new_entry = (match == '0) && (free_first != '0);
+  assign new_entry = (match == '0) && !(&valid_q);
 
   // Best of the rest, the granted entry and the new one. A starving entry of the rest wins
   // outright, and entries already in the table are older than both newcomers. Every compare is
@@ -440,6 +443,10 @@ module shn_retry_table
   logic starve_at_one;
 
   logic [ENTRIES-1:0][AGE_W-1:0] age_up;
+  // Count plus and minus one, bit by bit. Written as sums they were merged into one adder
+  // behind the late grant and insert.
+  logic [ENTRIES-1:0][CNT_W-1:0] count_up;
+  logic [ENTRIES-1:0][CNT_W-1:0] count_down;
 
   assign starve_never  = (starve_thresh_i == '1);
   assign starve_at_one = (starve_thresh_i == '0);
@@ -447,6 +454,12 @@ module shn_retry_table
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       age_up[e] = (entry_q[e].age != '1) ? entry_q[e].age + 1'b1 : entry_q[e].age;
+      for (int unsigned b = 0; b < CNT_W; b++) begin
+        logic [CNT_W-1:0] below;
+        below = CNT_W'((1 << b) - 1);
+        count_up[e][b]   = entry_q[e].count[b] ^ ((entry_q[e].count | ~below) == '1);
+        count_down[e][b] = entry_q[e].count[b] ^ ((entry_q[e].count & below) == '0);
+      end
     end
   end
 
@@ -469,7 +482,11 @@ module shn_retry_table
           if (take[e] && !requeue[e]) begin
             valid_q[e] <= 1'b0;
           end
-          entry_q[e].count <= entry_q[e].count + CNT_W'(ins_hit[e]) - CNT_W'(take[e]);
+          if (ins_hit[e] && !take[e]) begin
+            entry_q[e].count <= count_up[e];
+          end else if (take[e] && !ins_hit[e]) begin
+            entry_q[e].count <= count_down[e];
+          end
           if (take[e]) begin
             entry_q[e].age   <= '0;
             starve_next_q[e] <= starve_at_one;
