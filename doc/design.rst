@@ -250,6 +250,18 @@ because the request cannot be counted (``head_stuck``). A grant therefore fires 
 at the request's tracker pick, and ``a_ing_gnt_holds`` checks that the two never take the same
 tracker.
 
+The tracker pick lies on the request's path from the REQ buffer to the tracker port, so it is
+built from trees. The lowest and highest free tracker of each pool come from a log-depth prefix
+OR, the test for a pool's last tracker from a tree over pairs of bits, and the index of the
+candidate tracker from its own priority tree, all in parallel with the decision whether the
+request is allocated. The decision then only sets the valid bit and a few control registers. The
+tracker index and the request's fields load whenever the allocation slot is open and a request is
+at the head, because they are read only while the valid bit is set. Each pick register is cleared
+when its slot empties, so the mask of picked trackers that are not yet busy is a plain OR of the
+two. In the retry table the first free entry comes from a log-depth prefix OR of the free
+entries, and the waiter count plus one and minus one are formed bit by bit from the register,
+since written as sums they were merged into one adder behind the late grant.
+
 The PCrdGrant event (``EVT_PCRD_GRANT``) leaves a register of ingress in the cycle after the
 grant, because the grant depends on the head request and on the RSP port's ready and the event
 would otherwise run from port to port of the unit. The register counts as ingress work, so the

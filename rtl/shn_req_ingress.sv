@@ -40,26 +40,74 @@ module shn_req_ingress
   localparam logic [N_TRK-1:0] RSV_MASK = ~GEN_MASK;
   localparam int unsigned BI_WAIT_W = 4;
 
+  // The pick trees pair bits level by level
+  if (N_TRK != 2 ** TRK_W) begin : g_trk_pow2
+    $error("N_TRK must be a power of two");
+  end
+
+  // Lowest and highest set bit, over a log-depth prefix OR. The carry of ~vec + 1 gave a
+  // 64-deep ripple chain here.
   function automatic logic [N_TRK-1:0] first_set(input logic [N_TRK-1:0] vec);
-    return vec & (~vec + 1'b1);
+    logic [N_TRK-1:0] below;
+    below = vec << 1;
+    for (int unsigned shift = 1; shift < N_TRK; shift *= 2) begin
+      below = below | (below << shift);
+    end
+    return vec & ~below;
   endfunction
 
   function automatic logic [N_TRK-1:0] last_set(input logic [N_TRK-1:0] vec);
-    logic [N_TRK-1:0] reversed;
-    reversed = {<<{vec}};
-    reversed = first_set(reversed);
-    return {<<{reversed}};
+    logic [N_TRK-1:0] above;
+    above = vec >> 1;
+    for (int unsigned shift = 1; shift < N_TRK; shift *= 2) begin
+      above = above | (above >> shift);
+    end
+    return vec & ~above;
   endfunction
 
-  // An AND-OR of the indices, for a one-hot or empty vector. A priority loop here became a
-  // 64-deep chain.
-  function automatic logic [TRK_W-1:0] index_of(input logic [N_TRK-1:0] onehot);
-    logic [TRK_W-1:0] idx;
-    idx = '0;
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      idx = idx | (onehot[t] ? TRK_W'(t) : '0);
+  // At most one bit set, by a tree of pairs
+  function automatic logic at_most_one(input logic [N_TRK-1:0] vec);
+    logic [N_TRK-1:0] any;
+    logic [N_TRK-1:0] many;
+    any  = vec;
+    many = '0;
+    for (int unsigned level = 0; level < TRK_W; level++) begin
+      for (int unsigned i = 0; i < (N_TRK >> (level + 1)); i++) begin
+        many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i]  = any[2*i] || any[2*i+1];
+      end
     end
-    return idx;
+    return !many[0];
+  endfunction
+
+  // Index of the lowest or highest set bit, by a tree of pairs, for a vector that is not empty.
+  // Encoding the picked one-hot afterwards put an OR tree behind the prefix.
+  function automatic logic [TRK_W-1:0] lowest_index(input logic [N_TRK-1:0] vec);
+    logic [N_TRK-1:0]            any;
+    logic [N_TRK-1:0][TRK_W-1:0] idx;
+    any = vec;
+    idx = '0;
+    for (int unsigned level = 0; level < TRK_W; level++) begin
+      for (int unsigned i = 0; i < (N_TRK >> (level + 1)); i++) begin
+        idx[i] = any[2*i] ? idx[2*i] : (idx[2*i+1] | TRK_W'(1 << level));
+        any[i] = any[2*i] || any[2*i+1];
+      end
+    end
+    return idx[0];
+  endfunction
+
+  function automatic logic [TRK_W-1:0] highest_index(input logic [N_TRK-1:0] vec);
+    logic [N_TRK-1:0]            any;
+    logic [N_TRK-1:0][TRK_W-1:0] idx;
+    any = vec;
+    idx = '0;
+    for (int unsigned level = 0; level < TRK_W; level++) begin
+      for (int unsigned i = 0; i < (N_TRK >> (level + 1)); i++) begin
+        idx[i] = any[2*i+1] ? (idx[2*i+1] | TRK_W'(1 << level)) : idx[2*i];
+        any[i] = any[2*i] || any[2*i+1];
+      end
+    end
+    return idx[0];
   endfunction
 
   logic           [    N_TRK-1:0] held_q;
@@ -95,7 +143,9 @@ module shn_req_ingress
   logic                           rsv_single;
   logic                           rsp_free;
 
-  assign pending = (alloc_valid_q ? alloc_pick_q : '0) | (bi_valid_q ? bi_pick_q : '0);
+  // Both pick registers are cleared when their slot is empty, so that the valid bits, which
+  // also steer the wide output multiplexers, stay off this path
+  assign pending = alloc_pick_q | bi_pick_q;
   assign avail = trk_free_i & ~held_q & ~pending;
   assign gen_vec = avail & GEN_MASK;
   assign rsv_vec = avail & RSV_MASK;
@@ -105,8 +155,8 @@ module shn_req_ingress
   assign rsv_high = last_set(rsv_vec);
   assign gen_any = (gen_vec != '0);
   assign rsv_any = (rsv_vec != '0);
-  assign gen_single = ((gen_vec & ~gen_low) == '0);
-  assign rsv_single = ((rsv_vec & ~rsv_low) == '0);
+  assign gen_single = at_most_one(gen_vec);
+  assign rsv_single = at_most_one(rsv_vec);
   assign rsp_free = !rsp_valid_q || rsp_ready_i;
 
   // Request decode
@@ -130,12 +180,27 @@ module shn_req_ingress
   assign held_pick_cb = first_set(held_q & held_cb_q);
   assign held_pick_gen = first_set(held_q & ~held_cb_q);
   assign held_pick = req_cb ? held_pick_cb : held_pick_gen;
-  assign held_any = req_cb ? (held_pick_cb != '0) : (held_pick_gen != '0);
+  assign held_any = req_cb ? ((held_q & held_cb_q) != '0) : ((held_q & ~held_cb_q) != '0);
 
   // Copy-backs take a reserved tracker first, then a general one
   assign free_rsv = req_cb && rsv_any;
   assign free_pick = free_rsv ? rsv_low : gen_low;
   assign free_any = free_rsv || gen_any;
+
+  // The tracker that the request takes if it is allocated, and its index, found without the
+  // allocation decision
+  logic             use_held;
+  logic [N_TRK-1:0] cand_pick;
+  logic [TRK_W-1:0] held_index;
+  logic [TRK_W-1:0] free_index;
+  logic [TRK_W-1:0] cand_index;
+
+  assign use_held = !req_flit_i.allow_retry && held_any;
+  assign cand_pick = use_held ? held_pick : free_pick;
+  assign held_index = req_cb ? lowest_index(held_q & held_cb_q)
+                             : lowest_index(held_q & ~held_cb_q);
+  assign free_index = free_rsv ? lowest_index(rsv_vec) : lowest_index(gen_vec);
+  assign cand_index = use_held ? held_index : free_index;
 
   // Illegal opcodes, and requests that only a cluster may send when they come from an I/O
   // requester, are dropped without an answer. They still go to the POC queue, without a
@@ -175,10 +240,12 @@ module shn_req_ingress
   // grants wait, and a request that would need that same last tracker waits too.
   logic             bi_possible;
   logic [N_TRK-1:0] bi_pick;
+  logic [TRK_W-1:0] bi_index;
   logic             req_yield;
 
   assign bi_possible = (vcam_valid_i != '0);
   assign bi_pick = gen_any ? gen_high : rsv_high;
+  assign bi_index = gen_any ? highest_index(gen_vec) : highest_index(rsv_vec);
   assign req_yield = bi_possible && ((req_cb && rsv_any) ? (!gen_any && rsv_single) : gen_single);
 
   // A grant is offered whenever a waiter can use a free tracker, which we know from the waiter
@@ -196,36 +263,32 @@ module shn_req_ingress
 
   // A request without retry and without a held credit of its type is out of protocol;
   // it waits at the head of the buffer for a free tracker rather than being dropped.
+  logic             alloc_open;
   logic             req_alloc;
   logic             req_retry;
   logic             req_drop;
   logic [N_TRK-1:0] req_pick;
 
+  assign alloc_open = !(alloc_valid_q && bi_valid_q);
+
   always_comb begin
     req_alloc = 1'b0;
     req_retry = 1'b0;
     req_drop  = 1'b0;
-    req_pick  = '0;
-    if (req_valid_i && !(alloc_valid_q && bi_valid_q) && !req_yield) begin
+    if (req_valid_i && alloc_open && !req_yield) begin
       if (req_drop_case) begin
         req_drop = 1'b1;
       end else if (!req_flit_i.allow_retry) begin
-        if (held_any) begin
-          req_alloc = 1'b1;
-          req_pick  = held_pick;
-        end else if (free_any) begin
-          req_alloc = 1'b1;
-          req_pick  = free_pick;
-        end
+        req_alloc = held_any || free_any;
       end else if (free_any && !bi_wait_q && !(grant_first && rt_ins_ready)) begin
         req_alloc = 1'b1;
-        req_pick  = free_pick;
       end else if (rsp_free && rt_ins_ready && !gnt_offer) begin
         req_retry = 1'b1;
       end
     end
   end
 
+  assign req_pick = req_alloc ? cand_pick : '0;
   assign req_ready_o = req_alloc || req_retry || req_drop;
 
   // Credit grant
@@ -291,9 +354,9 @@ module shn_req_ingress
       bi_trk_q   <= '0;
     end else begin
       bi_valid_q <= bi_fire;
+      bi_pick_q  <= bi_fire ? bi_pick : '0;
       if (bi_fire) begin
-        bi_pick_q <= bi_pick;
-        bi_trk_q  <= index_of(bi_pick);
+        bi_trk_q <= bi_index;
       end
     end
   end
@@ -319,15 +382,11 @@ module shn_req_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q <= 1'b0;
-      alloc_pick_q  <= '0;
-      alloc_trk_q   <= '0;
       alloc_drop_q  <= 1'b0;
       alloc_bad_q   <= 1'b0;
       alloc_code_q  <= '0;
     end else if (alloc_load) begin
       alloc_valid_q <= 1'b1;
-      alloc_pick_q  <= req_pick;
-      alloc_trk_q   <= index_of(req_pick);
       alloc_drop_q  <= req_drop;
       alloc_bad_q   <= atomic_bad;
       alloc_code_q  <= atomic_bad ? 4'd6 : (req_cls == CLS_ILLEGAL) ? 4'd1 : 4'd4;
@@ -336,12 +395,27 @@ module shn_req_ingress
     end
   end
 
+  // The wide registers load whenever the slot is open and a request is at the head, so that the
+  // late allocation decision drives no enables. They are read only while alloc_valid_q is set,
+  // which needs the decision. The pick is cleared with the slot, for the pending mask.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_pick_q <= '0;
+      alloc_trk_q  <= '0;
+    end else if (alloc_open) begin
+      alloc_pick_q <= req_pick;
+      if (req_valid_i) begin
+        alloc_trk_q <= req_drop_case ? '0 : cand_index;
+      end
+    end
+  end
+
   // Payload needs no reset
   always_ff @(posedge clk_i) begin
-    if (alloc_load) begin
+    if (alloc_open && req_valid_i) begin
       alloc_q             <= bi_req_i;
       alloc_q.kind        <= TRK_REQ;
-      alloc_q.cls         <= req_drop ? CLS_ILLEGAL : req_cls;
+      alloc_q.cls         <= req_drop_case ? CLS_ILLEGAL : req_cls;
       alloc_q.req         <= req_flit_i;
       alloc_q.bi_presence <= '0;
       alloc_q.bi_unique   <= 1'b0;
@@ -492,6 +566,7 @@ module shn_req_ingress
   `SHN_ASSERT(a_ing_alloc_busy_next,
               alloc_valid_o && !(alloc_leave && alloc_drop_q) |=> !trk_free_i[$past(alloc_trk_o)],
               clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_cand_index, req_alloc |-> req_pick[cand_index], clk_i, rst_ni)
   `SHN_ASSERT(a_ing_pick_not_pending,
               req_alloc |-> (req_pick & pending) == '0 && $onehot(req_pick), clk_i, rst_ni)
   `SHN_ASSERT(a_ing_held_free, (held_q & ~trk_free_i) == '0, clk_i, rst_ni)
