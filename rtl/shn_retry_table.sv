@@ -225,8 +225,13 @@ module shn_retry_table
     end
   end
 
+  // A full table is registered, because synthesis shared its AND with the prefix above and
+  // put the insert's ready at the end of a ripple chain
+  logic               full_q;
+  logic [ENTRIES-1:0] valid_next;
+
   assign free_first = ~valid_q & ~free_below;
-  assign ins_ready_o = (match != '0) || !(&valid_q);
+  assign ins_ready_o = (match != '0) || !full_q;
   assign ins = ins_valid_i && ins_ready_o;
   assign ins_any_new = ins && match == '0;
   assign ins_hit = ins ? match : '0;
@@ -351,7 +356,7 @@ module shn_retry_table
     inserted.pcrd   = ins_type_i;
   end
 
-  assign new_entry = (match == '0) && !(&valid_q);
+  assign new_entry = (match == '0) && !full_q;
 
   // Best of the rest, the granted entry and the new one. A starving entry of the rest wins
   // outright, and entries already in the table are older than both newcomers. Every compare is
@@ -438,6 +443,17 @@ module shn_retry_table
     end
   end
 
+  // Full table, a cycle early
+  assign valid_next = ins_new | (valid_q & ~(take & ~requeue));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= &valid_next;
+    end
+  end
+
   // Entry update
   logic starve_never;
   logic starve_at_one;
@@ -514,6 +530,7 @@ module shn_retry_table
 
   `SHN_ASSERT(a_rt_take_valid, gnt_take_i |-> gnt_valid_o, clk_i, rst_ni)
   `SHN_ASSERT(a_rt_one_match, $onehot0(match), clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_full, full_q == (&valid_q), clk_i, rst_ni)
   `SHN_ASSERT(a_rt_pick_all_valid, pick_q[POOL_ALL].valid == (valid_q != '0), clk_i, rst_ni)
   `SHN_ASSERT(a_rt_pick_cb_valid, pick_q[POOL_CB].valid == wait_cb_o, clk_i, rst_ni)
   `SHN_ASSERT(a_rt_pick_all_live, pick_q[POOL_ALL].valid |-> $onehot(pick_q[POOL_ALL].onehot)
