@@ -258,9 +258,14 @@ request is allocated. The decision then only sets the valid bit and a few contro
 tracker index and the request's fields load whenever the allocation slot is open and a request is
 at the head, because they are read only while the valid bit is set. Each pick register is cleared
 when its slot empties, so the mask of picked trackers that are not yet busy is a plain OR of the
-two. In the retry table the first free entry comes from a log-depth prefix OR of the free
-entries, and the waiter count plus one and minus one are formed bit by bit from the register,
-since written as sums they were merged into one adder behind the late grant.
+two. The back-invalidation's fields and tracker index load on the pipeline's request alone, so
+that the victim-line compare stays off their enables.
+
+In the retry table the first free entry comes from a log-depth prefix OR of the free entries, and
+a full table is registered a cycle early (``full_q``), since the insert's ready otherwise ended a
+chain that synthesis shared with that prefix. The waiter count plus one and minus one are formed
+bit by bit from the register, because written as sums they were merged into one adder behind the
+late grant.
 
 The PCrdGrant event (``EVT_PCRD_GRANT``) leaves a register of ingress in the cycle after the
 grant, because the grant depends on the head request and on the RSP port's ready and the event

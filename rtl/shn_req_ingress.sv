@@ -355,15 +355,16 @@ module shn_req_ingress
     end else begin
       bi_valid_q <= bi_fire;
       bi_pick_q  <= bi_fire ? bi_pick : '0;
-      if (bi_fire) begin
+      if (bi_req_valid_i) begin
         bi_trk_q <= bi_index;
       end
     end
   end
 
-  // Payload needs no reset
+  // Payload needs no reset. It loads on the request alone, to keep the clash compare off the
+  // enables, and is read only while bi_valid_q is set.
   always_ff @(posedge clk_i) begin
-    if (bi_fire) begin
+    if (bi_req_valid_i) begin
       bi_q <= bi_req_i;
     end
   end
