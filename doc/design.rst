@@ -261,7 +261,7 @@ when its slot empties, so the mask of picked trackers that are not yet busy is a
 two. The back-invalidation's fields and tracker index load on the pipeline's request alone, so
 that the victim-line compare stays off their enables.
 
-In the retry table the first free entry comes from a log-depth prefix OR of the free entries, and
+In the retry table the first free entry comes from a prefix OR of the free entries, and
 a full table is registered a cycle early (``full_q``), since the insert's ready otherwise ended a
 chain that synthesis shared with that prefix. The waiter count plus one and minus one are formed
 bit by bit from the register, because written as sums they were merged into one adder behind the

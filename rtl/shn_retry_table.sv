@@ -214,8 +214,8 @@ module shn_retry_table
     end
   end
 
-  // A free entry below each index, by a log-depth prefix OR. The carry of valid_q + 1, and an
-  // AND of the valid bits below each index, both became ripple chains.
+  // A free entry below each index, by a prefix OR of the free entries. Synthesis may still build
+  // it as a chain where it has time, so nothing late is put behind it.
   logic [ENTRIES-1:0] free_below;
 
   always_comb begin
