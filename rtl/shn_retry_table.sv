@@ -214,8 +214,24 @@ module shn_retry_table
     end
   end
 
-  assign free_first = ~valid_q & (valid_q + 1'b1);
-  assign ins_ready_o = (match != '0) || (free_first != '0);
+  // A free entry below each index, by a prefix OR of the free entries. Synthesis may still build
+  // it as a chain where it has time, so nothing late is put behind it.
+  logic [ENTRIES-1:0] free_below;
+
+  always_comb begin
+    free_below = ~valid_q << 1;
+    for (int unsigned shift = 1; shift < ENTRIES; shift *= 2) begin
+      free_below = free_below | (free_below << shift);
+    end
+  end
+
+  // A full table is registered, because synthesis shared its AND with the prefix above and
+  // put the insert's ready at the end of a ripple chain
+  logic               full_q;
+  logic [ENTRIES-1:0] valid_next;
+
+  assign free_first = ~valid_q & ~free_below;
+  assign ins_ready_o = (match != '0) || !full_q;
   assign ins = ins_valid_i && ins_ready_o;
   assign ins_any_new = ins && match == '0;
   assign ins_hit = ins ? match : '0;
@@ -316,14 +332,6 @@ module shn_retry_table
   logic    [N_POOL-1:0][ENTRIES-1:0] granted_level;
   logic    [ENTRIES-1:0]             new_level;
   logic                              new_entry;
-  logic    [ENTRIES-1:0]             free_below;
-
-  // A free entry below each index
-  assign free_below[0] = 1'b0;
-
-  for (genvar e = 1; e < ENTRIES; e++) begin : g_free_below
-    assign free_below[e] = !(&valid_q[e-1:0]);
-  end
 
   always_comb begin
     for (int unsigned p = 0; p < N_POOL; p++) begin
@@ -348,7 +356,7 @@ module shn_retry_table
     inserted.pcrd   = ins_type_i;
   end
 
-  assign new_entry = (match == '0) && (free_first != '0);
+  assign new_entry = (match == '0) && !full_q;
 
   // Best of the rest, the granted entry and the new one. A starving entry of the rest wins
   // outright, and entries already in the table are older than both newcomers. Every compare is
@@ -435,11 +443,26 @@ module shn_retry_table
     end
   end
 
+  // Full table, a cycle early
+  assign valid_next = ins_new | (valid_q & ~(take & ~requeue));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= &valid_next;
+    end
+  end
+
   // Entry update
   logic starve_never;
   logic starve_at_one;
 
   logic [ENTRIES-1:0][AGE_W-1:0] age_up;
+  // Count plus and minus one, bit by bit. Written as sums they were merged into one adder
+  // behind the late grant and insert.
+  logic [ENTRIES-1:0][CNT_W-1:0] count_up;
+  logic [ENTRIES-1:0][CNT_W-1:0] count_down;
 
   assign starve_never  = (starve_thresh_i == '1);
   assign starve_at_one = (starve_thresh_i == '0);
@@ -447,6 +470,12 @@ module shn_retry_table
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       age_up[e] = (entry_q[e].age != '1) ? entry_q[e].age + 1'b1 : entry_q[e].age;
+      for (int unsigned b = 0; b < CNT_W; b++) begin
+        logic [CNT_W-1:0] below;
+        below = CNT_W'((1 << b) - 1);
+        count_up[e][b]   = entry_q[e].count[b] ^ ((entry_q[e].count | ~below) == '1);
+        count_down[e][b] = entry_q[e].count[b] ^ ((entry_q[e].count & below) == '0);
+      end
     end
   end
 
@@ -469,7 +498,11 @@ module shn_retry_table
           if (take[e] && !requeue[e]) begin
             valid_q[e] <= 1'b0;
           end
-          entry_q[e].count <= entry_q[e].count + CNT_W'(ins_hit[e]) - CNT_W'(take[e]);
+          if (ins_hit[e] && !take[e]) begin
+            entry_q[e].count <= count_up[e];
+          end else if (take[e] && !ins_hit[e]) begin
+            entry_q[e].count <= count_down[e];
+          end
           if (take[e]) begin
             entry_q[e].age   <= '0;
             starve_next_q[e] <= starve_at_one;
@@ -497,6 +530,7 @@ module shn_retry_table
 
   `SHN_ASSERT(a_rt_take_valid, gnt_take_i |-> gnt_valid_o, clk_i, rst_ni)
   `SHN_ASSERT(a_rt_one_match, $onehot0(match), clk_i, rst_ni)
+  `SHN_ASSERT(a_rt_full, full_q == (&valid_q), clk_i, rst_ni)
   `SHN_ASSERT(a_rt_pick_all_valid, pick_q[POOL_ALL].valid == (valid_q != '0), clk_i, rst_ni)
   `SHN_ASSERT(a_rt_pick_cb_valid, pick_q[POOL_CB].valid == wait_cb_o, clk_i, rst_ni)
   `SHN_ASSERT(a_rt_pick_all_live, pick_q[POOL_ALL].valid |-> $onehot(pick_q[POOL_ALL].onehot)
