@@ -34,7 +34,6 @@ module shn_fifo #(
   logic             ring_empty;
   logic             to_head;
   logic             to_ring;
-  logic             ring_write;
   logic             from_ring;
 
   assign push_ready_o = (count_q != CNT_W'(DEPTH));
@@ -51,7 +50,6 @@ module shn_fifo #(
   assign ring_empty = (count_q <= CNT_W'(1));
   assign to_head = push && (!pop_valid_o || (pop && ring_empty));
   assign to_ring = push && !to_head;
-  assign ring_write = push && pop_valid_o;
   assign from_ring = pop && !ring_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,14 +80,23 @@ module shn_fifo #(
     end
   end
 
-  // Payload storage needs no reset
+  // Payload storage needs no reset. Free entries take push_data_i in every cycle, whether or not
+  // it is pushed, so that the late push_valid_i reaches only the count and the pointers and not
+  // the enables of every payload flop. The head is free when the FIFO is empty or when it leaves
+  // with an empty ring, and the entry at the write pointer is free whenever the ring is not full.
+  logic head_free;
+  logic ring_free;
+
+  assign head_free = !pop_valid_o || (pop && ring_empty);
+  assign ring_free = (count_q < CNT_W'(DEPTH)) && pop_valid_o;
+
   always_ff @(posedge clk_i) begin
-    if (to_head) begin
+    if (head_free) begin
       head_q <= push_data_i;
     end else if (from_ring) begin
       head_q <= ring_head;
     end
-    if (ring_write) begin
+    if (ring_free) begin
       ring_q[wr_ptr_q] <= push_data_i;
     end
   end
