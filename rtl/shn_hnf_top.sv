@@ -511,6 +511,7 @@ module shn_hnf_top
   logic           [ N_WAYGRP-1:0]             wbq_alloc_grp;
   logic           [    WBQ_W-1:0]             wbq_alloc_idx;
   logic                                       wbq_full;
+  logic                                       wbq_nearly_full;
   logic                                       excl_valid;
   shn_excl_op_e                               excl_op;
   logic           [     CL_W-1:0]             excl_cluster;
@@ -700,6 +701,7 @@ module shn_hnf_top
       .wbq_alloc_grp_o   (wbq_alloc_grp),
       .wbq_alloc_idx_i   (wbq_alloc_idx),
       .wbq_full_i        (wbq_full),
+      .wbq_nearly_full_i (wbq_nearly_full),
       .bi_req_valid_o    (bi_req_valid),
       .bi_req_o          (bi_req),
       .bi_avail_i        (bi_avail),
@@ -847,6 +849,7 @@ module shn_hnf_top
       .wbq_alloc_grp_i  (wbq_alloc_grp),
       .wbq_alloc_idx_o  (wbq_alloc_idx),
       .wbq_full_o       (wbq_full),
+      .wbq_nearly_full_o(wbq_nearly_full),
       .wbq_empty_o      (wbq_empty),
       .wbq_release_o    (wbq_release),
       .wbq_grp_pending_o(wbq_grp_pending),

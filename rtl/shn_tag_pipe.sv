@@ -58,6 +58,7 @@ module shn_tag_pipe
     output logic           [ N_WAYGRP-1:0]             wbq_alloc_grp_o,
     input  logic           [    WBQ_W-1:0]             wbq_alloc_idx_i,
     input  logic                                       wbq_full_i,
+    input  logic                                       wbq_nearly_full_i,
     output logic                                       bi_req_valid_o,
     output shn_trk_alloc_t                             bi_req_o,
     input  logic                                       bi_avail_i,
@@ -489,6 +490,13 @@ module shn_tag_pipe
   logic                      dec_evict;
   logic                      dec_sf_alloc;
 
+  // The last free write-back queue entry is kept for a back-invalidation's completing pass. Once
+  // its line's older write has retired, it would otherwise lose every freed entry to passes that
+  // are already in the pipeline, and its wait would have no bound.
+  logic p3_wbq_full;
+
+  assign p3_wbq_full = (p3_q.pass.cls == CLS_BACK_INV) ? wbq_full_i : wbq_nearly_full_i;
+
   shn_pipe_decide u_decide (
       .dmt_en_i        (cfg_i.dmt_en),
       .dct_en_i        (cfg_i.dct_en),
@@ -514,7 +522,7 @@ module shn_tag_pipe
       .vcam_hit_i      (vcam_hit_i & vcam_valid_o),
       .demoted_i       (pass_demoted_i),
       .wbq_hit_i       (p3_q.wbq_hit),
-      .wbq_full_i      (wbq_full_i),
+      .wbq_full_i      (p3_wbq_full),
       .wbq_idx_i       (wbq_alloc_idx_i),
       .bi_avail_i      (bi_avail_i),
       .excl_pass_i     (p3_q.excl_pass),
@@ -798,6 +806,11 @@ module shn_tag_pipe
       flush_req |-> p3_vic_entry.valid && p3_vic_entry.dirty && !p3_q.slc_lock[p3_q.vic_way] && (p3_q.vic_way[WAY_W-1-:2] == p3_q.grp),
       clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_room, wbq_alloc_valid_o |-> !wbq_full_i, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_last_kept, wbq_alloc_valid_o && (p3_q.pass.cls != CLS_BACK_INV)
+              |-> !wbq_nearly_full_i, clk_i, rst_ni)
+  // A later pass finds a dirty victim in the queue from the cycle its tag is written
+  `SHN_ASSERT(a_wbq_victim_with_tag, p3_poc && dec_res.evict_dirty
+              |-> wbq_alloc_valid_o && dec_wbq_victim && tag_wr_valid, clk_i, rst_ni)
   `SHN_ASSERT(a_victim_unlocked, dec_fill |-> !p3_q.slc_lock[p3_q.vic_way] && p3_q.vic_found,
               clk_i, rst_ni)
   `SHN_ASSERT(a_sf_alloc_unlocked, sf_upd_valid_o && !p3_q.sf_hit |-> !p3_q.sf_vic_none, clk_i,

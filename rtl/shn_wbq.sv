@@ -15,6 +15,7 @@ module shn_wbq
     input  logic           [N_WAYGRP-1:0]             alloc_grp_i,
     output logic           [   WBQ_W-1:0]             alloc_idx_o,
     output logic                                      full_o,
+    output logic                                      nearly_full_o,
     output logic                                      empty_o,
     // Search by every pass
     input  logic           [  LINE_W-1:0]             search_line_i,
@@ -111,6 +112,7 @@ module shn_wbq
   end
 
   assign full_o = (free == '0);
+  assign nearly_full_o = $onehot0(free);
   assign empty_o = (free == '1);
 
   assign node_o = node_q;

@@ -482,6 +482,9 @@ class Bench:
                 self.error(f"wbq_grp_pending_o = {int(dut.wbq_grp_pending_o.value):#x}, expected {pending:#x}")
             if int(dut.wbq_empty_o.value) != int(not self.entries):
                 self.error(f"wbq_empty_o = {int(dut.wbq_empty_o.value)} with {len(self.entries)} entries")
+            if int(dut.wbq_nearly_full_o.value) != int(len(self.entries) >= N_WBQ - 1):
+                self.error(f"wbq_nearly_full_o = {int(dut.wbq_nearly_full_o.value)} with "
+                           f"{len(self.entries)} entries")
 
             if alloc is not None:
                 entry = Entry(index, *alloc)

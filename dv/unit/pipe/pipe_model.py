@@ -724,7 +724,8 @@ class PipeModel:
             replay = RPL_VICTIM_BUSY
         elif need_wbq and not p["has_lb"]:
             replay = RPL_NO_LB
-        elif need_wbq and env["wbq_full"]:
+        elif need_wbq and (env["wbq_full"] if cls == CLS_BACK_INV
+                           else env.get("wbq_nearly_full", env["wbq_full"])):
             replay = RPL_WBQ_FULL
         elif sf_full and not env["bi_avail"]:
             replay = RPL_NO_BI_TRK

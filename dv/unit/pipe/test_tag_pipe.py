@@ -66,6 +66,8 @@ class Bench:
         self.closed = 0
         self.wbq_lines = []
         self.wbq_full = 0
+        # One entry or none free; None follows wbq_full
+        self.wbq_nearly_full = None
         self.bi_avail = 1
         self.excl_pass = 0
         self.demoted = 0
@@ -123,9 +125,13 @@ class Bench:
         dut.wbq_valid_i.value = (1 << len(lines)) - 1
         dut.wbq_line_i.value = pack_array(LINE_W, lines)
         dut.wbq_full_i.value = self.wbq_full
+        dut.wbq_nearly_full_i.value = self.nearly_full()
         dut.bi_avail_i.value = self.bi_avail
         dut.excl_pass_i.value = self.excl_pass
         dut.pass_demoted_i.value = self.demoted
+
+    def nearly_full(self):
+        return self.wbq_full if self.wbq_nearly_full is None else self.wbq_nearly_full
 
     def lock_masks(self, p):
         slc_set, sf_set = GEO.slc_set(p["line"]), GEO.sf_set(p["line"])
@@ -145,6 +151,7 @@ class Bench:
         return dict(slc_lock=slc, sf_lock=sf, way_mask=self.way_mask, at_limit=self.at_limit,
                     shut_groups=self.closed, own_lock=self.locks[p["trk"]], busy_lines=busy,
                     wbq_lines=set(self.wbq_lines), wbq_full=self.wbq_full,
+                    wbq_nearly_full=self.nearly_full(),
                     bi_avail=self.bi_avail, wbq_idx=WBQ_IDX, excl_pass=self.excl_pass,
                     demoted=self.demoted)
 

@@ -120,3 +120,75 @@ async def back_invalidation_waits_for_victim_write_back(dut):
     bench.wbq_lines = [victim]
     res, seen = await watch_side(bench, dict(back_inv, data_dirty=0))
     assert res["replay"] == M.RPL_NONE and not res["mem_write"] and not seen, (res, seen)
+
+
+@cocotb.test()
+async def back_invalidation_keeps_last_write_back_entry(dut):
+    """The queue has one free entry. An instruction fill whose victim is a dirty line reaches P3
+    one cycle ahead of a back-invalidation's completing pass with dirty data for memory. The fill
+    must leave the entry to the back-invalidation and replay, because the back-invalidation would
+    otherwise lose every freed entry to passes already in the pipeline. With the queue full, the
+    back-invalidation replays too."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+
+    # V: read by cluster 2, then cleaned into the SLC as a dirty copy
+    dirty = GEO.sf_line(SF_SET, 200)
+    await issue_ok(bench, Bench.make_pass(0, dirty, 2))
+    clean = Bench.make_pass(0, dirty, 2, opcode=M.REQ_WRITE_CLEAN_FULL, has_lb=1, lb=7,
+                            data_in_lb=1, data_dirty=1)
+    res = await issue_ok(bench, clean)
+    if res["complete_pass"]:
+        res = await issue_ok(bench, dict(clean, kind=M.PASS_COMPLETE))
+    assert res["fill"] and res["slc_lock"], f"WriteCleanFull did not place V: {res}"
+    dirty_way = res["slc_way"]
+    slc_set = GEO.slc_set(dirty)
+
+    # Y shares V's SLC set only, and B shares no set with either
+    newcomer = next(GEO.slc_line(slc_set, tag) for tag in range(300, 400)
+                    if GEO.sf_set(GEO.slc_line(slc_set, tag)) != SF_SET)
+    back_inv_line = next(GEO.sf_line(SF_SET + 7, tag) for tag in range(500, 600)
+                         if GEO.slc_set(GEO.sf_line(SF_SET + 7, tag)) != slc_set)
+    await issue_ok(bench, Bench.make_pass(11, newcomer, 3, instr=1))
+    bench.way_mask = 1 << dirty_way
+    bench.busy[11] = newcomer
+    bench.busy[60] = back_inv_line
+    fill = Bench.make_pass(11, newcomer, 3, **FILL_PASS)
+    back_inv = Bench.make_pass(60, back_inv_line, 0, opcode=0, cls=M.CLS_BACK_INV,
+                               kind=M.PASS_COMPLETE, has_lb=1, lb=3, data_in_lb=1, data_dirty=1)
+
+    # One entry free: the queue is full from the cycle after an allocation
+    bench.wbq_full = 0
+    bench.wbq_nearly_full = 1
+    bench.drive_env()
+    events = []
+    for p in (fill, back_inv):
+        await FallingEdge(dut.clk_i)
+        dut.pass_valid_i.value = 1
+        dut.pass_i.value = PASS.pack(p)
+        await ReadOnly()
+        assert int(dut.pass_ready_o.value), f"pass {p} not taken at once"
+    await FallingEdge(dut.clk_i)
+    dut.pass_valid_i.value = 0
+    for _ in range(8):
+        await ReadOnly()
+        allocated = int(dut.wbq_alloc_valid_o.value)
+        if allocated:
+            events.append(("wbq", WBQA.unpack(dut.wbq_alloc_o.value)["line"]))
+        if int(dut.res_valid_o.value):
+            events.append(("res", RES.unpack(dut.res_o.value)))
+        await FallingEdge(dut.clk_i)
+        if allocated:
+            dut.wbq_full_i.value = 1
+    results = [e[1] for e in events if e[0] == "res"]
+    assert len(results) == 2, events
+    assert results[0]["replay"] == M.RPL_WBQ_FULL, \
+        f"the fill took the last entry ahead of the back-invalidation: {events}"
+    assert results[1]["replay"] == M.RPL_NONE and results[1]["mem_write"], results[1]
+    assert [e[1] for e in events if e[0] == "wbq"] == [back_inv_line], events
+
+    # A full queue holds the back-invalidation back as well
+    bench.wbq_full = 1
+    res, seen = await watch_side(bench, back_inv)
+    assert res["replay"] == M.RPL_WBQ_FULL and "wbq_alloc_valid_o" not in seen, (res, seen)
