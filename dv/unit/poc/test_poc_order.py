@@ -5,7 +5,8 @@ import random
 
 import cocotb
 
-from poc_env import ALLOC, DA_DONE, EV, MEM_DONE, P, SNP_DONE, LineOrder, PocEnv, Request, resp
+from poc_env import (ALLOC, DA_DONE, EV, MEM_DONE, P, PIPE_DEPTH, SNP_DONE, LineOrder, PocEnv,
+                     Request, resp)
 
 ST_SC, ST_UC = 1, 2
 LINE = 0x3_0000_1000
@@ -165,6 +166,40 @@ async def replay_waits_for_write_back_release(dut):
     assert [i["kind"] for _, i in passes] == [P["PASS_FIRST"], P["PASS_REPLAY"]]
     assert passes[1][0] - passes[0][0] <= 6, passes
     assert [how for _, how in quick.data_sent] == ["slc"]
+    env.check_clean()
+
+
+@cocotb.test()
+async def back_invalidation_wakes_on_release_near_replay(dut):
+    """A back-invalidation's completing pass replays on a write-back queue hit, and the queue
+    releases an entry one cycle before the result, in the result's cycle, one cycle after it or
+    five cycles after it. In every case the tracker asks for its completing pass again after that
+    release, with no other release to wake it, and retires."""
+    due = {}
+
+    def plan(request, word):
+        if request.kind == P["TRK_BACK_INV"] and request.trk not in due:
+            due[request.trk] = env.cycle_no + PIPE_DEPTH
+            return replay("RPL_WBQ_HIT")
+        if request.kind == P["TRK_BACK_INV"]:
+            return dict(mem_write=1, wbq_idx=2)
+        return hit(request, word)
+
+    env = PocEnv(dut, plan, snoop_reply=lambda r, c: dict(data_rcvd=1, data_dirty=1, delay=6))
+    await env.start()
+    for offset, trk in ((-1, 40), (0, 41), (1, 42), (5, 43)):
+        bi = env.add(Request(trk=trk, line=LINE + trk, kind=P["TRK_BACK_INV"], presence=0x5))
+        while trk not in due:
+            await env.step()
+        while env.cycle_no < due[trk] + offset:
+            await env.step()
+        release_cycle = env.cycle_no
+        env.wbq_release = 1
+        await env.run_until_idle()
+        passes = env.events_of("pass", trk)
+        assert [info["kind"] for _, info in passes] == [P["PASS_COMPLETE"]] * 2, (offset, passes)
+        assert passes[1][0] > release_cycle, (offset, release_cycle, passes)
+        assert bi.retired_at is not None, offset
     env.check_clean()
 
 
