@@ -185,6 +185,12 @@ completing pass. That pass, when it carries dirty data, therefore replays while 
 its line, so memory takes the older SLC copy before the cluster's data. The queue sends ready
 entries in any order, and without the replay the two writes could swap.
 
+When that entry retires, the freed entry would normally go to whichever pass needing one decides
+first, and the passes already in P0 to P3 come before the back-invalidation's new pass. With a
+queue kept full by dirty victims it could lose every time. We therefore keep the last free entry
+for back-invalidations: the queue reports ``nearly_full_o`` with one entry or none free, every
+other pass replays on it, and a back-invalidation's completing pass replays only on a full queue.
+
 The oldest live tracker now replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
 

@@ -9,8 +9,9 @@ architecture had reviews of their own, in the sections below: rows 17 to 20 for 
 and the retry grant, rows 21 to 24 for the SF victim rule, rows 25 to 28 for the data
 array's input register and the bound on a hit's wait, rows 29 and 30 for the registered
 snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM in the cycle
-that has room. Rows 35 and 36 came from a reading of the RTL, not from a review. No requirement was
-eased by any fix. A row that names no passing test says so.
+that has room. Rows 35 and 36 came from a reading of the RTL, not from a review, and rows 37 to
+40 from the review of row 36's change. No requirement was eased by any fix. A row that names no
+passing test says so.
 
 .. list-table::
    :header-rows: 1
@@ -501,3 +502,81 @@ Found by reading the RTL
        ``a_wbq_line_once`` checks that no line has two entries.
      - ``dv/unit/pipe/test_tag_pipe_bi_wbq.py::back_invalidation_waits_for_victim_write_back``
        (failed before the fix). No top-level test produces the case.
+
+Review of the write-back ordering change
+----------------------------------------
+
+A reviewer who had no part in the change read the requirements and its change note: a
+back-invalidation's completing pass with dirty data replays while the write-back queue holds its
+line (row 36). Rows 37 to 40 are the findings. The first three depended on pipeline details that
+the note left out, so we worked each one through the RTL cycle by cycle. Rows 37 and 38 cannot
+happen, row 39 can and is fixed, and row 40 corrected the wording of the retirement bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 37
+     - A pass takes dirty line L as its SLC victim in cycle c. If its queue entry were written
+       only once the data had been read, a WriteNoSnp of L deciding in c + 1 would miss in the
+       queue, and its write would become a second entry of L behind the victim's.
+     - none (cannot happen)
+     - No change. The entry is allocated at P3 in the cycle the tag is written, before the data
+       is read, and the queue's search counts an allocation of the same cycle, so even the pass
+       one cycle behind finds L (the P0 interlock keeps a pass of L three cycles behind anyway).
+       WriteNoSnp and WriteUnique take their entry at the deciding pass, and any other entry
+       taken by a completing pass, apart from a back-invalidation's (row 36), belongs to a
+       tracker whose deciding pass searched the queue and which then blocks both victim searches
+       and the flush walk on its line. The new ``a_wbq_victim_with_tag`` checks that a dirty
+       victim's entry comes with its tag write.
+     - ``dv/unit/mem/test_mem_if.py`` checks searches of a line allocated in the same cycle, and
+       ``a_wbq_victim_with_tag`` held in the pipeline unit tests and the five top-level modules
+       run. No test writes L in the cycle after its eviction, because the pipeline testbench
+       stands in for the queue's search.
+   * - 38
+     - Back-invalidation B's completing pass replays on a queue hit of L, and memory's Comp
+       retires the entry in the same cycle. Had B then waited for a release that had already
+       passed, it would never ask again, L would stay held and quiescence would be refused.
+     - none (cannot happen)
+     - No change. A pass that hits at P2 finds an entry not yet released, and the tracker counts
+       every release from its pass grant to its result, so a release before or in the result's
+       cycle makes it ask again at once, and only a tracker that has seen none waits for the
+       next one. Any release wakes it, and a wasted pass just replays again. No assertion was
+       added, because the tracker cannot see the queue's entries cheaply.
+     - ``dv/unit/poc/test_poc_order.py::back_invalidation_wakes_on_release_near_replay``
+       (release one cycle before the result, in its cycle, one after and five after). With the
+       release in the result's cycle ignored, it hangs.
+   * - 39
+     - The queue is full of dirty victims of instruction fills and copy-backs, whose passes
+       follow each other through the pipeline. When L's entry retires, B asks for its completing
+       pass, which is issued ahead of replays and first passes, but the passes already in P0 to
+       P3 decide first and take the freed entry. B replays on the full queue, and the same can
+       happen at every release, so its wait had no bound. Any back-invalidation that met a full
+       queue had the same wait before the change.
+     - medium
+     - The last free entry is kept for back-invalidations. Every other pass that needs an entry
+       replays on a full queue while one entry or none is free (the queue's ``nearly_full_o``),
+       and a back-invalidation replays only when none is. B then competes only with other
+       back-invalidations, whose completing passes are issued oldest first. The pipeline's
+       ``a_wbq_last_kept`` checks the rule.
+     - ``dv/unit/pipe/test_tag_pipe_bi_wbq.py::back_invalidation_keeps_last_write_back_entry``
+       (failed before the fix), and ``dv/unit/mem/test_mem_if.py`` checks ``nearly_full_o``
+       every cycle. No top-level test keeps the queue full, and a stream of other
+       back-invalidations can still delay B (known issues).
+   * - 40
+     - The retirement bound in the README (50 cycles once a tracker heads its line) did not say
+       whether it covers the new wait for an older write of the line.
+     - low (figure)
+     - The proof reads the pipeline's decision as changed, so its back-invalidation task now
+       includes a replay on a queue hit. Its environment counts the queue's release as an answer
+       within two cycles, like every other grant and answer, so the 50 cycles leave out memory's
+       write latency and the queue's drain. The README now says so. We did not derive a bound
+       that includes memory's Comp.
+     - The nine bounded tasks of ``dv/formal/shn_retire.sby``, ``back_inv_flush`` among them,
+       passed again at depth 54 (``make`` of ``$(BUILD_DIR)/formal/shn_retire.rc`` with an
+       absolute path).

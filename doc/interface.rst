@@ -1589,7 +1589,8 @@ every cluster present in the victim entry. Returned dirty data is written into t
 SLC holds the victim line (dirty set, RRIP kept), and to memory otherwise. Clean data is dropped.
 A request for the victim line that arrives meanwhile waits behind it. Dirty data bound for
 memory waits until memory has answered Comp for an earlier write of the line (the write-back of
-the SLC copy as a victim, for example), so that memory keeps the cluster's data.
+the SLC copy as a victim, for example), so that memory keeps the cluster's data. An error Comp
+(NDERR or DERR) ends the wait as a normal one does.
 
 The SLC update matters after WriteCleanFull, which leaves an SLC copy beside a unique holder. If
 the holder then writes the line and the back-invalidation sent its data to memory only, the older
@@ -1746,9 +1747,15 @@ ignores. The memory node returns CompData beats with every byte enable set.
 Every write to memory goes through the write-back queue (16 entries): SLC victims, flushes,
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
 is taken by the deciding or completing pass that decides the write, before the data has left the
-data array or line buffer, and it is freed when memory answers Comp. Write data beats follow their
-request on ``mem_dat_out`` with ``txn_id`` = 64 + entry. Both beats of a WriteNoSnpFull have every
-byte enable set, and the beats of a WriteNoSnpPtl carry the byte enables of the written bytes.
+data array or line buffer, and it is freed when memory answers Comp, with any ``resp_err``. Write
+data beats follow their request on ``mem_dat_out`` with ``txn_id`` = 64 + entry. Both beats of a
+WriteNoSnpFull have every byte enable set, and the beats of a WriteNoSnpPtl carry the byte enables
+of the written bytes.
+
+The last free entry is kept for back-invalidation data. Any other pass that needs an entry replays
+while one entry or none is free, and a back-invalidation replays only when none is. A
+back-invalidation that has waited for an earlier write of its line would otherwise lose each freed
+entry to passes that are already in the pipeline.
 
 Ordering
 --------
