@@ -90,7 +90,11 @@ elab-builds:
 # Tests: every dv/unit/<unit>/test_*.py and dv/tb/test_*.py (or those in TESTS), one simulator run a module
 unit_tests := $(sort $(wildcard $(UNIT_DIR)/*/test_*.py))
 tb_tests := $(sort $(wildcard $(TB_DIR)/test_*.py))
-tests := $(strip $(or $(TESTS),$(unit_tests) $(tb_tests)))
+
+# A quoted pattern in TESTS is expanded here. A name that matches no file is kept, so that its
+# run fails instead of dropping out of the list.
+given_tests := $(foreach test,$(TESTS),$(or $(sort $(wildcard $(test))),$(test)))
+tests := $(strip $(or $(given_tests),$(unit_tests) $(tb_tests)))
 
 second_seed_tests := $(filter $(SECOND_SEED_TESTS),$(tests))
 
