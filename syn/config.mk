@@ -47,7 +47,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # limit for arrays. Arrays behind the RAM wrappers are macros from 4,097 bits, so the limit is
 # raised for flops alone.
 export SYNTH_MEMORY_MAX_BITS = 8192
-export MACRO_PLACE_HALO = 2 2
+# A 5 um halo keeps channels between the macros for the wires that cross them. With 2 um the
+# data array's 32 RAMs left one channel about 3% short of tracks and global routing failed.
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. A unit takes 40% utilization, a core of 10 um at least, and a margin wide
