@@ -15,6 +15,8 @@ PYTHON ?= python3
 
 UNIT_DIR ?= dv/unit
 TB_DIR ?= dv/tb
+# The top level at full size, and at the reduced sizes of the layout run
+TB_SUITES ?= $(TB_DIR) dv/tb_small
 KNOWN_ISSUES ?= dv/known_issues.txt
 SEED ?= 1
 TEST_TIMEOUT ?= 900
@@ -89,7 +91,7 @@ elab-builds:
 
 # Tests: every dv/unit/<unit>/test_*.py and dv/tb/test_*.py (or those in TESTS), one simulator run a module
 unit_tests := $(sort $(wildcard $(UNIT_DIR)/*/test_*.py))
-tb_tests := $(sort $(wildcard $(TB_DIR)/test_*.py))
+tb_tests := $(sort $(foreach suite,$(TB_SUITES),$(wildcard $(suite)/test_*.py)))
 
 # A quoted pattern in TESTS is expanded here. A name that matches no file is kept, so that its
 # run fails instead of dropping out of the list.
@@ -99,7 +101,8 @@ tests := $(strip $(or $(given_tests),$(unit_tests) $(tb_tests)))
 second_seed_tests := $(filter $(SECOND_SEED_TESTS),$(tests))
 
 # The top level's tests are the longest, so they start first
-run_order = $(filter $(TB_DIR)/%,$(1)) $(filter-out $(TB_DIR)/%,$(1))
+tb_patterns := $(TB_SUITES:%=%/%)
+run_order = $(filter $(tb_patterns),$(1)) $(filter-out $(tb_patterns),$(1))
 test_runs = $(foreach test,$(call run_order,$(2)),$(BUILD_DIR)/$(1)/$(test:.py=)/rc)
 check_runs = $(PYTHON) dv/run/check.py --out $(BUILD_DIR)/$(1) --known $(KNOWN_ISSUES) \
   --timeout $(TEST_TIMEOUT) $(3) $(2) | tee $(BUILD_DIR)/$(1)/summary.txt
@@ -128,7 +131,7 @@ run_path = $(patsubst $(call run_mode,$(1))/%,%,$(1))
 run_env = SEED=$(if $(filter reseed,$(call run_mode,$(1))),$(SECOND_SEED),$(SEED)) TB_TOPLEVEL=$(TB_TOPLEVEL) \
   SIM_COMMAND='$(if $(filter test reseed,$(call run_mode,$(1))),$(DEFAULT_SIM_COMMAND))' \
   LINE_COVERAGE=$(if $(filter coverage,$(call run_mode,$(1))),1,0) \
-  BUILD_JOBS=$(if $(filter $(TB_DIR)%,$(call run_path,$(1))),$(JOBS),2)
+  BUILD_JOBS=$(if $(filter $(tb_patterns) $(TB_SUITES),$(call run_path,$(1))),$(JOBS),2)
 
 $(BUILD_DIR)/%/build.rc: FORCE
 	@mkdir -p $(@D)
@@ -168,7 +171,7 @@ formal_sims := $(formal_names:%=$(formal_dir)/%.sim.rc)
 # The proofs and the top level's coverage build take longest, so with formal or coverage among the
 # goals they come first in every CI goal's prerequisites, and make starts them first
 ci_first = $(if $(filter formal,$(MAKECMDGOALS)),$(formal_proofs)) \
-  $(if $(filter coverage,$(MAKECMDGOALS)),$(BUILD_DIR)/coverage/$(TB_DIR)/build.rc)
+  $(if $(filter coverage,$(MAKECMDGOALS)),$(TB_SUITES:%=$(BUILD_DIR)/coverage/%/build.rc))
 
 $(formal_dir)/%.rc: FORCE
 	@mkdir -p $(@D)

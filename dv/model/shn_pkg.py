@@ -61,18 +61,22 @@ class Package:
         text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
         text = re.sub(r"//[^\n]*", "", text)
         out = []
+        # Each level holds whether its branch is live and whether an earlier branch was taken
         stack = []
         for line in text.splitlines():
             words = line.split()
             if words[:1] == ["`ifdef"]:
-                stack.append(words[1] in defines)
+                stack.append([words[1] in defines, words[1] in defines])
             elif words[:1] == ["`ifndef"]:
-                stack.append(words[1] not in defines)
+                stack.append([words[1] not in defines, words[1] not in defines])
+            elif words[:1] == ["`elsif"]:
+                live = not stack[-1][1] and words[1] in defines
+                stack[-1] = [live, stack[-1][1] or live]
             elif words[:1] == ["`else"]:
-                stack[-1] = not stack[-1]
+                stack[-1] = [not stack[-1][1], True]
             elif words[:1] == ["`endif"]:
                 stack.pop()
-            elif all(stack):
+            elif all(level[0] for level in stack):
                 out.append(line)
         return "\n".join(out)
 

@@ -79,6 +79,7 @@ def test_env(config: dict, suite: Path, module: str, results: Path) -> dict:
     )
     if "random_init" in config:
         env["SIM_RANDOM_INIT"] = config["random_init"]
+    env["SIM_DEFINES"] = " ".join(list(config.get("defines", {})) + os.environ.get("EXTRA_DEFINES", "").split())
     return env
 
 

@@ -1,12 +1,15 @@
 """Flit layouts, opcodes and register offsets as the testbench uses them."""
 
+import os
 import re
 from pathlib import Path
 
 import shn_pkg
 
 ROOT = Path(__file__).resolve().parents[2]
-PKG = shn_pkg.load()
+# A suite built with SHN_SMALL_ARRAYS runs its model at the reduced sizes too
+SMALL_ARRAYS = "SHN_SMALL_ARRAYS" in os.environ.get("SIM_DEFINES", "").split()
+PKG = shn_pkg.load(small=SMALL_ARRAYS)
 REQ = PKG.structs["shn_req_flit_t"]
 RSP = PKG.structs["shn_rsp_flit_t"]
 SNP = PKG.structs["shn_snp_flit_t"]
