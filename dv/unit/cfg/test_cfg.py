@@ -628,6 +628,20 @@ async def test_header_matches_map(dut):
     assert "#define SHN_EVT_CNT(c)            (0x0504u + 0x08u * (c))" in text
 
 
+@cocotb.test()
+async def test_version(dut):
+    """VERSION reads release 1.0 over APB, the value the software header gives."""
+    apb = await start(dut)
+    values = header_values()
+    data = await apb.read(values["SHN_VERSION"])
+    assert data == values["SHN_VERSION_VALUE"], f"VERSION {data:#010x}, header {values['SHN_VERSION_VALUE']:#010x}"
+
+    major = (data & values["SHN_VERSION_MAJOR_MASK"]) >> values["SHN_VERSION_MAJOR_SHIFT"]
+    minor = data & values["SHN_VERSION_MINOR_MASK"]
+    assert (major, minor) == (1, 0), f"VERSION reads {major}.{minor}"
+    assert data & ~(values["SHN_VERSION_MAJOR_MASK"] | values["SHN_VERSION_MINOR_MASK"]) == 0
+
+
 async def write_with_side_input(dut, addr, data, inputs):
     """An APB write whose setup cycle also drives an input, so that its registered copy meets the
     access cycle."""
