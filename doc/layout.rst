@@ -1,0 +1,173 @@
+Serchio-HNF layout
+==================
+
+The layout is made at the reduced sizes (64 SLC sets and 128 SF sets, the define
+``SHN_SMALL_ARRAYS``), which keep every width and every rule of the full design. Even so the node
+is far too large for the router as one block, so we lay it out one unit at a time, as the blocks
+of a hierarchical flow. Every unit comes from one synthesized netlist of the whole node, and every
+run uses the same flow settings (``syn/config.mk``) and the same constraints (``syn/shn_hnf.sdc``).
+What we need from each unit is that every net is routed with no DRC violation and that setup and
+hold are met at the WC and BC corners at 400 MHz (25 ps of clock uncertainty), under port budgets that add up to one clock
+period across every border between units.
+
+``make pnr`` lays out every unit in turn, smallest first, so that a fault of the flow shows early.
+``make pnr UNIT=u_dbuf`` lays out one unit, named by its instance path below the top. The tools
+that run each step and their own settings are described in ``tools/``.
+
+Units
+-----
+
+Synthesis keeps every module that the top instantiates, with the ports of its RTL, so each unit
+is a module of the netlist and can be cut out whole. ``syn/units.py`` lists the units: one for
+each instance below the top, and one for each module where several instances share it. The eleven
+clock gates are laid out once, and so are the two pairs of receive buffers of the same width. A
+path can go deeper than one level, so a unit can also be laid out by its parts (``make pnr
+UNIT='u_poc/g_trk[0].u_entry'`` is one tracker entry).
+
+A unit of more than 250,000 cells is replaced by its own submodules. Only the snoop filter is that
+large. It is laid out by one of its 16 banks (``u_sf/u_array/g_bank[0].u_bank``), because the banks
+are alike, each with its write buffer, forwarding and RAM (``shn_set_bank``). The filter's own
+logic and its array's read-data multiplexer, write register and refusal rule lie outside the banks,
+so ``make pnr`` gives them no layout. ``make pnr UNIT=u_sf`` tries the whole filter.
+
+The top's own logic, such as the gating of the receive buffers' valid and ready by the clock
+enables, belongs to no unit and is not laid out.
+
+Port budgets
+------------
+
+A unit alone does not know when its inputs arrive or when its outputs are needed, so each port
+gets a budget from a timing of the whole reduced netlist. ``make pnr PNR_BUDGETS=1`` times the
+netlist at the slow corner with every unit's ports kept and writes ``syn/unit_budgets.txt``. For
+every port bit of every unit it finds the pin that drives the border, and it takes the arrival of
+the signal there plus half the slack of the worst path through it. That one time splits the period
+between the two sides. The receiving unit takes it as its input delay, and the driving unit takes
+the period less that time as its output delay, so the two add up to exactly 2.5 ns.
+
+For example, when the table holds 1,416 ps for bit 0 of the tag pipeline's back-invalidation
+request (``bi_req_o``), the request ingress takes that bit with 1,416 ps of input delay and the
+tag pipeline gives it 1,084 ps of output delay.
+
+A few rules complete the table:
+
+* A module with several instances takes the latest input and the earliest output over them, which
+  adds up to less than a period.
+* A port that no timed path reaches, such as the synchronized reset, takes half the period on each
+  side.
+* The top's own pins leave 500 ps to the outside on each side.
+* Hold budgets are the same on every port. Inputs change 50 ps after the clock at the earliest, and
+  outputs may change right after it.
+
+The table is generated, and it is only valid for the netlist it was made from. Its header holds
+the netlist's SHA-256, and ``make pnr`` stops before the first unit if that does not match. After
+any change of the RTL the table must be made again with ``PNR_BUDGETS=1``.
+
+Reference register
+------------------
+
+In a hierarchical flow the top's clock tree balances the insertion delay of every unit, so a port
+sees the clock when the unit's registers do, not when the clock port does. We lay out each unit
+as such a block. Up to the clock tree the unit's clock is ideal and the port delays count from it.
+After the tree, ``syn/port_latency.tcl`` picks the register whose clock arrives at the median time
+at the WC corner, over the unit's flip-flops and macros, and sets every port delay again relative
+to the clock at that register's clock pin (``-reference_pin``), for setup and hold alike. An input
+then arrives later, and an output is due later, by that register's clock latency.
+
+The median keeps a few registers near the clock port or at the end of a long branch from pulling
+the reference away from the bulk. A reference pin follows the tree at each corner and through
+routing, where one source latency on a virtual clock would time the BC corner's hold against the
+WC corner's latency. A unit without edge-triggered registers, such as the clock gate, keeps its
+delays from the ideal clock. Note that the other registers of a unit see their difference from
+the reference as skew against the ports.
+
+Floorplan
+---------
+
+Every unit takes 40% utilization. ``syn/units.py`` sizes the core from the unit's cell count, with
+a side of 10 um at least, and widens the die margin where the unit's pins need more edge than the
+core has. It counts about eight pins a micron, on every second track of M4 and M5. This matters
+for the small link units, whose ports are far wider than their logic. Global placement aims at a
+density of 0.60.
+
+The RAM macros are placed with a halo of 5 um on every side, which leaves channels between them
+for the wires that cross. With 2 um the data array's 32 RAMs left one channel about 3% short of
+the tracks it needed, and global routing failed. The halo only affects the four units with macros
+(the data array, the tag pipeline, the data buffer and a snoop filter bank).
+
+Hold repair
+-----------
+
+The flow's own timing repair after the clock tree is skipped, and ``syn/hold_repair.tcl`` runs it
+after ``port_latency.tcl`` has set the new port delays. Run before them, it would buffer every
+registered input against a hold miss that the reference register removes. The same script then
+repairs hold again with room for up to 60% added buffers, where the flow stops at 20%. The data
+buffer takes thousands of input bits straight into registers, and with budgets counted from the
+clock port its hold repair ran into that limit.
+
+The internal reset net is not buffered until placement, so the constraints leave the reset pins
+untimed up to then. ``syn/time_resets.tcl`` times recovery and removal at those pins again before
+the clock tree.
+
+Results of a unit
+-----------------
+
+Each layout ends with ``syn/unit_figures.tcl``, which writes the routed nets and the worst setup
+and hold slack at each corner. ``syn/pnr_report.py`` then prints one line a unit with the cells,
+routed nets, the router's DRC count, the reference register's clock latency at WC and the four
+slacks. A missing report or section, a missing latency line, a port delay in the final
+constraints that does not name the reference register, or a line it cannot read fails the report.
+
+The table below is for the release commit, from ``make pnr`` (``make pnr UNIT=<path>`` for one
+unit). Cells are synthesis's count, before the layout adds buffers, taps and fill. Latency is the
+reference register's clock arrival at WC, and it and the slacks are in ps. ``TBD`` marks a figure
+that is still to be measured.
+
+=================================  =====  ======  ===  =======  ========  =======  ========  =======
+Unit                               Cells  Routed  DRC  Latency  WC setup  WC hold  BC setup  BC hold
+=================================  =====  ======  ===  =======  ========  =======  ========  =======
+``g_cg[*].u_cg``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_rst_sync``                     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_rsp_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_snp_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_mem_req_tx``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_mem_dat_tx``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_dat_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_mem_rsp_rx``, ``u_rsp_rx``     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_pwr``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_req_rx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_cfg``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_mem_dat_rx``, ``u_dat_rx``     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_sf/u_array/g_bank[*].u_bank``  TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_atom``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_dbuf``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_ingress``                      TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_part``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_mem``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_data``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_snoop``                        TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_pipe``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_poc``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+=================================  =====  ======  ===  =======  ========  =======  ========  =======
+
+The clock gate has no register, so its ports count from the ideal clock, and a setup slack of 0
+there is its latch borrowing time from the enable.
+
+Equivalence by unit
+-------------------
+
+``make eq`` proves the netlists equal to the RTL. The full-size netlist that it checks comes from
+``make synth-ports``, which keeps the same unit ports as the layout's synthesis. The check first
+tries that netlist whole. Where the whole gets no answer within its time budget, every unit whose
+module the top instantiates once is checked alone, with the other such units as black boxes, and a
+last check takes the top's own logic with the link buffers and clock gates, whose modules have
+several instances, and boxes every other unit. Together these cover every cell of the netlist, but
+a whole netlist without an answer still fails ``make eq``.
+
+Each routed unit is checked in the same way, its routed module in place of the synthesized one in
+the reduced netlist. The snoop filter's check takes the routed bank in place of all 16 banks, so
+its logic outside the banks is checked as synthesized. A unit that ``make pnr`` names but has not
+laid out fails the check, and ``EQ_PNR_DIR`` can point the routed checks at the layout of another
+build folder, which is only read.
+
+The unit clocks come from clock gates, so the checker sees crossings between clocks, and its
+check of glitches on clocks and resets is turned off.
