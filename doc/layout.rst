@@ -7,8 +7,8 @@ is far too large for the router as one block, so we lay it out one unit at a tim
 of a hierarchical flow. Every unit comes from one synthesized netlist of the whole node, and every
 run uses the same flow settings (``syn/config.mk``) and the same constraints (``syn/shn_hnf.sdc``).
 What we need from each unit is that every net is routed with no DRC violation and that setup and
-hold are met at the WC and BC corners at 400 MHz (25 ps of clock uncertainty), under port budgets that add up to one clock
-period across every border between units.
+hold are met at the WC and BC corners at 400 MHz (with 25 ps of clock uncertainty), under port
+budgets that add up to one clock period across every border between units.
 
 ``make pnr`` lays out every unit in turn, smallest first, so that a fault of the flow shows early.
 ``make pnr UNIT=u_dbuf`` lays out one unit, named by its instance path below the top. The tools
