@@ -229,7 +229,7 @@ resends that queue behind it.
 
 The grant order of the specification needs the starvation compare, the top class and the age
 matrix over all 32 entries, and applying a grant changes all three. Done in the grant's own cycle,
-this loop missed 400 MHz by 345 ps in ``make synth``, so we choose each grant a cycle ahead. The
+this loop does not meet 400 MHz, so we choose each grant a cycle ahead. The
 table keeps two registered choices, one over every entry (for a free general tracker) and one
 over the copy-back entries alone (for a free reserved tracker). The ingress offers the one that
 the free trackers can serve.
@@ -341,9 +341,9 @@ and registers that one-hot pick. In the cycle in which the table shows the entry
 index and summary are an AND-OR of the table over the registered pick, exactly as a summary
 picked from the table would be. A complete entry takes no more answers and no new command, so
 its row does not change while it is reported, and assertions compare the report with the table
-in every simulation. With the pick from the present table in front of the AND-OR, the summary
-missed the clock into the trackers. With the AND-OR also in front of the register, it missed
-the clock into the register.
+in every simulation (``a_snp_done_summary``, ``a_snp_done_lowest``). We register the pick alone
+because a summary picked from the present table missed the clock into the trackers, and a
+registered summary missed it into its own register.
 
 ``shn_trk_entry`` holds the state register, decodes the request kind for the stages, frees the
 line buffer, retires and allocates. The state and the steps that one stage asks of a later one
@@ -426,12 +426,10 @@ fills from a line buffer into a RAM have their own, so a burst of partial writes
 halves side by side. A swap and a write both read the line buffers, so they take turns when both
 are waiting. In the line buffers only a write that must keep valid bytes of its row reads the
 row first and holds the bank for two cycles. Write data that lands in an empty buffer is written
-in one cycle, which leaves the banks to the old lines. For example, the 16 WriteUniquePtl of
-``test_acceptance.py::clock_enables_low_when_idle`` leave the node idle 60 cycles after their
-last write data (``make test``). With one engine and a read-modify-write of every partial beat
-the same test gave 74 cycles, measured before the data array's RAM accesses were registered,
-because the inbound write data, which has fixed priority on the banks, kept both banks busy for
-the whole burst.
+in one cycle, which leaves the banks to the old lines. This matters for a burst of partial
+writes, such as the 16 WriteUniquePtl of ``test_acceptance.py::clock_enables_low_when_idle``.
+The inbound write data has fixed priority on the banks, so with one engine and a
+read-modify-write of every partial beat it would keep both banks busy for the whole burst.
 
 Comp of a write follows the write into the SLC way or the hand-over to the write-back queue. Comp
 of CleanShared and CleanInvalid waits for memory, so their memory write carries ``wait_comp``
@@ -599,15 +597,18 @@ wait counter in the hit path. It counts the cycles in which a hit for the RAM wa
 and it clears when a hit of the RAM starts. Once it reaches 32, the RAM is held: the buffer path
 starts no new first beat on it (line read, swap victim or scrub read) and the fill engine takes no
 fill for it from its queue. While a RAM is held, only hits of held RAMs may start, the oldest
-first, so hits to other RAMs cannot use up the output buffer's room while the held RAM drains. With
-two RAMs held and room for one line, the younger hit waits for the next room (review row 32). Reads
-and fill writes already started finish, the RAM opens, and the hit starts. The counter saturates at
+first, so hits to other RAMs cannot use up the output buffer's room while the held RAM drains.
+The start choice reads the registered due flags for this, since a start needs that room anyway,
+and in a cycle with room a due RAM is held. With two RAMs held and room for one line, the younger
+hit waits for the next room (review row 32). Reads and fill writes already started finish, the RAM
+opens, and the hit starts. The counter saturates at
 32, and the RAM becomes due in the second cycle after the count reaches 32, because that flag is
 registered. Neither the cycle in which a hit starts nor the next one is counted for the hits of the
 RAM still waiting, so a hit queued behind another closes the RAM 35 cycles after that start,
-against 34 cycles after a hit is taken (review row 34). In the unit test that streams fills and
-line reads to one RAM (``test_slc_data.py::test_hit_wait_bounded`` in ``make test``), the hit's
-first beat leaves 41 cycles after the data array takes the command. A due RAM is held only in
+against 34 cycles after a hit is taken (review row 34). The unit test that streams fills and line
+reads to one RAM (``test_slc_data.py::test_hit_wait_bounded``) requires the hit's first beat
+within 41 cycles of the command, the 32 cycles of the limit and 9 for the reads and fills already
+started to drain. A due RAM is held only in
 cycles in which the hit path has room for a line in its output buffer and fix-up queue, counting
 the beats still in the read path. Corrected beats of earlier hits can therefore leave a due RAM
 unheld for a few cycles while DAT out has room (review row 33). A hit that waits because DAT out is
@@ -651,12 +652,13 @@ into a queue entry it missed the clock at full size. The register counts as one 
 queue that it goes to (a queue of eight takes a command while its count plus a held command of its
 kind is below eight), so the ready comes from registers and the register always drains. It is
 the tail of its queue, and when the queue is empty the engine takes the command straight from it.
-Every command therefore starts in the same cycle as it would without the register. A first try
-that only put the register in front of the queues started them a cycle later, which changed the
-order of overlapping passes on one SLC set and with it the outcomes of several random-mix seeds.
-Hits do not pass through the register. Line reads and swaps run one at a time in the main engine, and fills have an engine of their own, so fills never wait behind reads. Trackers
-lock the ways they use, so commands of different trackers never touch one line and the engines
-need no order between them. A few rules of the former single queue are kept on purpose:
+Every command therefore starts in the same cycle as it would without the register, and the
+register costs no line read, swap or fill a cycle. Hits do not pass through the register.
+
+Line reads and swaps run one at a time in the main engine, and fills have an engine of their own,
+so fills never wait behind reads. Trackers lock the ways they use, so commands of different
+trackers never touch one line and the engines need no order between them. A few rules still order
+the two engines:
 
 * A fill or a swap starts only once every fix-up has reached its row, and never during a scrub
   step, so a scrub step's reads and write-backs of one set are one uninterrupted operation.
@@ -740,7 +742,7 @@ Budgets
      - Plan
    * - SLC read hit on an idle node, first DAT beat within 14 cycles
      - ingress 3 (the tracker pick is registered), tracker and CAM 1, pipeline 5, data read and
-       ECC 3, DAT out 1: 13 cycles, measured by ``make test`` (``dv/tb/test_hit_latency.py``)
+       ECC 3, DAT out 1, so 13 cycles. ``make test`` measures it (``test_hit_latency.py``).
    * - 0.9 requests a cycle at 80% read hits
      - one pass a cycle, 0.95 passes a cycle needed, under 5% interlock and replays, about 32
        busy trackers at 100 cycles of memory latency
@@ -906,15 +908,43 @@ which they wrote the tag array. Only one pass is in P3 at a time, so the two nev
 flush pass that hands a dirty way comes out in the same cycle as the allocation of its flush
 tracker. A pass that neither drops a clean way nor hands a dirty way changed nothing and is not
 reported. This happens when the group's only unlocked lines are dirty and their line already has a
-tracker, or no tracker is free for the flush. The event has these ports:
+tracker, or no tracker is free for the flush.
 
-.. list-table:: Flush pass taken
+The monitor's outputs are read by the testbench through the hierarchy. It is bound from its own
+file, so the gate-level runs, whose netlist has none of the names it reads, leave it out.
+
+.. list-table:: Pass monitor outputs
    :header-rows: 1
    :widths: 30 16 54
 
    * - Port
      - Width
      - Meaning
+   * - ``alloc_valid_o``
+     - 1
+     - A tracker is allocated in this cycle
+   * - ``alloc_trk_o``
+     - ``TRK_W``
+     - The tracker
+   * - ``alloc_kind_o``
+     - 2
+     - ``shn_trk_kind_e``: request, back-invalidation or flush
+   * - ``alloc_src_o``, ``alloc_txn_id_o``, ``alloc_addr_o``
+     - ``NID_W``, ``TXN_W``, ``PA_W``
+     - Source, transaction ID and address of the request (for a flush tracker, the dirty line it
+       writes back)
+   * - ``pass_valid_o``
+     - 1
+     - A pass result is taken without a replay
+   * - ``pass_trk_o``
+     - ``TRK_W``
+     - Its tracker
+   * - ``pass_kind_o``
+     - 2
+     - ``shn_pass_kind_e``: first or complete
+   * - ``retire_o``
+     - ``N_TRK``
+     - One bit for each tracker that retires in this cycle
    * - ``flush_valid_o``
      - 1
      - A flush pass took effect
@@ -936,6 +966,10 @@ tracker, or no tracker is free for the flush. The event has these ports:
    * - ``flush_dirty_way_o``
      - 4
      - Its way, the lowest dirty and unlocked way of the group
+
+The monitor checks two things itself. A tracker that sets its decided bit must be the one whose
+result is taken in that cycle, or the scoreboard would tie the pass to the wrong tracker. A flush
+pass's ways must lie in its own group, and no pass result may share its cycle.
 
 The testbench hands each event to the callables in ``flush_pass_listeners`` as a ``FlushPass``
 (SLC set, group, clean way, dirty way), with ``None`` for a way the pass did not touch. The
