@@ -183,17 +183,15 @@ Results
 -------
 
 Each run below passed with no error and no deadlock and, for the pipeline,
-every liveness property proved. The verifiers come from rumur 2025.02.02. The
-runs were taken by ``make model`` one after another, with the verifiers built
-for three threads (``RUMUR="rumur --threads 3"``), on an eight-core machine
-shared with other jobs at a load average of about 8 to 10, so the times vary
-from run to run and are not a measure of the model alone. Under a heavier load
-(about 35) ``messages_atomics`` with AtomicStore beside AtomicLoad once ran past
-the limit and once passed (2,013,537 states in 257 s), so the run leaves
-AtomicStore out, which sends the same messages up to its Comp. The
-``tag_pipe`` row was taken again alone once sleeps counted against the replay
-bound, at a load average of about 40, and the message runs were not run again.
-That row is near the limit, and a heavier load can push it past.
+every liveness property proved, on the models as they are now. The verifiers
+come from rumur 2025.02.02. The runs were taken by ``make model`` with the
+verifiers built for three threads (``RUMUR="rumur --threads 3"``), on an
+eight-core machine shared with other jobs, so the times vary from run to run and
+are not a measure of the model alone. The ``tag_pipe`` run is near the five
+minute limit, and a heavily loaded machine can push it past. With AtomicStore
+beside AtomicLoad, ``messages_atomics`` ran past the limit once on a loaded
+machine and passed once (2,013,537 states in 257 s), so the run leaves
+AtomicStore out, which sends the same messages up to its Comp.
 
 .. list-table::
    :header-rows: 1
@@ -284,10 +282,9 @@ MODEL_RUNS=tag_pipe_all_victims``, which must fail. In three runs it stopped
 on the replay bound after 1,267,410 to 1,722,505 states, in 34 to 50 s. The
 count varies from run to run because the verifier runs three threads.
 
-For a while this switch alone let the model pass. Since finding 19 a match on
-an undecided tracker of the victim line puts the miss to sleep until that
-tracker's pass instead of replaying it, and a sleep did not count against the
-replay bound. The counterexample now found shows the loop that was missed.
+Since finding 19 a match on an undecided tracker of the victim line puts the
+miss to sleep until that tracker's pass instead of replaying it, so a sleep
+must count against the replay bound, or the following loop is missed.
 The miss picks line 0 as its victim, a new tracker for line 0 arrives before
 P3, and the miss sleeps on it. The new tracker has its pass and retires, the
 miss's next pass picks line 0 again, and the next new tracker for line 0
@@ -295,8 +292,7 @@ arrives before that pass reaches P3. No step replays, and the liveness property 
 only checks that a pass can still be reached from every state, and it can
 whenever new requests stop. A sleep on the victim's tracker now counts as a
 replay. With ``VICTIM_OLDER_ONLY`` set, such a sleep waits only for an older
-tracker, so the bound still holds, at 3,920,173 states against 2,669,253
-before.
+tracker, so the bound still holds.
 
 What the models leave out
 -------------------------
@@ -333,9 +329,14 @@ What the models leave out
 * The SLC in the message model has room for both lines, so it never evicts
   one for the other. An idle dirty SLC line may be written back at any time.
   Back-invalidation data always goes to memory.
-* The write-back queue in the message model is instantaneous: a dirty victim
+* The write-back queue in the message model is instantaneous, so a dirty victim
   reaches memory in the pass that evicts it. The pipeline model checks the
   ordering against the queue.
+* The pipeline model's write-back queue has one entry and keeps none for
+  back-invalidations, and its back-invalidation carries no data. The node keeps
+  the last free entry for back-invalidations, and holds a back-invalidation's
+  dirty data while the queue holds an earlier write of its line. Both are
+  checked in simulation only (review rows 36 to 40).
 * The pipeline model has no RRIP, no partitions or way groups, no completing
   passes, no flush passes and no scrubber. Its SF has one way a set and its
   requesters hold a line from the deciding pass on, with no data. It has room
