@@ -1,4 +1,4 @@
-// Tracker events of the POC queue and flush passes of the tag pipeline for the cocotb scoreboard
+// Tracker events of the POC queue, flush passes and way-group openings for the cocotb scoreboard
 module shn_hnf_pass_monitor
   import shn_pkg::*;
 (
@@ -20,6 +20,12 @@ module shn_hnf_pass_monitor
     input  logic           [    WAY_W-1:0] flush_clean_way_i,
     input  logic                           flush_dirty_i,
     input  logic           [    WAY_W-1:0] flush_dirty_way_i,
+    input  logic                           flush_offer_i,
+    input  logic                           flush_ready_i,
+    input  logic           [          1:0] flush_offer_grp_i,
+    input  logic           [ N_WAYGRP-1:0] off_req_i,
+    input  logic           [ N_WAYGRP-1:0] grp_closed_i,
+    input  logic           [ N_WAYGRP-1:0] grp_off_i,
     output logic                           alloc_valid_o,
     output logic           [    TRK_W-1:0] alloc_trk_o,
     output logic           [          1:0] alloc_kind_o,
@@ -36,7 +42,11 @@ module shn_hnf_pass_monitor
     output logic                           flush_clean_valid_o,
     output logic           [    WAY_W-1:0] flush_clean_way_o,
     output logic                           flush_dirty_valid_o,
-    output logic           [    WAY_W-1:0] flush_dirty_way_o
+    output logic           [    WAY_W-1:0] flush_dirty_way_o,
+    output logic           [ N_WAYGRP-1:0] grp_close_o,
+    output logic           [ N_WAYGRP-1:0] grp_close_due_o,
+    output logic           [ N_WAYGRP-1:0] grp_open_o,
+    output logic           [ N_WAYGRP-1:0] grp_open_due_o
 );
 
   logic taken;
@@ -81,6 +91,108 @@ module shn_hnf_pass_monitor
       flush_clean_way_o   <= (flush_p3_i && flush_clean_i) ? flush_clean_way_i : '0;
       flush_dirty_valid_o <= flush_p3_i && flush_dirty_i;
       flush_dirty_way_o   <= (flush_p3_i && flush_dirty_i) ? flush_dirty_way_i : '0;
+    end
+  end
+
+  // Way groups closing and opening
+  //
+  // A pass picks its victim among open groups in P2 and replays in P3 if the group closed in
+  // between. We delay a closing by one cycle and an opening by two so that each comes out with the
+  // first P4 result it governs, and the scoreboard must apply it before that result.
+  logic [N_WAYGRP-1:0] shut;
+  logic [N_WAYGRP-1:0] shut_q;
+  logic [N_WAYGRP-1:0] opened_q;
+  logic [N_WAYGRP-1:0] off_req_q;
+
+  assign shut = grp_closed_i | grp_off_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shut_q          <= '0;
+      opened_q        <= '0;
+      off_req_q       <= '0;
+      grp_close_o     <= '0;
+      grp_close_due_o <= '0;
+      grp_open_o      <= '0;
+    end else begin
+      shut_q          <= shut;
+      opened_q        <= shut_q & ~shut;
+      off_req_q       <= off_req_i;
+      grp_close_o     <= shut & ~shut_q;
+      grp_close_due_o <= off_req_i & ~off_req_q & ~shut_q;
+      grp_open_o      <= opened_q;
+    end
+  end
+
+  // Opening of a withdrawn power-down
+  //
+  // We work this out from OFF_REQ and the walk's handshake alone, not from the group's state. The
+  // group opens in the cycle after the later of two cycles: the first in which OFF_REQ reads clear,
+  // and the one in which the group's last flush pass writes its tag row in P3. A pass still on
+  // offer when OFF_REQ clears is issued anyway, so it counts too.
+  logic [N_WAYGRP-1:0] withdraw;
+  logic [N_WAYGRP-1:0] flush_busy;
+  logic [N_WAYGRP-1:0] waiting_q;
+  logic [N_WAYGRP-1:0] due_q;
+  logic [N_WAYGRP-1:0] due_p2;
+  logic [N_WAYGRP-1:0] due_p3_q;
+  logic                flush_p1_q;
+  logic                flush_p2_q;
+  logic                flush_p3_q;
+  logic [         1:0] flush_p1_grp_q;
+  logic [         1:0] flush_p2_grp_q;
+  logic [         1:0] flush_p3_grp_q;
+
+  assign withdraw = off_req_q & ~off_req_i & ~grp_off_i;
+
+  always_comb begin
+    for (int unsigned g = 0; g < N_WAYGRP; g++) begin
+      flush_busy[g] = (flush_offer_i && flush_offer_grp_i == 2'(g))
+                    || (flush_p1_q && flush_p1_grp_q == 2'(g))
+                    || (flush_p2_q && flush_p2_grp_q == 2'(g));
+    end
+  end
+
+  assign due_p2 = due_q & ~off_req_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q      <= '0;
+      due_q          <= '0;
+      due_p3_q       <= '0;
+      grp_open_due_o <= '0;
+      flush_p1_q     <= 1'b0;
+      flush_p2_q     <= 1'b0;
+      flush_p3_q     <= 1'b0;
+      flush_p1_grp_q <= '0;
+      flush_p2_grp_q <= '0;
+      flush_p3_grp_q <= '0;
+    end else begin
+      waiting_q      <= (waiting_q | withdraw) & flush_busy & ~off_req_i;
+      due_q          <= (waiting_q | withdraw) & ~flush_busy & ~off_req_i;
+      due_p3_q       <= due_p2;
+      grp_open_due_o <= due_p3_q;
+      flush_p1_q     <= flush_offer_i && flush_ready_i;
+      flush_p2_q     <= flush_p1_q;
+      flush_p3_q     <= flush_p2_q;
+      flush_p1_grp_q <= flush_offer_grp_i;
+      flush_p2_grp_q <= flush_p1_grp_q;
+      flush_p3_grp_q <= flush_p2_grp_q;
+    end
+  end
+
+  // The flush passes followed from the handshake must reach P3 as the pipeline's own do
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (flush_p3_i == flush_p3_q && (!flush_p3_q || flush_grp_i == flush_p3_grp_q))
+      else
+        $error(
+            "pass monitor: flush pass in P3 %0b group %0d, issued three cycles ago %0b group %0d",
+            flush_p3_i,
+            flush_grp_i,
+            flush_p3_q,
+            flush_p3_grp_q
+        );
     end
   end
 
@@ -143,6 +255,12 @@ bind shn_hnf_tb shn_hnf_pass_monitor u_pass_monitor (
     .flush_clean_way_i  (u_dut.u_pipe.p3_q.clean_way),
     .flush_dirty_i      (u_dut.u_pipe.flush_req),
     .flush_dirty_way_i  (u_dut.u_pipe.p3_q.vic_way),
+    .flush_offer_i      (u_dut.flush_valid),
+    .flush_ready_i      (u_dut.flush_ready),
+    .flush_offer_grp_i  (u_dut.flush_grp),
+    .off_req_i          (u_dut.cfg.waygrp_off_req),
+    .grp_closed_i       (u_dut.grp_closed),
+    .grp_off_i          (u_dut.grp_off),
     .alloc_valid_o      (),
     .alloc_trk_o        (),
     .alloc_kind_o       (),
@@ -159,5 +277,9 @@ bind shn_hnf_tb shn_hnf_pass_monitor u_pass_monitor (
     .flush_clean_valid_o(),
     .flush_clean_way_o  (),
     .flush_dirty_valid_o(),
-    .flush_dirty_way_o  ()
+    .flush_dirty_way_o  (),
+    .grp_close_o        (),
+    .grp_close_due_o    (),
+    .grp_open_o         (),
+    .grp_open_due_o     ()
 );
