@@ -26,6 +26,7 @@ TRACKER_OUTPUTS = ("alloc_valid_o", "alloc_trk_o", "alloc_kind_o", "alloc_src_o"
                    "pass_valid_o", "pass_trk_o", "pass_kind_o", "retire_o")
 FLUSH_OUTPUTS = ("flush_valid_o", "flush_set_o", "flush_grp_o", "flush_clean_valid_o", "flush_clean_way_o",
                  "flush_dirty_valid_o", "flush_dirty_way_o")
+GROUP_OUTPUTS = ("grp_close_o", "grp_close_due_o", "grp_open_o", "grp_open_due_o")
 
 # A flush pass taken: the way whose clean line it dropped and the dirty way it handed to a flush
 # tracker, each None where the pass did not
@@ -105,14 +106,15 @@ class HnfEnv:
         """The pass monitor's outputs, or None where the build has none (the gate-level runs)."""
         try:
             monitor = self.dut.u_pass_monitor
-            return {name: getattr(monitor, name) for name in TRACKER_OUTPUTS + FLUSH_OUTPUTS}
+            return {name: getattr(monitor, name) for name in TRACKER_OUTPUTS + FLUSH_OUTPUTS + GROUP_OUTPUTS}
         except AttributeError:
             return None
 
     def _sample_monitor(self):
-        """Tracker events of this cycle: the pass result first, then retirements and allocation, so that
-        a back-invalidation made by the pass can take the tracker allocated with it. A flush pass never
-        shares its cycle with a pass result, and goes ahead of the flush tracker it allocates."""
+        """Tracker events of this cycle: way groups closing or opening, the pass result, then retirements
+        and allocation, so that a back-invalidation made by the pass can take the tracker allocated with
+        it. A flush pass never shares its cycle with a pass result, and goes ahead of the flush tracker
+        it allocates."""
         monitor = self.monitor
         values = {name: value_of(handle) for name, handle in monitor.items()}
         if any(value is None for value in values.values()):
@@ -122,6 +124,12 @@ class HnfEnv:
         if self.trace is not None and (values["pass_valid_o"] or values["retire_o"] or values["alloc_valid_o"]):
             self.trace.write(f"{self.cycle} TRK " + " ".join(f"{name[:-2]}={values[name]:#x}" for name in TRACKER_OUTPUTS
                                                              if values[name] or name.endswith("valid_o")) + "\n")
+        # A group's closing or opening governs the pass result of its own cycle
+        if any(values[name] for name in GROUP_OUTPUTS):
+            if self.trace is not None:
+                self.trace.write(f"{self.cycle} GROUPS " + " ".join(f"{name[4:-2]}={values[name]:#x}"
+                                                                    for name in GROUP_OUTPUTS) + "\n")
+            scoreboard.group_events(*(values[name] for name in GROUP_OUTPUTS))
         if values["pass_valid_o"]:
             scoreboard.pass_taken(values["pass_trk_o"], values["pass_kind_o"])
         if values["flush_valid_o"]:
