@@ -26,8 +26,9 @@ TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
 TRK_FLUSH = PKG.enums["shn_trk_kind_e"]["TRK_FLUSH"]
 PASS_COMPLETE = PKG.enums["shn_pass_kind_e"]["PASS_COMPLETE"]
-# A flush pass that was on its way when OFF_REQ was withdrawn may still drop a clean line or hand
-# a dirty one to a flush tracker, so a group counts as flushing for a few cycles after it opened again
+# Without the pass monitor a group opens when the write that withdraws its power-down completes. A
+# flush pass that was on its way then may still drop a clean line or hand a dirty one to a flush
+# tracker, so the group counts as flushing for a few cycles after that.
 FLUSH_GRACE = 16
 
 
@@ -97,6 +98,7 @@ class Scoreboard:
         self.off_req = 0
         self.closing = 0
         self.reopened = {}
+        self.powered_off = 0
         self.flushes = 0
         self.clean_drops = 0
         # Dirty ways handed on by flush passes of this cycle: (cycle, set, way, line)
@@ -130,6 +132,7 @@ class Scoreboard:
         self.off_req = 0
         self.closing = 0
         self.reopened = {}
+        self.powered_off = 0
         self.handoffs = []
         self.model.cfg.group_on = 0xF
         # A node reset loses every pass still due and every write-back not yet sent
@@ -260,10 +263,13 @@ class Scoreboard:
     # the flush pass that drops it, and a dirty line at the pass of the flush tracker it was handed to.
     def off_request(self, mask):
         """WAYGRP_CTRL.OFF_REQ was written: a group closes to allocation at once, and a power-down that
-        is withdrawn before the group is OFF opens the group again with the lines the walk left."""
+        is withdrawn before the group is OFF opens the group again with the lines the walk left. With
+        the pass monitor, both happen at its group events instead."""
         model = self.model
         for group in range(hnf_power.N_GROUPS):
             bit = 1 << group
+            if self.exact:
+                continue
             if mask & bit and not self.off_req & bit:
                 hnf_power.close_group(model, group)
                 self.closing |= bit
@@ -273,9 +279,45 @@ class Scoreboard:
                 hnf_power.power_up_group(model, group)
         self.off_req = mask
 
+    def group_events(self, close, close_due, opened, open_due):
+        """Way groups that closed or opened as the pass monitor saw them, with the cycles the rules give.
+        A group closes in the first cycle that OFF_REQ is set. A withdrawn power-down opens the group
+        once the write has taken effect and the group's last flush pass has written its tag row, and a
+        power-up opens it after the delay."""
+        model = self.model
+        for group in range(hnf_power.N_GROUPS):
+            bit = 1 << group
+            if (close ^ close_due) & bit:
+                self.fail(f"way group {group} {'closed' if close & bit else 'did not close'} in the cycle "
+                          f"after OFF_REQ {'was not' if close & bit else 'was'} set")
+            if close & bit:
+                if not self.off_req & bit:
+                    self.fail(f"way group {group} closed, but the test has not set OFF_REQ[{group}]")
+                hnf_power.close_group(model, group)
+                self.closing |= bit
+            withdrawn = bool(self.closing & bit)
+            if open_due & bit and not opened & bit:
+                self.fail(f"way group {group} stayed closed, though its power-down was withdrawn and its last "
+                          f"flush pass has passed")
+            if not opened & bit:
+                continue
+            if withdrawn and not open_due & bit:
+                self.fail(f"way group {group} opened before its withdrawn power-down allowed it")
+            if not withdrawn and not self.powered_off & bit:
+                self.fail(f"way group {group} opened, but it was neither going down nor OFF")
+            if self.off_req & bit:
+                self.fail(f"way group {group} opened while the test holds OFF_REQ[{group}] set")
+            self.closing &= ~bit
+            self.powered_off &= ~bit
+            self.reopened[group] = self.env.cycle
+            hnf_power.power_up_group(model, group)
+            if self.env.trace is not None:
+                self.env.trace.write(f"{self.env.cycle} OPEN group {group}\n")
+
     def group_went_off(self, group):
         """sram_pwr_o shows the group OFF, so every line of it has left through a flush pass."""
         self.closing &= ~(1 << group)
+        self.powered_off |= 1 << group
         left = hnf_power.group_lines(self.model, group)
         if left:
             lines = [f"{self.model.slc.line_of(s, w):#x} ({'dirty' if dirty else 'clean'}, set {s:#x} way {w})"
@@ -328,8 +370,10 @@ class Scoreboard:
             self.fail(f"flush pass handed on {left}, but no flush tracker was allocated for it in the same cycle")
 
     def _flushing(self, group):
+        if self.closing >> group & 1:
+            return True
         since = self.reopened.get(group)
-        return bool(self.closing >> group & 1) or (since is not None and self.env.cycle - since <= FLUSH_GRACE)
+        return not self.exact and since is not None and self.env.cycle - since <= FLUSH_GRACE
 
     def _flush_allocated(self, trk, addr):
         line = addr >> 6
