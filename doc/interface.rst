@@ -2040,8 +2040,15 @@ is stopped, partition-table writes included, and an access neither wakes the nod
 Clearing ``OFF_REQ[g]`` of a group that is OFF powers it up: ``BUSY[g]`` rises,
 ``sram_pwr_o[g]`` becomes ON, and after ``PWR_UP_DELAY`` cycles the group opens for allocation
 with every way invalid, and ``OFF[g]`` and ``BUSY[g]`` fall. Clearing ``OFF_REQ[g]`` before the
-group is OFF stops the power-down: the group opens again at once (after the flush pass in flight,
-if any), and the lines already flushed stay invalid. Setting ``OFF_REQ[g]`` during a power-up
+group is OFF stops the power-down, and the lines already flushed stay invalid. The walk issues no
+further pass of the group but the one it is already offering to the pipeline, and the group opens
+in the cycle after the later of the first cycle that uses the cleared ``OFF_REQ`` and the cycle in
+which the group's last flush pass writes its tag row (three cycles after the pipeline takes it). A
+pass can allocate in the group if it chooses its victim, two cycles before its result is taken, in
+that cycle or later. For example, a write whose access cycle is cycle 100 opens a group with no
+flush pass in flight in cycle 102, so the first pass that can fill the group has its result taken
+in cycle 104. If the pipeline took the group's last flush pass in cycle 101, the group opens in
+cycle 105. Setting ``OFF_REQ[g]`` during a power-up
 takes effect when the power-up ends. One group is flushed at a time, the lowest-numbered waiting
 group first. Lines flushed by the walk leave their partition's occupancy and are not counted as
 SLC evictions. A group that is OFF is never accessed.
