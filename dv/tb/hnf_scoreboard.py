@@ -266,10 +266,8 @@ class Scoreboard:
         is withdrawn before the group is OFF opens the group again with the lines the walk left. With
         the pass monitor, both happen at its group events instead."""
         model = self.model
-        for group in range(hnf_power.N_GROUPS):
+        for group in range(0 if self.exact else hnf_power.N_GROUPS):
             bit = 1 << group
-            if self.exact:
-                continue
             if mask & bit and not self.off_req & bit:
                 hnf_power.close_group(model, group)
                 self.closing |= bit
@@ -280,16 +278,17 @@ class Scoreboard:
         self.off_req = mask
 
     def group_events(self, close, close_due, opened, open_due):
-        """Way groups that closed or opened as the pass monitor saw them, with the cycles the rules give.
-        A group closes in the first cycle that OFF_REQ is set. A withdrawn power-down opens the group
-        once the write has taken effect and the group's last flush pass has written its tag row, and a
-        power-up opens it after the delay."""
+        """Way groups that closed or opened as the pass monitor saw them, beside the cycles that the rules
+        give. A group closes in the first cycle that OFF_REQ is set. A withdrawn power-down opens the
+        group once the write has taken effect and the group's last flush pass has written its tag row.
+        The opening after a power-up is taken when the monitor reports it."""
         model = self.model
         for group in range(hnf_power.N_GROUPS):
             bit = 1 << group
-            if (close ^ close_due) & bit:
-                self.fail(f"way group {group} {'closed' if close & bit else 'did not close'} in the cycle "
-                          f"after OFF_REQ {'was not' if close & bit else 'was'} set")
+            if close & bit and not close_due & bit:
+                self.fail(f"way group {group} closed, but not in the first cycle that OFF_REQ[{group}] was set")
+            if close_due & bit and not close & bit:
+                self.fail(f"OFF_REQ[{group}] was set, but way group {group} did not close in that cycle")
             if close & bit:
                 if not self.off_req & bit:
                     self.fail(f"way group {group} closed, but the test has not set OFF_REQ[{group}]")
