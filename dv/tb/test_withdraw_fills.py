@@ -3,8 +3,10 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from hnf_accept import set_off_req, slc_set_lines
+from hnf_accept import set_off_req, slc_set_lines, wait_group_state
 from hnf_common import ST_UC, arrays_status, expect, finish, start
+from hnf_flits import P
+from hnf_links import value_of
 from hnf_power import group_ways, way_group
 
 GROUP = 3
@@ -17,6 +19,7 @@ WALK_LEAD = 400
 # go out earlier, because their fills wait for memory data.
 OFFSETS = range(-16, 16)
 READ_OFFSETS = range(-64, -32)
+MONITOR_OPEN_LAG = 2
 
 
 async def place_lines(env, slc_set, tag_base):
@@ -151,6 +154,7 @@ async def fills_around_withdrawal(dut):
     starts. The scoreboard checks every response, the arrays are compared after each round, and
     memory at the end."""
     env = await start(dut, watchdog=300_000, instr_alloc=True)
+    expect(env.monitor is not None, "the way groups' openings come from the pass monitor, which this build lacks")
     timeline = Timeline(env)
     tasks = [cocotb.start_soon(place_lines(env, slc_set, 0x5100)) for slc_set in TARGETS]
     for task in tasks:
@@ -231,3 +235,55 @@ async def fills_around_withdrawal(dut):
     expect(busy_delay > max(delays), f"the withdrawal under a burst of reads opened the group {busy_delay} cycles "
            f"after its write, no later than those without ({delays}), so the flush pass on offer did not wait")
     await finish(env)
+
+
+@cocotb.test()
+async def power_up_opens_after_delay(dut):
+    """Group 3 goes OFF and is powered up with PWR_UP_DELAY 8 and then 0, while copy-backs to the eight
+    sets go out around the opening. The group must open PWR_UP_DELAY cycles after sram_pwr_o shows it
+    ON. The scoreboard checks the copy-backs, the arrays are compared after each power-up, and memory
+    at the end."""
+    env = await start(dut, watchdog=300_000)
+    expect(env.monitor is not None, "the way groups' openings come from the pass monitor, which this build lacks")
+    timeline = Timeline(env)
+    tasks = [cocotb.start_soon(place_lines(env, slc_set, 0x5100)) for slc_set in TARGETS]
+    for task in tasks:
+        await task
+    await env.drain()
+
+    # The first cycle in which sram_pwr_o shows the group other than OFF, in the same sampling as the
+    # monitor's events
+    powered = []
+    sample = env._sample_group_power
+
+    def sampled():
+        value = value_of(env.dut.sram_pwr_o)
+        state = None if value is None else (value >> (2 * GROUP)) & 3
+        if state is not None and state != P["PWR_OFF"] and env.groups_off >> GROUP & 1:
+            powered.append(env.cycle)
+        sample()
+
+    env._sample_group_power = sampled
+
+    seen = []
+    for number, delay in enumerate((8, 0)):
+        await env.apb.write(env.regs.SHN_PWR_UP_DELAY, delay)
+        await set_off_req(env, 1 << GROUP)
+        await wait_group_state(env, GROUP, off=1, limit=20_000)
+        await env.drain()
+        copy_backs = await take_lines(env, target_lines(env, 0x5300 + number), 0)
+        _, sent = await write_around_fills(env, 0, copy_backs, [delay - 8 + 2 * index for index in range(8)], 20)
+        await env.wait_done(sent, limit=10_000)
+        await env.drain()
+        expect(arrays_status(env) == "checked", "SLC and SF contents were not compared")
+        for since, way in outcomes(timeline, timeline.opened[-1], sent):
+            expect(since >= 0 or way_group(way) != GROUP, f"a fill that chose its way {-since} cycles before the "
+                   f"group opened took way {way}")
+        # The monitor reports an opening two cycles after the cycle in which the group opened
+        seen.append((delay, powered[-1], timeline.opened[-1] - MONITOR_OPEN_LAG))
+    await finish(env)
+
+    env.log.info("PWR_UP_DELAY, cycle sram_pwr_o showed ON, cycle the group opened: " + ", ".join(map(str, seen)))
+    for delay, on_cycle, open_cycle in seen:
+        expect(open_cycle - on_cycle == delay, f"with PWR_UP_DELAY {delay} the group opened {open_cycle - on_cycle} "
+               f"cycles after sram_pwr_o showed it ON")
