@@ -131,6 +131,8 @@ module shn_hnf_pass_monitor
   // and the one in which the group's last flush pass writes its tag row in P3. A pass still on
   // offer when OFF_REQ clears is issued anyway, so it counts too.
   logic [N_WAYGRP-1:0] withdraw;
+  logic [N_WAYGRP-1:0] offered;
+  logic [N_WAYGRP-1:0] last_offer_q;
   logic [N_WAYGRP-1:0] flush_busy;
   logic [N_WAYGRP-1:0] waiting_q;
   logic [N_WAYGRP-1:0] due_q;
@@ -147,7 +149,8 @@ module shn_hnf_pass_monitor
 
   always_comb begin
     for (int unsigned g = 0; g < N_WAYGRP; g++) begin
-      flush_busy[g] = (flush_offer_i && flush_offer_grp_i == 2'(g))
+      offered[g] = flush_offer_i && flush_offer_grp_i == 2'(g);
+      flush_busy[g] = offered[g]
                     || (flush_p1_q && flush_p1_grp_q == 2'(g))
                     || (flush_p2_q && flush_p2_grp_q == 2'(g));
     end
@@ -158,6 +161,7 @@ module shn_hnf_pass_monitor
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q      <= '0;
+      last_offer_q   <= '0;
       due_q          <= '0;
       due_p3_q       <= '0;
       grp_open_due_o <= '0;
@@ -169,6 +173,7 @@ module shn_hnf_pass_monitor
       flush_p3_grp_q <= '0;
     end else begin
       waiting_q      <= (waiting_q | withdraw) & flush_busy & ~off_req_i;
+      last_offer_q   <= (withdraw | last_offer_q) & offered & {N_WAYGRP{!flush_ready_i}};
       due_q          <= (waiting_q | withdraw) & ~flush_busy & ~off_req_i;
       due_p3_q       <= due_p2;
       grp_open_due_o <= due_p3_q;
@@ -178,6 +183,18 @@ module shn_hnf_pass_monitor
       flush_p1_grp_q <= flush_offer_grp_i;
       flush_p2_grp_q <= flush_p1_grp_q;
       flush_p3_grp_q <= flush_p2_grp_q;
+    end
+  end
+
+  // After a withdrawal the walk may finish the pass it was offering, and offer no other
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert ((waiting_q & offered & ~last_offer_q) == '0)
+      else
+        $error(
+            "pass monitor: flush pass of group %0d offered after its power-down was withdrawn",
+            flush_offer_grp_i
+        );
     end
   end
 
