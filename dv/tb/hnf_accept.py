@@ -4,6 +4,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from hnf_common import expect
 from hnf_flits import BE_ALL, DAT, DAT_OP, P, REQ, REQ_OP, RSP, RSP_OP, beat_data, unpack
+from hnf_links import generate_block, value_of
 from hnf_power import power_up_group
 
 N_UNIT = P["N_UNIT"]
@@ -15,13 +16,14 @@ def made_by(test):
 
 
 # Clock enables
+_enable_pins = []
+
+
 def clock_enables(dut):
     """The enable pin of every unit clock gate, read at the gate cell's port."""
-    enables = []
-    for unit in range(N_UNIT):
-        value = dut.u_dut.g_cg[unit].u_cg.en_i.value
-        enables.append(int(value) if value.is_resolvable else None)
-    return enables
+    if not _enable_pins:
+        _enable_pins.extend(generate_block(dut.u_dut, "g_cg", unit).u_cg.en_i for unit in range(N_UNIT))
+    return [value_of(pin) for pin in _enable_pins]
 
 
 async def cycles_until_enables_low(env, limit):

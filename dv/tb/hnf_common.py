@@ -2,7 +2,7 @@
 
 from hnf_env import HnfEnv
 from hnf_flits import PKG, ST_I, ST_SC, ST_UC, ST_UD
-from hnf_links import value_of
+from hnf_links import generate_block, value_of
 
 # The RAM models holding the SLC tags and the snoop filter: (path of a bank's storage array with
 # {bank} in it, number of banks). Set s lives in bank s % banks at row s // banks. The names were
@@ -38,11 +38,14 @@ def _row_handle(dut, path, index):
     handle = dut
     for part in path.split("."):
         name, _, rest = part.partition("[")
-        handle = getattr(handle, name)
+        if not rest:
+            handle = getattr(handle, name)
+            continue
+        number, _, rest = rest.partition("]")
+        handle = generate_block(handle, name, int(number))
         while rest:
-            number, _, rest = rest.partition("]")
+            number, _, rest = rest[1:].partition("]")
             handle = handle[int(number)]
-            rest = rest[1:] if rest.startswith("[") else rest
     return handle[index]
 
 

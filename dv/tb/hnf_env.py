@@ -1,12 +1,14 @@
 """The top-level testbench: links, agents, reset, configuration and the cycle loop."""
 
 import heapq
+import linecache
 import os
 import random
 from collections import namedtuple
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.task import current_task
 from cocotb.triggers import RisingEdge
 
 from hnf_agents import AgentError, Apb, MemoryNode, MemoryStore, QChannel, Requester
@@ -100,6 +102,7 @@ class HnfEnv:
         dut.node_id_i.value = NODE_ID
         dut.rst_ni.value = 0
         self.loop = None
+        self.test_task = None
 
     def _find_monitor(self):
         """The pass monitor's outputs, or None where the build has none (the gate-level runs)."""
@@ -162,8 +165,25 @@ class HnfEnv:
         self.timer_seq += 1
 
     async def start(self):
+        self.test_task = current_task()
         cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps").start())
         self.loop = cocotb.start_soon(self._run())
+
+    def waiting_at(self):
+        """Where the test is waiting: its innermost awaits, with their source lines."""
+        coroutine = getattr(self.test_task, "_coro", None)
+        frames = []
+        while getattr(coroutine, "cr_frame", None) is not None:
+            frames.append(coroutine.cr_frame)
+            coroutine = coroutine.cr_await
+        if not frames:
+            return "an unknown wait"
+        places = []
+        for frame in frames[-3:]:
+            code = frame.f_code
+            text = linecache.getline(code.co_filename, frame.f_lineno).strip()
+            places.append(f"{os.path.basename(code.co_filename)}:{frame.f_lineno} {code.co_name} ({text})")
+        return " in ".join(reversed(places))
 
     async def _run(self):
         while True:
@@ -174,7 +194,8 @@ class HnfEnv:
         """One clock edge: take what the node sent, act on it, and drive the next cycle's inputs."""
         self.cycle += 1
         if self.cycle > self.watchdog:
-            raise WatchdogError(f"watchdog: {self.watchdog} cycles passed; {self.outstanding_summary()}")
+            raise WatchdogError(f"watchdog: {self.watchdog} cycles passed, waiting at {self.waiting_at()}; "
+                                f"{self.outstanding_summary()}")
         if self.in_reset:
             return
         for link in self.outbound:

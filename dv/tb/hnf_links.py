@@ -21,6 +21,18 @@ def value_of(signal):
     return int(text, 2)
 
 
+def generate_block(parent, name, index):
+    """Block index of the generate loop name below parent.
+
+    Where the simulator can read a loop's genvar, it shows the loop as a plain scope that can't be
+    indexed, so we then look the block up by its full name."""
+    loop = getattr(parent, name)
+    try:
+        return loop[index]
+    except TypeError:
+        return parent._id(f"{name}[{index}]", extended=False)
+
+
 class Inbound:
     """The testbench sends to the node; the node returns credits."""
 
