@@ -16,8 +16,9 @@ CONFIG_NAME = "sim.toml"
 
 def read_config(suite: Path) -> dict:
     """A suite's sim.toml. Keys: toplevel, files (sources and .f lists, paths from the repository
-    root), and optionally includes, defines, parameters, python_path and random_init (the module
-    that starts from random two-state values)."""
+    root), and optionally includes, defines, parameters, python_path, random_init (the module
+    that starts from random two-state values) and verilator_public (a control file that says which
+    signals VPI may read and write, in place of all of them)."""
     path = suite / CONFIG_NAME
     if not path.is_file():
         sys.exit(f"{suite}: no {CONFIG_NAME} naming the toplevel and its files")
@@ -92,7 +93,8 @@ def verilator_runner(config: dict):
 
     # The runner caps the C++ build at four jobs, which leaves the top level's build half idle
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = build_jobs()
-    runner = cocotb_tools.runner.get_runner("verilator")
+    public = config.get("verilator_public")
+    runner = narrow_public_runner() if public else cocotb_tools.runner.get_runner("verilator")
     args = ["--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
     args += ["--x-assign", "unique", "--x-initial", "unique"]
     if os.environ.get("LINE_COVERAGE") == "1":
@@ -105,8 +107,25 @@ def verilator_runner(config: dict):
         exclusions = ROOT / "dv" / "run" / "coverage_exclusions.vlt"
         if exclusions.is_file():
             args.append(str(exclusions))
+    if public:
+        args.append(str(ROOT / public))
     args += source_args(config)
     return runner, args
+
+
+def narrow_public_runner():
+    """The runner's build without --public-flat-rw, which the suite's control file replaces. Logic
+    behind a signal that VPI may write is evaluated again at every step of the model, and with every
+    signal writable that was most of the design."""
+    import cocotb_tools.runner
+
+    class NarrowPublic(cocotb_tools.runner.Verilator):
+        def _build_command(self):
+            commands = super()._build_command()
+            commands[0] = [word for word in commands[0] if word != "--public-flat-rw"]
+            return commands
+
+    return NarrowPublic()
 
 
 def build(suite: Path, out: Path) -> None:
