@@ -12,13 +12,14 @@ from hnf_accept import RequestLog, made_by
 from hnf_common import expect, finish, start
 from hnf_flits import PKG, REQ, REQ_OP, P
 from hnf_links import value_of
-from test_acceptance import BUDGET_MIX, HIT_TARGET, RATE_TARGET, READ_MIX, MixSource, fill_slc, spread_lines
+from test_acceptance import BUDGET_MIX, HIT_TARGET, RATE_TARGET, MixSource, fill_slc, spread_lines
 
 PASS_BUDGET = 0.95
 PASS_EVENTS = ("PIPE_PASS", "PIPE_REPLAY", "PIPE_COMPLETE")
 # The limiter probe samples this many cycles, from the request of this number on
 PROBE_START = 4000
 PROBE_WINDOW = 6000
+SEND_LIMIT = 20_000
 ALLOC = PKG.structs["shn_trk_alloc_t"]
 DA_CMD = PKG.structs["shn_da_cmd_t"]
 DA_OPS = {code: name for name, code in PKG.enums["shn_da_op_e"].items()}
@@ -300,7 +301,7 @@ async def pass_counts(env):
     return {name: await env.apb.read(env.regs.SHN_EVT_CNT(counter)) for counter, name in enumerate(PASS_EVENTS)}
 
 
-async def rate(env, mix, requests, label, check_passes, probe=False):
+async def rate(env, mix, requests, label, check_passes, probe=False, module="test_throughput.py"):
     """Issue the mix as fast as the node takes it; returns the problems found, with the figures logged.
     The per-cycle limiter probe costs simulation time, so only the mix run takes it."""
     for node in env.memory:
@@ -330,7 +331,10 @@ async def rate(env, mix, requests, label, check_passes, probe=False):
             if outstanding >= cap:
                 limiters.cap_stall += 1
         await RisingEdge(env.clock)
+    issued_at = env.cycle
     while len(log.sent) < requests + log.retried:
+        expect(env.cycle - issued_at <= SEND_LIMIT, f"{label}: {len(log.sent)} of {requests} requests and "
+               f"{log.retried} retries entered the node {SEND_LIMIT} cycles after the last was queued")
         await RisingEdge(env.clock)
     limiters.stop()
     passes = await pass_counts(env)
@@ -348,7 +352,7 @@ async def rate(env, mix, requests, label, check_passes, probe=False):
     env.log.info(f"{label}: mix run {source.described()}")
     env.log.info(f"{label}: {accepted} requests accepted in {window} cycles = {request_rate:.3f} a cycle "
                  f"({log.retried} retries), SLC read hit ratio {hit_ratio:.3f}, target {RATE_TARGET} a cycle; "
-                 f"{made_by('test_throughput.py::' + label)}")
+                 f"{made_by(module + '::' + label)}")
     env.log.info(f"{label}: pipeline passes {passes['PIPE_PASS']} = {pass_rate:.3f} a cycle "
                  f"({passes['PIPE_PASS'] / accepted:.3f} a request): {deciding} deciding or other, "
                  f"{passes['PIPE_COMPLETE']} completing, {passes['PIPE_REPLAY']} replays; budget {PASS_BUDGET} "
@@ -380,11 +384,3 @@ async def random_mix_rate(dut):
     env = await start(dut, watchdog=2_000_000)
     problems = await rate(env, BUDGET_MIX, 20_000, "random_mix_rate", check_passes=True, probe=True)
     expect(not problems, "; ".join(problems))
-
-
-@cocotb.test()
-async def random_read_rate(dut):
-    """The budgets' reads alone, which DAT-out bounds at 0.625 a cycle; a measurement only."""
-    env = await start(dut, watchdog=2_000_000)
-    problems = await rate(env, READ_MIX, 20_000, "random_read_rate", check_passes=False)
-    expect(not [p for p in problems if not p.endswith(f"target {RATE_TARGET}")], "; ".join(problems))
