@@ -14,7 +14,7 @@ from cocotb.triggers import RisingEdge
 from hnf_agents import AgentError, Apb, MemoryNode, MemoryStore, QChannel, Requester
 from hnf_arrays import Geometry
 from hnf_flits import DAT, P, Registers, SNP_NAME, ST_SC, ST_UC, beat_data, resp, unpack
-from hnf_links import Inbound, Outbound, value_of
+from hnf_links import Inbound, Outbound, reader, value_of
 from hnf_model import Config, Region, memory_init, reset_regions
 from hnf_power import N_GROUPS
 from hnf_protocol import ProtocolModel
@@ -91,6 +91,8 @@ class HnfEnv:
         self.groups_off = 0
         self.flush_pass_listeners = [self.scoreboard.flush_pass]
         self.monitor = self._find_monitor()
+        self.monitor_readers = {name: reader(handle) for name, handle in (self.monitor or {}).items()}
+        self.read_sram_pwr = reader(dut.sram_pwr_o)
         self.scoreboard.exact = self.monitor is not None
         if self.monitor is not None:
             self.model.defer_arrays = self.scoreboard._queue_step
@@ -116,8 +118,7 @@ class HnfEnv:
         """Tracker events of this cycle: the pass result first, then retirements and allocation, so that
         a back-invalidation made by the pass can take the tracker allocated with it. A flush pass never
         shares its cycle with a pass result, and goes ahead of the flush tracker it allocates."""
-        monitor = self.monitor
-        values = {name: value_of(handle) for name, handle in monitor.items()}
+        values = {name: read() for name, read in self.monitor_readers.items()}
         if any(value is None for value in values.values()):
             unknown = sorted(name for name, value in values.items() if value is None)
             raise AssertionError(f"cycle {self.cycle}: pass monitor outputs {unknown} are unknown")
@@ -150,7 +151,7 @@ class HnfEnv:
 
     def _sample_group_power(self):
         """A data-way group whose sram_pwr_o turns OFF has ended its power-down."""
-        value = value_of(self.dut.sram_pwr_o)
+        value = self.read_sram_pwr()
         if value is None:
             return
         for group in range(N_GROUPS):

@@ -21,6 +21,22 @@ def value_of(signal):
     return int(text, 2)
 
 
+def reader(signal):
+    """A function of no arguments that reads the signal as value_of does, with the handle looked up once."""
+    handle = getattr(signal, "_handle", None)
+    if handle is None:
+        return lambda: value_of(signal)
+    read = handle.get_signal_val_binstr
+
+    def value():
+        try:
+            return int(read(), 2)
+        except ValueError:
+            return None
+
+    return value
+
+
 def generate_block(parent, name, index):
     """Block index of the generate loop name below parent.
 
@@ -47,6 +63,8 @@ class Inbound:
         self.flitpend = getattr(dut, f"{prefix}_flitpend_i")
         self.flitv = getattr(dut, f"{prefix}_flitv_i")
         self.flit = getattr(dut, f"{prefix}_flit_i")
+        self.read_lnkup = reader(self.lnkup)
+        self.read_lcrdv = reader(self.lcrdv)
         self.queue = collections.deque()
         self.credits = 0
         self.up = False
@@ -73,8 +91,8 @@ class Inbound:
         self.queue.append((word, callback))
 
     def sample(self, cycle):
-        up = value_of(self.lnkup) == 1
-        credit = value_of(self.lcrdv)
+        up = self.read_lnkup() == 1
+        credit = self.read_lcrdv()
         if credit is None and up:
             self.errors.append(f"{cycle}: {self.name}_lcrdv_o unknown while the link is up")
         if not up:
@@ -139,6 +157,10 @@ class Outbound:
         self.flitpend = getattr(dut, f"{prefix}_flitpend_o")
         self.flitv = getattr(dut, f"{prefix}_flitv_o")
         self.flit = getattr(dut, f"{prefix}_flit_o")
+        self.read_txact = reader(self.txact)
+        self.read_flitv = reader(self.flitv)
+        self.read_flitpend = reader(self.flitpend)
+        self.read_flit = reader(self.flit)
         self.up = False
         self.up_q = None
         self.outstanding = [0] * pools
@@ -171,19 +193,19 @@ class Outbound:
     def sample(self, cycle):
         # The receiver follows the node's sender-active: link-up drops with it, and rises again
         # with a full set of credits only once the node is out of reset
-        active = value_of(self.txact) == 1
+        active = self.read_txact() == 1
         if self.up and not active:
             self.set_up(False)
         elif not self.up and active and self.enabled:
             self.set_up(True)
-        valid = value_of(self.flitv)
+        valid = self.read_flitv()
         if valid is None:
             self.errors.append(f"{cycle}: {self.name}_flitv_o unknown")
             return
         # Flit-pending matters only beside a flit, and each read through the simulator costs time
-        pending = value_of(self.flitpend) if valid else 0
+        pending = self.read_flitpend() if valid else 0
         if valid:
-            word = value_of(self.flit)
+            word = self.read_flit()
             if word is None:
                 self.errors.append(f"{cycle}: {self.name}_flit_o has unknown bits while valid")
                 return
