@@ -30,6 +30,7 @@ def read_time(path: Path) -> tuple[float, float, float]:
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", type=Path, help="build folder")
+    parser.add_argument("--jobs", action="store_true", help="also list every job of a step, longest first")
     args = parser.parse_args()
 
     status = 0
@@ -41,12 +42,16 @@ def main() -> int:
         if not files:
             continue
         times = []
+        named = []
         unfinished = 0
         for path in files:
             try:
                 times.append(read_time(path))
             except (OSError, ValueError, IndexError):
                 unfinished += 1
+                continue
+            name = str(path.parent.relative_to(args.build))
+            named.append((f"{name} (build)" if path.name == "build.rc.time" else name, times[-1]))
         if unfinished:
             print(f"error: {step}: {unfinished} jobs left no time (not finished, or killed), so the figures leave them out")
             status = 1
@@ -59,6 +64,9 @@ def main() -> int:
         ends.append(end)
         total_cpu += cpu
         print(f"{step:26} {len(times):5d} {(end - start) / 60:9.1f} {cpu / 60:8.1f}")
+        if args.jobs:
+            for name, (first, last, seconds) in sorted(named, key=lambda job: job[1][0] - job[1][1]):
+                print(f"  {name:60} wall {last - first:7.1f} s  CPU {seconds:7.1f} s")
     if starts:
         print(f"{'all steps':26} {'':5} {(max(ends) - min(starts)) / 60:9.1f} {total_cpu / 60:8.1f}")
     return status
