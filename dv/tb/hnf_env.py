@@ -1,18 +1,20 @@
 """The top-level testbench: links, agents, reset, configuration and the cycle loop."""
 
 import heapq
+import linecache
 import os
 import random
 from collections import namedtuple
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.task import current_task
 from cocotb.triggers import RisingEdge
 
 from hnf_agents import AgentError, Apb, MemoryNode, MemoryStore, QChannel, Requester
 from hnf_arrays import Geometry
 from hnf_flits import DAT, P, Registers, SNP_NAME, ST_SC, ST_UC, beat_data, resp, unpack
-from hnf_links import Inbound, Outbound, value_of
+from hnf_links import Inbound, Outbound, reader, value_of
 from hnf_model import Config, Region, memory_init, reset_regions
 from hnf_power import N_GROUPS
 from hnf_protocol import ProtocolModel
@@ -90,6 +92,8 @@ class HnfEnv:
         self.groups_off = 0
         self.flush_pass_listeners = [self.scoreboard.flush_pass]
         self.monitor = self._find_monitor()
+        self.monitor_readers = {name: reader(handle) for name, handle in (self.monitor or {}).items()}
+        self.read_sram_pwr = reader(dut.sram_pwr_o)
         self.scoreboard.exact = self.monitor is not None
         if self.monitor is not None:
             self.model.defer_arrays = self.scoreboard._queue_step
@@ -101,6 +105,7 @@ class HnfEnv:
         dut.node_id_i.value = NODE_ID
         dut.rst_ni.value = 0
         self.loop = None
+        self.test_task = None
 
     def _find_monitor(self):
         """The pass monitor's outputs, or None where the build has none (the gate-level runs)."""
@@ -115,8 +120,7 @@ class HnfEnv:
         and allocation, so that a back-invalidation made by the pass can take the tracker allocated with
         it. A flush pass never shares its cycle with a pass result, and goes ahead of the flush tracker
         it allocates."""
-        monitor = self.monitor
-        values = {name: value_of(handle) for name, handle in monitor.items()}
+        values = {name: read() for name, read in self.monitor_readers.items()}
         if any(value is None for value in values.values()):
             unknown = sorted(name for name, value in values.items() if value is None)
             raise AssertionError(f"cycle {self.cycle}: pass monitor outputs {unknown} are unknown")
@@ -155,7 +159,7 @@ class HnfEnv:
 
     def _sample_group_power(self):
         """A data-way group whose sram_pwr_o turns OFF has ended its power-down."""
-        value = value_of(self.dut.sram_pwr_o)
+        value = self.read_sram_pwr()
         if value is None:
             return
         for group in range(N_GROUPS):
@@ -170,8 +174,25 @@ class HnfEnv:
         self.timer_seq += 1
 
     async def start(self):
+        self.test_task = current_task()
         cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps").start())
         self.loop = cocotb.start_soon(self._run())
+
+    def waiting_at(self):
+        """Where the test is waiting: its innermost awaits, with their source lines."""
+        coroutine = getattr(self.test_task, "_coro", None)
+        frames = []
+        while getattr(coroutine, "cr_frame", None) is not None:
+            frames.append(coroutine.cr_frame)
+            coroutine = coroutine.cr_await
+        if not frames:
+            return "an unknown wait"
+        places = []
+        for frame in frames[-3:]:
+            code = frame.f_code
+            text = linecache.getline(code.co_filename, frame.f_lineno).strip()
+            places.append(f"{os.path.basename(code.co_filename)}:{frame.f_lineno} {code.co_name} ({text})")
+        return " in ".join(reversed(places))
 
     async def _run(self):
         while True:
@@ -182,7 +203,8 @@ class HnfEnv:
         """One clock edge: take what the node sent, act on it, and drive the next cycle's inputs."""
         self.cycle += 1
         if self.cycle > self.watchdog:
-            raise WatchdogError(f"watchdog: {self.watchdog} cycles passed; {self.outstanding_summary()}")
+            raise WatchdogError(f"watchdog: {self.watchdog} cycles passed, waiting at {self.waiting_at()}; "
+                                f"{self.outstanding_summary()}")
         if self.in_reset:
             return
         for link in self.outbound:
