@@ -62,3 +62,6 @@ export CORE_MARGIN = $(word 2,$(SHN_FLOORPLAN))
 endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
+# Hold repair works to 10 ps above zero, here and in hold_repair.tcl. Repaired to zero, the
+# configuration registers missed hold at BC by 1.4 ps after routing, on a path inside the unit.
+export HOLD_SLACK_MARGIN = 10

@@ -9,6 +9,6 @@ detailed_placement
 
 # Hold repair again, with room for more buffers than the flow's limit of 20% of cells. The data
 # buffer's wide inputs reached that limit while their budgets counted from the clock port.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 60 -verbose
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
 detailed_placement
 check_placement -verbose
