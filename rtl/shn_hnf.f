@@ -35,6 +35,8 @@ rtl/shn_rrip_victim.sv
 rtl/shn_rsp_arb.sv
 rtl/shn_rst_sync.sv
 rtl/shn_scrubber.sv
+rtl/shn_set_ctrl.sv
+rtl/shn_set_rd_mux.sv
 rtl/shn_set_array.sv
 rtl/shn_set_bank.sv
 rtl/shn_slc_data.sv
@@ -43,6 +45,7 @@ rtl/shn_slc_hit_path.sv
 rtl/shn_slc_lb_engine.sv
 rtl/shn_slc_rd_pipe.sv
 rtl/shn_snoop_engine.sv
+rtl/shn_sf_lookup.sv
 rtl/shn_snoop_filter.sv
 rtl/shn_sync.sv
 rtl/shn_tag_pipe.sv

@@ -16,7 +16,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . shn_pkg.sv shn_ram_sp.sv shn_set_bank.sv shn_set_array.sv shn_storage_fv.sv --top shn_storage_fv -G ROW_W=1 -G WB_DEPTH=2
+read_slang -D FORMAL -D SYNTHESIS -I . shn_pkg.sv shn_ram_sp.sv shn_set_bank.sv shn_set_ctrl.sv shn_set_rd_mux.sv shn_set_array.sv shn_storage_fv.sv --top shn_storage_fv -G ROW_W=1 -G WB_DEPTH=2
 prep -top shn_storage_fv
 async2sync
 
@@ -25,5 +25,7 @@ async2sync
 ../../rtl/shn_assert.svh
 ../../rtl/shn_ram_sp.sv
 ../../rtl/shn_set_bank.sv
+../../rtl/shn_set_ctrl.sv
+../../rtl/shn_set_rd_mux.sv
 ../../rtl/shn_set_array.sv
 ./shn_storage_fv.sv
