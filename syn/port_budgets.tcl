@@ -1,12 +1,13 @@
 # Port delays of one unit alone, from unit_budgets.txt (ps)
 #
 # The table holds one time per port, generated from a timing of the whole reduced netlist with
-# every unit's ports kept. There each border gets the arrival of its signal plus half the slack
-# of the worst path through it. The receiving unit's input gets that time as input delay and the
-# driving unit's output the period less it, so the two sides of a border add up to exactly one
-# period (a module with several instances takes the latest input and the earliest output of
-# them, which adds up to less). A port that no timed path reaches, such as the synchronized
-# reset, is split in half. Hold budgets are the same on every port.
+# every unit's ports kept. There each border bit gets the arrival of its signal plus half the
+# slack of the worst path through it. The receiving unit's input gets that time as input delay
+# and the driving unit's output the period less it, so the two sides of a border add up to one
+# period at most. A bus takes the latest time of its bits as an input and the earliest as an
+# output, and a module with several instances does the same over them. A port that no timed
+# path reaches, such as the synchronized reset, is split in half. Hold budgets are the same on
+# every port.
 #
 # Extra arguments go to every set_input_delay and set_output_delay. After the clock tree,
 # port_latency.tcl passes -reference_pin, so that the delays count from the clock at a register.
@@ -15,7 +16,7 @@ proc shn_port_budgets {args} {
   set output_min 0.0
   set clock_period [get_property [get_clocks clk_i] period]
 
-  # Ports of this unit, grouped by time
+  # Ports of this unit, grouped by time. A bus name stands for every bit.
   set budgets [open $::env(SHN_BUDGETS)]
   array set input_ports {}
   array set output_ports {}

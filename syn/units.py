@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Units of a hierarchical netlist, for layout and equivalence one unit at a time."""
 import argparse
+import os
 import re
 import sys
 from collections import Counter
@@ -46,14 +47,23 @@ def leaf_cells(modules, module, memo):
 
 
 def resolve(modules, top, path):
-    """Module of a hierarchy path such as u_poc/g_trk[0].u_entry."""
+    """Module of a hierarchy path such as u_poc/g_trk[0].u_entry. The last step "glue" names
+    the module's own cells apart from its submodules (glue alone for the top's)."""
+    steps = path.split("/")
+    if steps[-1] == "glue":
+        return resolve(modules, top, "/".join(steps[:-1])) + "_glue" if len(steps) > 1 else f"{top}_glue"
     module = top
-    for step in path.split("/"):
+    for step in steps:
         found = [cell for cell, instance in modules[module][2] if instance == step and cell in modules]
         if not found:
             sys.exit(f"error: {module} has no instance {step} of a module in the netlist")
         module = found[0]
     return module
+
+
+def own_cells(modules, module):
+    """Leaf cells of a module itself, not in its submodules."""
+    return sum(cell not in modules for cell, _ in modules[module][2])
 
 
 def below(modules, module, seen=None):
@@ -71,7 +81,8 @@ def units(modules, top, split, max_cells):
     """Units of the layout: each instance of a module below the top, one per module.
 
     A unit over max_cells is replaced by its own submodules, one per module as well, for
-    units such as the tracker array whose entries are alike."""
+    units such as the tracker array whose entries are alike. The own cells of the top and of
+    a unit so replaced are one more unit, its glue."""
     memo = {}
     result = []
     seen = set()
@@ -84,12 +95,16 @@ def units(modules, top, split, max_cells):
         if split and leaf_cells(modules, module, memo) > max_cells and subunits:
             for subpath, cell in subunits:
                 add(subpath, cell)
+            if own_cells(modules, module):
+                result.append((f"{path}/glue", f"{module}_glue", own_cells(modules, module)))
         else:
             result.append((path, module, leaf_cells(modules, module, memo)))
 
     for cell, instance in modules[top][2]:
         if cell in modules:
             add(instance, cell)
+    if own_cells(modules, top):
+        result.append(("glue", f"{top}_glue", own_cells(modules, top)))
     return result
 
 
@@ -147,6 +162,235 @@ def eq_groups(modules, top):
     return groups
 
 
+
+# Glue: a module's own cells apart from its submodules, as a block of its own
+DECLARATION = re.compile(r"^\s*(input|output|inout|wire)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
+CONNECTION = re.compile(r"^\s*\.(\\\S+|\w+)\s*\((.*)\)\s*,?\s*$")
+BIT = re.compile(r"^(\\\S+|[A-Za-z_][\w$]*)\s*(?:\[(\d+)(?::(\d+))?\])?$")
+CONSTANT = re.compile(r"^(\d+)'[bh]([0-9a-fA-F]+)$")
+
+
+def split_concatenation(expression):
+    expression = expression.strip()
+    if expression.startswith("{") and expression.endswith("}"):
+        return [part.strip() for part in expression[1:-1].split(",") if part.strip()]
+    return [expression] if expression else []
+
+
+def expand(expression, ranges):
+    """Net bits of a connection, most significant first; constants as 1'b0 or 1'b1."""
+    bits = []
+    for part in split_concatenation(expression):
+        match = CONSTANT.match(part)
+        if match:
+            width = int(match.group(1))
+            value = int(match.group(2), 2 if "'b" in part else 16)
+            bits += [f"1'b{(value >> index) & 1}" for index in range(width - 1, -1, -1)]
+            continue
+        match = BIT.match(part)
+        if not match:
+            sys.exit(f"error: cannot read the connection {part!r}")
+        name, high, low = match.group(1), match.group(2), match.group(3)
+        if high is None and name in ranges:
+            high, low = ranges[name]
+        elif high is not None and low is None:
+            low = high
+        # An escaped name ends at a space
+        name = name + " " if name.startswith("\\") else name
+        if high is None:
+            bits.append(name)
+        else:
+            high, low = int(high), int(low)
+            step = -1 if high >= low else 1
+            bits += [f"{name}[{index}]" for index in range(high, low + step, step)]
+    return bits
+
+
+def declarations(lines, first, last):
+    """Ports and wires of a module: {name: (kind, high, low)}, ranges None for scalars."""
+    found = {}
+    for line in lines[first:last + 1]:
+        match = DECLARATION.match(line)
+        if match:
+            kind, high, low = match.group(1), match.group(2), match.group(3)
+            for name in match.group(4).split(","):
+                found[name.strip()] = (kind, None if high is None else int(high), None if low is None else int(low))
+    return found
+
+
+def port_list(lines, module, modules):
+    """Port bits of a module in order, with their direction."""
+    first, last, _ = modules[module]
+    result = {}
+    for name, (kind, high, low) in declarations(lines, first, last).items():
+        if kind in ("input", "output", "inout"):
+            result[name] = (kind, expand(name, {} if high is None else {name: (high, low)}))
+    return result
+
+
+def instances_of(lines, first, last):
+    """Instances of a module with their connections: [(cell, name, [(pin, expression)])]."""
+    result = []
+    current = None
+    for line in lines[first + 1:last]:
+        match = INSTANCE.match(line)
+        if match and match.group(1) not in KEYWORDS:
+            current = (match.group(1), match.group(2), [])
+            result.append(current)
+            continue
+        match = CONNECTION.match(line)
+        if match and current is not None:
+            current[2].append((match.group(1), match.group(2)))
+            continue
+        if line.strip().startswith("assign"):
+            sys.exit(f"error: the glue cannot take an assign yet: {line.strip()}")
+    return result
+
+
+def port_name(text):
+    """A plain identifier from a hierarchy or bit name."""
+    return re.sub(r"[^A-Za-z0-9]+", "_", text.lstrip("\\")).strip("_")
+
+
+class Glue:
+    """The leaf cells of a module, with a port for each net they share with a submodule or
+    with the module's own ports. A net driven by a submodule becomes an input named after the
+    driving pin. A net driven by a leaf cell becomes an output, named after the module's own
+    port where it leaves the module, else after the first submodule pin that it feeds."""
+
+    def __init__(self, modules, lines, module):
+        self.module = module
+        self.name = f"{module}_glue"
+        first, last, _ = modules[module]
+        found = declarations(lines, first, last)
+        ranges = {name: (high, low) for name, (_, high, low) in found.items() if high is not None}
+        own_ports = {bit: kind for name, (kind, _, _) in found.items() if kind != "wire"
+                     for bit in expand(name, ranges)}
+        self.leaves = []
+        self.subs = []
+        for cell, instance, connections in instances_of(lines, first, last):
+            if cell in modules:
+                pins = port_list(lines, cell, modules)
+                self.subs.append((cell, instance, [(pin, pins[pin][0], pins[pin][1], expand(expression, ranges))
+                                                   for pin, expression in connections]))
+            else:
+                self.leaves.append((cell, instance, [(pin, expand(expression, ranges)) for pin, expression in connections]))
+
+        # Nets of the leaf cells, and who else is on them
+        leaf_nets = {bit for _, _, connections in self.leaves for _, bits in connections for bit in bits
+                     if not bit.startswith("1'b")}
+        driven_by_sub = {}
+        loads = {}
+        for cell, instance, connections in self.subs:
+            for pin, direction, pin_bits, bits in connections:
+                for pin_bit, bit in zip(pin_bits, bits):
+                    if bit not in leaf_nets:
+                        continue
+                    if direction == "output":
+                        driven_by_sub[bit] = (instance, cell, pin, pin_bit)
+                    else:
+                        loads.setdefault(bit, []).append((instance, cell, pin, pin_bit))
+
+        # Ports of the glue: (name, direction, net, [(cell, pin)] or the module's own port bit)
+        self.ports = []
+        for bit in sorted(leaf_nets):
+            if bit in own_ports:
+                direction = "input" if own_ports[bit] == "input" else "output"
+                self.ports.append((port_name(bit), direction, bit, [("", bit)]))
+            elif bit in driven_by_sub:
+                instance, cell, pin, pin_bit = driven_by_sub[bit]
+                self.ports.append((port_name(f"{instance}_{pin_bit}"), "input", bit, [(cell, pin)]))
+            elif bit in loads:
+                instance, cell, pin, pin_bit = loads[bit][0]
+                self.ports.append((port_name(f"{instance}_{pin_bit}"), "output", bit,
+                                   [(load_cell, load_pin) for _, load_cell, load_pin, _ in loads[bit]]))
+        if "clk_i" not in {name for name, _, _, _ in self.ports} and "clk_i" in own_ports:
+            self.ports.append(("clk_i", "input", "clk_i", [("", "clk_i")]))
+        names = [name for name, _, _, _ in self.ports]
+        if len(set(names)) != len(names):
+            sys.exit(f"error: two ports of the glue of {module} have the same name")
+        self.net_of = {net: name for name, _, net, _ in self.ports}
+
+    def net(self, bit, internal):
+        if bit.startswith("1'b"):
+            return bit
+        if bit in self.net_of:
+            return self.net_of[bit]
+        return internal.setdefault(bit, f"n{len(internal)}")
+
+    def text(self):
+        internal = {}
+        body = []
+        for cell, instance, connections in self.leaves:
+            pins = ",\n".join(f"    .{pin}({self.net(bits[0], internal) if len(bits) == 1 else '{' + ', '.join(self.net(bit, internal) for bit in bits) + '}'})"
+                               for pin, bits in connections)
+            body.append(f"  {cell} {instance} (\n{pins}\n  );\n")
+        head = [f"module {self.name}({', '.join(name for name, _, _, _ in self.ports)});\n"]
+        head += [f"  {direction} {name};\n" for name, direction, _, _ in self.ports]
+        head += [f"  wire {name};\n" for name in internal.values()]
+        return "".join(head + body) + "endmodule\n"
+
+    def parent(self, modules, lines):
+        """The module's text again, its leaf cells replaced by one instance of the glue."""
+        first, last, _ = modules[self.module]
+        result = []
+        skipping = False
+        for line in lines[first:last]:
+            match = INSTANCE.match(line)
+            if match and match.group(1) not in KEYWORDS and match.group(1) not in modules:
+                skipping = True
+            if not skipping:
+                result.append(line)
+            elif line.strip() == ");":
+                skipping = False
+        pins = ",\n".join(f"    .{name}({net})" for name, _, net, _ in self.ports)
+        return result + [f"  {self.name} u_glue (\n{pins}\n  );\n", lines[last]]
+
+    def budgets(self, table, period):
+        """Budget rows of the glue's ports, from the table's rows of the ports on the other side:
+        the latest time for an input and the earliest for an output, an untimed one counting
+        as half the period."""
+        rows = []
+        for name, direction, _, sources in self.ports:
+            if name == "clk_i":
+                continue
+            times = []
+            for cell, pin in sources:
+                if cell == "":
+                    key = (self.module, BUS.sub("", pin), direction)
+                else:
+                    key = (cell, pin, "output" if direction == "input" else "input")
+                if key not in table:
+                    sys.exit(f"error: the budget table has no row {' '.join(key)}")
+                times.append(table[key])
+            if all(time is None for time in times):
+                rows.append((name, direction, None))
+                continue
+            times = [period / 2 if time is None else time for time in times]
+            rows.append((name, direction, max(times) if direction == "input" else min(times)))
+        return rows
+
+
+BUS = re.compile(r"\[\d+\]$")
+
+
+def read_table(path):
+    """The budget table and the clock period that its header names."""
+    table = {}
+    period = None
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"^# Whole netlist at ([\d.]+) ps", line)
+            if match:
+                period = float(match.group(1))
+            if line.startswith("#") or not line.strip():
+                continue
+            module, port, direction, time = line.split()
+            table[(module, port, direction)] = None if time == "-" else float(time)
+    if period is None:
+        sys.exit(f"error: {path} names no clock period")
+    return table, period
+
 def variant(path):
     return re.sub(r"[^A-Za-z0-9]+", "_", path).strip("_")
 
@@ -171,6 +415,8 @@ def main():
     commands.add_argument("--candidate", metavar="GROUP",
                           help="write the netlist of a check, its boxes left out, to --out")
     parser.add_argument("--out", metavar="FILE")
+    parser.add_argument("--budgets", nargs=2, metavar=("TABLE", "OUT"),
+                        help="with --extract, write the unit's rows of the budget table to OUT")
     parser.add_argument("--replace", nargs="+", default=[], metavar="NETLIST",
                         help="with --candidate, modules of these netlists in place of those of the same name")
     parser.add_argument("--max-cells", type=int, default=250000)
@@ -218,10 +464,31 @@ def main():
     elif args.extract:
         path, out = args.extract
         module = resolve(modules, args.top, path)
-        with open(out, "w") as handle:
-            for name in below(modules, module):
-                first, last, _ = modules[name]
-                handle.writelines(lines[first:last + 1])
+        glue = None
+        if module.endswith("_glue") and module not in modules:
+            glue = Glue(modules, lines, module[:-len("_glue")])
+            with open(out, "w") as handle:
+                handle.write(glue.text())
+        else:
+            with open(out, "w") as handle:
+                for name in below(modules, module):
+                    first, last, _ = modules[name]
+                    handle.writelines(lines[first:last + 1])
+
+        # The unit's own rows of the budget table; those of a glue come from its neighbours
+        if args.budgets:
+            table, period = read_table(args.budgets[0])
+            if glue:
+                rows = glue.budgets(table, period)
+            else:
+                rows = [(port, direction, time) for (name, port, direction), time in sorted(table.items())
+                        if name == module]
+            if not rows:
+                sys.exit(f"error: {args.budgets[0]} has no rows of {module}")
+            with open(args.budgets[1], "w") as handle:
+                handle.write(f"# Whole netlist at {period:.0f} ps, rows of {module} from {os.path.basename(args.budgets[0])}\n")
+                for port, direction, time in rows:
+                    handle.write(f"{module} {port} {direction} {'-' if time is None else f'{time:.0f}'}\n")
         print(module)
     else:
         groups = {name: boxed for name, _, _, boxed in eq_groups(modules, args.top)}
@@ -242,9 +509,14 @@ def main():
         for netlist in args.replace:
             others, other_lines = read_netlist(netlist)
             for name, (first, last, _) in others.items():
-                if name not in modules:
+                # A routed glue goes back into its module in place of the leaf cells there
+                parent = name[:-len("_glue")] if name.endswith("_glue") else None
+                if parent in modules and name not in modules:
+                    replaced[parent] = Glue(modules, lines, parent).parent(modules, lines) + other_lines[first:last + 1]
+                elif name not in modules:
                     sys.exit(f"error: {netlist}: module {name} is not in {args.netlist}")
-                replaced[name] = other_lines[first:last + 1]
+                else:
+                    replaced[name] = other_lines[first:last + 1]
 
         # Instances of boxes take the RTL module's name, as the reference's boxes have it
         instance = re.compile(r"^(\s+)(" + "|".join(map(re.escape, roots)) + r")(\s)") if roots else None
