@@ -255,8 +255,9 @@ def port_name(text):
 class Glue:
     """The leaf cells of a module, with a port for each net they share with a submodule or
     with the module's own ports. A net driven by a submodule becomes an input named after the
-    driving pin. A net driven by a leaf cell becomes an output, named after the module's own
-    port where it leaves the module, else after the first submodule pin that it feeds."""
+    driving pin, and one from the module's own input keeps that input's name. A net driven by a
+    leaf cell becomes an output, named after the module's own output where it leaves the module,
+    else after the first submodule pin that it feeds."""
 
     def __init__(self, modules, lines, module):
         self.module = module
@@ -294,16 +295,17 @@ class Glue:
         # Ports of the glue: (name, direction, net, [(cell, pin)] or the module's own port bit)
         self.ports = []
         for bit in sorted(leaf_nets):
-            if bit in own_ports:
-                direction = "input" if own_ports[bit] == "input" else "output"
-                self.ports.append((port_name(bit), direction, bit, [("", bit)]))
-            elif bit in driven_by_sub:
+            if bit in driven_by_sub:
                 instance, cell, pin, pin_bit = driven_by_sub[bit]
                 self.ports.append((port_name(f"{instance}_{pin_bit}"), "input", bit, [(cell, pin)]))
-            elif bit in loads:
-                instance, cell, pin, pin_bit = loads[bit][0]
-                self.ports.append((port_name(f"{instance}_{pin_bit}"), "output", bit,
-                                   [(load_cell, load_pin) for _, load_cell, load_pin, _ in loads[bit]]))
+            elif own_ports.get(bit) == "input":
+                self.ports.append((port_name(bit), "input", bit, [("", bit)]))
+            else:
+                targets = [("", bit)] if bit in own_ports else []
+                targets += [(load_cell, load_pin) for _, load_cell, load_pin, _ in loads.get(bit, [])]
+                if targets:
+                    name = bit if bit in own_ports else f"{loads[bit][0][0]}_{loads[bit][0][3]}"
+                    self.ports.append((port_name(name), "output", bit, targets))
         if "clk_i" not in {name for name, _, _, _ in self.ports} and "clk_i" in own_ports:
             self.ports.append(("clk_i", "input", "clk_i", [("", "clk_i")]))
         names = [name for name, _, _, _ in self.ports]
