@@ -128,16 +128,19 @@ def port_bits(lines, first, last):
     return bits
 
 
-def floorplan(modules, lines, module, area_per_cell, utilization, least_side, pins_per_um):
+def floorplan(modules, lines, module, area_per_cell, least_area_per_cell, utilization, least_side, pins_per_um):
     """Utilization and core margin of a unit's floorplan. The core follows the utilization,
-    but never under least_side, and the margin grows where the pins need a longer edge."""
+    but never under least_side, and the margin grows where the pins need a longer edge. The
+    margin counts from the core that cells of least_area_per_cell alone would give, because the
+    flow sizes the core from the real area."""
     cells = leaf_cells(modules, module, {})
     first, last, _ = modules[module]
     pins = port_bits(lines, first, last)
     area = cells * area_per_cell
     side = max((area / (utilization / 100)) ** 0.5, least_side)
     utilization = min(utilization, 100 * area / side ** 2)
-    margin = max(2.0, (pins / pins_per_um / 4 - side) / 2)
+    least = (cells * least_area_per_cell / (utilization / 100)) ** 0.5
+    margin = max(2.0, (pins / pins_per_um / 4 - least) / 2)
     return round(utilization, 3), round(margin, 1), pins
 
 
@@ -434,9 +437,10 @@ def main():
         module, utilization = args.floorplan
         if module not in modules:
             sys.exit(f"error: {args.netlist} has no module {module}")
-        # ASAP7 cells average about 0.15 um2 in these units; pins take every second track of
-        # M4 and M5 at the die's edges, about 8 a micron with some room
-        print(*floorplan(modules, lines, module, 0.15, float(utilization), 10.0, 8.0))
+        # ASAP7 cells average about 0.15 um2 in these units, and none is smaller than BUFx2 at
+        # 0.087 um2, of which the glue is mostly made. Pins take every second track of M4 and M5
+        # at the die's edges, about 8 a micron with some room.
+        print(*floorplan(modules, lines, module, 0.15, 0.087, float(utilization), 10.0, 8.0))
         return
     if args.top not in modules:
         sys.exit(f"error: {args.netlist} has no module {args.top}")
