@@ -141,6 +141,14 @@ def floorplan(modules, lines, module, area_per_cell, least_area_per_cell, utiliz
     utilization = min(utilization, 100 * area / side ** 2)
     least = (cells * least_area_per_cell / (utilization / 100)) ** 0.5
     margin = max(2.0, (pins / pins_per_um / 4 - least) / 2)
+
+    # A block whose pins need a die more than eight times as wide as its core is bound by its
+    # wires, so the core takes the die instead. The set array's read-data multiplexer (19,047
+    # pins around a 57 um core) overflowed global routing by 556,000 tracks with a margin.
+    if least + 2 * margin > 8 * least:
+        core = pins / pins_per_um / 4 - 4.0
+        utilization = 100 * cells * least_area_per_cell / core ** 2
+        margin = 2.0
     return round(utilization, 3), round(margin, 1), pins
 
 
