@@ -493,9 +493,27 @@ module shn_tag_pipe
   // The last free write-back queue entry is kept for a back-invalidation's completing pass. Once
   // its line's older write has retired, it would otherwise lose every freed entry to passes that
   // are already in the pipeline, and its wait would have no bound.
-  logic p3_wbq_full;
+  //
+  // Back-invalidations that found no entry take the kept entry in turn, by tracker number after
+  // the one served last. Without turns a younger back-invalidation that happens to be in P3 first
+  // takes it, and a stream of them can hold one off for ever.
+  logic                 p3_bi;
+  logic                 p3_wbq_full;
+  logic [    N_TRK-1:0] bi_wait_q;
+  logic                 bi_wait_any;
+  logic                 turn_valid_q;
+  logic [    TRK_W-1:0] turn_q;
+  logic                 turn_mine;
+  logic [    N_TRK-1:0] turn_after;
+  logic [    N_TRK-1:0] turn_next;
+  logic [    TRK_W-1:0] turn_next_idx;
 
-  assign p3_wbq_full = (p3_q.pass.cls == CLS_BACK_INV) ? wbq_full_i : wbq_nearly_full_i;
+  assign p3_bi = p3_q.pass.cls == CLS_BACK_INV;
+  assign bi_wait_any = (bi_wait_q != '0);
+  assign turn_mine = turn_valid_q && (turn_q == p3_q.pass.trk);
+
+  assign p3_wbq_full = !p3_bi ? wbq_nearly_full_i
+                     : wbq_full_i || (wbq_nearly_full_i && bi_wait_any && !turn_mine);
 
   shn_pipe_decide u_decide (
       .dmt_en_i        (cfg_i.dmt_en),
@@ -545,6 +563,47 @@ module shn_tag_pipe
       .evict_o         (dec_evict),
       .sf_alloc_o      (dec_sf_alloc)
   );
+
+  // Waiting back-invalidations and the turn
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_wait_q <= '0;
+    end else if (p3_poc && p3_bi) begin
+      if (dec_res.replay == RPL_WBQ_FULL) begin
+        bi_wait_q[p3_q.pass.trk] <= 1'b1;
+      end else if (dec_res.replay == RPL_NONE) begin
+        bi_wait_q[p3_q.pass.trk] <= 1'b0;
+      end
+    end
+  end
+
+  // The next turn is searched from the registered waiters, so the turn changes two cycles after
+  // its holder is served. In between the old holder still owns it, and nobody else takes the
+  // kept entry early.
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      turn_after[t] = bi_wait_q[t] && (TRK_W'(t) > turn_q);
+    end
+    turn_next = (turn_after != '0) ? turn_after : bi_wait_q;
+    turn_next_idx = '0;
+    for (int t = N_TRK - 1; t >= 0; t--) begin
+      if (turn_next[t]) begin
+        turn_next_idx = TRK_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_valid_q <= 1'b0;
+      turn_q <= '0;
+    end else if (!turn_valid_q || !bi_wait_q[turn_q]) begin
+      turn_valid_q <= bi_wait_any;
+      if (bi_wait_any) begin
+        turn_q <= turn_next_idx;
+      end
+    end
+  end
 
   // Flush: one clean way is invalidated in place, and one dirty way goes to a flush tracker that
   // writes it back. The dirty line is searched in the hazard CAM first, because a tracker that
@@ -808,6 +867,8 @@ module shn_tag_pipe
   `SHN_ASSERT(a_wbq_room, wbq_alloc_valid_o |-> !wbq_full_i, clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_last_kept, wbq_alloc_valid_o && (p3_q.pass.cls != CLS_BACK_INV)
               |-> !wbq_nearly_full_i, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_turn_kept, wbq_alloc_valid_o && p3_bi && wbq_nearly_full_i && bi_wait_any
+              |-> turn_mine, clk_i, rst_ni)
   // A later pass finds a dirty victim in the queue from the cycle its tag is written
   `SHN_ASSERT(a_wbq_victim_with_tag, p3_poc && dec_res.evict_dirty
               |-> wbq_alloc_valid_o && dec_wbq_victim && tag_wr_valid, clk_i, rst_ni)
@@ -820,6 +881,59 @@ module shn_tag_pipe
       a_replay_quiet,
       p3_poc && (dec_res.replay != RPL_NONE) |-> !sf_upd_valid_o && !bi_req_valid_o && !wbq_alloc_valid_o && !tag_wr_valid && !part_inc_valid_o,
       clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Wait bound for the kept entry
+  //
+  // A turn holder reaches P3 within TURN_CYCLES of an entry being free, and at most N_TRK - 1
+  // turns come before a waiting back-invalidation's own. Only cycles in which the queue has a free
+  // entry are counted, because a full queue waits for memory.
+  localparam int unsigned TURN_CYCLES = 16;
+  localparam int unsigned BI_WAIT_CYCLES = N_TRK * TURN_CYCLES;
+  localparam int unsigned WAIT_W = $clog2(BI_WAIT_CYCLES + 2);
+
+  logic turn_served;
+  logic [WAIT_W-1:0] turn_cycles_q;
+  logic [N_TRK-1:0][WAIT_W-1:0] bi_wait_cycles_q;
+  logic [N_TRK-1:0][TRK_W:0] bi_wait_turns_q;
+
+  assign turn_served = turn_valid_q && !bi_wait_q[turn_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_cycles_q <= '0;
+    end else if (!turn_valid_q || turn_served) begin
+      turn_cycles_q <= '0;
+    end else if (!wbq_full_i && (turn_cycles_q != '1)) begin
+      turn_cycles_q <= turn_cycles_q + 1'b1;
+    end
+  end
+
+  for (genvar t = 0; t < N_TRK; t++) begin : g_bi_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bi_wait_cycles_q[t] <= '0;
+        bi_wait_turns_q[t] <= '0;
+      end else if (!bi_wait_q[t]) begin
+        bi_wait_cycles_q[t] <= '0;
+        bi_wait_turns_q[t] <= '0;
+      end else begin
+        if (!wbq_full_i && (bi_wait_cycles_q[t] != '1)) begin
+          bi_wait_cycles_q[t] <= bi_wait_cycles_q[t] + 1'b1;
+        end
+        if (turn_served && (turn_q != TRK_W'(t)) && (bi_wait_turns_q[t] != '1)) begin
+          bi_wait_turns_q[t] <= bi_wait_turns_q[t] + 1'b1;
+        end
+      end
+    end
+
+    `SHN_ASSERT(a_bi_wait_bound, bi_wait_cycles_q[t] <= WAIT_W'(BI_WAIT_CYCLES), clk_i, rst_ni)
+    `SHN_ASSERT(a_bi_wait_turns, bi_wait_turns_q[t] < (TRK_W + 1)'(N_TRK), clk_i, rst_ni)
+  end
+
+  `SHN_ASSERT(a_bi_turn_bound, turn_cycles_q <= WAIT_W'(TURN_CYCLES), clk_i, rst_ni)
+  `SHN_COVER(c_bi_turn_passed, turn_served && bi_wait_any, clk_i, rst_ni)
+`endif
 
   // No two passes in P1..P3 share an SLC set, nor two tracker passes an SF set
   for (genvar a = 0; a < N_STAGE; a++) begin : g_interlock
