@@ -1790,6 +1790,22 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
        or later write overtakes a write-back. A pass, a flush pass included, takes an entry only
        when a line buffer for the data is already allocated, and one that finds the queue full
        replays. The queue drains on its own.
+   * - Last free write-back queue entry
+     - A back-invalidation whose completing pass finds no entry it may take waits for a turn.
+       While any back-invalidation waits, the last free entry goes only to the one whose turn it
+       is. The turn passes to the waiting tracker with the next higher number after the one
+       served last, wrapping round to the lowest, and it ends when that tracker takes an entry.
+       At most 63 turns therefore come before a waiting back-invalidation's own.
+
+       Once the memory side returns write credit, every waiting back-invalidation takes an entry
+       within 1,024 cycles in which the queue has a free entry, and each turn lasts at most 16
+       such cycles. Cycles in which every entry is taken are not counted, because only a Comp
+       from memory can end them. For example, if memory answers one write while trackers 5, 40
+       and 12 wait and the turn last went to tracker 20, the freed entry goes to tracker 40
+       within 16 cycles, and the next two go to trackers 5 and 12 in that order. The bound
+       assumes that the pass of the turn's tracker is issued within 8 cycles of asking. Older
+       completing passes that replay for want of an entry are issued first, and enough of them
+       can keep it out until more entries are free.
    * - Data-array RAMs
      - Each RAM serves its own commands in pass order, and a hit to an idle RAM does not wait
        for a busy one. CompData of two transactions may therefore leave in either order, also
