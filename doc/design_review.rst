@@ -501,7 +501,11 @@ Found by reading the RTL
        line, as a deciding pass does, and asks again when an entry is released. The queue's
        ``a_wbq_line_once`` checks that no line has two entries.
      - ``dv/unit/pipe/test_tag_pipe_bi_wbq.py::back_invalidation_waits_for_victim_write_back``
-       (failed before the fix). No top-level test produces the case.
+       (failed before the fix), and at the top level
+       ``dv/tb_small/test_review_races.py::back_invalidation_waits_for_queued_victim_of_its_line``,
+       which queues the victim write-back while memory holds credit back and logs the
+       back-invalidation's replays on it. That test takes the later variant, not the one-cycle
+       race.
 
 Review of the write-back ordering change
 ----------------------------------------
@@ -566,8 +570,10 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
        ``a_wbq_last_kept`` checks the rule.
      - ``dv/unit/pipe/test_tag_pipe_bi_wbq.py::back_invalidation_keeps_last_write_back_entry``
        (failed before the fix), and ``dv/unit/mem/test_mem_if.py`` checks ``nearly_full_o``
-       every cycle. No top-level test keeps the queue full, and a stream of other
-       back-invalidations can still delay B (known issues).
+       every cycle. At the top level
+       ``dv/tb_small/test_review_races.py::back_invalidation_takes_kept_entry_beside_waiting_writes``
+       logs the back-invalidation taking the last free entry while writes replay on it. Other
+       back-invalidations could still hold B off until row 41's turns.
    * - 40
      - The retirement bound in the README (50 cycles once a tracker heads its line) did not say
        whether it covers the new wait for an older write of the line.
@@ -580,3 +586,50 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
      - The nine bounded tasks of ``dv/formal/shn_retire.sby``, ``back_inv_flush`` among them,
        passed again at depth 54 (``make`` of ``$(BUILD_DIR)/formal/shn_retire.rc`` with an
        absolute path).
+
+Turns for the kept write-back queue entry
+-----------------------------------------
+
+Rows 41 and 42 came from a reading of the RTL and from the top-level test of the kept entry, not
+from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 41
+     - The queue is full and back-invalidation B waits for an entry. Its completing pass replays
+       at once and reaches P3 about once in eight cycles, between the passes of other trackers.
+       A freed entry went to the first back-invalidation pass at P3, so a younger one whose
+       completing pass came just after each release took it every time, and a stream of them
+       could hold B off without limit.
+     - medium
+     - A back-invalidation whose pass replays on the queue is marked as waiting, and while any
+       waits the last free entry goes only to the one whose turn it is. Turns go by tracker
+       number after the one served last, so at most 63 come before B's (Ordering, last free
+       write-back queue entry). The pipeline's ``a_wbq_turn_kept`` checks the rule, and
+       ``a_bi_turn_bound``, ``a_bi_wait_bound`` and ``a_bi_wait_turns`` check the bound.
+     - ``dv/tb_small/test_wbq_bound.py::back_invalidations_wait_for_write_credit``, whose check of
+       the turn order failed on the RTL before the change (single credits went to trackers 57,
+       55, 58 and 56). On copies of the design with the turn's own tracker refused the entry,
+       and with the turn never passed on, the assertions above failed in the same test.
+   * - 42
+     - While memory holds write credit back and the queue is full, every waiting
+       back-invalidation replays at once, and completing passes are issued before replays and
+       first passes. In an early version of ``test_wbq_bound.py`` four of them kept out of the
+       pipeline the first passes of four reads of lines on other memory nodes, which need no
+       queue entry, for the 5,000 cycles in which credit was held. Three younger
+       back-invalidations asked for their first completing pass in the 40 cycles traced and got
+       none. The retirement bound assumes a pass grant within two cycles of its first chance, and
+       this breaks it. A turn's pass can be kept out in the same way by enough older completing
+       passes (Ordering).
+     - medium
+     - Not fixed. A back-invalidation whose turn it is not could sleep until the queue releases
+       an entry, as it does after a queue hit, but that is a change in the trackers.
+     - No test fails on it. ``test_wbq_bound.py`` lets at least six of its twelve
+       back-invalidations start while credit is held for this reason.
