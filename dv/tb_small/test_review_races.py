@@ -3,13 +3,17 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from hnf_accept import model_power_up_group, set_off_req, wait_group_state
 from hnf_common import ST_UC, expect, finish, own_line, set_way_mask, start, step
 from hnf_flits import P, PKG
+from hnf_power import group_ways
 
 RPL = PKG.enums["shn_replay_e"]
 LOCK_LATENCY = 3_000
 SLOW_NODES = (0, 1, 2, 3)
 FAST_NODES = (4, 7)
+FLUSH_GROUP = 1
+READ_TO_PASS = 5
 
 
 def lines_on_nodes(env, sf_set, nodes, count, tag_base, exclude=()):
@@ -38,12 +42,18 @@ class PipeProbe:
         self.alloc = pipe.wbq_alloc_o
         self.full = pipe.wbq_full_i
         self.nearly_full = pipe.wbq_nearly_full_i
+        self.flush_ready = pipe.flush_ready_o
+        self.flush_set = pipe.flush_set_i
+        self.pass_ready = pipe.pass_ready_o
         self.clash = env.dut.u_dut.u_ingress.bi_clash
-        self.bi_req = env.dut.u_dut.u_ingress.bi_req_valid_i
+        self.bi_port = env.dut.u_dut.u_ingress.bi_valid_q
+        self.search_pass = pipe.vcam_pass_o
         self.line_shift = P["LB_W"] + P["PART_W"]
         self.results = []
         self.allocs = []
         self.clashes = []
+        self.flushes = []
+        self.passes = []
         self.running = True
         cocotb.start_soon(self._run())
 
@@ -56,8 +66,13 @@ class PipeProbe:
                                      fill))
             if int(self.alloc_valid.value):
                 self.allocs.append((self.env.cycle, int(self.alloc.value) >> self.line_shift, fill))
-            if int(self.bi_req.value) and int(self.clash.value):
-                self.clashes.append(self.env.cycle)
+            if int(self.flush_ready.value):
+                self.flushes.append((self.env.cycle, int(self.flush_set.value)))
+            if int(self.pass_ready.value):
+                self.passes.append(self.env.cycle)
+            if int(self.bi_port.value) and int(self.clash.value):
+                self.clashes.append((self.env.cycle, "evicting pass" if int(self.search_pass.value)
+                                     else "flush pass"))
             await RisingEdge(self.env.clock)
 
     def allocs_of(self, line):
@@ -222,5 +237,91 @@ async def back_invalidation_takes_kept_entry_beside_waiting_writes(dut):
 
     env.mem_req.held.discard(held_node)
     await env.wait_done(writes + [reader], limit=10_000)
+    probe.running = False
+    await finish(env)
+
+
+async def dirty_in_group(env, sf_set, tag_base):
+    """Sixteen lines of one SF set, each held UC by a cluster beside a dirty SLC copy (WriteCleanFull)
+    in a way of the flushed group."""
+    geo = env.model.geo
+    lines = [geo.sf_line(sf_set, tag_base + index) << 6 for index in range(16)]
+    # The first line read ends in SF way 0, the model's victim, and its SLC set is the first one
+    # the walk finds dirty
+    lines.sort(key=lambda addr: geo.slc_set(addr >> 6))
+    owners = [index + 8 for index in range(16)]
+    mask = sum(1 << way for way in group_ways(FLUSH_GROUP))
+    await set_way_mask(env, 0, mask)
+    txns = [env.requesters[nid].read("ReadShared", addr) for nid, addr in zip(owners, lines)]
+    await env.wait_done(txns, limit=5_000)
+    for nid, addr in zip(owners, lines):
+        expect(env.requesters[nid].store(addr >> 6, env.rng.getrandbits(512)),
+               f"cluster {nid} was not granted {addr:#x} unique")
+    txns = [env.requesters[nid].request("WriteCleanFull", addr) for nid, addr in zip(owners, lines)]
+    await env.wait_done(txns, limit=5_000)
+    await env.drain()
+    await set_way_mask(env, 0, (1 << 16) - 1)
+    for addr in lines:
+        slc_set, way = env.model.slc.lookup(addr >> 6)
+        expect(way is not None and way in group_ways(FLUSH_GROUP) and env.model.slc.row(slc_set)[way].dirty,
+               f"the model does not hold {addr:#x} dirty in group {FLUSH_GROUP}")
+    return lines
+
+
+@cocotb.test()
+async def flush_and_back_invalidation_meet_on_one_line(dut):
+    """Review row 35. Every line of an SF set is held by a cluster and dirty in the SLC in group 1.
+    The group is powered down, and a read that takes the model's SF victim V is timed so that its
+    pass reaches the pipeline in the cycle the flush walk reaches V's SLC set, or one or two
+    cycles either side. With the read's pass in that cycle, the flush pass that hands V to a
+    flush tracker follows it by one cycle, and one cycle later the order is the mirror. Ingress
+    must refuse the second tracker of V, and the back-invalidation, the flush and the read must all
+    end as the model says."""
+    env = await start(dut, dmt=True, dct=True)
+    probe = PipeProbe(env)
+    pipe = env.dut.u_dut.u_pipe
+    geo = env.model.geo
+    attempts = []
+    for attempt, offset in enumerate((0, 1, -1, 2, -2)):
+        sf_set = 0x21 + 2 * attempt
+        tag_base = next(base for base in range(0x2000 + 0x100 * attempt, 0x8000, 0x10)
+                        if min(geo.slc_set(geo.sf_line(sf_set, base + index)) for index in range(16)) >= 8)
+        lines = await dirty_in_group(env, sf_set, tag_base)
+        victim_way = env.model.sf.choose_victim(sf_set)
+        victim = env.model.sf.line_of(sf_set, victim_way)
+        victim_set = env.model.slc.lookup(victim)[0]
+        newcomer = next(geo.sf_line(sf_set, tag) << 6 for tag in range(0x9000, 0x9100)
+                        if abs(geo.slc_set(geo.sf_line(sf_set, tag)) - victim_set) > 4
+                        and env.config.mem_node(geo.sf_line(sf_set, tag) << 6) in FAST_NODES)
+
+        # The walk starts at set 0 and takes one set a cycle until it first hands a dirty line
+        first_dirty = min(env.model.slc.lookup(addr >> 6)[0] for addr in lines)
+        expect(victim_set == first_dirty, f"V's set {victim_set} is not among the first dirty ones "
+               f"from {first_dirty}, so the walk's timing there is not known")
+        clashes = len(probe.clashes)
+        await set_off_req(env, 1 << FLUSH_GROUP)
+        while not (int(pipe.flush_ready_o.value) and int(pipe.flush_set_i.value) == 0):
+            await RisingEdge(env.clock)
+        walk_start = env.cycle
+        await env.wait_cycles(walk_start + victim_set + offset - READ_TO_PASS - env.cycle)
+        launch = env.cycle
+        reader = env.requesters[30].read("ReadShared", newcomer)
+        await wait_group_state(env, FLUSH_GROUP, 1)
+        flush_cycles = [c for c, fs in probe.flushes if fs == victim_set and c > launch][:1]
+        pass_cycles = [c for c in probe.passes if launch <= c < launch + 12][:1]
+        await env.wait_done([reader], limit=5_000)
+        await env.drain()
+        attempts.append((offset, len(probe.clashes) - clashes))
+        env.log.info(f"offset {offset:+d}: V {victim:#x} in SLC set {victim_set}, the read's pass "
+                     f"taken at {pass_cycles} and the flush pass of V's set at {flush_cycles}, second "
+                     f"trackers of a line refused {probe.clashes[clashes:]}")
+        await set_off_req(env, 0)
+        await env.wait_cycles(2)
+        await wait_group_state(env, FLUSH_GROUP, 0, limit=50_000)
+        model_power_up_group(env, FLUSH_GROUP)
+    kinds = {kind for _, kind in probe.clashes}
+    expect(kinds == {"flush pass", "evicting pass"}, f"the sweep refused a second tracker only for "
+           f"{sorted(kinds)}, so it did not reach both orders: {attempts}")
+    env.log.info(f"row 35 reached in both orders: refusals over offsets {attempts}")
     probe.running = False
     await finish(env)
