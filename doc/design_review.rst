@@ -486,7 +486,11 @@ Found by reading the RTL
        not wait.
      - ``dv/unit/ingress/test_req_ingress_bi_line.py::flush_refused_beside_back_invalidation_of_its_line``
        and ``::back_invalidation_refused_beside_flush_of_its_line`` (both failed before the fix),
-       with ``::other_lines_not_held``. No top-level test produces the case.
+       with ``::other_lines_not_held``. At the top level
+       ``dv/tb_small/test_review_races.py::flush_and_back_invalidation_meet_on_one_line`` times an
+       evicting read against the flush walk at five offsets and must see the refusal in both
+       orders. It logs the flush pass refused one cycle behind the evicting pass, and the evicting
+       pass refused one cycle behind the flush pass.
    * - 36
      - Line L is dirty in the SLC after WriteCleanFull and dirty again in its cluster. A pass
        evicts L from the SF and is given a back-invalidation tracker, and the pass one cycle
