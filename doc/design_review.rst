@@ -490,7 +490,9 @@ Found by reading the RTL
        ``dv/tb_small/test_review_races.py::flush_and_back_invalidation_meet_on_one_line`` times an
        evicting read against the flush walk at five offsets and must see the refusal in both
        orders. It logs the flush pass refused one cycle behind the evicting pass, and the evicting
-       pass refused one cycle behind the flush pass.
+       pass refused one cycle behind the flush pass. On a copy without ingress's comparison it
+       failed, with the scoreboard's victim check and the CAM checks ``a_cam_front_undecided`` and
+       ``a_cam_flush_line_idle``.
    * - 36
      - Line L is dirty in the SLC after WriteCleanFull and dirty again in its cluster. A pass
        evicts L from the SF and is given a back-invalidation tracker, and the pass one cycle
@@ -509,7 +511,7 @@ Found by reading the RTL
        ``dv/tb_small/test_review_races.py::back_invalidation_waits_for_queued_victim_of_its_line``,
        which queues the victim write-back while memory holds credit back and logs the
        back-invalidation's replays on it. That test takes the later variant, not the one-cycle
-       race.
+       race. On a copy without the fix it failed, with ``a_wbq_line_once``.
 
 Review of the write-back ordering change
 ----------------------------------------
@@ -576,8 +578,9 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
        (failed before the fix), and ``dv/unit/mem/test_mem_if.py`` checks ``nearly_full_o``
        every cycle. At the top level
        ``dv/tb_small/test_review_races.py::back_invalidation_takes_kept_entry_beside_waiting_writes``
-       logs the back-invalidation taking the last free entry while writes replay on it. Other
-       back-invalidations could still hold B off until row 41's turns.
+       logs the back-invalidation taking the last free entry while writes replay on it. On a
+       copy without the kept entry it failed, with ``a_wbq_last_kept``. Other back-invalidations
+       could still hold B off until row 41's turns.
    * - 40
      - The retirement bound in the README (50 cycles once a tracker heads its line) did not say
        whether it covers the new wait for an older write of the line.
