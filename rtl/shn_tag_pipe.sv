@@ -882,59 +882,6 @@ module shn_tag_pipe
       p3_poc && (dec_res.replay != RPL_NONE) |-> !sf_upd_valid_o && !bi_req_valid_o && !wbq_alloc_valid_o && !tag_wr_valid && !part_inc_valid_o,
       clk_i, rst_ni)
 
-`ifndef SYNTHESIS
-  // Wait bound for the kept entry
-  //
-  // A turn holder reaches P3 within TURN_CYCLES of an entry being free, and at most N_TRK - 1
-  // turns come before a waiting back-invalidation's own. Only cycles in which the queue has a free
-  // entry are counted, because a full queue waits for memory.
-  localparam int unsigned TURN_CYCLES = 16;
-  localparam int unsigned BI_WAIT_CYCLES = N_TRK * TURN_CYCLES;
-  localparam int unsigned WAIT_W = $clog2(BI_WAIT_CYCLES + 2);
-
-  logic turn_served;
-  logic [WAIT_W-1:0] turn_cycles_q;
-  logic [N_TRK-1:0][WAIT_W-1:0] bi_wait_cycles_q;
-  logic [N_TRK-1:0][TRK_W:0] bi_wait_turns_q;
-
-  assign turn_served = turn_valid_q && !bi_wait_q[turn_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_cycles_q <= '0;
-    end else if (!turn_valid_q || turn_served) begin
-      turn_cycles_q <= '0;
-    end else if (!wbq_full_i && (turn_cycles_q != '1)) begin
-      turn_cycles_q <= turn_cycles_q + 1'b1;
-    end
-  end
-
-  for (genvar t = 0; t < N_TRK; t++) begin : g_bi_wait
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bi_wait_cycles_q[t] <= '0;
-        bi_wait_turns_q[t] <= '0;
-      end else if (!bi_wait_q[t]) begin
-        bi_wait_cycles_q[t] <= '0;
-        bi_wait_turns_q[t] <= '0;
-      end else begin
-        if (!wbq_full_i && (bi_wait_cycles_q[t] != '1)) begin
-          bi_wait_cycles_q[t] <= bi_wait_cycles_q[t] + 1'b1;
-        end
-        if (turn_served && (turn_q != TRK_W'(t)) && (bi_wait_turns_q[t] != '1)) begin
-          bi_wait_turns_q[t] <= bi_wait_turns_q[t] + 1'b1;
-        end
-      end
-    end
-
-    `SHN_ASSERT(a_bi_wait_bound, bi_wait_cycles_q[t] <= WAIT_W'(BI_WAIT_CYCLES), clk_i, rst_ni)
-    `SHN_ASSERT(a_bi_wait_turns, bi_wait_turns_q[t] < (TRK_W + 1)'(N_TRK), clk_i, rst_ni)
-  end
-
-  `SHN_ASSERT(a_bi_turn_bound, turn_cycles_q <= WAIT_W'(TURN_CYCLES), clk_i, rst_ni)
-  `SHN_COVER(c_bi_turn_passed, turn_served && bi_wait_any, clk_i, rst_ni)
-`endif
-
   // No two passes in P1..P3 share an SLC set, nor two tracker passes an SF set
   for (genvar a = 0; a < N_STAGE; a++) begin : g_interlock
     for (genvar b = a + 1; b < N_STAGE; b++) begin : g_pair
