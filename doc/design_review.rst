@@ -619,8 +619,10 @@ from a review.
      - A back-invalidation whose pass replays on the queue is marked as waiting, and while any
        waits the last free entry goes only to the one whose turn it is. Turns go by tracker
        number after the one served last, so at most 63 come before B's (Ordering, last free
-       write-back queue entry). The pipeline's ``a_wbq_turn_kept`` checks the rule, and
-       ``a_bi_turn_bound``, ``a_bi_wait_bound`` and ``a_bi_wait_turns`` check the bound.
+       write-back queue entry). The pipeline's ``a_wbq_turn_kept`` checks the rule.
+       ``a_bi_turn_bound``, ``a_bi_wait_bound`` and ``a_bi_wait_turns`` check the bound in
+       ``dv/tb/shn_hnf_wbq_check.sv``, which is bound into the top-level testbench only, because
+       the bound needs every waiting tracker to keep asking for its pass.
      - ``dv/tb_small/test_wbq_bound.py::back_invalidations_wait_for_write_credit``, whose check of
        the turn order failed on the RTL before the change (single credits went to trackers 57,
        55, 58 and 56). On copies of the design with the turn's own tracker refused the entry,
