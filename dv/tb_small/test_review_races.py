@@ -296,8 +296,8 @@ async def flush_and_back_invalidation_meet_on_one_line(dut):
 
         # The walk starts at set 0 and takes one set a cycle until it first hands a dirty line
         first_dirty = min(env.model.slc.lookup(addr >> 6)[0] for addr in lines)
-        expect(victim_set == first_dirty, f"V's set {victim_set} is not among the first dirty ones "
-               f"from {first_dirty}, so the walk's timing there is not known")
+        expect(victim_set == first_dirty, f"V's set {victim_set} is not the first dirty set "
+               f"{first_dirty}, so the walk's timing there is not known")
         clashes = len(probe.clashes)
         await set_off_req(env, 1 << FLUSH_GROUP)
         while not (int(pipe.flush_ready_o.value) and int(pipe.flush_set_i.value) == 0):
