@@ -59,6 +59,8 @@ module shn_tag_pipe
     input  logic           [    WBQ_W-1:0]             wbq_alloc_idx_i,
     input  logic                                       wbq_full_i,
     input  logic                                       wbq_nearly_full_i,
+    output logic                                       turn_wake_valid_o,
+    output logic           [    TRK_W-1:0]             turn_wake_trk_o,
     output logic                                       bi_req_valid_o,
     output shn_trk_alloc_t                             bi_req_o,
     input  logic                                       bi_avail_i,
@@ -501,17 +503,24 @@ module shn_tag_pipe
   logic                 p3_wbq_full;
   logic [    N_TRK-1:0] bi_wait_q;
   logic                 bi_wait_any;
+  logic                 bi_served;
   logic                 turn_valid_q;
   logic [    TRK_W-1:0] turn_q;
+  logic                 turn_held;
   logic                 turn_mine;
+  logic                 turn_load;
+  logic [    N_TRK-1:0] turn_pool;
   logic [    N_TRK-1:0] turn_after;
   logic [    N_TRK-1:0] turn_next;
   logic [    TRK_W-1:0] turn_next_idx;
 
   assign p3_bi = p3_q.pass.cls == CLS_BACK_INV;
   assign bi_wait_any = (bi_wait_q != '0);
-  assign turn_mine = turn_valid_q && (turn_q == p3_q.pass.trk);
+  assign turn_held = turn_valid_q && bi_wait_q[turn_q];
+  assign turn_mine = turn_held && (turn_q == p3_q.pass.trk);
 
+  // In the cycle after its holder is served the turn still names it. Every waiter treats the
+  // turn as held by another then, the old holder too.
   assign p3_wbq_full = !p3_bi ? wbq_nearly_full_i
                      : wbq_full_i || (wbq_nearly_full_i && bi_wait_any && !turn_mine);
 
@@ -565,26 +574,33 @@ module shn_tag_pipe
   );
 
   // Waiting back-invalidations and the turn
+  assign bi_served = p3_poc && p3_bi && (dec_res.replay == RPL_NONE);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bi_wait_q <= '0;
     end else if (p3_poc && p3_bi) begin
       if (dec_res.replay == RPL_WBQ_FULL) begin
         bi_wait_q[p3_q.pass.trk] <= 1'b1;
-      end else if (dec_res.replay == RPL_NONE) begin
+      end else if (bi_served) begin
         bi_wait_q[p3_q.pass.trk] <= 1'b0;
       end
     end
   end
 
-  // The next turn is searched from the registered waiters, so the turn changes two cycles after
-  // its holder is served. In between the old holder still owns it, and nobody else takes the
-  // kept entry early.
+  // A turn ends on the level of its holder's cleared bit, whatever cleared it, because a waiter
+  // can take an entry out of turn while two are free. The search leaves out a waiter served in
+  // this cycle, so a new holder still waits when its turn starts. Note that this puts the
+  // decision's replay in front of the 64-bit search.
   always_comb begin
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      turn_after[t] = bi_wait_q[t] && (TRK_W'(t) > turn_q);
+    turn_pool = bi_wait_q;
+    if (bi_served) begin
+      turn_pool[p3_q.pass.trk] = 1'b0;
     end
-    turn_next = (turn_after != '0) ? turn_after : bi_wait_q;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      turn_after[t] = turn_pool[t] && (TRK_W'(t) > turn_q);
+    end
+    turn_next = (turn_after != '0) ? turn_after : turn_pool;
     turn_next_idx = '0;
     for (int t = N_TRK - 1; t >= 0; t--) begin
       if (turn_next[t]) begin
@@ -593,17 +609,57 @@ module shn_tag_pipe
     end
   end
 
+  assign turn_load = !turn_held;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_valid_q <= 1'b0;
       turn_q <= '0;
-    end else if (!turn_valid_q || !bi_wait_q[turn_q]) begin
-      turn_valid_q <= bi_wait_any;
-      if (bi_wait_any) begin
+    end else if (turn_load) begin
+      turn_valid_q <= (turn_pool != '0);
+      if (turn_pool != '0) begin
         turn_q <= turn_next_idx;
       end
     end
   end
+
+  // The new holder may be asleep after a replay that found the turn held by another
+  assign turn_wake_valid_o = turn_load && (turn_pool != '0);
+  assign turn_wake_trk_o = turn_next_idx;
+
+`ifndef SHN_NO_SVA
+  // Turn advance as a circular distance from the old holder, for a_wbq_turn_advance
+  logic                 turn_moved_q;
+  logic [    TRK_W-1:0] turn_from_q;
+  logic [    N_TRK-1:0] turn_pool_q;
+  logic [      TRK_W:0] turn_distance;
+  logic                 turn_skipped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_moved_q <= 1'b0;
+      turn_from_q  <= '0;
+      turn_pool_q  <= '0;
+    end else begin
+      turn_moved_q <= turn_wake_valid_o;
+      turn_from_q  <= turn_q;
+      turn_pool_q  <= turn_pool;
+    end
+  end
+
+  always_comb begin
+    turn_distance = {1'b0, turn_q - turn_from_q};
+    if (turn_distance == '0) begin
+      turn_distance = (TRK_W + 1)'(N_TRK);
+    end
+    turn_skipped = 1'b0;
+    for (int unsigned d = 1; d < N_TRK; d++) begin
+      if (((TRK_W + 1)'(d) < turn_distance) && turn_pool_q[TRK_W'(turn_from_q + TRK_W'(d))]) begin
+        turn_skipped = 1'b1;
+      end
+    end
+  end
+`endif
 
   // Flush: one clean way is invalidated in place, and one dirty way goes to a flush tracker that
   // writes it back. The dirty line is searched in the hazard CAM first, because a tracker that
@@ -845,7 +901,8 @@ module shn_tag_pipe
   assign side_wake_o = stage_q[2].valid;
 
   assign busy_o = (stage_q[0].valid || stage_q[1].valid || stage_q[2].valid) || res_valid_q
-                || (evt_q != '0) || tag_busy || !init_done_o;
+                || (evt_q != '0) || tag_busy || !init_done_o || (turn_valid_q && !turn_held)
+                || (!turn_valid_q && bi_wait_any);
 
 
   // Assertions
@@ -869,6 +926,15 @@ module shn_tag_pipe
               |-> !wbq_nearly_full_i, clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_turn_kept, wbq_alloc_valid_o && p3_bi && wbq_nearly_full_i && bi_wait_any
               |-> turn_mine, clk_i, rst_ni)
+  // A holder that finds a free entry never replays for want of one. Other replays may still hit it.
+  `SHN_ASSERT(a_wbq_turn_taken, p3_poc && p3_bi && turn_mine && !wbq_full_i
+              |-> dec_res.replay != RPL_WBQ_FULL, clk_i, rst_ni)
+  // A turn names a waiting tracker, except in the one cycle after its holder is served
+  // Each advance lands on the first waiter after the old holder, by tracker number
+  `SHN_ASSERT(a_wbq_turn_advance, turn_moved_q |-> turn_valid_q && turn_pool_q[turn_q]
+              && !turn_skipped, clk_i, rst_ni)
+  `SHN_ASSERT(a_wbq_turn_waits, turn_valid_q && !bi_wait_q[turn_q]
+              |=> !turn_valid_q || bi_wait_q[turn_q], clk_i, rst_ni)
   // A later pass finds a dirty victim in the queue from the cycle its tag is written
   `SHN_ASSERT(a_wbq_victim_with_tag, p3_poc && dec_res.evict_dirty
               |-> wbq_alloc_valid_o && dec_wbq_victim && tag_wr_valid, clk_i, rst_ni)

@@ -181,6 +181,8 @@ module shn_tag_pipe_tb
       .evt_replay_o      (evt_o[9]),
       .evt_set_stall_o   (evt_o[10]),
       .evt_complete_o    (evt_o[11]),
+      .turn_wake_valid_o (),
+      .turn_wake_trk_o   (),
       .side_wake_o       (),
       .busy_o            (pipe_busy)
   );
