@@ -469,6 +469,8 @@ module shn_hnf_top
   logic           [          1:0]             lb_free_valid;
   logic           [          1:0][  LB_W-1:0] lb_free_idx;
   logic                                       wbq_release;
+  logic                                       turn_wake_valid;
+  logic           [    TRK_W-1:0]             turn_wake_trk;
   logic                                       poc_proto_err;
   logic                                       snoop_proto_err;
   logic                                       dbuf_proto_err;
@@ -646,6 +648,8 @@ module shn_hnf_top
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
       .wbq_release_i    (wbq_release),
+      .turn_wake_valid_i(turn_wake_valid),
+      .turn_wake_trk_i  (turn_wake_trk),
       .occupancy_o      (trk_occupancy),
       .proto_err_o      (poc_proto_err),
       .busy_o           (unit_busy[U_POC])
@@ -702,6 +706,8 @@ module shn_hnf_top
       .wbq_alloc_idx_i   (wbq_alloc_idx),
       .wbq_full_i        (wbq_full),
       .wbq_nearly_full_i (wbq_nearly_full),
+      .turn_wake_valid_o (turn_wake_valid),
+      .turn_wake_trk_o   (turn_wake_trk),
       .bi_req_valid_o    (bi_req_valid),
       .bi_req_o          (bi_req),
       .bi_avail_i        (bi_avail),
@@ -997,7 +1003,8 @@ module shn_hnf_top
   // a register.
   assign unit_wake[U_INGRESS] = req_valid | pipe_side_wake;
   assign unit_wake[U_POC] = alloc_valid | res_valid | snp_done_valid | mem_done_valid
-                          | da_done_valid | (|trk_ev_valid) | atom_done_valid | wbq_release;
+                          | da_done_valid | (|trk_ev_valid) | atom_done_valid | wbq_release
+                          | turn_wake_valid;
   assign unit_wake[U_PIPE] = pass_valid | flush_valid | flush_active | scrub_valid | ~init_done;
   assign unit_wake[U_SF] = sf_lk_valid | pipe_side_wake | ~sf_init_done;
   assign unit_wake[U_DATA] = da_cmd_valid | scrub_res_valid;

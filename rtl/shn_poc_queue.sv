@@ -60,6 +60,8 @@ module shn_poc_queue
     output logic                                   lb_free_valid_o,
     output logic           [ LB_W-1:0]             lb_free_idx_o,
     input  logic                                   wbq_release_i,
+    input  logic                                   turn_wake_valid_i,
+    input  logic           [TRK_W-1:0]             turn_wake_trk_i,
     output logic           [  TRK_W:0]             occupancy_o,
     output logic                                   proto_err_o,
     output logic                                   busy_o
@@ -163,6 +165,7 @@ module shn_poc_queue
     logic       mem_here;
     logic       da_here;
     logic       atom_here;
+    logic       turn_here;
 
     assign ev_here[0] = ev_valid_i[0] && ev_i[0].trk == TRK_W'(t) && ev_kind_ok[0] && exp_ack[t];
     assign ev_here[1] = ev_valid_i[1] && ev_i[1].trk == TRK_W'(t) && ev_kind_ok[1]
@@ -174,6 +177,9 @@ module shn_poc_queue
         && exp_mem_kind[t] == mem_done_i.kind;
     assign da_here = da_done_valid_i && da_done_i.trk == TRK_W'(t) && exp_da[t];
     assign atom_here = atom_done_valid_i && atom_done_trk_i == TRK_W'(t) && exp_atom[t];
+
+    // The turn for the kept write-back queue entry wakes its holder as a release would
+    assign turn_here = turn_wake_valid_i && turn_wake_trk_i == TRK_W'(t);
 
     shn_trk_entry #(
         .IDX(t)
@@ -187,7 +193,7 @@ module shn_poc_queue
         .pass_held_i     (pass_held[t]),
         .res_valid_i     (res_here),
         .res_i           (res_i),
-        .wbq_release_i   (wbq_release_i),
+        .wbq_release_i   (wbq_release_i || turn_here),
         .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt_i),
         .lb_idx_i        (lb_alloc_idx_i),
         .lb_free_gnt_i   (lb_free_gnt[t]),

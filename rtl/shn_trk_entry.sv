@@ -148,7 +148,8 @@ module shn_trk_entry
       partial: partial,
       implied_dirty: implied_dirty,
       full_copy_back: full_copy_back,
-      ack_expected: ack_expected
+      ack_expected: ack_expected,
+      back_inv: q.info.kind == TRK_BACK_INV
   };
 
   // Next state, built by the stages in order. A later stage overrides what an earlier one set.

@@ -104,6 +104,7 @@ package shn_trk_pkg;
     logic implied_dirty;
     logic full_copy_back;
     logic ack_expected;
+    logic back_inv;
   } shn_trk_kind_t;
 
   // Steps that one stage asks of a later one

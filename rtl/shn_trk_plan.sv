@@ -105,8 +105,11 @@ module shn_trk_plan
         if (res_i.replay == RPL_NO_LB && !d.lb_valid) begin
           d.lb_need = 1'b1;
         end
-        // A release seen while the pass was in flight may be the one it waited for
-        if (res_i.replay == RPL_WBQ_HIT && !q.release_seen && !wbq_release_i) begin
+        // A back-invalidation that found no entry for it sleeps like one behind a queued line.
+        // It is woken by a release or by the turn passing to it, both of which come in on
+        // wbq_release_i. A release seen while the pass was in flight may be the one it waited for.
+        if ((res_i.replay == RPL_WBQ_HIT || (res_i.replay == RPL_WBQ_FULL && kind_i.back_inv))
+            && !q.release_seen && !wbq_release_i) begin
           d.wbq_wait = 1'b1;
         end else begin
           d.pass_want = 1'b1;

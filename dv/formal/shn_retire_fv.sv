@@ -496,7 +496,8 @@ module shn_retire_fv
         sf_way_q     <= sf_way_d;
         sf_entry_q   <= sf_entry_d;
       end
-      if (res_valid && (res.replay == RPL_WBQ_HIT)) begin
+      if (res_valid && ((res.replay == RPL_WBQ_HIT)
+                        || ((res.replay == RPL_WBQ_FULL) && (alloc_q.kind == TRK_BACK_INV)))) begin
         wbq_wait_q <= 1'b1;
       end else if (wbq_release_i) begin
         wbq_wait_q <= 1'b0;

@@ -150,7 +150,8 @@ class PocEnv:
                      "mem_done_i", "da_cmd_ready_i", "da_done_valid_i", "da_done_i",
                      "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
                      "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_gnt_i", "lb_alloc_idx_i",
-                     "wbq_release_i", "cfg_i", "node_id_i"):
+                     "wbq_release_i", "turn_wake_valid_i", "turn_wake_trk_i", "cfg_i",
+                     "node_id_i"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
