@@ -12,8 +12,10 @@ module shn_hnf_wbq_check
 
   `include "shn_assert.svh"
 
-  // Only cycles in which the queue has a free entry count, because a full queue waits for memory
-  localparam int unsigned TURN_CYCLES = 16;
+  // Only cycles in which the queue has a free entry count, because a full queue waits for memory.
+  // A woken holder can be issued behind every other woken tracker, hence one cycle per tracker
+  // and 16 for the wake and the pipeline.
+  localparam int unsigned TURN_CYCLES = N_TRK + 16;
   localparam int unsigned BI_WAIT_CYCLES = N_TRK * TURN_CYCLES;
   localparam int unsigned WAIT_W = $clog2(BI_WAIT_CYCLES + 2);
 

@@ -7,8 +7,8 @@ from hnf_common import ST_UC, expect, finish, start
 from hnf_flits import P
 
 # Spec bound on a back-invalidation's wait for the kept entry, in cycles in which the queue has a
-# free entry: 64 turns of at most 16 such cycles each
-TURN_CYCLES = 16
+# free entry: 64 turns of at most 80 such cycles each
+TURN_CYCLES = 80
 WAIT_BOUND = 64 * TURN_CYCLES
 
 HELD_NODE = 5
@@ -20,6 +20,10 @@ LATE_SET = 0x55
 READS_PER_SET = 3
 QUIET = 300
 SINGLE_CREDITS = 4
+# Row 42 saw reads of other nodes held off for 5,000 cycles by spinning back-invalidations
+SIDE_SETS = (0x30, 0x61)
+SIDE_READS = 8
+SIDE_LIMIT = 2_000
 
 
 def lines_on_nodes(env, sf_set, nodes, count, tag_base):
@@ -126,7 +130,8 @@ async def back_invalidations_wait_for_write_credit(dut):
     write-back queue. Twelve reads then evict dirty lines from four full SF sets, and the dirty
     data of every back-invalidation is bound for node 5. The first takes the kept entry and the
     others wait. At least six must start, because the waiting ones replay and keep younger passes
-    out. Credit then comes back one write at a time, and each freed entry must go to a waiting
+    out. Eight reads of other memory nodes must then finish beside them within 2,000 cycles.
+    Credit then comes back one write at a time, and each freed entry must go to a waiting
     back-invalidation within a turn, with turns by tracker number. Then it comes back for good
     while two more back-invalidations arrive. Every wait after that is measured in cycles in
     which the queue had a free entry, against the bound, and the scoreboard checks every response
@@ -160,6 +165,21 @@ async def back_invalidations_wait_for_write_credit(dut):
     waiting = bi_lines - set(queued)
     served = set(queued)
     env.log.info(f"cycle {env.cycle}: {len(waiting)} back-invalidations wait for an entry")
+    expect(len(waiting) >= 6, f"only {len(waiting)} back-invalidations wait for an entry, not six")
+
+    # Reads of other memory nodes beside the waiting back-invalidations must not starve
+    side_lines = []
+    for sf_set in SIDE_SETS:
+        side_lines += lines_on_nodes(env, sf_set, READ_NODES, SIDE_READS // len(SIDE_SETS), 0x5000)
+    side_start = env.cycle
+    side_reads = [env.requesters[8 + index].read("ReadShared", addr)
+                  for index, addr in enumerate(side_lines)]
+    await env.wait_done(side_reads, limit=SIDE_LIMIT)
+    expect(probe.used() == (1, 1) and not (back_inv_lines(env, dirty) & set(
+           line for _, line, _ in probe.allocs)) - served,
+           "the queue drained while the side reads ran, so they did not meet waiting back-invalidations")
+    env.log.info(f"{len(side_reads)} reads of other memory nodes done in {env.cycle - side_start} "
+                 f"cycles beside {len(waiting)} waiting back-invalidations (limit {SIDE_LIMIT})")
 
     # One write's credit at a time: each freed entry is the kept one, so only a waiting
     # back-invalidation may take it, within one turn, and turns go round by tracker number
