@@ -68,8 +68,8 @@ module shn_hnf_wbq_check
 
 endmodule
 
-// Bound at the top level only, because the bound holds only while every waiting tracker keeps
-// asking for its pass, which the pipeline's own testbench does not model
+// Bound at the top level only, because the bound holds only while every waiting tracker asks
+// for its pass when woken, which the pipeline's own testbench does not model
 bind shn_hnf_tb shn_hnf_wbq_check u_wbq_check (
     .clk_i       (node_clk),
     .rst_ni      (node_rst_n),

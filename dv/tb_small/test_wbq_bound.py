@@ -129,10 +129,10 @@ async def back_invalidations_wait_for_write_credit(dut):
     """Memory node 5 keeps its request credits while 23 writes to it arrive, so 15 stay in the
     write-back queue. Twelve reads then evict dirty lines from four full SF sets, and the dirty
     data of every back-invalidation is bound for node 5. The first takes the kept entry and the
-    others wait. At least six must start, because the waiting ones replay and keep younger passes
-    out. Eight reads of other memory nodes must then finish beside them within 2,000 cycles.
-    Credit then comes back one write at a time, and each freed entry must go to a waiting
-    back-invalidation within a turn, with turns by tracker number. Then it comes back for good
+    others wait, and at least six must wait at once. Eight reads of other memory nodes must then
+    finish beside them within 2,000 cycles. Credit then comes back one write at a time, and each
+    freed entry must go to a waiting back-invalidation within a turn, with turns by tracker
+    number. Then it comes back for good
     while two more back-invalidations arrive. Every wait after that is measured in cycles in
     which the queue had a free entry, against the bound, and the scoreboard checks every response
     and memory's final data."""
