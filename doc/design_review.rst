@@ -598,7 +598,7 @@ Turns for the kept write-back queue entry
 -----------------------------------------
 
 Rows 41 and 42 came from a reading of the RTL and from the top-level test of the kept entry, not
-from a review.
+from a review. Rows 43 to 45 came from a design review of the change.
 
 .. list-table::
    :header-rows: 1
@@ -622,7 +622,8 @@ from a review.
        write-back queue entry). The pipeline's ``a_wbq_turn_kept`` checks the rule.
        ``a_bi_turn_bound``, ``a_bi_wait_bound`` and ``a_bi_wait_turns`` check the bound in
        ``dv/tb/shn_hnf_wbq_check.sv``, which is bound into the top-level testbench only, because
-       the bound needs every waiting tracker to keep asking for its pass.
+       the bound needs every waiting tracker to be woken and ask for its pass, which the
+       pipeline's own testbench does not model. Rows 43 and 44 changed the turn and the bound.
      - ``dv/tb_small/test_wbq_bound.py::back_invalidations_wait_for_write_credit``, whose check of
        the turn order failed on the RTL before the change (single credits went to trackers 57,
        55, 58 and 56). On copies of the design with the turn's own tracker refused the entry,
@@ -638,7 +639,53 @@ from a review.
        this breaks it. A turn's pass can be kept out in the same way by enough older completing
        passes (Ordering).
      - medium
-     - Not fixed. A back-invalidation whose turn it is not could sleep until the queue releases
-       an entry, as it does after a queue hit, but that is a change in the trackers.
-     - No test fails on it. ``test_wbq_bound.py`` lets at least six of its twelve
-       back-invalidations start while credit is held for this reason.
+     - Fixed with row 44.
+     - See row 44.
+   * - 43
+     - Three entries free at once. Holder H takes one in cycle 0, and its waiting bit clears in
+       cycle 1. In cycle 1 the turn still names H, and the next waiter N, one cycle behind, takes
+       a second entry out of turn. The search read the registered bits, so in cycle 2 the turn
+       named N, whose bit had just cleared, and a third waiter one cycle behind N replayed on the
+       last entry. A turn that ended only on the clearing of its holder's bit would never end
+       then. A round-robin pointer loaded from the live pick instead of the turn could skip
+       tracker 0 after 63 with waiters 63, 0 and 5.
+     - medium
+     - A turn ends on the level of its holder's cleared bit, the search starts after the turn's
+       own tracker and leaves out a waiter served in the same cycle, and a stale holder counts as
+       another tracker's turn for that cycle. ``a_wbq_turn_waits`` checks that a turn names a
+       waiting tracker within one cycle, and ``a_wbq_turn_advance`` that each advance lands on
+       the first waiter after the old holder.
+     - ``dv/unit/pipe/test_tag_pipe_turns.py``, once with holder 63 and waiter 0 behind it and
+       once with holder 20 and waiter 21. The top level cannot place tracker numbers, so the case
+       is tested at the pipeline. On a copy with the served waiter left in the search both cases
+       failed and ``a_wbq_turn_waits`` fired. On a copy whose search always took the lowest
+       waiter, ``a_wbq_turn_advance`` fired in ``test_wbq_bound.py``.
+   * - 44
+     - The queue is full, and the back-invalidations of trackers 10 to 19 wait with the turn at
+       17. Each replay asked again at once, so the older completing passes of trackers 10 to 16
+       filled the issue slots of the pass loop and kept 17 out, while releases went to 10, 11
+       and 12 out of turn. A turn then lasted several releases, and the stated 16 cycles a turn
+       did not hold. Row 42 is the same effect on other trackers.
+     - high
+     - A back-invalidation whose completing pass replays for want of an entry sleeps, as after a
+       queued-line replay, and is woken by the next release or by the start of its turn. The
+       pipeline sends the new holder's tracker number to the tracker queue in the cycle the turn
+       moves. The bound is now 80 cycles with a free entry a turn and 5,120 a waiter (Ordering),
+       which ``a_bi_turn_bound``, ``a_bi_wait_bound`` and ``a_bi_wait_turns`` check. The
+       retirement proof's environment gives a sleeping back-invalidation its release as after a
+       queued-line replay.
+     - ``test_wbq_bound.py`` with 11 back-invalidations waiting at once and eight reads of lines
+       on memory nodes 0 to 3 beside them, which must finish within 2,000 cycles. On the RTL
+       before the fix a read was not finished after 2,000 cycles and the test failed. On a copy
+       that refused the holder its entry, ``a_bi_turn_bound`` fired. A copy without the turn wake
+       still passed this test, because no release in it leaves a free entry for a sleeping
+       holder. The pipeline test of row 43 checks the wake and failed on that copy.
+   * - 45
+     - A check that a turn holder which sees a free entry at P3 takes it would also fire when the
+       holder's pass replays for another reason, such as a queued write of its own line. The
+       length of a turn was also not a stated number.
+     - low
+     - ``a_wbq_turn_taken`` checks only that such a holder never replays for want of an entry.
+       A turn's length is stated in Ordering as 80 cycles with a free entry.
+     - ``test_tag_pipe_turns.py``. On a copy that refused the holder the last entry,
+       ``a_wbq_turn_taken`` fired in both cases.

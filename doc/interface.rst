@@ -1753,9 +1753,12 @@ WriteNoSnpFull have every byte enable set, and the beats of a WriteNoSnpPtl carr
 of the written bytes.
 
 The last free entry is kept for back-invalidation data. Any other pass that needs an entry replays
-while one entry or none is free, and a back-invalidation replays only when none is. A
-back-invalidation that has waited for an earlier write of its line would otherwise lose each freed
-entry to passes that are already in the pipeline.
+while one entry or none is free. A back-invalidation replays when none is free, or when one is free
+and another waiting back-invalidation holds the turn (see Ordering). A back-invalidation that has
+waited for an earlier write of its line would otherwise lose each freed entry to passes that are
+already in the pipeline. A back-invalidation that replays for want of an entry is not issued again
+until the queue frees an entry or the turn passes to it, so waiting back-invalidations leave the
+pipeline to other trackers while memory holds write credit back.
 
 Ordering
 --------
@@ -1791,21 +1794,24 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
        when a line buffer for the data is already allocated, and one that finds the queue full
        replays. The queue drains on its own.
    * - Last free write-back queue entry
-     - A back-invalidation whose completing pass finds no entry it may take waits for a turn.
-       While any back-invalidation waits, the last free entry goes only to the one whose turn it
-       is. The turn passes to the waiting tracker with the next higher number after the one
-       served last, wrapping round to the lowest, and it ends when that tracker takes an entry.
-       At most 63 turns therefore come before a waiting back-invalidation's own.
+     - A back-invalidation whose completing pass finds no entry it may take sleeps and waits for
+       a turn. While any back-invalidation waits, the last free entry goes only to the one whose
+       turn it is. The turn passes to the waiting tracker with the next higher number after the
+       holder, wrapping round to the lowest. It ends in the cycle after the holder takes an entry,
+       in turn or, while two or more entries are free, out of turn. At most 63 turns therefore
+       come before a waiting back-invalidation's own.
 
-       Once the memory side returns write credit, every waiting back-invalidation takes an entry
-       within 1,024 cycles in which the queue has a free entry, and each turn lasts at most 16
-       such cycles. Cycles in which every entry is taken are not counted, because only a Comp
-       from memory can end them. For example, if memory answers one write while trackers 5, 40
-       and 12 wait and the turn last went to tracker 20, the freed entry goes to tracker 40
-       within 16 cycles, and the next two go to trackers 5 and 12 in that order. The bound
-       assumes that the pass of the turn's tracker is issued within 8 cycles of asking. Older
-       completing passes that replay for want of an entry are issued first, and enough of them
-       can keep it out until more entries are free.
+       Every freed entry wakes every waiting back-invalidation, and the start of a turn wakes its
+       holder. Once the memory side returns write credit, each turn ends within 80 cycles in which
+       the queue has a free entry, and every waiting back-invalidation takes an entry within
+       5,120 such cycles. Cycles in which every entry is taken are not counted, because only a
+       Comp from memory can end them. The 80 cycles allow one issue cycle for each of the other
+       63 trackers that the same release woke, which go first when they are older, and 16 cycles
+       for the wake and the pipeline. For example, if memory answers one write while trackers 5,
+       40 and 12 wait and the turn last went to tracker 20, the freed entry goes to tracker 40
+       within 80 cycles, and the next two go to trackers 5 and 12 in that order. Passes of other
+       trackers, such as reads of other memory nodes, are not held up by the waiting
+       back-invalidations, because a sleeping tracker does not ask for a pass.
    * - Data-array RAMs
      - Each RAM serves its own commands in pass order, and a hit to an idle RAM does not wait
        for a busy one. CompData of two transactions may therefore leave in either order, also
