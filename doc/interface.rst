@@ -1811,7 +1811,9 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
        40 and 12 wait and the turn last went to tracker 20, the freed entry goes to tracker 40
        within 80 cycles, and the next two go to trackers 5 and 12 in that order. Passes of other
        trackers, such as reads of other memory nodes, are not held up by the waiting
-       back-invalidations, because a sleeping tracker does not ask for a pass.
+       back-invalidations, because a sleeping tracker does not ask for a pass. Passes of other
+       kinds that replay for want of an entry still ask again at once and are issued first when
+       they are older. The bound assumes that they leave the holder's pass an issue slot.
    * - Data-array RAMs
      - Each RAM serves its own commands in pass order, and a hit to an idle RAM does not wait
        for a busy one. CompData of two transactions may therefore leave in either order, also
