@@ -484,7 +484,13 @@ Found by reading the RTL
        not wait.
      - ``dv/unit/ingress/test_req_ingress_bi_line.py::flush_refused_beside_back_invalidation_of_its_line``
        and ``::back_invalidation_refused_beside_flush_of_its_line`` (both failed before the fix),
-       with ``::other_lines_not_held``. No top-level test produces the case.
+       with ``::other_lines_not_held``. At the top level
+       ``dv/tb_small/test_review_races.py::flush_and_back_invalidation_meet_on_one_line`` times an
+       evicting read against the flush walk at five offsets and must see the refusal in both
+       orders. It logs the flush pass refused one cycle behind the evicting pass, and the evicting
+       pass refused one cycle behind the flush pass. On a copy without ingress's comparison it
+       failed, with the scoreboard's victim check and the CAM checks ``a_cam_front_undecided`` and
+       ``a_cam_flush_line_idle``.
    * - 36
      - Line L is dirty in the SLC after WriteCleanFull and dirty again in its cluster. A pass
        evicts L from the SF and is given a back-invalidation tracker, and the pass one cycle
@@ -499,7 +505,11 @@ Found by reading the RTL
        line, as a deciding pass does, and asks again when an entry is released. The queue's
        ``a_wbq_line_once`` checks that no line has two entries.
      - ``dv/unit/pipe/test_tag_pipe_bi_wbq.py::back_invalidation_waits_for_victim_write_back``
-       (failed before the fix). No top-level test produces the case.
+       (failed before the fix), and at the top level
+       ``dv/tb_small/test_review_races.py::back_invalidation_waits_for_queued_victim_of_its_line``,
+       which queues the victim write-back while memory holds credit back and logs the
+       back-invalidation's replays on it. That test takes the later variant, not the one-cycle
+       race. On a copy without the fix it failed, with ``a_wbq_line_once``.
 
 Review of the write-back ordering change
 ----------------------------------------
@@ -564,8 +574,11 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
        ``a_wbq_last_kept`` checks the rule.
      - ``dv/unit/pipe/test_tag_pipe_bi_wbq.py::back_invalidation_keeps_last_write_back_entry``
        (failed before the fix), and ``dv/unit/mem/test_mem_if.py`` checks ``nearly_full_o``
-       every cycle. No top-level test keeps the queue full, and a stream of other
-       back-invalidations can still delay B (known issues).
+       every cycle. At the top level
+       ``dv/tb_small/test_review_races.py::back_invalidation_takes_kept_entry_beside_waiting_writes``
+       logs the back-invalidation taking the last free entry while writes replay on it. On a
+       copy without the kept entry it failed, with ``a_wbq_last_kept``. Other back-invalidations
+       could still hold B off until row 41's turns.
    * - 40
      - The retirement bound given with the proof results (50 cycles once a tracker heads its
        line) did not say whether it covers the new wait for an older write of the line.
@@ -577,3 +590,99 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
        bound that includes memory's Comp.
      - The nine bounded tasks of ``dv/formal/shn_retire.sby`` (its job in ``make formal``),
        ``back_inv_flush`` among them, passed again at depth 54 after the change
+
+Turns for the kept write-back queue entry
+-----------------------------------------
+
+Rows 41 and 42 came from a reading of the RTL and from the top-level test of the kept entry, not
+from a review. Rows 43 to 45 came from a design review of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 41
+     - The queue is full and back-invalidation B waits for an entry. Its completing pass replays
+       at once and reaches P3 about once in eight cycles, between the passes of other trackers.
+       A freed entry went to the first back-invalidation pass at P3, so a younger one whose
+       completing pass came just after each release took it every time, and a stream of them
+       could hold B off without limit.
+     - medium
+     - A back-invalidation whose pass replays on the queue is marked as waiting, and while any
+       waits the last free entry goes only to the one whose turn it is. Turns go by tracker
+       number after the one served last, so at most 63 come before B's (Ordering, last free
+       write-back queue entry). The pipeline's ``a_wbq_turn_kept`` checks the rule.
+       ``a_bi_turn_bound``, ``a_bi_wait_bound`` and ``a_bi_wait_turns`` check the bound in
+       ``dv/tb/shn_hnf_wbq_check.sv``, which is bound into the top-level testbench only, because
+       the bound needs every waiting tracker to be woken and ask for its pass, which the
+       pipeline's own testbench does not model. Rows 43 and 44 changed the turn and the bound.
+     - ``dv/tb_small/test_wbq_bound.py::back_invalidations_wait_for_write_credit``, whose check of
+       the turn order failed on the RTL before the change (single credits went to trackers 57,
+       55, 58 and 56). On copies of the design with the turn's own tracker refused the entry,
+       and with the turn never passed on, the assertions above failed in the same test.
+   * - 42
+     - While memory holds write credit back and the queue is full, every waiting
+       back-invalidation replays at once, and completing passes are issued before replays and
+       first passes. In an early version of ``test_wbq_bound.py`` four of them kept out of the
+       pipeline the first passes of four reads of lines on other memory nodes, which need no
+       queue entry, for the 5,000 cycles in which credit was held. Three younger
+       back-invalidations asked for their first completing pass in the 40 cycles traced and got
+       none. The retirement bound assumes a pass grant within two cycles of its first chance, and
+       this breaks it. A turn's pass can be kept out in the same way by enough older completing
+       passes (Ordering).
+     - medium
+     - Fixed with row 44.
+     - See row 44.
+   * - 43
+     - Three entries free at once. Holder H takes one in cycle 0, and its waiting bit clears in
+       cycle 1. In cycle 1 the turn still names H, and the next waiter N, one cycle behind, takes
+       a second entry out of turn. The search read the registered bits, so in cycle 2 the turn
+       named N, whose bit had just cleared, and a third waiter one cycle behind N replayed on the
+       last entry. A turn that ended only on the clearing of its holder's bit would never end
+       then. A round-robin pointer loaded from the live pick instead of the turn could skip
+       tracker 0 after 63 with waiters 63, 0 and 5.
+     - medium
+     - A turn ends on the level of its holder's cleared bit, the search starts after the turn's
+       own tracker and leaves out a waiter served in the same cycle, and a stale holder counts as
+       another tracker's turn for that cycle. ``a_wbq_turn_waits`` checks that a turn names a
+       waiting tracker within one cycle, and ``a_wbq_turn_advance`` that each advance lands on
+       the first waiter after the old holder.
+     - ``dv/unit/pipe/test_tag_pipe_turns.py``, once with holder 63 and waiter 0 behind it and
+       once with holder 20 and waiter 21. The top level cannot place tracker numbers, so the case
+       is tested at the pipeline. On a copy with the served waiter left in the search both cases
+       failed and ``a_wbq_turn_waits`` fired. On a copy whose search always took the lowest
+       waiter, ``a_wbq_turn_advance`` fired in ``test_wbq_bound.py``.
+   * - 44
+     - The queue is full, and the back-invalidations of trackers 10 to 19 wait with the turn at
+       17. Each replay asked again at once, so the older completing passes of trackers 10 to 16
+       filled the issue slots of the pass loop and kept 17 out, while releases went to 10, 11
+       and 12 out of turn. A turn then lasted several releases, and the stated 16 cycles a turn
+       did not hold. Row 42 is the same effect on other trackers.
+     - high
+     - A back-invalidation whose completing pass replays for want of an entry sleeps, as after a
+       queued-line replay, and is woken by the next release or by the start of its turn. The
+       pipeline sends the new holder's tracker number to the tracker queue in the cycle the turn
+       moves. The bound is now 80 cycles with a free entry a turn and 5,120 a waiter (Ordering),
+       which ``a_bi_turn_bound``, ``a_bi_wait_bound`` and ``a_bi_wait_turns`` check. The
+       retirement proof's environment gives a sleeping back-invalidation its release as after a
+       queued-line replay.
+     - ``test_wbq_bound.py`` with 11 back-invalidations waiting at once and eight reads of lines
+       on memory nodes 0 to 3 beside them, which must finish within 2,000 cycles. On the RTL
+       before the fix a read was not finished after 2,000 cycles and the test failed. On a copy
+       that refused the holder its entry, ``a_bi_turn_bound`` fired. A copy without the turn wake
+       still passed this test, because no release in it leaves a free entry for a sleeping
+       holder. The pipeline test of row 43 checks the wake and failed on that copy.
+   * - 45
+     - A check that a turn holder which sees a free entry at P3 takes it would also fire when the
+       holder's pass replays for another reason, such as a queued write of its own line. The
+       length of a turn was also not a stated number.
+     - low
+     - ``a_wbq_turn_taken`` checks only that such a holder never replays for want of an entry.
+       A turn's length is stated in Ordering as 80 cycles with a free entry.
+     - ``test_tag_pipe_turns.py``. On a copy that refused the holder the last entry,
+       ``a_wbq_turn_taken`` fired in both cases.
