@@ -104,7 +104,7 @@ class ProtocolModel(HomeModel):
         if op in COPY_BACKS:
             return self.decide_copy_back(request, slc_locked)
         if op in WRITES or op in STASHES:
-            return self.decide_write(request)
+            return self.decide_write(request, sf_locked)
         if op in CMOS:
             return self.decide_cmo(request)
         if op in ATOMICS:
@@ -467,7 +467,7 @@ class ProtocolModel(HomeModel):
         self._write_memory(plan, line, data, poison, byte_enables)
 
     # WriteUnique, WriteNoSnp and the stashing writes
-    def decide_write(self, request):
+    def decide_write(self, request, sf_locked=0):
         op = request.opcode
         plan = self._plan(request, "DBIDResp", ST_I)
         line = request.line
@@ -479,7 +479,7 @@ class ProtocolModel(HomeModel):
         if base.startswith("WriteUnique"):
             self._snoop(plan, "SnpMakeInvalid" if base == "WriteUniqueFull" else "SnpCleanInvalid", bits(presence))
             if stash:
-                self._sf_write(plan, request, 1 << plan.stash_target, 1)
+                self._sf_write(plan, request, 1 << plan.stash_target, 1, sf_locked)
             else:
                 self._sf_write(plan, request, 0, 0)
             self._clear_monitors(line, keep=None if stash else request.src)
