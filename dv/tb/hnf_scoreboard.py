@@ -22,6 +22,10 @@ GRANT_SLACK = 16
 # three cycles before the result still locked its ways for that pass
 LOCK_LAG = 3
 DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
+# Passes that neither read nor change an array entry of their line use no way of that array, so
+# they lock none. An Evict leaves the SLC alone, and the NoSnp requests never look at the SF.
+SLC_UNUSED = ("Evict",)
+SF_UNUSED = ("ReadNoSnp", "WriteNoSnpFull", "WriteNoSnpPtl")
 TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
 TRK_FLUSH = PKG.enums["shn_trk_kind_e"]["TRK_FLUSH"]
@@ -424,9 +428,9 @@ class Scoreboard:
                 if owner.way is not None and owner.slc_set == slc_set:
                     slc |= 1 << owner.way
                 continue
+            # A back-invalidation has no deciding pass of its own, so it locks no way. The way its
+            # victim left holds the new entry, which the tracker that made it locks.
             if hasattr(owner, "presence"):
-                if owner.sf_set == sf_set:
-                    sf |= 1 << owner.sf_way
                 continue
             plan = self.plans.get(owner)
             if plan is None:
@@ -450,9 +454,13 @@ class Scoreboard:
         used = before[0]
         if used is not None and slc_way is None and plan.request.opcode in DATALESS_DROPS:
             used = None
+        if plan.request.opcode in SLC_UNUSED:
+            used = slc_way = None
         for way in (used, slc_way, plan.fill[2] if plan.fill and plan.fill[1] == plan.lock_slc_set else None):
             if way is not None:
                 plan.slc_lock |= 1 << way
+        if plan.request.opcode in SF_UNUSED:
+            return
         for way in (before[1], sf_way):
             if way is not None:
                 plan.sf_lock |= 1 << way
@@ -634,10 +642,6 @@ class Scoreboard:
                 sure |= 1 << plan.sf_way
             else:
                 possible |= 1 << plan.sf_way
-        for items in self.back_invs.values():
-            for back_inv in items:
-                if not back_inv.retired and back_inv.sf_set == sf_set:
-                    sure |= 1 << back_inv.sf_way
         return sure, possible & ~sure
 
     def _bind_tracker(self, owner, trk, what):
