@@ -26,7 +26,7 @@ COVERAGE_TARGET ?= 90
 
 # make test also runs these at a second simulator seed of the random initial state
 SECOND_SEED ?= 2
-SECOND_SEED_TESTS ?= $(TB_DIR)/test_reset.py $(TB_DIR)/test_random_mix.py
+SECOND_SEED_TESTS ?= $(TB_DIR)/test_reset.py $(TB_DIR)/test_random_mix.py dv/tb_small/test_small_mix.py
 
 # The CI goals run as one job graph, JOBS at a time, unless make was given its own -j. Each job
 # prints its output when it ends.
