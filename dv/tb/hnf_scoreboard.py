@@ -23,8 +23,9 @@ GRANT_SLACK = 16
 LOCK_LAG = 3
 DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
 # Passes that neither read nor change an array entry of their line use no way of that array, so
-# they lock none. An Evict leaves the SLC alone, and the NoSnp requests never look at the SF.
-SLC_UNUSED = ("Evict",)
+# they lock none. An Evict, and a CleanUnique that keeps the SLC line, leave the SLC alone, and the
+# NoSnp requests never look at the SF.
+SLC_UNUSED = ("Evict", "CleanUnique")
 SF_UNUSED = ("ReadNoSnp", "WriteNoSnpFull", "WriteNoSnpPtl")
 TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
@@ -454,7 +455,7 @@ class Scoreboard:
         used = before[0]
         if used is not None and slc_way is None and plan.request.opcode in DATALESS_DROPS:
             used = None
-        if plan.request.opcode in SLC_UNUSED:
+        if plan.request.opcode in SLC_UNUSED and slc_way == used:
             used = slc_way = None
         for way in (used, slc_way, plan.fill[2] if plan.fill and plan.fill[1] == plan.lock_slc_set else None):
             if way is not None:
