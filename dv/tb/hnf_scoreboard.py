@@ -23,9 +23,10 @@ GRANT_SLACK = 16
 LOCK_LAG = 3
 DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
 # Passes that neither read nor change an array entry of their line use no way of that array, so
-# they lock none. An Evict, and a CleanUnique that keeps the SLC line, leave the SLC alone. The NoSnp
-# requests never look at the SF, and WriteCleanFull leaves its entry as it was.
-SLC_UNUSED = ("Evict", "CleanUnique")
+# they lock none. An Evict, and a CleanUnique that keeps the SLC line, leave the SLC alone, and a
+# WriteBackPtl looks up the SLC only at its completing pass. The NoSnp requests never look at the
+# SF, and WriteCleanFull leaves its entry as it was.
+SLC_UNUSED = ("Evict", "CleanUnique", "WriteBackPtl")
 SF_UNUSED = ("ReadNoSnp", "WriteNoSnpFull", "WriteNoSnpPtl", "WriteCleanFull")
 TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
