@@ -1065,6 +1065,9 @@ class Scoreboard:
 
     def stash_data(self, agent, line, beats, cycle):
         for plan in self.plans.values():
+            # An earlier stash of the line to the same cluster may still be listed, so finished ones are skipped
+            if getattr(plan, "finished_stash", False):
+                continue
             if getattr(plan, "stash_accepted", False) and plan.stash_target == agent.nid and plan.request.line == line:
                 data = beat_data_join_flits(beats)
                 poison = sum(flit["poison"] << (P["WORDS_PER_BEAT"] * beat) for beat, flit in beats.items())
