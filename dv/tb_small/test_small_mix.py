@@ -39,9 +39,9 @@ SLOW_WRITE_REQUESTS = 300
 
 
 class SmallMixSource(MixSource):
-    """The full-size mix, with most lines packed into two SF sets and two SLC sets. 128 lines over 32
-    SF ways and 32 SLC ways make nearly every miss evict from the snoop filter and nearly every
-    copy-back evict from the SLC."""
+    """The full-size mix, with most lines packed into two SF sets and two SLC sets (128 lines over 32
+    ways of each). Most SF allocations then take a victim, and copy-backs into the full SLC sets
+    evict."""
 
     def __init__(self, env, **options):
         super().__init__(env, **options)
