@@ -160,6 +160,7 @@ def test(test_file: Path, out: Path) -> int:
         results_xml=str(results),
         seed=seed,
         plusargs=plusargs,
+        extra_env={"SIM_DEFINES": env["SIM_DEFINES"]},
     )
     return 0
 
