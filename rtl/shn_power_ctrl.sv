@@ -423,8 +423,20 @@ module shn_power_ctrl
 
   assign qacceptn_o = !stopped;
   assign qdeny_o = (q_state_q == Q_DENIED);
-  // A flit that was sent to a stopped node anyway sits in its receive buffer and asks to run too
-  assign qactive_o = init_done_i && ((rx_pending_i != '0) || (rx_empty_i != '1) || (trk_free_i != '1));
+  // A flit that was sent to a stopped node anyway sits in its receive buffer and asks to run too.
+  // Active is registered so that no path runs from a flit-pending input straight to the port. The
+  // controller sees it a cycle later, and this clock never stops.
+  logic qactive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qactive_q <= 1'b0;
+    end else begin
+      qactive_q <= init_done_i && ((rx_pending_i != '0) || (rx_empty_i != '1) || (trk_free_i != '1));
+    end
+  end
+
+  assign qactive_o = qactive_q;
 
   // Registered clock enables. While stopped, only an APB transfer runs the configuration port and
   // the partition table it writes, so APB works then and nothing else moves.
@@ -472,6 +484,7 @@ module shn_power_ctrl
   `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> $past(qacceptn_o && !qdeny_o), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_active_pending, init_done_i && (rx_pending_i != '0) |=> qactive_o, clk_i, rst_ni)
 
   // While stopped every clock is off and every RAM retains or is off
   `SHN_ASSERT(a_stop_clocks, stopped |-> ((cg_en_o & ~APB_UNITS) == '0), clk_i, rst_ni)

@@ -141,16 +141,20 @@ async def qactive_follows_flit_pending(dut):
     answer = await stop_answer(env)
     expect(answer == "accept", f"an idle node answered {answer}")
     for link in env.inbound:
+        pending = getattr(dut, f"{link.name}_flitpend_i")
         link.hold = True
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        expect(int(getattr(dut, f"{link.name}_flitpend_i").value) == 1, f"{link.name} flit-pending not raised")
-        expect(int(dut.qactive_o.value) == 1, f"qactive_o low with {link.name}_flitpend_i high")
-        await RisingEdge(dut.clk_i)
-        link.hold = False
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        expect(int(dut.qactive_o.value) == 0, f"qactive_o stays high after {link.name}_flitpend_i fell")
+        history = []
+        for edge in range(6):
+            await RisingEdge(dut.clk_i)
+            if edge == 2:
+                link.hold = False
+            await ReadOnly()
+            history.append((int(pending.value), int(dut.qactive_o.value)))
+        # qactive_o is registered, so after each edge it shows the flit-pending of the cycle before
+        expect(any(pend for pend, _ in history), f"{link.name} flit-pending not raised: {history}")
+        for (pend, _), (_, active) in zip(history, history[1:]):
+            expect(active == pend, f"qactive_o {active} after a cycle with {link.name}_flitpend_i {pend}: {history}")
+        expect(history[-1] == (0, 0), f"qactive_o or {link.name}_flitpend_i still high: {history}")
         await RisingEdge(dut.clk_i)
     await RisingEdge(dut.clk_i)
     await env.qch.exit()

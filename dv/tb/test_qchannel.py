@@ -28,7 +28,7 @@ async def accept_when_idle_and_wake_by_flit_pending(dut):
     expect(all(state == RETAIN for state in ram_states(dut)), f"RAM states while stopped: {ram_states(dut)}")
     expect(int(dut.qactive_o.value) == 0, "qactive_o high on a stopped, idle node")
 
-    # A sender holding a flit raises flit-pending, which drives qactive_o combinationally
+    # A sender holding a flit raises flit-pending, and qactive_o follows at the next edge
     for link in env.inbound:
         link.blocked = True
     txn = env.requesters[2].read("ReadShared", 0x0000_0042_1000)
@@ -298,8 +298,9 @@ async def requests_under_traffic(dut):
 
 @cocotb.test()
 async def flit_pending_wakes_stopped_node(dut):
-    """While stopped, flit-pending on any inbound channel raises qactive_o within the same cycle. The
-    controller then wakes the node, and the held request is served."""
+    """While stopped, flit-pending on any inbound channel raises qactive_o at the next rising edge of
+    clk_i, and qactive_o falls at the first edge after it. The controller then wakes the node, and
+    the held request is served."""
     env = await start(dut)
     monitor = QMonitor(env)
     await env.drain()
@@ -308,11 +309,17 @@ async def flit_pending_wakes_stopped_node(dut):
         await at_offset(env, 900)
         link.flitpend.value = 1
         await ReadOnly()
-        expect(int(dut.qactive_o.value) == 1, f"qactive_o low in the cycle {link.name}_flitpend_i rose")
-        await Timer(600, unit="ps")
+        expect(int(dut.qactive_o.value) == 0, f"qactive_o rose before a clock edge after {link.name}_flitpend_i")
+        await RisingEdge(env.clock)
+        await ReadOnly()
+        expect(int(dut.qactive_o.value) == 1, f"qactive_o low at the edge after {link.name}_flitpend_i rose")
+        await Timer(900, unit="ps")
         link.flitpend.value = link.pend_q
         await ReadOnly()
-        expect(int(dut.qactive_o.value) == 0, f"qactive_o high after {link.name}_flitpend_i fell")
+        expect(int(dut.qactive_o.value) == 1, f"qactive_o fell before a clock edge after {link.name}_flitpend_i")
+        await RisingEdge(env.clock)
+        await ReadOnly()
+        expect(int(dut.qactive_o.value) == 0, f"qactive_o high at the edge after {link.name}_flitpend_i fell")
         await release(env)
 
     # A request held by its sender wakes the node through the controller

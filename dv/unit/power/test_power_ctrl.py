@@ -459,19 +459,26 @@ async def q_deny(dut):
     state = await bench.sample()
     assert state["qacceptn"] == 1
 
-    # Active follows the flit-pending inputs and busy trackers
+    # Active follows the flit-pending inputs and busy trackers at the next clock edge
     bench.trk_free = ALL_TRK & ~1
     await bench.cycles(1)
     state = await bench.sample()
-    assert state["qactive"] == 1
+    assert state["qactive"] == 0, "qactive_o rose before a clock edge"
     await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"] == 1
     bench.trk_free = ALL_TRK
     bench.rx_pending = 0b10000
     await bench.cycles(1)
     state = await bench.sample()
     assert state["qactive"] == 1
     await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"] == 1
     bench.rx_pending = 0
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"] == 1, "qactive_o fell before a clock edge"
     await bench.cycles(1)
     state = await bench.sample()
     assert state["qactive"] == 0
@@ -869,12 +876,18 @@ async def q_active_for_kept_flit(dut):
     bench.rx_empty = 0b11110
     await bench.cycles(1)
     state = await bench.sample()
+    assert not state["qacceptn"] and not state["qactive"]
+    await bench.cycles(1)
+    state = await bench.sample()
     assert not state["qacceptn"] and state["qactive"]
     bench.qreqn = 1
     await bench.cycles(5)
     state = await bench.sample()
     assert state["qacceptn"] and state["qactive"]
     bench.rx_empty = 0x1F
+    await bench.cycles(1)
+    state = await bench.sample()
+    assert state["qactive"]
     await bench.cycles(1)
     state = await bench.sample()
     assert not state["qactive"]
