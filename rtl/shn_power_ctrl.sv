@@ -334,13 +334,16 @@ module shn_power_ctrl
     end
   end
 
-  // Group status and RAM power states
+  // Group status and RAM power states. A request closes the group in its own cycle, before the
+  // sequence starts. The tag pipeline adds that request bit from the configuration itself, so the
+  // closed output leaves the state registers alone and no path runs from the configuration port.
   logic [N_WAYGRP-1:0] grp_moving;
+  logic [N_WAYGRP-1:0] grp_closed;
 
   always_comb begin
     for (int unsigned g = 0; g < N_WAYGRP; g++) begin
-      // A request closes the group in its own cycle, before the sequence starts
-      grp_closed_o[g] = (grp_state_q[g] != G_ON) || cfg_i.waygrp_off_req[g];
+      grp_closed[g] = (grp_state_q[g] != G_ON) || cfg_i.waygrp_off_req[g];
+      grp_closed_o[g] = (grp_state_q[g] != G_ON);
       grp_off_o[g] = (grp_state_q[g] inside {G_OFF, G_WAKE});
       grp_moving[g] = !(grp_state_q[g] inside {G_ON, G_OFF});
       // A waking group is powered while it stays closed for the delay
@@ -360,7 +363,7 @@ module shn_power_ctrl
   // Bit g: way group g is on its way down or up, from the cycle of the request
   logic [N_WAYGRP-1:0] grp_busy;
 
-  assign grp_busy = grp_moving | (grp_closed_o & ~grp_off_o);
+  assign grp_busy = grp_moving | (grp_closed & ~grp_off_o);
   assign status_o = grp_busy;
 
   // Scrub interval timer. It counts the idle cycles between steps and stands still while the node

@@ -278,6 +278,11 @@ module shn_tag_pipe
 
   // P2: tag compare, victim choice, SF result
 
+  // A power-down request closes its group in the cycle it is written
+  logic [N_WAYGRP-1:0] grp_closed;
+
+  assign grp_closed = grp_closed_i | cfg_i.waygrp_off_req;
+
   shn_pass_req_t                 p2_pass_q;
   logic           [         1:0] p2_grp_q;
   shn_tag_row_t                  p2_row_q;
@@ -314,7 +319,7 @@ module shn_tag_pipe
     p2_hit_way = '0;
     for (int unsigned w = 0; w < SLC_WAYS; w++) begin
       p2_hit_vec[w]  = p2_row_q[w].valid && (p2_row_q[w].tag == p2_tag);
-      p2_grp_shut[w] = grp_closed_i[w/WAYS_PER_GRP] || grp_off_i[w/WAYS_PER_GRP];
+      p2_grp_shut[w] = grp_closed[w/WAYS_PER_GRP] || grp_off_i[w/WAYS_PER_GRP];
       p2_own_part[w] = p2_row_q[w].valid && (p2_row_q[w].part_id == p2_pass_q.part_id);
       if (p2_hit_vec[w]) begin
         p2_hit_way = WAY_W'(w);
@@ -459,7 +464,7 @@ module shn_tag_pipe
   // replay rather than land in it
   logic p3_vic_shut;
 
-  assign p3_vic_shut = grp_closed_i[p3_q.vic_way[WAY_W-1-:GRP_W]]
+  assign p3_vic_shut = grp_closed[p3_q.vic_way[WAY_W-1-:GRP_W]]
                      || grp_off_i[p3_q.vic_way[WAY_W-1-:GRP_W]];
 
   // Victim search in the hazard CAM
