@@ -450,7 +450,9 @@ module shn_hnf_top
   shn_mem_done_t                              mem_done;
   logic                                       da_cmd_valid;
   shn_da_cmd_t                                da_cmd;
-  logic                                       da_cmd_ready;
+  logic                                       da_out_ready;
+  logic                                       da_read_ready;
+  logic                                       da_write_ready;
   logic                                       da_done_valid;
   shn_da_done_t                               da_done;
   logic                                       rsp_cmd_valid;
@@ -464,7 +466,7 @@ module shn_hnf_top
   logic                                       atom_done_valid;
   shn_atom_done_t                             atom_done;
   logic                                       lb_alloc_req;
-  logic                                       lb_alloc_gnt;
+  logic                                       lb_alloc_ready;
   logic           [     LB_W-1:0]             lb_alloc_idx;
   logic           [          1:0]             lb_free_valid;
   logic           [          1:0][  LB_W-1:0] lb_free_idx;
@@ -626,7 +628,9 @@ module shn_hnf_top
       .mem_done_i       (mem_done),
       .da_cmd_valid_o   (da_cmd_valid),
       .da_cmd_o         (da_cmd),
-      .da_cmd_ready_i   (da_cmd_ready),
+      .da_out_ready_i   (da_out_ready),
+      .da_read_ready_i  (da_read_ready),
+      .da_write_ready_i (da_write_ready),
       .da_done_valid_i  (da_done_valid),
       .da_done_i        (da_done),
       .rsp_cmd_valid_o  (rsp_cmd_valid),
@@ -641,7 +645,7 @@ module shn_hnf_top
       .atom_done_trk_i  (atom_done.trk),
       .atom_illegal_i   (atom_done.illegal),
       .lb_alloc_req_o   (lb_alloc_req),
-      .lb_alloc_gnt_i   (lb_alloc_gnt),
+      .lb_alloc_ready_i (lb_alloc_ready),
       .lb_alloc_idx_i   (lb_alloc_idx),
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
@@ -774,7 +778,9 @@ module shn_hnf_top
       .grp_pwr_i        (ram_pwr[RG_DATA0+:N_WAYGRP]),
       .cmd_valid_i      (da_cmd_valid),
       .cmd_i            (da_cmd),
-      .cmd_ready_o      (da_cmd_ready),
+      .cmd_out_ready_o  (da_out_ready),
+      .cmd_read_ready_o (da_read_ready),
+      .cmd_write_ready_o(da_write_ready),
       .wbq_alloc_valid_i(wbq_alloc_valid),
       .wbq_alloc_idx_i  (wbq_alloc_idx),
       .wbq_alloc_line_i (wbq_alloc.line),
@@ -899,7 +905,7 @@ module shn_hnf_top
       .node_id_i      (node_id_i),
       .lb_pwr_i       (ram_pwr[RG_LB]),
       .alloc_req_i    (lb_alloc_req),
-      .alloc_gnt_o    (lb_alloc_gnt),
+      .alloc_ready_o  (lb_alloc_ready),
       .alloc_idx_o    (lb_alloc_idx),
       .free_valid_i   (lb_free_valid),
       .free_idx_i     (lb_free_idx),

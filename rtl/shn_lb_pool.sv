@@ -18,7 +18,7 @@ module shn_lb_pool
     input  logic                              rst_ni,
     input  shn_pwr_e                          pwr_i,
     input  logic                              alloc_req_i,
-    output logic                              alloc_gnt_o,
+    output logic                              alloc_ready_o,
     output logic         [LB_W-1:0]           alloc_idx_o,
     input  logic         [     1:0]           free_valid_i,
     input  logic         [     1:0][LB_W-1:0] free_idx_i,
@@ -64,12 +64,18 @@ module shn_lb_pool
     end
   end
 
-  assign alloc_gnt_o = alloc_req_i && (free_q != '0);
+  // The requester forms the grant from the request and a registered ready, so that no path runs
+  // from the request port to a port of this unit.
+  logic alloc_gnt;
+  logic alloc_ready_q;
+
+  assign alloc_gnt = alloc_req_i && alloc_ready_q;
+  assign alloc_ready_o = alloc_ready_q;
   assign alloc_idx_o = pick;
 
   always_comb begin
     free_d = free_q;
-    if (alloc_gnt_o) begin
+    if (alloc_gnt) begin
       free_d[pick] = 1'b0;
     end
     for (int unsigned p = 0; p < 2; p++) begin
@@ -82,8 +88,10 @@ module shn_lb_pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
+      alloc_ready_q <= 1'b1;
     end else begin
       free_q <= free_d;
+      alloc_ready_q <= (free_d != '0);
     end
   end
 
@@ -263,7 +271,7 @@ module shn_lb_pool
         if (wr_any[b]) begin
           valid_q[b][wr_i[wr_sel[b]].lb] <= wr_valid_new[b];
         end
-        if (alloc_gnt_o) begin
+        if (alloc_gnt) begin
           valid_q[b][pick] <= '0;
         end
       end
@@ -323,7 +331,8 @@ module shn_lb_pool
   `SHN_ASSERT_NEVER(a_free_same,
                     free_valid_i[0] && free_valid_i[1] && free_idx_i[0] == free_idx_i[1], clk_i,
                     rst_ni)
-  `SHN_ASSERT(a_alloc_free, alloc_gnt_o |-> free_q[alloc_idx_o], clk_i, rst_ni)
+  `SHN_ASSERT(a_alloc_free, alloc_gnt |-> free_q[alloc_idx_o], clk_i, rst_ni)
+  `SHN_ASSERT(a_alloc_ready, alloc_ready_o == (free_q != '0), clk_i, rst_ni)
   for (genvar i = 0; i < N_WR; i++) begin : g_wr_chk
     `SHN_ASSERT_HANDSHAKE(a_wr_stable, wr_valid_i[i], wr_ready_o[i], wr_i[i], clk_i, rst_ni)
   end

@@ -40,7 +40,9 @@ module shn_poc_queue
     input  shn_mem_done_t                          mem_done_i,
     output logic                                   da_cmd_valid_o,
     output shn_da_cmd_t                            da_cmd_o,
-    input  logic                                   da_cmd_ready_i,
+    input  logic                                   da_out_ready_i,
+    input  logic                                   da_read_ready_i,
+    input  logic                                   da_write_ready_i,
     input  logic                                   da_done_valid_i,
     input  shn_da_done_t                           da_done_i,
     output logic                                   rsp_cmd_valid_o,
@@ -55,7 +57,7 @@ module shn_poc_queue
     input  logic           [TRK_W-1:0]             atom_done_trk_i,
     input  logic                                   atom_illegal_i,
     output logic                                   lb_alloc_req_o,
-    input  logic                                   lb_alloc_gnt_i,
+    input  logic                                   lb_alloc_ready_i,
     input  logic           [ LB_W-1:0]             lb_alloc_idx_i,
     output logic                                   lb_free_valid_o,
     output logic           [ LB_W-1:0]             lb_free_idx_o,
@@ -90,6 +92,8 @@ module shn_poc_queue
   logic          [N_TRK-1:0]             pass_gnt;
   logic          [N_TRK-1:0]             pass_held;
   logic          [N_TRK-1:0]             lb_gnt;
+  logic                                  lb_alloc_gnt;
+  logic                                  da_cmd_ready;
   logic          [N_TRK-1:0]             lb_free_gnt;
   logic          [N_TRK-1:0]             snp_gnt;
   logic          [N_TRK-1:0]             mem_gnt;
@@ -188,13 +192,13 @@ module shn_poc_queue
         .res_valid_i     (res_here),
         .res_i           (res_i),
         .wbq_release_i   (wbq_release_i),
-        .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt_i),
+        .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt),
         .lb_idx_i        (lb_alloc_idx_i),
         .lb_free_gnt_i   (lb_free_gnt[t]),
         .alt_free_gnt_i  (alt_free_gnt[t] && !main_free_valid),
         .snp_gnt_i       (snp_gnt[t]),
         .mem_gnt_i       (mem_gnt[t]),
-        .da_gnt_i        (da_gnt[t] && da_cmd_ready_i),
+        .da_gnt_i        (da_gnt[t] && da_cmd_ready),
         .rsp_gnt_i       (rsp_gnt[t]),
         .snp_done_valid_i(snp_here),
         .snp_done_i      (snp_done_i),
@@ -407,6 +411,15 @@ module shn_poc_queue
       .gnt_o   (mem_gnt)
   );
 
+  // The data array has one queue per kind of command, each with its own ready
+  always_comb begin
+    unique case (da_cmd_o.op)
+      DA_READ_OUT: da_cmd_ready = da_out_ready_i;
+      DA_WRITE_LB: da_cmd_ready = da_write_ready_i;
+      default:     da_cmd_ready = da_read_ready_i;
+    endcase
+  end
+
   // The data-array port keeps a plain arbiter. An issue register here would bring the SLC hit
   // on an idle node to 15 cycles, past the 14 that the node must meet. The arbiter selects the
   // command itself, in two levels, to keep the command's path into the data array short.
@@ -418,7 +431,7 @@ module shn_poc_queue
       .rst_ni (rst_ni),
       .req_i  (da_req),
       .data_i (da_all),
-      .ready_i(da_cmd_ready_i),
+      .ready_i(da_cmd_ready),
       .valid_o(da_cmd_valid_o),
       .gnt_o  (da_gnt),
       .data_o (da_cmd_o)
@@ -447,13 +460,15 @@ module shn_poc_queue
   // request, and a held grant would hand it the next free buffer.
   logic [TRK_W-1:0] lb_gnt_idx;
 
+  assign lb_alloc_gnt = lb_alloc_req_o && lb_alloc_ready_i;
+
   shn_rr_arb #(
       .N(N_TRK)
   ) u_lb_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (lb_req),
-      .advance_i  (lb_alloc_gnt_i),
+      .advance_i  (lb_alloc_gnt),
       .gnt_o      (lb_gnt),
       .gnt_idx_o  (lb_gnt_idx),
       .gnt_valid_o(lb_alloc_req_o)
@@ -548,12 +563,11 @@ module shn_poc_queue
   `SHN_ASSERT_HANDSHAKE(a_poc_pass_hold, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_snp_hold, snp_cmd_valid_o, snp_cmd_ready_i, snp_cmd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_mem_hold, mem_cmd_valid_o, mem_cmd_ready_i, mem_cmd_o, clk_i, rst_ni)
-  `SHN_ASSERT_HANDSHAKE(a_poc_da_hold, da_cmd_valid_o, da_cmd_ready_i, da_cmd_o, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_poc_da_hold, da_cmd_valid_o, da_cmd_ready, da_cmd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_rsp_hold, rsp_cmd_valid_o, rsp_cmd_ready_i, rsp_cmd_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_poc_atom_hold, atom_cmd_valid_o, atom_cmd_ready_i, atom_cmd_o, clk_i,
                         rst_ni)
   `SHN_ASSERT(a_poc_alloc_free, alloc_take |-> trk_free_o[alloc_trk_i], clk_i, rst_ni)
-  `SHN_ASSERT(a_poc_lb_gnt_asked, lb_alloc_gnt_i |-> lb_alloc_req_o, clk_i, rst_ni)
 
   // A command that moves data through a line buffer only goes out once it has one
   `SHN_ASSERT(

@@ -16,7 +16,9 @@ module shn_slc_data
     input  shn_pwr_e      [ N_WAYGRP-1:0] grp_pwr_i,
     input  logic                          cmd_valid_i,
     input  shn_da_cmd_t                   cmd_i,
-    output logic                          cmd_ready_o,
+    output logic                          cmd_out_ready_o,
+    output logic                          cmd_read_ready_o,
+    output logic                          cmd_write_ready_o,
     input  logic                          wbq_alloc_valid_i,
     input  logic          [    WBQ_W-1:0] wbq_alloc_idx_i,
     input  logic          [   LINE_W-1:0] wbq_alloc_line_i,
@@ -63,16 +65,22 @@ module shn_slc_data
   localparam int unsigned WORD_IDX_W = $clog2(WORDS_PER_BEAT);
   localparam int unsigned FIX_CNT_W = $clog2(FIX_DEPTH + 1);
 
-  // Command routing
+  // Command routing. Each queue shows its own ready, and the sender picks one by the command's
+  // operation, so that no path runs from the command port to a ready port.
   logic cmd_is_out;
   logic cmd_is_write;
+  logic cmd_ready;
   logic hit_ready;
   logic read_ready;
   logic write_ready;
 
   assign cmd_is_out   = (cmd_i.op == DA_READ_OUT);
   assign cmd_is_write = (cmd_i.op == DA_WRITE_LB);
-  assign cmd_ready_o  = cmd_is_out ? hit_ready : (cmd_is_write ? write_ready : read_ready);
+  assign cmd_ready    = cmd_is_out ? hit_ready : (cmd_is_write ? write_ready : read_ready);
+
+  assign cmd_out_ready_o   = hit_ready;
+  assign cmd_read_ready_o  = read_ready;
+  assign cmd_write_ready_o = write_ready;
 
   // RAMs, driven from registers. The arbitration in front of them is several levels deep and
   // each address bit fans out to every macro of its RAM, so the two do not fit in one cycle.
@@ -454,7 +462,7 @@ module shn_slc_data
     end else begin
       for (int unsigned g = 0; g < N_WAYGRP; g++) begin
         grp_cnt_q[g] <=
-            grp_cnt_q[g] + GRP_CNT_W'(cmd_valid_i && cmd_ready_o && grp_of(cmd_i.way) [g]) -
+            grp_cnt_q[g] + GRP_CNT_W'(cmd_valid_i && cmd_ready && grp_of(cmd_i.way) [g]) -
             GRP_CNT_W'((emit_ws || emit_lbw || emit_out) && grp_of(emit_way) [g]);
       end
     end
@@ -588,7 +596,7 @@ module shn_slc_data
   `SHN_ASSERT(a_hit_open, hit_open == (~taken_lb & ~ws_next), clk_i, rst_ni)
   `SHN_ASSERT(a_no_scrub_cmd, cmd_valid_i |-> cmd_i.op != DA_SCRUB, clk_i, rst_ni)
   `SHN_ASSERT(a_done_out_last, emit_out |-> !emit_ws && !emit_lbw, clk_i, rst_ni)
-  `SHN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
+  `SHN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready, cmd_i, clk_i, rst_ni)
 
   // A fill never overtakes a fix-up still waiting for the same row
   for (genvar p = 0; p < N_PIPE; p++) begin : g_fix_chk

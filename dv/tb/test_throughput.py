@@ -33,6 +33,13 @@ def field_of(struct, name):
     return lambda word: (word >> field.lsb) & mask
 
 
+def signal(top, path):
+    """A signal of the node by its dotted path below the top."""
+    for name in path.split("."):
+        top = getattr(top, name)
+    return top
+
+
 DA_OP_OF = field_of(DA_CMD, "op")
 DA_TRK_OF = field_of(DA_CMD, "trk")
 DA_DONE = PKG.structs["shn_da_done_t"]
@@ -44,8 +51,8 @@ DONE_TRK_OF = field_of(DA_DONE, "trk")
 STALLS = (
     ("REQ buffer to ingress", "req_valid", "req_ready"),
     ("tracker pass requests", "pass_valid", "pass_ready"),
-    ("data-array commands", "da_cmd_valid", "da_cmd_ready"),
-    ("line-buffer allocations", "lb_alloc_req", "lb_alloc_gnt"),
+    ("data-array commands", "da_cmd_valid", "u_poc.da_cmd_ready"),
+    ("line-buffer allocations", "lb_alloc_req", "lb_alloc_ready"),
     ("memory commands", "mem_cmd_valid", "mem_cmd_ready"),
     ("snoop commands", "snp_cmd_valid", "snp_cmd_ready"),
     ("response commands", "rsp_cmd_valid", "rsp_cmd_ready"),
@@ -71,7 +78,7 @@ class Limiters:
         self.window = window
         top = env.dut.u_dut
         self.top = top
-        self.stalls = [(label, getattr(top, valid), getattr(top, ready)) for label, valid, ready in STALLS]
+        self.stalls = [(label, signal(top, valid), signal(top, ready)) for label, valid, ready in STALLS]
         self.strobes = [(label, getattr(env.dut, name)) for label, name in STROBES]
         self.trk_free = top.trk_free
         self.alloc_valid = top.alloc_valid
@@ -79,7 +86,7 @@ class Limiters:
         self.alloc = top.alloc
         self.wbq_full = top.wbq_full
         self.da_valid = top.da_cmd_valid
-        self.da_ready = top.da_cmd_ready
+        self.da_ready = top.u_poc.da_cmd_ready
         self.da_cmd = top.da_cmd
         data = top.u_data
         self.hit_slots = data.u_hit.slot_valid_q

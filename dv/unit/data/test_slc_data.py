@@ -54,6 +54,15 @@ def random_beat(poison_prob=0.0):
     return data, poison
 
 
+def cmd_ready(dut, op):
+    """The ready of the queue that takes a command of this operation."""
+    if op == READ_OUT:
+        return int(dut.cmd_out_ready_o.value)
+    if op == WRITE_LB:
+        return int(dut.cmd_write_ready_o.value)
+    return int(dut.cmd_read_ready_o.value)
+
+
 class Bench:
     def __init__(self, dut, ready_prob=1.0):
         self.dut = dut
@@ -194,7 +203,7 @@ class Bench:
                                         and self.scrub_idle > self.scrub_interval)
 
             await ReadOnly()
-            if self.holding is not None and int(dut.cmd_ready_o.value):
+            if self.holding is not None and cmd_ready(dut, self.holding["op"]):
                 self.accepted.append(self.cycle)
                 self.taken[id(self.holding)] = self.cycle
                 self.holding = None
@@ -590,7 +599,7 @@ async def test_throughput_mix(dut):
             offered += 1
         await FallingEdge(dut.clk_i)
         await ReadOnly()
-        if int(dut.cmd_valid_i.value) and not int(dut.cmd_ready_o.value):
+        if int(dut.cmd_valid_i.value) and not cmd_ready(dut, bench.holding["op"]):
             # A hit may wait while DAT out moves a beat every cycle, its physical limit
             if bench.holding["op"] != READ_OUT:
                 fill_stalls += 1

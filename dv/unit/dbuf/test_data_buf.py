@@ -227,7 +227,7 @@ class Bench:
                     self.rd_expect[port] = None
             for model in self.lb.values():
                 model.settle(self.cycle)
-            if int(dut.alloc_gnt_o.value):
+            if int(dut.alloc_req_i.value) and int(dut.alloc_ready_o.value):
                 lb = int(dut.alloc_idx_o.value)
                 assert lb not in self.allocated, lb
                 assert lb == min(set(range(N_LB)) - self.allocated), lb

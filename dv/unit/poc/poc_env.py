@@ -147,9 +147,10 @@ class PocEnv:
                      "res_i", "vcam_valid_i", "vcam_line_i", "vcam_pass_i", "vcam_next_trk_i",
                      "snp_cmd_ready_i",
                      "snp_done_valid_i", "snp_done_i", "mem_cmd_ready_i", "mem_done_valid_i",
-                     "mem_done_i", "da_cmd_ready_i", "da_done_valid_i", "da_done_i",
+                     "mem_done_i", "da_out_ready_i", "da_read_ready_i", "da_write_ready_i",
+                     "da_done_valid_i", "da_done_i",
                      "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
-                     "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_gnt_i", "lb_alloc_idx_i",
+                     "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_ready_i", "lb_alloc_idx_i",
                      "wbq_release_i", "cfg_i", "node_id_i"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk_i, 3)
@@ -246,7 +247,9 @@ class PocEnv:
         dut.pass_ready_i.value = ready["pass"]
         dut.snp_cmd_ready_i.value = ready["snp"]
         dut.mem_cmd_ready_i.value = ready["mem"]
-        dut.da_cmd_ready_i.value = ready["da"]
+        # One draw for the three data-array queues, so a command waits as it did on one ready
+        for name in ("da_out_ready_i", "da_read_ready_i", "da_write_ready_i"):
+            getattr(dut, name).value = ready["da"]
         dut.rsp_cmd_ready_i.value = ready["rsp"]
 
         # Line buffers: granted in the cycle asked, when one is free
@@ -258,17 +261,17 @@ class PocEnv:
             lb_gnt = 1
             lb_idx = self.lb_pool[0]
         # The grant is an input of this same cycle, so it is driven once the request is seen
-        await self._drive_late(lb_gnt, lb_idx)
+        await self._drive_late(int(bool(self.lb_pool)), lb_idx)
 
         self._sample(now, alloc, result, snp, mem, da, ev_valid, ev_word, ready, lb_gnt, lb_idx,
                      release)
         self.cycle_no += 1
 
-    async def _drive_late(self, gnt, idx):
+    async def _drive_late(self, ready, idx):
         # Inputs cannot be written in the read-only phase, so step to a later time of the
-        # same cycle. The request comes from flops, so it does not change with the grant.
+        # same cycle. The request comes from flops, so it does not change with the ready.
         await Timer(1, unit="ns")
-        self.dut.lb_alloc_gnt_i.value = gnt
+        self.dut.lb_alloc_ready_i.value = ready
         self.dut.lb_alloc_idx_i.value = idx
         await ReadOnly()
 

@@ -488,7 +488,7 @@ async def reset_in_mid_traffic(dut):
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 0
     for name in ("alloc_valid_i", "res_valid_i", "snp_done_valid_i", "mem_done_valid_i",
-                 "da_done_valid_i", "ev_valid_i", "lb_alloc_gnt_i", "wbq_release_i"):
+                 "da_done_valid_i", "ev_valid_i", "lb_alloc_ready_i", "wbq_release_i"):
         getattr(dut, name).value = 0
     await ReadOnly()
     for name in ("pass_valid_o", "snp_cmd_valid_o", "mem_cmd_valid_o", "da_cmd_valid_o",
