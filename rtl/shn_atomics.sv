@@ -301,19 +301,31 @@ module shn_atomics
     end
   end
 
-  // The pipeline's next pass is checked against the monitors as they will be after this cycle's
-  // update. Both line compares come from registers, so the update only selects between them.
-  logic next_same_line;
+  // The pipeline's pass in P1 is checked against the monitors as they will be after this cycle's
+  // update, and the result is registered. The pipeline applies the next cycle's update itself, so
+  // that no path runs from the operation ports to the match.
+  logic                 next_same_line;
+  logic [N_CLUSTER-1:0] next_match;
+  logic [N_CLUSTER-1:0] next_match_q;
 
   assign next_same_line = (excl_line_i == excl_next_line_i);
 
   always_comb begin
     for (int unsigned c = 0; c < N_CLUSTER; c++) begin
-      excl_next_match_o[c] = mon_valid_d[c]
-                           && (mon_written[c] ? next_same_line
-                                              : (mon_line_q[c] == excl_next_line_i));
+      next_match[c] = mon_valid_d[c]
+                    && (mon_written[c] ? next_same_line : (mon_line_q[c] == excl_next_line_i));
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_match_q <= '0;
+    end else begin
+      next_match_q <= next_match;
+    end
+  end
+
+  assign excl_next_match_o = next_match_q;
 
   assign busy_o = (state_q != AT_IDLE) || done_valid_o || rd_pend_q;
 
@@ -342,8 +354,8 @@ module shn_atomics
       a_excl_spared,
       excl_valid_i && excl_op_i == EXCL_CLEAR_OTHERS && mon_match[excl_cluster_i] |=> mon_valid_q[$past
       (excl_cluster_i)], clk_i, rst_ni)
-  `SHN_ASSERT(a_excl_next_match, excl_line_i == $past(excl_next_line_i) |-> mon_match == $past
-                                 (excl_next_match_o), clk_i, rst_ni)
+  `SHN_ASSERT(a_excl_next_match, excl_line_i == $past(excl_next_line_i) |-> mon_match
+                                 == excl_next_match_o, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_excl_op_known, excl_valid_i && (excl_op_i > EXCL_SET_UNIQUE), clk_i, rst_ni)
 
 endmodule

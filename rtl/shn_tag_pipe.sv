@@ -419,6 +419,27 @@ module shn_tag_pipe
 
   p3_t p3_q;
 
+  // Exclusive monitor check. The monitor unit registers the match of the pass in P1 with that
+  // cycle's update, and the update made by the pass now in P3 is applied here, as the monitor unit
+  // applies it. The result is the one the monitors give after this cycle.
+  logic [CL_W-1:0] p2_cluster;
+  logic            excl_same_line;
+  logic            excl_writes_own;
+  logic            excl_spares_own;
+  logic            excl_clears_own;
+  logic            p2_excl_pass;
+
+  assign p2_cluster = p2_pass_q.src_id[CL_W-1:0];
+  assign excl_same_line = (p3_q.pass.line == p2_pass_q.line);
+  assign excl_writes_own = excl_valid_o && (excl_op_o inside {EXCL_SET, EXCL_SET_UNIQUE})
+                         && (excl_cluster_o == p2_cluster);
+  assign excl_spares_own = (excl_op_o inside {EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE})
+                         && (excl_cluster_o == p2_cluster);
+  assign excl_clears_own = excl_valid_o && excl_same_line && !excl_spares_own
+                         && (excl_op_o inside {EXCL_CLEAR, EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE});
+  assign p2_excl_pass = excl_writes_own ? excl_same_line
+                                        : (excl_next_match_i[p2_cluster] && !excl_clears_own);
+
   always_ff @(posedge clk_i) begin
     if (stage_q[1].valid) begin
       p3_q.pass         <= p2_pass_q;
@@ -446,7 +467,7 @@ module shn_tag_pipe
       p3_q.clean_any    <= p2_clean_any && p2_flush;
       p3_q.dirty_any    <= p2_dirty_any && p2_flush;
       p3_q.flush_whole  <= (p2_flush_left == '0);
-      p3_q.excl_pass    <= excl_next_match_i[p2_pass_q.src_id[CL_W-1:0]];
+      p3_q.excl_pass    <= p2_excl_pass;
     end
   end
 
@@ -721,10 +742,8 @@ module shn_tag_pipe
   assign excl_cluster_o = p3_q.pass.src_id[CL_W-1:0];
   assign excl_line_o    = p3_q.pass.line;
 
-  // The monitor check of an exclusive CleanUnique is made in P2 and registered, because the
-  // compare would otherwise sit in front of the whole decision. The monitor unit forwards the
-  // update of the pass in P3, so the result is the one P3 would have seen.
-  assign excl_next_line_o = p2_pass_q.line;
+  // The monitor compare is started in P1, so that the monitor unit can register it
+  assign excl_next_line_o = p1_pass_q.line;
 
   // Events, registered so that the decision does not reach the counters and their clock gate in
   // the same cycle

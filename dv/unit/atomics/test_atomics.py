@@ -36,6 +36,7 @@ class Bench:
         self.dones = []
         self.excl = []
         self.excl_seen = []
+        self.excl_last = None
         self.reads = 0
         self.writes = 0
 
@@ -89,8 +90,10 @@ class Bench:
                 self.writes += 1
             if int(dut.done_valid_o.value):
                 self.dones.append(DONE.unpack(dut.done_o.value))
-            if op is not None:
-                self.excl_seen.append((op, int(dut.excl_next_match_o.value)))
+            # The match is registered, so this cycle shows the one of the last operation
+            if self.excl_last is not None:
+                self.excl_seen.append((self.excl_last, int(dut.excl_next_match_o.value)))
+            self.excl_last = op
 
     async def wait(self, cond, limit=5000):
         for _ in range(limit):
@@ -235,8 +238,8 @@ async def test_read_errors_stay_with_their_beat(dut):
 @cocotb.test()
 async def test_exclusive_monitors(dut):
     """Every monitor operation against a model of 32 monitors, with few lines so they collide.
-    The match for the next pass's line must give the monitors as they are after the operation
-    of the same cycle."""
+    The match for the next pass's line must give the monitors as they are after the operation,
+    one cycle after it."""
     bench = Bench(dut)
     await bench.start()
     lines = [random.getrandbits(P["LINE_W"]) for _ in range(5)]
