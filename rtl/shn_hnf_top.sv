@@ -482,7 +482,6 @@ module shn_hnf_top
   // Snoop filter port of the pipeline
   logic                                       sf_lk_valid;
   logic                                       sf_lk_ready;
-  logic           [   LINE_W-1:0]             sf_lk_line;
   logic           [  SF_WAYS-1:0]             sf_lock_mask;
   logic                                       sf_lk_hit;
   logic           [    WAY_W-1:0]             sf_lk_way;
@@ -676,7 +675,6 @@ module shn_hnf_top
       .pass_demoted_i    (pass_demoted),
       .sf_lk_valid_o     (sf_lk_valid),
       .sf_lk_ready_i     (sf_lk_ready),
-      .sf_lk_line_o      (sf_lk_line),
       .sf_lock_mask_o    (sf_lock_mask),
       .sf_lk_hit_i       (sf_lk_hit),
       .sf_lk_way_i       (sf_lk_way),
@@ -751,7 +749,7 @@ module shn_hnf_top
       .sf_pwr_i   (ram_pwr[RG_SF]),
       .lk_valid_i (sf_lk_valid),
       .lk_ready_o (sf_lk_ready),
-      .lk_line_i  (sf_lk_line),
+      .lk_line_i  (pass_req.line),
       .lock_mask_i(sf_lock_mask),
       .lk_hit_o   (sf_lk_hit),
       .lk_way_o   (sf_lk_way),

@@ -29,7 +29,6 @@ module shn_tag_pipe
     input  logic                                       pass_demoted_i,
     output logic                                       sf_lk_valid_o,
     input  logic                                       sf_lk_ready_i,
-    output logic           [   LINE_W-1:0]             sf_lk_line_o,
     output logic           [  SF_WAYS-1:0]             sf_lock_mask_o,
     input  logic                                       sf_lk_hit_i,
     input  logic           [    WAY_W-1:0]             sf_lk_way_i,
@@ -177,11 +176,14 @@ module shn_tag_pipe
 
   assign tag_rd_valid = p0_valid && !p0_interlock && ((p0_client != CLIENT_POC) || sf_lk_ready_i);
   assign sf_lk_valid_o = p0_valid && !p0_interlock && (p0_client == CLIENT_POC) && tag_rd_ready;
-  assign sf_lk_line_o = pass_i.line;
   assign p0_go = p0_valid && !p0_interlock && tag_rd_ready
                && ((p0_client != CLIENT_POC) || sf_lk_ready_i);
 
-  assign pass_ready_o = p0_go && (p0_client == CLIENT_POC);
+  // Both arrays' readies go in at the last gate, because they arrive late at this unit
+  logic pass_clear;
+
+  assign pass_clear = pass_valid_i && !(maint_first && maint_valid) && !p0_interlock;
+  assign pass_ready_o = pass_clear && tag_rd_ready && sf_lk_ready_i;
   assign flush_ready_o = p0_go && (p0_client == CLIENT_FLUSH);
   assign scrub_ready_o = p0_go && (p0_client == CLIENT_SCRUB);
 
@@ -820,6 +822,7 @@ module shn_tag_pipe
   `SHN_ASSERT(a_result_has_pass, res_valid_o |-> $past(pass_valid_i && pass_ready_o, 4), clk_i,
               rst_ni)
   `SHN_ASSERT(a_one_grant, $onehot0({pass_ready_o, flush_ready_o, scrub_ready_o}), clk_i, rst_ni)
+  `SHN_ASSERT(a_pass_ready_go, pass_ready_o == (p0_go && (p0_client == CLIENT_POC)), clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_flush_hold, flush_valid_i, flush_ready_o, {flush_set_i, flush_grp_i},
                         clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_scrub_hold, scrub_valid_i, scrub_ready_o, scrub_set_i, clk_i, rst_ni)

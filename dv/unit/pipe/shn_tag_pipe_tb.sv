@@ -61,7 +61,6 @@ module shn_tag_pipe_tb
 
   logic                                    sf_lk_valid;
   logic                                    sf_lk_ready;
-  logic          [ LINE_W-1:0]             sf_lk_line;
   logic          [SF_WAYS-1:0]             sf_lock_mask;
   logic                                    sf_lk_hit;
   logic          [  WAY_W-1:0]             sf_lk_way;
@@ -118,7 +117,6 @@ module shn_tag_pipe_tb
       .pass_demoted_i    (pass_demoted_i),
       .sf_lk_valid_o     (sf_lk_valid),
       .sf_lk_ready_i     (sf_lk_ready),
-      .sf_lk_line_o      (sf_lk_line),
       .sf_lock_mask_o    (sf_lock_mask),
       .sf_lk_hit_i       (sf_lk_hit),
       .sf_lk_way_i       (sf_lk_way),
@@ -191,7 +189,7 @@ module shn_tag_pipe_tb
       .sf_pwr_i   (PWR_ON),
       .lk_valid_i (sf_lk_valid),
       .lk_ready_o (sf_lk_ready),
-      .lk_line_i  (sf_lk_line),
+      .lk_line_i  (pass_i.line),
       .lock_mask_i(sf_lock_mask),
       .lk_hit_o   (sf_lk_hit),
       .lk_way_o   (sf_lk_way),
