@@ -93,6 +93,15 @@ class Request:
         return ALLOC.pack(kind=self.kind, cls=cls, req=req, bi_presence=self.presence)
 
 
+def da_queue(op):
+    """The data-array queue that takes a command of this operation."""
+    if op == P["DA_READ_OUT"]:
+        return "out"
+    if op == P["DA_WRITE_LB"]:
+        return "write"
+    return "read"
+
+
 class PocEnv:
     """Cycle-stepped stand-ins around the DUT. Each cycle the inputs are driven after the
     falling edge, and the settled outputs are sampled before the next rising edge."""
@@ -106,6 +115,9 @@ class PocEnv:
         self.write_err = write_err or (lambda req, cmd: P["ERR_OK"])
         self.ready = ready
         self.rng = random.Random(seed)
+        # Under backpressure the data array's three queues are also held apart, from a stream of
+        # their own, so the main stream of a seed draws as it did when the array had one ready
+        self.da_rng = random.Random(seed + 1)
         self.cycle_no = 0
         self.requests = {}
         self.alloc_queue = deque()
@@ -247,9 +259,11 @@ class PocEnv:
         dut.pass_ready_i.value = ready["pass"]
         dut.snp_cmd_ready_i.value = ready["snp"]
         dut.mem_cmd_ready_i.value = ready["mem"]
-        # One draw for the three data-array queues, so a command waits as it did on one ready
-        for name in ("da_out_ready_i", "da_read_ready_i", "da_write_ready_i"):
-            getattr(dut, name).value = ready["da"]
+        da_ready = {queue: int(ready["da"] and (self.ready >= 1.0 or self.da_rng.random() >= 0.2))
+                    for queue in ("out", "read", "write")}
+        for queue, value in da_ready.items():
+            getattr(dut, f"da_{queue}_ready_i").value = value
+        ready["da_queues"] = da_ready
         dut.rsp_cmd_ready_i.value = ready["rsp"]
 
         # Line buffers: granted in the cycle asked, when one is free
@@ -350,8 +364,9 @@ class PocEnv:
                 self.lb_owner[cmd["lb"]] = "wbq"
                 self.wbq_lbs.append((now + 10, cmd["lb"]))
 
-        if int(dut.da_cmd_valid_o.value) and ready["da"]:
-            cmd = DA_CMD.unpack(dut.da_cmd_o.value)
+        da_cmd = DA_CMD.unpack(dut.da_cmd_o.value) if int(dut.da_cmd_valid_o.value) else None
+        if da_cmd is not None and ready["da_queues"][da_queue(da_cmd["op"])]:
+            cmd = da_cmd
             trk = cmd["trk"]
             self.note("da", trk=trk, cmd=cmd)
             if cmd["op"] != P["DA_READ_OUT"]:
