@@ -108,11 +108,12 @@ class Bench:
             await RisingEdge(self.dut.clk_i)
             self.cycle += 1
 
-    def apply_cfg(self, flush_min_rate=0):
+    def apply_cfg(self, flush_min_rate=0, waygrp_off_req=0):
         m = self.model
         self.dut.cfg_i.value = CFG.pack(dmt_en=m.dmt_en, dct_en=m.dct_en,
                                         instr_alloc_en=m.instr_alloc_en,
-                                        flush_min_rate=flush_min_rate)
+                                        flush_min_rate=flush_min_rate,
+                                        waygrp_off_req=waygrp_off_req)
 
     def drive_env(self):
         dut = self.dut
@@ -1278,6 +1279,17 @@ async def fill_replays_when_its_group_closes_after_p2(dut):
     """Group 0 closes while an instruction fill's completing pass is between its victim choice (P2)
     and its decision (P3). The pass replays and allocates nothing, and run again it takes a way of
     an open group."""
+    await fill_replay_on_close(dut, by_request=False)
+
+
+@cocotb.test()
+async def fill_replays_when_a_power_down_is_written_after_p2(dut):
+    """As above, but the group closes by its OFF_REQ bit in the configuration alone, in the cycle it
+    is written and before the power controller shows the group closed."""
+    await fill_replay_on_close(dut, by_request=True)
+
+
+async def fill_replay_on_close(dut, by_request):
     bench = Bench(dut, instr_alloc_en=1)
     bench.apply_cfg()
     await bench.start()
@@ -1310,7 +1322,10 @@ async def fill_replays_when_its_group_closes_after_p2(dut):
     dut.pass_valid_i.value = 0
     await FallingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
-    dut.grp_closed_i.value = 1
+    if by_request:
+        bench.apply_cfg(waygrp_off_req=1)
+    else:
+        dut.grp_closed_i.value = 1
     allocated = False
     for _ in range(4):
         await ReadOnly()
