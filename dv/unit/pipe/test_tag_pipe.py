@@ -1348,3 +1348,61 @@ async def fill_replay_on_close(dut, by_request):
     again = await bench.run_pass(fill)
     assert again.replay == M.RPL_NONE and again.res["fill"] == 1 and again.res["slc_way"] == 4, \
         f"second try {again.res}"
+
+
+@cocotb.test()
+async def exclusive_check_sees_the_monitor_set_just_before(dut):
+    """Cluster 3 sends an exclusive ReadShared of line A and, in the next cycle, an exclusive
+    CleanUnique of line B that its monitor held. The ReadShared moves the monitor to A in P3 while
+    the CleanUnique is in P2, so the CleanUnique must fail its check. Alone, it passes."""
+    bench = Bench(dut)
+    bench.apply_cfg()
+    await bench.start()
+    line_a = GEO.slc_line(40, 3)
+    line_b = GEO.slc_line(90, 5)
+    assert GEO.sf_set(line_a) != GEO.sf_set(line_b)
+
+    # Cluster 3 holds line B shared, so its CleanUnique can be granted
+    bench.busy[0] = line_b
+    first = await bench.run_pass(Bench.make_pass(0, line_b, 3))
+    assert first.res["grant"] != M.ST_I, f"cluster 3 did not get line B: {first.res}"
+    bench.retire(0)
+
+    # Control: the CleanUnique alone, with the monitor matching, passes
+    bench.excl_pass = 1
+    bench.busy[1] = line_b
+    alone = await bench.run_pass(Bench.make_pass(1, line_b, 3, opcode=M.REQ_CLEAN_UNIQUE, excl=1))
+    assert alone.res["resp_err"] == M.ERR_EXOK, f"the CleanUnique alone failed: {alone.res}"
+    bench.retire(1)
+
+    # Back to back: the ReadShared in P3 sets the monitor of cluster 3 while the CleanUnique is in P2
+    bench.busy[2] = line_a
+    bench.busy[3] = line_b
+    passes = [Bench.make_pass(2, line_a, 3, excl=1),
+              Bench.make_pass(3, line_b, 3, opcode=M.REQ_CLEAN_UNIQUE, excl=1)]
+    bench.drive_env()
+    results = {}
+    sets = []
+    await FallingEdge(dut.clk_i)
+    for cycle in range(40):
+        dut.pass_valid_i.value = int(bool(passes))
+        if passes:
+            dut.pass_i.value = PASS.pack(passes[0])
+        await ReadOnly()
+        if passes and int(dut.pass_ready_o.value):
+            taken = passes.pop(0)
+            assert taken["trk"] == 2 or cycle_taken + 1 == bench.cycle, "the passes were not back to back"
+            cycle_taken = bench.cycle
+        if int(dut.excl_valid_o.value):
+            sets.append((int(dut.excl_op_o.value), int(dut.excl_cluster_o.value)))
+        if int(dut.res_valid_o.value):
+            res = RES.unpack(dut.res_o.value)
+            results[res["trk"]] = res
+        if len(results) == 2:
+            break
+        await FallingEdge(dut.clk_i)
+    assert len(results) == 2, f"results {results}"
+    assert any(op in (M.EXCL_SET, M.EXCL_SET_UNIQUE) and cluster == 3 for op, cluster in sets), \
+        f"the ReadShared set no monitor of cluster 3: {sets}"
+    assert results[3]["resp_err"] != M.ERR_EXOK and results[3]["grant"] == M.ST_SC, \
+        f"the CleanUnique passed against a monitor that had moved: {results[3]}"
