@@ -1077,6 +1077,13 @@ module shn_hnf_top
 
   localparam logic [N_UNIT-1:0][N_UNIT-1:0] UNIT_FEEDS = feeds_table();
 
+  // Q-channel active. The flit-pending inputs go straight to the port, outside every unit, so a
+  // sender wakes a node whose clock the controller has stopped. Only the buffer and tracker terms
+  // come from the power controller's register.
+  logic pwr_qactive;
+
+  assign qactive_o = pwr_qactive || (init_done && (rx_pending != '0));
+
   // Power controller, on the free-running clock
   shn_power_ctrl #(
       .UNIT_FEEDS(UNIT_FEEDS)
@@ -1093,7 +1100,6 @@ module shn_hnf_top
       .trk_free_i        (trk_free),
       .trk_lock_i        (trk_lock),
       .rx_empty_i        ({mem_dat_empty, mem_rsp_empty, dat_in_empty, rsp_in_empty, req_empty}),
-      .rx_pending_i      (rx_pending),
       .tx_idle_i         (tx_idle),
       .wbq_empty_i       (wbq_empty),
       .wbq_grp_pending_i (wbq_grp_pending),
@@ -1104,7 +1110,7 @@ module shn_hnf_top
       .qreqn_i           (qreqn_i),
       .qacceptn_o        (qacceptn_o),
       .qdeny_o           (qdeny_o),
-      .qactive_o         (qactive_o),
+      .qactive_o         (pwr_qactive),
       .flush_valid_o     (flush_valid),
       .flush_set_o       (flush_set),
       .flush_grp_o       (flush_grp),

@@ -25,7 +25,6 @@ module shn_power_ctrl
     input  logic                          init_done_i,
     input  logic          [    N_TRK-1:0] trk_free_i,
     input  logic          [          4:0] rx_empty_i,
-    input  logic          [          4:0] rx_pending_i,
     input  logic          [          4:0] tx_idle_i,
     input  logic                          wbq_empty_i,
     input  logic          [ N_WAYGRP-1:0] wbq_grp_pending_i,
@@ -427,15 +426,15 @@ module shn_power_ctrl
   assign qacceptn_o = !stopped;
   assign qdeny_o = (q_state_q == Q_DENIED);
   // A flit that was sent to a stopped node anyway sits in its receive buffer and asks to run too.
-  // Active is registered so that no path runs from a flit-pending input straight to the port. The
-  // controller sees it a cycle later, and this clock never stops.
+  // The top ORs the flit-pending inputs in after this register, so that a node whose clock the
+  // controller has stopped still raises qactive_o for a sender.
   logic qactive_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qactive_q <= 1'b0;
     end else begin
-      qactive_q <= init_done_i && ((rx_pending_i != '0) || (rx_empty_i != '1) || (trk_free_i != '1));
+      qactive_q <= init_done_i && ((rx_empty_i != '1) || (trk_free_i != '1));
     end
   end
 
@@ -487,7 +486,8 @@ module shn_power_ctrl
   `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> $past(qacceptn_o && !qdeny_o), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_active_pending, init_done_i && (rx_pending_i != '0) |=> qactive_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_q_active_held, init_done_i && ((rx_empty_i != '1) || (trk_free_i != '1)) |=> qactive_o,
+              clk_i, rst_ni)
 
   // While stopped every clock is off and every RAM retains or is off
   `SHN_ASSERT(a_stop_clocks, stopped |-> ((cg_en_o & ~APB_UNITS) == '0), clk_i, rst_ni)

@@ -108,7 +108,7 @@ def node_idle(dut):
     def every(signal):
         return resolved(signal) == (1 << len(signal.value)) - 1
 
-    return (every(pwr.trk_free_i) and every(pwr.rx_empty_i) and resolved(pwr.rx_pending_i) == 0
+    return (every(pwr.trk_free_i) and every(pwr.rx_empty_i) and resolved(dut.u_dut.rx_pending) == 0
             and every(pwr.tx_idle_i) and resolved(pwr.wbq_empty_i) == 1 and resolved(pwr.init_done_i) == 1
             and resolved(pwr.scrub_active_i) == 0 and resolved(pwr.flush_active_o) == 0
             and resolved(pwr.status_o) == 0)

@@ -46,7 +46,6 @@ class Bench:
         self.trk_free = ALL_TRK
         self.locks = {}
         self.rx_empty = 0x1F
-        self.rx_pending = 0
         self.tx_idle = 0x1F
         self.wbq_empty = 1
         self.wbq_grp_pending = 0
@@ -131,7 +130,6 @@ class Bench:
         dut.trk_free_i.value = self.trk_free
         dut.trk_lock_i.value = self.lock_word()
         dut.rx_empty_i.value = self.rx_empty
-        dut.rx_pending_i.value = self.rx_pending
         dut.tx_idle_i.value = self.tx_idle
         dut.wbq_empty_i.value = self.wbq_empty
         dut.wbq_grp_pending_i.value = self.wbq_grp_pending
@@ -291,7 +289,6 @@ async def assertions_wait_for_reset(dut):
     dut.trk_free_i.value = ALL_TRK
     dut.trk_lock_i.value = 0
     dut.rx_empty_i.value = 0x1F
-    dut.rx_pending_i.value = 0
     dut.tx_idle_i.value = 0x1F
     dut.wbq_empty_i.value = 1
     dut.wbq_grp_pending_i.value = 0
@@ -366,10 +363,11 @@ async def q_accept(dut):
     assert stopped["ram"] == [PWR_RETAIN] * N_RAM_GRP and stopped["enables"] == 0
     assert state["ram"] == [PWR_ON] * N_RAM_GRP
 
-    # A flit arriving while stopped raises active at once, and its wake opens no clock until exit
+    # A flit kept while stopped raises active at the next edge, and its wake opens no clock until
+    # exit. The flit-pending inputs join active at the top, not here.
     bench.qreqn = 0
     await bench.cycles(5)
-    bench.rx_pending = 0b00100
+    bench.rx_empty = 0x1F & ~0b00100
     bench.wake = 1 << P["U_DBUF"]
     await bench.cycles(1)
     state = await bench.sample()
@@ -380,7 +378,7 @@ async def q_accept(dut):
     await bench.cycles(4)
     state = await bench.sample()
     assert state["qacceptn"] == 1 and state["enables"] >> P["U_DBUF"] & 1
-    bench.rx_pending = 0
+    bench.rx_empty = 0x1F
     bench.wake = 0
     await bench.cycles(IDLE_LIMIT)
 
@@ -437,9 +435,8 @@ async def q_deny(dut):
         await bench.cycles(IDLE_LIMIT)
         answer, _ = await q_handshake(bench)
         assert answer == "accept", f"after {reason} cleared the node answered {answer}"
-    # During initialization a request waits for its answer, and active stays low
+    # During initialization a request waits for its answer
     bench.init_done = 0
-    bench.rx_pending = 0b00001
     bench.qreqn = 0
     for _ in range(20):
         await bench.cycles(1)
@@ -447,19 +444,31 @@ async def q_deny(dut):
         assert state["qacceptn"] == 1 and state["qdeny"] == 0 and state["qactive"] == 0
     await bench.cycles(1)
     bench.init_done = 1
-    await bench.cycles(1)
-    state = await bench.sample()
-    assert state["qactive"] == 1
-    await bench.cycles(1)
+    await bench.cycles(2)
     state = await bench.sample()
     assert state["qacceptn"] == 0, "no answer once initialization was done"
-    bench.rx_pending = 0
     bench.qreqn = 1
     await bench.cycles(5)
     state = await bench.sample()
     assert state["qacceptn"] == 1
 
-    # Active follows the flit-pending inputs and busy trackers at the next clock edge
+    # A kept flit raises active only once initialization is done
+    bench.init_done = 0
+    bench.rx_empty = 0x1F & ~0b00001
+    for _ in range(5):
+        await bench.cycles(1)
+        state = await bench.sample()
+        assert state["qactive"] == 0, "qactive_o high during initialization"
+    bench.init_done = 1
+    await bench.cycles(2)
+    state = await bench.sample()
+    assert state["qactive"] == 1, "qactive_o low for a kept flit after initialization"
+    bench.rx_empty = 0x1F
+    await bench.cycles(4)
+    state = await bench.sample()
+    assert state["qactive"] == 0, "qactive_o high with no flit kept and no tracker busy"
+
+    # Active follows the kept flits and busy trackers at the next clock edge
     bench.trk_free = ALL_TRK & ~1
     await bench.cycles(1)
     state = await bench.sample()
@@ -468,14 +477,14 @@ async def q_deny(dut):
     state = await bench.sample()
     assert state["qactive"] == 1
     bench.trk_free = ALL_TRK
-    bench.rx_pending = 0b10000
+    bench.rx_empty = 0x0F
     await bench.cycles(1)
     state = await bench.sample()
     assert state["qactive"] == 1
     await bench.cycles(1)
     state = await bench.sample()
     assert state["qactive"] == 1
-    bench.rx_pending = 0
+    bench.rx_empty = 0x1F
     await bench.cycles(1)
     state = await bench.sample()
     assert state["qactive"] == 1, "qactive_o fell before a clock edge"
