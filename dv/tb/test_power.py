@@ -140,6 +140,15 @@ async def qactive_follows_flit_pending(dut):
     await env.drain()
     answer = await stop_answer(env)
     expect(answer == "accept", f"an idle node answered {answer}")
+    pwr = dut.u_dut.u_pwr
+
+    def every(signal):
+        return int(signal.value) == (1 << len(signal.value)) - 1
+
+    def kept():
+        """A flit in a receive buffer or a busy tracker, the terms qactive_o takes a cycle late."""
+        return int(pwr.init_done_i.value) == 1 and not (every(pwr.rx_empty_i) and every(pwr.trk_free_i))
+
     for link in env.inbound:
         pending = getattr(dut, f"{link.name}_flitpend_i")
         link.hold = True
@@ -149,12 +158,15 @@ async def qactive_follows_flit_pending(dut):
             if edge == 2:
                 link.hold = False
             await ReadOnly()
-            history.append((int(pending.value), int(dut.qactive_o.value)))
-        # qactive_o is registered, so after each edge it shows the flit-pending of the cycle before
-        expect(any(pend for pend, _ in history), f"{link.name} flit-pending not raised: {history}")
-        for (pend, _), (_, active) in zip(history, history[1:]):
-            expect(active == pend, f"qactive_o {active} after a cycle with {link.name}_flitpend_i {pend}: {history}")
-        expect(history[-1] == (0, 0), f"qactive_o or {link.name}_flitpend_i still high: {history}")
+            history.append((int(pending.value), kept(), int(dut.qactive_o.value)))
+        # After each edge qactive_o is this cycle's flit-pending or the buffer and tracker terms of
+        # the cycle before
+        expect(any(pend for pend, _, _ in history), f"{link.name} flit-pending not raised: {history}")
+        for (_, was_kept, _), (pend, _, active) in zip(history, history[1:]):
+            expect(active == int(pend or was_kept),
+                   f"qactive_o {active} with {link.name}_flitpend_i {pend} and buffer or tracker terms {was_kept} "
+                   f"in the cycle before: {history}")
+        expect(history[-1] == (0, False, 0), f"qactive_o or {link.name}_flitpend_i still high: {history}")
         await RisingEdge(dut.clk_i)
     await RisingEdge(dut.clk_i)
     await env.qch.exit()

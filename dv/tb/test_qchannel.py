@@ -1,7 +1,8 @@
 """Q-channel handshake and wake-up."""
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.handle import Force, Release
+from cocotb.triggers import Edge, FallingEdge, First, ReadOnly, RisingEdge, Timer
 
 from hnf_accept import clock_enables, set_off_req, wait_group_state, waygroup_status
 from hnf_common import ST_UC, ST_UD, expect, finish, read, start
@@ -28,7 +29,7 @@ async def accept_when_idle_and_wake_by_flit_pending(dut):
     expect(all(state == RETAIN for state in ram_states(dut)), f"RAM states while stopped: {ram_states(dut)}")
     expect(int(dut.qactive_o.value) == 0, "qactive_o high on a stopped, idle node")
 
-    # A sender holding a flit raises flit-pending, and qactive_o follows at the next edge
+    # A sender holding a flit raises flit-pending, which drives qactive_o combinationally
     for link in env.inbound:
         link.blocked = True
     txn = env.requesters[2].read("ReadShared", 0x0000_0042_1000)
@@ -298,9 +299,8 @@ async def requests_under_traffic(dut):
 
 @cocotb.test()
 async def flit_pending_wakes_stopped_node(dut):
-    """While stopped, flit-pending on any inbound channel raises qactive_o at the next rising edge of
-    clk_i, and qactive_o falls at the first edge after it. The controller then wakes the node, and
-    the held request is served."""
+    """While stopped, flit-pending on any inbound channel raises qactive_o within the same cycle, and
+    qactive_o falls with it. The controller then wakes the node, and the held request is served."""
     env = await start(dut)
     monitor = QMonitor(env)
     await env.drain()
@@ -309,17 +309,11 @@ async def flit_pending_wakes_stopped_node(dut):
         await at_offset(env, 900)
         link.flitpend.value = 1
         await ReadOnly()
-        expect(int(dut.qactive_o.value) == 0, f"qactive_o rose before a clock edge after {link.name}_flitpend_i")
-        await RisingEdge(env.clock)
-        await ReadOnly()
-        expect(int(dut.qactive_o.value) == 1, f"qactive_o low at the edge after {link.name}_flitpend_i rose")
-        await Timer(900, unit="ps")
+        expect(int(dut.qactive_o.value) == 1, f"qactive_o low in the cycle {link.name}_flitpend_i rose")
+        await Timer(600, unit="ps")
         link.flitpend.value = link.pend_q
         await ReadOnly()
-        expect(int(dut.qactive_o.value) == 1, f"qactive_o fell before a clock edge after {link.name}_flitpend_i")
-        await RisingEdge(env.clock)
-        await ReadOnly()
-        expect(int(dut.qactive_o.value) == 0, f"qactive_o high at the edge after {link.name}_flitpend_i fell")
+        expect(int(dut.qactive_o.value) == 0, f"qactive_o high after {link.name}_flitpend_i fell")
         await release(env)
 
     # A request held by its sender wakes the node through the controller
@@ -337,6 +331,63 @@ async def flit_pending_wakes_stopped_node(dut):
     await release(env)
     env.req_link.blocked = False
     await env.wait_done([txn], limit=3_000)
+    monitor.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def flit_pending_wakes_node_with_clock_stopped(dut):
+    """The controller stops clk_i after the node accepts. Flit-pending on each inbound channel must
+    then raise qactive_o with no clock edge. The controller restarts the clock, releases the node,
+    and a request from a sender that held its flit is served."""
+    env = await start(dut)
+    monitor = QMonitor(env)
+    await env.drain()
+    for link in env.inbound:
+        expect(await ask(env) == "accept", "an idle node did not accept")
+
+        # Hold the clock low from a falling edge
+        await FallingEdge(env.clock)
+        dut.clk_i.value = Force(0)
+        edges = []
+
+        async def count_edges():
+            while True:
+                await RisingEdge(env.clock)
+                edges.append(env.cycle)
+
+        counter = cocotb.start_soon(count_edges())
+        await Timer(3 * 2500, unit="ps")
+        await ReadOnly()
+        expect(int(dut.qactive_o.value) == 0, "qactive_o high on a stopped, idle node")
+
+        # The sender raises flit-pending and holds it, and the controller waits for active with no
+        # clock
+        await Timer(1, unit="ps")
+        link.hold = True
+        link.pend_q = 1
+        link.flitpend.value = 1
+        await First(Edge(dut.qactive_o), Timer(10_000, unit="ps"))
+        await ReadOnly()
+        expect(int(dut.qactive_o.value) == 1 and not edges,
+               f"qactive_o {dut.qactive_o.value} after {link.name}_flitpend_i rose with the clock held low "
+               f"({len(edges)} rising edges of clk_i)")
+        await Timer(5_000, unit="ps")
+        await ReadOnly()
+        expect(int(dut.qactive_o.value) == 1, f"qactive_o did not stay high for {link.name}_flitpend_i")
+
+        # Restart the clock and release the node. The request link's sender then sends the
+        # request it held flit-pending for.
+        await Timer(1, unit="ps")
+        dut.clk_i.value = Release()
+        counter.cancel()
+        await release(env)
+        if link is env.req_link:
+            txn = env.requesters[4].read("ReadShared", 0x3B_0000 << 6)
+            link.hold = False
+            await env.wait_done([txn], limit=3_000)
+        link.hold = False
+        await env.drain()
     monitor.verdict()
     await finish(env)
 
