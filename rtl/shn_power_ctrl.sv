@@ -314,10 +314,12 @@ module shn_power_ctrl
               grp_state_q[g] <= G_OFF;
             end
           end
+          // The group opens PWR_UP_DELAY cycles after its RAMs show ON, which is the cycle
+          // after OFF, so a zero delay skips G_WAKE
           G_OFF: begin
             if (!cfg_i.waygrp_off_req[g]) begin
-              grp_state_q[g]  <= G_WAKE;
-              wake_count_q[g] <= cfg_i.pwr_up_delay;
+              grp_state_q[g]  <= (cfg_i.pwr_up_delay == '0) ? G_ON : G_WAKE;
+              wake_count_q[g] <= cfg_i.pwr_up_delay - 1'b1;
             end
           end
           G_WAKE: begin
