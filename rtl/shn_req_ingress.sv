@@ -327,7 +327,6 @@ module shn_req_ingress
   );
 
   // Back-invalidation
-  logic bi_clash;
   logic bi_fire;
   logic alloc_leave;
 
@@ -336,20 +335,20 @@ module shn_req_ingress
   // get ahead of the back-invalidation unseen, so the pipeline is told to replay instead. A
   // back-invalidation or flush tracker that enters now is not seen by the search either, and a
   // second one of its line would link behind it as a decided head, so that is refused too.
+  // The line compares are prepared without the search valids, which come late from the pipeline
+  // and enter the available flag at its last gate.
+  logic [1:0] bi_line_hit;
+  logic       bi_base;
+
   always_comb begin
-    bi_clash = 1'b0;
     for (int unsigned p = 0; p < 2; p++) begin
-      if (alloc_leave && !alloc_drop_q && vcam_valid_i[p]
-          && alloc_q.req.addr[PA_W-1:LINE_OFS_W] == vcam_line_i[p]) begin
-        bi_clash = 1'b1;
-      end
-      if (bi_valid_q && vcam_valid_i[p] && bi_q.req.addr[PA_W-1:LINE_OFS_W] == vcam_line_i[p]) begin
-        bi_clash = 1'b1;
-      end
+      bi_line_hit[p] = (alloc_leave && !alloc_drop_q && (alloc_q.req.addr[PA_W-1:LINE_OFS_W] == vcam_line_i[p]))
+                    || (bi_valid_q && (bi_q.req.addr[PA_W-1:LINE_OFS_W] == vcam_line_i[p]));
     end
   end
 
-  assign bi_avail_o = (gen_any || rsv_any) && !bi_clash;
+  assign bi_base = gen_any || rsv_any;
+  assign bi_avail_o = bi_base && !(vcam_valid_i[0] && bi_line_hit[0]) && !(vcam_valid_i[1] && bi_line_hit[1]);
   assign bi_fire = bi_req_valid_i && bi_avail_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
