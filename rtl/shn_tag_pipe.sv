@@ -827,6 +827,10 @@ module shn_tag_pipe
                         clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_scrub_hold, scrub_valid_i, scrub_ready_o, scrub_set_i, clk_i, rst_ni)
   `SHN_ASSERT(a_bi_avail, bi_req_valid_o |-> bi_avail_i, clk_i, rst_ni)
+  // The exclusive match is registered for the pass in P1, so P2 must never hold a pass while P1
+  // moves on
+  `SHN_ASSERT(a_p1_p2_together, stage_q[1].valid |-> ($past(stage_q[0].valid)
+              && (p2_pass_q.line == $past(excl_next_line_o))) ##1 stage_q[2].valid, clk_i, rst_ni)
   `SHN_ASSERT(a_one_dec, !(dec_discard && dec_part_dec), clk_i, rst_ni)
   `SHN_ASSERT(
       a_flush_req_dirty,
