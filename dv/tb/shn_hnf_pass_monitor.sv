@@ -276,7 +276,7 @@ bind shn_hnf_tb shn_hnf_pass_monitor u_pass_monitor (
     .flush_ready_i      (u_dut.flush_ready),
     .flush_offer_grp_i  (u_dut.flush_grp),
     .off_req_i          (u_dut.cfg.waygrp_off_req),
-    .grp_closed_i       (u_dut.grp_closed),
+    .grp_closed_i       (u_dut.u_pipe.grp_closed),
     .grp_off_i          (u_dut.grp_off),
     .alloc_valid_o      (),
     .alloc_trk_o        (),
