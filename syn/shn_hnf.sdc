@@ -48,3 +48,12 @@ set async_pins [all_registers -async_pins]
 if {[llength $async_pins] > 0} {
   set_false_path -to $async_pins
 }
+
+# The inbound flit-pending inputs reach qactive_o through an OR at the top, so that they wake a
+# node whose clock is stopped. The system controller synchronizes qactive_o and a wake-up is not
+# a one-cycle path, so these paths are held to one clock period instead of the port budgets.
+if {$::env(DESIGN_NAME) eq "shn_hnf_top"} {
+  set_max_delay $clock_period \
+    -from [get_ports {req_flitpend_i rsp_in_flitpend_i dat_in_flitpend_i mem_rsp_in_flitpend_i mem_dat_in_flitpend_i}] \
+    -to [get_ports qactive_o]
+}
