@@ -114,6 +114,12 @@ will stand after the update of the pass in P3 (a monitor that P3 sets holds the 
 answer is exactly the one a check in P3 would give, and the decision starts from a register
 instead of from a 32-way line compare.
 
+The compare itself is registered in the atomics unit. It takes the P1 line against the monitors
+as they stand after the update of the current cycle, and the pipeline applies the next cycle's
+update when the pass is in P2. This relies on P1 and P2 advancing together, which they do because
+no stage after P0 stalls. The assertion ``a_p1_p2_together`` in the tag pipeline checks that the
+pass in P2 is the one whose line was compared in the cycle before and that it moves on to P3.
+
 A younger pass to a set that an older pass in P1 to P3 will write waits in P0 until the older
 pass has left P3. It may then read the set while the older pass is in P4, and it still gets the
 new row, because the buffer is searched in the cycle after the read, when the write has reached
@@ -850,8 +856,12 @@ The system power controller sits in another clock domain, so ``qreqn_i`` goes th
 ``shn_sync`` (two flops) before the Q-channel state machine looks at it. Every decision uses the
 synchronized copy, which adds two cycles to each answer. ``qactive_o`` stays combinational from
 the flit-pending inputs, because it is how a stopped node gets the controller to raise its
-request again, and a flit that comes anyway lands in a receive buffer on the free-running
-clock.
+request again, and the controller may have stopped ``clk_i`` by then. We OR those inputs in at
+the top, outside every unit, so that no unit has a path from an input port to an output port.
+The buffer and tracker terms come from a register in the power controller and show a cycle
+later. The top-level paths from the flit-pending inputs to ``qactive_o`` carry a max-delay
+exception of one clock period in the constraints, because the controller synchronizes
+``qactive_o``.
 
 Testbench
 ---------

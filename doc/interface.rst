@@ -186,7 +186,7 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``qactive_o``
      - out
      - 1
-     - High while the node has work or any inbound ``flitpend_i`` is high.
+     - High while any inbound ``flitpend_i`` is high (combinational), and a cycle after a flit was held in a receive buffer or a tracker was busy.
    * - ``irq_err_o``
      - out
      - 1
@@ -2018,9 +2018,10 @@ in flight, and any unit that is busy or has a valid input. An event counter that
 ``EVT_CYCLES`` does not make the configuration unit busy for this purpose, and it does not count
 while the node is stopped. Nothing moves in a stopped node: the
 scrub timer, the flush walk and way-group transitions wait until it runs again. ``qactive_o`` is the OR of every inbound
-``flitpend_i``, of any flit held in a receive buffer and of any busy tracker, taken through a register on the free-running clock.
-It rises at the first rising edge of ``clk_i`` at which one of these holds and falls at the first edge at which none does, so
-the controller sees a wake-up one cycle after the flit-pending input that causes it. A sender must not send to a stopped node and must hold
+``flitpend_i``, of any flit held in a receive buffer and of any busy tracker. It is combinational from the flit-pending inputs so
+that the controller can wake the node, also while it has stopped ``clk_i``. The buffer and tracker terms are registered on the
+free-running clock, so they raise ``qactive_o`` at the first rising edge of ``clk_i`` after a cycle in which they hold and keep it
+high until the first edge after a cycle in which neither holds. All three terms are low until array initialization is done. A sender must not send to a stopped node and must hold
 ``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
 ``qactive_o`` and is served after the node runs again. The APB port stays usable while the node
 is stopped, partition-table writes included, and an access neither wakes the node nor raises
