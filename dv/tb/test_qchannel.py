@@ -357,30 +357,32 @@ async def flit_pending_wakes_node_with_clock_stopped(dut):
                 edges.append(env.cycle)
 
         counter = cocotb.start_soon(count_edges())
-        await Timer(3 * 2500, unit="ps")
-        await ReadOnly()
-        expect(int(dut.qactive_o.value) == 0, "qactive_o high on a stopped, idle node")
+        # A failed check must not leave the clock held for the tests after this one
+        try:
+            await Timer(3 * 2500, unit="ps")
+            await ReadOnly()
+            expect(int(dut.qactive_o.value) == 0, "qactive_o high on a stopped, idle node")
 
-        # The sender raises flit-pending and holds it, and the controller waits for active with no
-        # clock
-        await Timer(1, unit="ps")
-        link.hold = True
-        link.pend_q = 1
-        link.flitpend.value = 1
-        await First(Edge(dut.qactive_o), Timer(10_000, unit="ps"))
-        await ReadOnly()
-        expect(int(dut.qactive_o.value) == 1 and not edges,
-               f"qactive_o {dut.qactive_o.value} after {link.name}_flitpend_i rose with the clock held low "
-               f"({len(edges)} rising edges of clk_i)")
-        await Timer(5_000, unit="ps")
-        await ReadOnly()
-        expect(int(dut.qactive_o.value) == 1, f"qactive_o did not stay high for {link.name}_flitpend_i")
+            # The sender raises and holds flit-pending, and the controller waits for active
+            await Timer(1, unit="ps")
+            link.hold = True
+            link.pend_q = 1
+            link.flitpend.value = 1
+            await First(Edge(dut.qactive_o), Timer(10_000, unit="ps"))
+            await ReadOnly()
+            expect(int(dut.qactive_o.value) == 1 and not edges,
+                   f"qactive_o {dut.qactive_o.value} after {link.name}_flitpend_i rose with the clock held low "
+                   f"({len(edges)} rising edges of clk_i)")
+            await Timer(5_000, unit="ps")
+            await ReadOnly()
+            expect(int(dut.qactive_o.value) == 1, f"qactive_o did not stay high for {link.name}_flitpend_i")
+        finally:
+            await Timer(1, unit="ps")
+            dut.clk_i.value = Release()
+            counter.cancel()
 
-        # Restart the clock and release the node. The request link's sender then sends the
-        # request it held flit-pending for.
-        await Timer(1, unit="ps")
-        dut.clk_i.value = Release()
-        counter.cancel()
+        # Release the node. The request link's sender then sends the request it held
+        # flit-pending for.
         await release(env)
         if link is env.req_link:
             txn = env.requesters[4].read("ReadShared", 0x3B_0000 << 6)
