@@ -10,7 +10,8 @@ and the retry grant, rows 21 to 24 for the SF victim rule, rows 25 to 28 for the
 array's input register and the bound on a hit's wait, rows 29 and 30 for the registered
 snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM in the cycle
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
-from a review, and rows 37 to 40 from the review of row 36's change. No requirement was eased by any fix. A row that names no
+from a review, rows 37 to 40 from the review of row 36's change, rows 41 to 44 from the review of
+the through-path change and row 45 from a failing test. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -577,3 +578,84 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
        bound that includes memory's Comp.
      - The nine bounded tasks of ``dv/formal/shn_retire.sby`` (its job in ``make formal``),
        ``back_inv_flush`` among them, passed again at depth 54 after the change
+
+Review of the through-path change
+---------------------------------
+
+The through-path change removes paths that run straight from an input port of a unit to one of
+its output ports where the port budgets leave little room. A reviewer who had no part in it read
+the requirements and its change note, and rows 41 to 44 are the findings. Row 41 could deadlock
+the node and is fixed, row 43 cannot happen, and rows 42 and 44 corrected a test and the wording
+of the timing results. Row 45 was found by a test that came with the way-group work on main.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 41
+     - The system controller stops ``clk_i`` once the node has accepted. With ``qactive_o`` taken
+       from a register, a sender's ``flitpend_i`` reaches no edge, ``qactive_o`` stays low and the
+       controller never restarts the clock, so the sender holds ``flitpend_i`` forever.
+     - deadlock
+     - The inbound ``flitpend_i`` inputs are ORed into ``qactive_o`` at the top, outside every
+       unit, and the power controller registers only the receive-buffer and tracker terms. The
+       constraints hold the top-level paths from those inputs to ``qactive_o`` to one clock
+       period, because the controller synchronizes ``qactive_o`` and a wake-up is not a one-cycle
+       path. The Power section of the specification gives the combinational term again.
+     - ``dv/tb/test_qchannel.py::flit_pending_wakes_node_with_clock_stopped`` holds ``clk_i`` low
+       after accept, raises each inbound ``flitpend_i``, expects ``qactive_o`` with no clock edge,
+       then restarts the clock and serves a held request. It fails on the registered
+       ``qactive_o`` of the change, and mutant m39 (the top without the flit-pending term) is
+       killed by it.
+   * - 42
+     - A check that after every edge ``qactive_o`` equals the flit-pending of the cycle before
+       ignores the buffer and tracker terms, which also keep ``qactive_o`` high. It passed only
+       because a stopped, idle node has neither.
+     - low (test)
+     - ``dv/tb/test_power.py::qactive_follows_flit_pending`` compares ``qactive_o`` after every
+       edge with the flit-pending of that cycle or the buffer and tracker terms of the cycle
+       before, read at the power controller.
+     - That test passes. ``dv/unit/power/test_power_ctrl.py`` checks the registered terms a
+       cycle late (``q_deny``, ``q_active_for_kept_flit``), and mutant m40 (no buffer term) is
+       killed by it.
+   * - 43
+     - If a pass could stay in P2 while P1 holds another pass, the registered exclusive match
+       would load the match of the P1 pass (another line) and a waiting StoreExcl would see a
+       false success, or, with the register held, miss a monitor update made during the stall.
+     - none (cannot happen)
+     - No change to the match. The stage registers after P0 shift every cycle and P2 loads
+       whenever P1 holds a pass, so a pass spends exactly one cycle in P2. The tag pipeline's
+       ``a_p1_p2_together`` asserts that a pass in P2 was in P1 in the cycle before, with the line
+       the atomics unit compared then, and that it moves on to P3.
+     - The assertion runs in every pipeline unit test and top-level test, and
+       ``dv/unit/pipe``, ``dv/unit/atomics`` and ``dv/tb/test_exclusives.py`` passed with it.
+       No directed stall test was written, because P2 cannot stall, and no mutant breaks the
+       assertion, because a stall needs a change of more than one line.
+   * - 44
+     - The change's row for ``tag_pwr_i`` and ``sf_lk_ready_i`` to ``pass_ready_o`` read as if
+       the path had been removed. It only takes both readies at the last gate, and synthesis gave
+       the same logic delay before and after (59.6 ps), so the gain came from the new budgets.
+     - low (wording)
+     - We record here that the change only shortens this path. The through-path timing of the reduced
+       netlist after the change gives these least margins: ``u_pwr`` 670.6 ps over all its
+       paths, with no path left from ``rx_pending_i`` or to ``grp_closed_o``, ``u_dbuf`` 189.1 ps
+       with ``alloc_gnt_o`` gone, ``u_pipe`` 114.4 ps (``sf_lk_ready_i`` to ``pass_ready_o``)
+       with ``sf_lk_line_o`` gone, and no through-path in ``u_atom`` or ``u_data``. The same run
+       found ``u_ingress`` ``vcam_valid_i`` to ``bi_avail_o`` at 89.9 ps, and the valids now
+       enter ``bi_avail_o`` at its last gate.
+     - ``tools/through_paths.py`` on the reduced netlist under the new budgets. Mutant m42 (one
+       search valid left out of ``bi_avail_o``) is killed by
+       ``dv/unit/ingress/test_req_ingress_bi_line.py``.
+   * - 45
+     - A powered-up way group opened ``PWR_UP_DELAY`` + 1 cycles after ``sram_pwr_o`` showed it
+       ON, one cycle later than the Power section of the specification gives.
+     - low
+     - The wake count starts at ``PWR_UP_DELAY`` - 1, and with a delay of 0 the group goes from
+       OFF to ON in one step.
+     - ``dv/tb/test_withdraw_fills.py::power_up_opens_after_delay`` (delays 8 and 0), which
+       failed before the fix. Mutant m41 (the old count) is killed by it.
