@@ -859,9 +859,9 @@ the flit-pending inputs, because it is how a stopped node gets the controller to
 request again, and the controller may have stopped ``clk_i`` by then. We OR those inputs in at
 the top, outside every unit, so that no unit has a path from an input port to an output port.
 The buffer and tracker terms come from a register in the power controller and show a cycle
-later. The top-level paths from the flit-pending inputs to ``qactive_o`` carry a max-delay
-exception of one clock period in the constraints, because the controller synchronizes
-``qactive_o``.
+later. The top-level paths from the flit-pending inputs to ``qactive_o`` are not one-cycle paths,
+because the controller synchronizes ``qactive_o``, so the constraints hold them to two clock
+periods with a max-delay exception.
 
 Testbench
 ---------

@@ -604,8 +604,8 @@ of the timing results. Row 45 was found by a test that came with the way-group w
      - deadlock
      - The inbound ``flitpend_i`` inputs are ORed into ``qactive_o`` at the top, outside every
        unit, and the power controller registers only the receive-buffer and tracker terms. The
-       constraints hold the top-level paths from those inputs to ``qactive_o`` to one clock
-       period, because the controller synchronizes ``qactive_o`` and a wake-up is not a one-cycle
+       constraints hold the top-level paths from those inputs to ``qactive_o`` to two clock
+       periods, because the controller synchronizes ``qactive_o`` and a wake-up is not a one-cycle
        path. The Power section of the specification gives the combinational term again.
      - ``dv/tb/test_qchannel.py::flit_pending_wakes_node_with_clock_stopped`` holds ``clk_i`` low
        after accept, raises each inbound ``flitpend_i``, expects ``qactive_o`` with no clock edge,
