@@ -50,10 +50,11 @@ if {[llength $async_pins] > 0} {
 }
 
 # The inbound flit-pending inputs reach qactive_o through an OR at the top, so that they wake a
-# node whose clock is stopped. The system controller synchronizes qactive_o and a wake-up is not
-# a one-cycle path, so these paths are held to one clock period instead of the port budgets.
+# node whose clock is stopped. These are not one-cycle paths, because the system controller
+# synchronizes qactive_o and a wake-up has no capturing edge in the node. We hold them to two
+# clock periods, port delays included, so that the wake-up stays prompt.
 if {$::env(DESIGN_NAME) eq "shn_hnf_top"} {
-  set_max_delay $clock_period \
+  set_max_delay [expr {2 * $clock_period}] \
     -from [get_ports {req_flitpend_i rsp_in_flitpend_i dat_in_flitpend_i mem_rsp_in_flitpend_i mem_dat_in_flitpend_i}] \
     -to [get_ports qactive_o]
 }
