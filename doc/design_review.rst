@@ -646,11 +646,12 @@ of the timing results. Row 45 was found by a test that came with the way-group w
        paths, with no path left from ``rx_pending_i`` or to ``grp_closed_o``, ``u_dbuf`` 189.1 ps
        with ``alloc_gnt_o`` gone, ``u_pipe`` 114.4 ps (``sf_lk_ready_i`` to ``pass_ready_o``)
        with ``sf_lk_line_o`` gone, and no through-path in ``u_atom`` or ``u_data``. The same run
-       found ``u_ingress`` ``vcam_valid_i`` to ``bi_avail_o`` at 89.9 ps, and the valids now
-       enter ``bi_avail_o`` at its last gate.
-     - ``tools/through_paths.py`` on the reduced netlist under the new budgets. Mutant m42 (one
-       search valid left out of ``bi_avail_o``) is killed by
-       ``dv/unit/ingress/test_req_ingress_bi_line.py``.
+       found ``u_ingress`` ``vcam_valid_i`` to ``bi_avail_o`` at 89.9 ps. The search valids now
+       enter ``bi_avail_o`` after the line compares, but synthesis gave that path almost the same
+       logic (91.7 ps of margin), so it is still under the 100 ps asked and is not fixed.
+     - ``tools/through_paths.py`` on the reduced netlist under the budgets of the change, before
+       and after the ingress change. Mutant m42 (one search valid left out of ``bi_avail_o``) is
+       killed by ``dv/unit/ingress/test_req_ingress_bi_line.py``.
    * - 45
      - A powered-up way group opened ``PWR_UP_DELAY`` + 1 cycles after ``sram_pwr_o`` showed it
        ON, one cycle later than the Power section of the specification gives.
