@@ -186,7 +186,7 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``qactive_o``
      - out
      - 1
-     - High while any inbound ``flitpend_i`` is high (combinational), and a cycle after a flit was held in a receive buffer or a tracker was busy.
+     - High while any inbound ``flitpend_i`` is high (combinational), and in each cycle after one in which a receive buffer held a flit or a tracker was busy.
    * - ``irq_err_o``
      - out
      - 1
