@@ -450,7 +450,9 @@ module shn_hnf_top
   shn_mem_done_t                              mem_done;
   logic                                       da_cmd_valid;
   shn_da_cmd_t                                da_cmd;
-  logic                                       da_cmd_ready;
+  logic                                       da_out_ready;
+  logic                                       da_read_ready;
+  logic                                       da_write_ready;
   logic                                       da_done_valid;
   shn_da_done_t                               da_done;
   logic                                       rsp_cmd_valid;
@@ -464,7 +466,7 @@ module shn_hnf_top
   logic                                       atom_done_valid;
   shn_atom_done_t                             atom_done;
   logic                                       lb_alloc_req;
-  logic                                       lb_alloc_gnt;
+  logic                                       lb_alloc_ready;
   logic           [     LB_W-1:0]             lb_alloc_idx;
   logic           [          1:0]             lb_free_valid;
   logic           [          1:0][  LB_W-1:0] lb_free_idx;
@@ -482,7 +484,6 @@ module shn_hnf_top
   // Snoop filter port of the pipeline
   logic                                       sf_lk_valid;
   logic                                       sf_lk_ready;
-  logic           [   LINE_W-1:0]             sf_lk_line;
   logic           [  SF_WAYS-1:0]             sf_lock_mask;
   logic                                       sf_lk_hit;
   logic           [    WAY_W-1:0]             sf_lk_way;
@@ -628,7 +629,9 @@ module shn_hnf_top
       .mem_done_i       (mem_done),
       .da_cmd_valid_o   (da_cmd_valid),
       .da_cmd_o         (da_cmd),
-      .da_cmd_ready_i   (da_cmd_ready),
+      .da_out_ready_i   (da_out_ready),
+      .da_read_ready_i  (da_read_ready),
+      .da_write_ready_i (da_write_ready),
       .da_done_valid_i  (da_done_valid),
       .da_done_i        (da_done),
       .rsp_cmd_valid_o  (rsp_cmd_valid),
@@ -643,7 +646,7 @@ module shn_hnf_top
       .atom_done_trk_i  (atom_done.trk),
       .atom_illegal_i   (atom_done.illegal),
       .lb_alloc_req_o   (lb_alloc_req),
-      .lb_alloc_gnt_i   (lb_alloc_gnt),
+      .lb_alloc_ready_i (lb_alloc_ready),
       .lb_alloc_idx_i   (lb_alloc_idx),
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
@@ -676,7 +679,6 @@ module shn_hnf_top
       .pass_demoted_i    (pass_demoted),
       .sf_lk_valid_o     (sf_lk_valid),
       .sf_lk_ready_i     (sf_lk_ready),
-      .sf_lk_line_o      (sf_lk_line),
       .sf_lock_mask_o    (sf_lock_mask),
       .sf_lk_hit_i       (sf_lk_hit),
       .sf_lk_way_i       (sf_lk_way),
@@ -753,7 +755,7 @@ module shn_hnf_top
       .sf_pwr_i   (ram_pwr[RG_SF]),
       .lk_valid_i (sf_lk_valid),
       .lk_ready_o (sf_lk_ready),
-      .lk_line_i  (sf_lk_line),
+      .lk_line_i  (pass_req.line),
       .lock_mask_i(sf_lock_mask),
       .lk_hit_o   (sf_lk_hit),
       .lk_way_o   (sf_lk_way),
@@ -780,7 +782,9 @@ module shn_hnf_top
       .grp_pwr_i        (ram_pwr[RG_DATA0+:N_WAYGRP]),
       .cmd_valid_i      (da_cmd_valid),
       .cmd_i            (da_cmd),
-      .cmd_ready_o      (da_cmd_ready),
+      .cmd_out_ready_o  (da_out_ready),
+      .cmd_read_ready_o (da_read_ready),
+      .cmd_write_ready_o(da_write_ready),
       .wbq_alloc_valid_i(wbq_alloc_valid),
       .wbq_alloc_idx_i  (wbq_alloc_idx),
       .wbq_alloc_line_i (wbq_alloc.line),
@@ -905,7 +909,7 @@ module shn_hnf_top
       .node_id_i      (node_id_i),
       .lb_pwr_i       (ram_pwr[RG_LB]),
       .alloc_req_i    (lb_alloc_req),
-      .alloc_gnt_o    (lb_alloc_gnt),
+      .alloc_ready_o  (lb_alloc_ready),
       .alloc_idx_o    (lb_alloc_idx),
       .free_valid_i   (lb_free_valid),
       .free_idx_i     (lb_free_idx),
@@ -1080,6 +1084,13 @@ module shn_hnf_top
 
   localparam logic [N_UNIT-1:0][N_UNIT-1:0] UNIT_FEEDS = feeds_table();
 
+  // Q-channel active. The flit-pending inputs go straight to the port, outside every unit, so a
+  // sender wakes a node whose clock the controller has stopped. Only the buffer and tracker terms
+  // come from the power controller's register.
+  logic pwr_qactive;
+
+  assign qactive_o = pwr_qactive || (init_done && (rx_pending != '0));
+
   // Power controller, on the free-running clock
   shn_power_ctrl #(
       .UNIT_FEEDS(UNIT_FEEDS)
@@ -1096,7 +1107,6 @@ module shn_hnf_top
       .trk_free_i        (trk_free),
       .trk_lock_i        (trk_lock),
       .rx_empty_i        ({mem_dat_empty, mem_rsp_empty, dat_in_empty, rsp_in_empty, req_empty}),
-      .rx_pending_i      (rx_pending),
       .tx_idle_i         (tx_idle),
       .wbq_empty_i       (wbq_empty),
       .wbq_grp_pending_i (wbq_grp_pending),
@@ -1107,7 +1117,7 @@ module shn_hnf_top
       .qreqn_i           (qreqn_i),
       .qacceptn_o        (qacceptn_o),
       .qdeny_o           (qdeny_o),
-      .qactive_o         (qactive_o),
+      .qactive_o         (pwr_qactive),
       .flush_valid_o     (flush_valid),
       .flush_set_o       (flush_set),
       .flush_grp_o       (flush_grp),

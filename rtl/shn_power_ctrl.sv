@@ -25,7 +25,6 @@ module shn_power_ctrl
     input  logic                          init_done_i,
     input  logic          [    N_TRK-1:0] trk_free_i,
     input  logic          [          4:0] rx_empty_i,
-    input  logic          [          4:0] rx_pending_i,
     input  logic          [          4:0] tx_idle_i,
     input  logic                          wbq_empty_i,
     input  logic          [ N_WAYGRP-1:0] wbq_grp_pending_i,
@@ -315,10 +314,12 @@ module shn_power_ctrl
               grp_state_q[g] <= G_OFF;
             end
           end
+          // The group opens PWR_UP_DELAY cycles after its RAMs show ON, which is the cycle
+          // after OFF, so a zero delay skips G_WAKE
           G_OFF: begin
             if (!cfg_i.waygrp_off_req[g]) begin
-              grp_state_q[g]  <= G_WAKE;
-              wake_count_q[g] <= cfg_i.pwr_up_delay;
+              grp_state_q[g]  <= (cfg_i.pwr_up_delay == '0) ? G_ON : G_WAKE;
+              wake_count_q[g] <= cfg_i.pwr_up_delay - 1'b1;
             end
           end
           G_WAKE: begin
@@ -334,13 +335,16 @@ module shn_power_ctrl
     end
   end
 
-  // Group status and RAM power states
+  // Group status and RAM power states. A request closes the group in its own cycle, before the
+  // sequence starts. The tag pipeline adds that request bit from the configuration itself, so the
+  // closed output leaves the state registers alone and no path runs from the configuration port.
   logic [N_WAYGRP-1:0] grp_moving;
+  logic [N_WAYGRP-1:0] grp_closed;
 
   always_comb begin
     for (int unsigned g = 0; g < N_WAYGRP; g++) begin
-      // A request closes the group in its own cycle, before the sequence starts
-      grp_closed_o[g] = (grp_state_q[g] != G_ON) || cfg_i.waygrp_off_req[g];
+      grp_closed[g] = (grp_state_q[g] != G_ON) || cfg_i.waygrp_off_req[g];
+      grp_closed_o[g] = (grp_state_q[g] != G_ON);
       grp_off_o[g] = (grp_state_q[g] inside {G_OFF, G_WAKE});
       grp_moving[g] = !(grp_state_q[g] inside {G_ON, G_OFF});
       // A waking group is powered while it stays closed for the delay
@@ -360,7 +364,7 @@ module shn_power_ctrl
   // Bit g: way group g is on its way down or up, from the cycle of the request
   logic [N_WAYGRP-1:0] grp_busy;
 
-  assign grp_busy = grp_moving | (grp_closed_o & ~grp_off_o);
+  assign grp_busy = grp_moving | (grp_closed & ~grp_off_o);
   assign status_o = grp_busy;
 
   // Scrub interval timer. It counts the idle cycles between steps and stands still while the node
@@ -423,8 +427,20 @@ module shn_power_ctrl
 
   assign qacceptn_o = !stopped;
   assign qdeny_o = (q_state_q == Q_DENIED);
-  // A flit that was sent to a stopped node anyway sits in its receive buffer and asks to run too
-  assign qactive_o = init_done_i && ((rx_pending_i != '0) || (rx_empty_i != '1) || (trk_free_i != '1));
+  // A flit that was sent to a stopped node anyway sits in its receive buffer and asks to run too.
+  // The top ORs the flit-pending inputs in after this register, so that a node whose clock the
+  // controller has stopped still raises qactive_o for a sender.
+  logic qactive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qactive_q <= 1'b0;
+    end else begin
+      qactive_q <= init_done_i && ((rx_empty_i != '1) || (trk_free_i != '1));
+    end
+  end
+
+  assign qactive_o = qactive_q;
 
   // Registered clock enables. While stopped, only an APB transfer runs the configuration port and
   // the partition table it writes, so APB works then and nothing else moves.
@@ -472,6 +488,8 @@ module shn_power_ctrl
   `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> $past(qacceptn_o && !qdeny_o), clk_i, rst_ni)
   `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
+  `SHN_ASSERT(a_q_active_held, init_done_i && ((rx_empty_i != '1) || (trk_free_i != '1)) |=> qactive_o,
+              clk_i, rst_ni)
 
   // While stopped every clock is off and every RAM retains or is off
   `SHN_ASSERT(a_stop_clocks, stopped |-> ((cg_en_o & ~APB_UNITS) == '0), clk_i, rst_ni)

@@ -29,7 +29,6 @@ module shn_tag_pipe
     input  logic                                       pass_demoted_i,
     output logic                                       sf_lk_valid_o,
     input  logic                                       sf_lk_ready_i,
-    output logic           [   LINE_W-1:0]             sf_lk_line_o,
     output logic           [  SF_WAYS-1:0]             sf_lock_mask_o,
     input  logic                                       sf_lk_hit_i,
     input  logic           [    WAY_W-1:0]             sf_lk_way_i,
@@ -179,11 +178,14 @@ module shn_tag_pipe
 
   assign tag_rd_valid = p0_valid && !p0_interlock && ((p0_client != CLIENT_POC) || sf_lk_ready_i);
   assign sf_lk_valid_o = p0_valid && !p0_interlock && (p0_client == CLIENT_POC) && tag_rd_ready;
-  assign sf_lk_line_o = pass_i.line;
   assign p0_go = p0_valid && !p0_interlock && tag_rd_ready
                && ((p0_client != CLIENT_POC) || sf_lk_ready_i);
 
-  assign pass_ready_o = p0_go && (p0_client == CLIENT_POC);
+  // Both arrays' readies go in at the last gate, because they arrive late at this unit
+  logic pass_clear;
+
+  assign pass_clear = pass_valid_i && !(maint_first && maint_valid) && !p0_interlock;
+  assign pass_ready_o = pass_clear && tag_rd_ready && sf_lk_ready_i;
   assign flush_ready_o = p0_go && (p0_client == CLIENT_FLUSH);
   assign scrub_ready_o = p0_go && (p0_client == CLIENT_SCRUB);
 
@@ -280,6 +282,11 @@ module shn_tag_pipe
 
   // P2: tag compare, victim choice, SF result
 
+  // A power-down request closes its group in the cycle it is written
+  logic [N_WAYGRP-1:0] grp_closed;
+
+  assign grp_closed = grp_closed_i | cfg_i.waygrp_off_req;
+
   shn_pass_req_t                 p2_pass_q;
   logic           [         1:0] p2_grp_q;
   shn_tag_row_t                  p2_row_q;
@@ -316,7 +323,7 @@ module shn_tag_pipe
     p2_hit_way = '0;
     for (int unsigned w = 0; w < SLC_WAYS; w++) begin
       p2_hit_vec[w]  = p2_row_q[w].valid && (p2_row_q[w].tag == p2_tag);
-      p2_grp_shut[w] = grp_closed_i[w/WAYS_PER_GRP] || grp_off_i[w/WAYS_PER_GRP];
+      p2_grp_shut[w] = grp_closed[w/WAYS_PER_GRP] || grp_off_i[w/WAYS_PER_GRP];
       p2_own_part[w] = p2_row_q[w].valid && (p2_row_q[w].part_id == p2_pass_q.part_id);
       if (p2_hit_vec[w]) begin
         p2_hit_way = WAY_W'(w);
@@ -416,6 +423,27 @@ module shn_tag_pipe
 
   p3_t p3_q;
 
+  // Exclusive monitor check. The monitor unit registers the match of the pass in P1 with that
+  // cycle's update, and the update made by the pass now in P3 is applied here, as the monitor unit
+  // applies it. The result is the one the monitors give after this cycle.
+  logic [CL_W-1:0] p2_cluster;
+  logic            excl_same_line;
+  logic            excl_writes_own;
+  logic            excl_spares_own;
+  logic            excl_clears_own;
+  logic            p2_excl_pass;
+
+  assign p2_cluster = p2_pass_q.src_id[CL_W-1:0];
+  assign excl_same_line = (p3_q.pass.line == p2_pass_q.line);
+  assign excl_writes_own = excl_valid_o && (excl_op_o inside {EXCL_SET, EXCL_SET_UNIQUE})
+                         && (excl_cluster_o == p2_cluster);
+  assign excl_spares_own = (excl_op_o inside {EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE})
+                         && (excl_cluster_o == p2_cluster);
+  assign excl_clears_own = excl_valid_o && excl_same_line && !excl_spares_own
+                         && (excl_op_o inside {EXCL_CLEAR, EXCL_CLEAR_OTHERS, EXCL_SET_UNIQUE});
+  assign p2_excl_pass = excl_writes_own ? excl_same_line
+                                        : (excl_next_match_i[p2_cluster] && !excl_clears_own);
+
   always_ff @(posedge clk_i) begin
     if (stage_q[1].valid) begin
       p3_q.pass         <= p2_pass_q;
@@ -443,7 +471,7 @@ module shn_tag_pipe
       p3_q.clean_any    <= p2_clean_any && p2_flush;
       p3_q.dirty_any    <= p2_dirty_any && p2_flush;
       p3_q.flush_whole  <= (p2_flush_left == '0);
-      p3_q.excl_pass    <= excl_next_match_i[p2_pass_q.src_id[CL_W-1:0]];
+      p3_q.excl_pass    <= p2_excl_pass;
     end
   end
 
@@ -461,7 +489,7 @@ module shn_tag_pipe
   // replay rather than land in it
   logic p3_vic_shut;
 
-  assign p3_vic_shut = grp_closed_i[p3_q.vic_way[WAY_W-1-:GRP_W]]
+  assign p3_vic_shut = grp_closed[p3_q.vic_way[WAY_W-1-:GRP_W]]
                      || grp_off_i[p3_q.vic_way[WAY_W-1-:GRP_W]];
 
   // Victim search in the hazard CAM
@@ -831,10 +859,8 @@ module shn_tag_pipe
   assign excl_cluster_o = p3_q.pass.src_id[CL_W-1:0];
   assign excl_line_o    = p3_q.pass.line;
 
-  // The monitor check of an exclusive CleanUnique is made in P2 and registered, because the
-  // compare would otherwise sit in front of the whole decision. The monitor unit forwards the
-  // update of the pass in P3, so the result is the one P3 would have seen.
-  assign excl_next_line_o = p2_pass_q.line;
+  // The monitor compare is started in P1, so that the monitor unit can register it
+  assign excl_next_line_o = p1_pass_q.line;
 
   // Events, registered so that the decision does not reach the counters and their clock gate in
   // the same cycle
@@ -912,10 +938,15 @@ module shn_tag_pipe
   `SHN_ASSERT(a_result_has_pass, res_valid_o |-> $past(pass_valid_i && pass_ready_o, 4), clk_i,
               rst_ni)
   `SHN_ASSERT(a_one_grant, $onehot0({pass_ready_o, flush_ready_o, scrub_ready_o}), clk_i, rst_ni)
+  `SHN_ASSERT(a_pass_ready_go, pass_ready_o == (p0_go && (p0_client == CLIENT_POC)), clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_flush_hold, flush_valid_i, flush_ready_o, {flush_set_i, flush_grp_i},
                         clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_scrub_hold, scrub_valid_i, scrub_ready_o, scrub_set_i, clk_i, rst_ni)
   `SHN_ASSERT(a_bi_avail, bi_req_valid_o |-> bi_avail_i, clk_i, rst_ni)
+  // The exclusive match is registered for the pass in P1, so P2 must never hold a pass while P1
+  // moves on
+  `SHN_ASSERT(a_p1_p2_together, stage_q[1].valid |-> ($past(stage_q[0].valid)
+              && (p2_pass_q.line == $past(excl_next_line_o))) ##1 stage_q[2].valid, clk_i, rst_ni)
   `SHN_ASSERT(a_one_dec, !(dec_discard && dec_part_dec), clk_i, rst_ni)
   `SHN_ASSERT(
       a_flush_req_dirty,

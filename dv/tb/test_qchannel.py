@@ -1,7 +1,8 @@
 """Q-channel handshake and wake-up."""
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.handle import Force, Release
+from cocotb.triggers import Edge, FallingEdge, First, ReadOnly, RisingEdge, Timer
 
 from hnf_accept import clock_enables, set_off_req, wait_group_state, waygroup_status
 from hnf_common import ST_UC, ST_UD, expect, finish, read, start
@@ -298,8 +299,8 @@ async def requests_under_traffic(dut):
 
 @cocotb.test()
 async def flit_pending_wakes_stopped_node(dut):
-    """While stopped, flit-pending on any inbound channel raises qactive_o within the same cycle. The
-    controller then wakes the node, and the held request is served."""
+    """While stopped, flit-pending on any inbound channel raises qactive_o within the same cycle, and
+    qactive_o falls with it. The controller then wakes the node, and the held request is served."""
     env = await start(dut)
     monitor = QMonitor(env)
     await env.drain()
@@ -330,6 +331,65 @@ async def flit_pending_wakes_stopped_node(dut):
     await release(env)
     env.req_link.blocked = False
     await env.wait_done([txn], limit=3_000)
+    monitor.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def flit_pending_wakes_node_with_clock_stopped(dut):
+    """The controller stops clk_i after the node accepts. Flit-pending on each inbound channel must
+    then raise qactive_o with no clock edge. The controller restarts the clock, releases the node,
+    and a request from a sender that held its flit is served."""
+    env = await start(dut)
+    monitor = QMonitor(env)
+    await env.drain()
+    for link in env.inbound:
+        expect(await ask(env) == "accept", "an idle node did not accept")
+
+        # Hold the clock low from a falling edge
+        await FallingEdge(env.clock)
+        dut.clk_i.value = Force(0)
+        edges = []
+
+        async def count_edges():
+            while True:
+                await RisingEdge(env.clock)
+                edges.append(env.cycle)
+
+        counter = cocotb.start_soon(count_edges())
+        # A failed check must not leave the clock held for the tests after this one
+        try:
+            await Timer(3 * 2500, unit="ps")
+            await ReadOnly()
+            expect(int(dut.qactive_o.value) == 0, "qactive_o high on a stopped, idle node")
+
+            # The sender raises and holds flit-pending, and the controller waits for active
+            await Timer(1, unit="ps")
+            link.hold = True
+            link.pend_q = 1
+            link.flitpend.value = 1
+            await First(Edge(dut.qactive_o), Timer(10_000, unit="ps"))
+            await ReadOnly()
+            expect(int(dut.qactive_o.value) == 1 and not edges,
+                   f"qactive_o {dut.qactive_o.value} after {link.name}_flitpend_i rose with the clock held low "
+                   f"({len(edges)} rising edges of clk_i)")
+            await Timer(5_000, unit="ps")
+            await ReadOnly()
+            expect(int(dut.qactive_o.value) == 1, f"qactive_o did not stay high for {link.name}_flitpend_i")
+        finally:
+            await Timer(1, unit="ps")
+            dut.clk_i.value = Release()
+            counter.cancel()
+
+        # Release the node. The request link's sender then sends the request it held
+        # flit-pending for.
+        await release(env)
+        if link is env.req_link:
+            txn = env.requesters[4].read("ReadShared", 0x3B_0000 << 6)
+            link.hold = False
+            await env.wait_done([txn], limit=3_000)
+        link.hold = False
+        await env.drain()
     monitor.verdict()
     await finish(env)
 

@@ -93,6 +93,15 @@ class Request:
         return ALLOC.pack(kind=self.kind, cls=cls, req=req, bi_presence=self.presence)
 
 
+def da_queue(op):
+    """The data-array queue that takes a command of this operation."""
+    if op == P["DA_READ_OUT"]:
+        return "out"
+    if op == P["DA_WRITE_LB"]:
+        return "write"
+    return "read"
+
+
 class PocEnv:
     """Cycle-stepped stand-ins around the DUT. Each cycle the inputs are driven after the
     falling edge, and the settled outputs are sampled before the next rising edge."""
@@ -106,6 +115,9 @@ class PocEnv:
         self.write_err = write_err or (lambda req, cmd: P["ERR_OK"])
         self.ready = ready
         self.rng = random.Random(seed)
+        # Under backpressure the data array's three queues are also held apart, from a stream of
+        # their own, so the main stream of a seed draws as it did when the array had one ready
+        self.da_rng = random.Random(seed + 1)
         self.cycle_no = 0
         self.requests = {}
         self.alloc_queue = deque()
@@ -147,9 +159,10 @@ class PocEnv:
                      "res_i", "vcam_valid_i", "vcam_line_i", "vcam_pass_i", "vcam_next_trk_i",
                      "snp_cmd_ready_i",
                      "snp_done_valid_i", "snp_done_i", "mem_cmd_ready_i", "mem_done_valid_i",
-                     "mem_done_i", "da_cmd_ready_i", "da_done_valid_i", "da_done_i",
+                     "mem_done_i", "da_out_ready_i", "da_read_ready_i", "da_write_ready_i",
+                     "da_done_valid_i", "da_done_i",
                      "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
-                     "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_gnt_i", "lb_alloc_idx_i",
+                     "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_ready_i", "lb_alloc_idx_i",
                      "wbq_release_i", "turn_wake_valid_i", "turn_wake_trk_i", "cfg_i",
                      "node_id_i"):
             getattr(dut, name).value = 0
@@ -247,7 +260,11 @@ class PocEnv:
         dut.pass_ready_i.value = ready["pass"]
         dut.snp_cmd_ready_i.value = ready["snp"]
         dut.mem_cmd_ready_i.value = ready["mem"]
-        dut.da_cmd_ready_i.value = ready["da"]
+        da_ready = {queue: int(ready["da"] and (self.ready >= 1.0 or self.da_rng.random() >= 0.2))
+                    for queue in ("out", "read", "write")}
+        for queue, value in da_ready.items():
+            getattr(dut, f"da_{queue}_ready_i").value = value
+        ready["da_queues"] = da_ready
         dut.rsp_cmd_ready_i.value = ready["rsp"]
 
         # Line buffers: granted in the cycle asked, when one is free
@@ -259,17 +276,17 @@ class PocEnv:
             lb_gnt = 1
             lb_idx = self.lb_pool[0]
         # The grant is an input of this same cycle, so it is driven once the request is seen
-        await self._drive_late(lb_gnt, lb_idx)
+        await self._drive_late(int(bool(self.lb_pool)), lb_idx)
 
         self._sample(now, alloc, result, snp, mem, da, ev_valid, ev_word, ready, lb_gnt, lb_idx,
                      release)
         self.cycle_no += 1
 
-    async def _drive_late(self, gnt, idx):
+    async def _drive_late(self, ready, idx):
         # Inputs cannot be written in the read-only phase, so step to a later time of the
-        # same cycle. The request comes from flops, so it does not change with the grant.
+        # same cycle. The request comes from flops, so it does not change with the ready.
         await Timer(1, unit="ns")
-        self.dut.lb_alloc_gnt_i.value = gnt
+        self.dut.lb_alloc_ready_i.value = ready
         self.dut.lb_alloc_idx_i.value = idx
         await ReadOnly()
 
@@ -348,8 +365,9 @@ class PocEnv:
                 self.lb_owner[cmd["lb"]] = "wbq"
                 self.wbq_lbs.append((now + 10, cmd["lb"]))
 
-        if int(dut.da_cmd_valid_o.value) and ready["da"]:
-            cmd = DA_CMD.unpack(dut.da_cmd_o.value)
+        da_cmd = DA_CMD.unpack(dut.da_cmd_o.value) if int(dut.da_cmd_valid_o.value) else None
+        if da_cmd is not None and ready["da_queues"][da_queue(da_cmd["op"])]:
+            cmd = da_cmd
             trk = cmd["trk"]
             self.note("da", trk=trk, cmd=cmd)
             if cmd["op"] != P["DA_READ_OUT"]:
