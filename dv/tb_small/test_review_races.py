@@ -45,7 +45,8 @@ class PipeProbe:
         self.flush_ready = pipe.flush_ready_o
         self.flush_set = pipe.flush_set_i
         self.pass_ready = pipe.pass_ready_o
-        self.clash = env.dut.u_dut.u_ingress.bi_clash
+        self.line_hit = env.dut.u_dut.u_ingress.bi_line_hit
+        self.search_valid = env.dut.u_dut.u_ingress.vcam_valid_i
         self.bi_port = env.dut.u_dut.u_ingress.bi_valid_q
         self.search_pass = pipe.vcam_pass_o
         self.line_shift = P["LB_W"] + P["PART_W"]
@@ -70,7 +71,7 @@ class PipeProbe:
                 self.flushes.append((self.env.cycle, int(self.flush_set.value)))
             if int(self.pass_ready.value):
                 self.passes.append(self.env.cycle)
-            if int(self.bi_port.value) and int(self.clash.value):
+            if int(self.bi_port.value) and int(self.line_hit.value) & int(self.search_valid.value):
                 self.clashes.append((self.env.cycle, "evicting pass" if int(self.search_pass.value)
                                      else "flush pass"))
             await RisingEdge(self.env.clock)
