@@ -171,6 +171,7 @@ module shn_mem_if
   logic         [N_MEM_REGION-1:0]            apply_hit_q;
   logic         [N_MEM_REGION-1:0][MEM_W-1:0] apply_region_node_q;
   logic         [      LINE_W-1:0]            apply_line_q;
+  logic                                       apply_own_q;
   logic                                       apply_mapped;
   logic         [       MEM_W-1:0]            apply_node;
 
@@ -188,6 +189,7 @@ module shn_mem_if
       apply_hit_q         <= cmd_is_write ? write_hit : read_hit;
       apply_region_node_q <= cmd_is_write ? write_node : read_node;
       apply_line_q        <= cmd_is_write ? write_line : cmd_q.line;
+      apply_own_q         <= !cmd_is_write || (write_line == cmd_q.line);
     end
   end
 
@@ -766,12 +768,15 @@ module shn_mem_if
         end
 
         // A write is done once the queue holds it, or once memory has answered Comp if its
-        // tracker waits for that. An unmapped read is done at once.
+        // tracker waits for that. An unmapped read is done at once. A victim's entry holds
+        // another line than its tracker's, and its unmapped error is only a record, because
+        // the tracker would take the NDERR into its own response.
         if (cmd_take && (apply_q.trk == TRK_W'(t))) begin
           rd_beats_q[t] <= '0;
           if (cmd_write) begin
             rd_state_q[t] <= apply_q.wait_comp ? RD_WRITE : RD_DONE;
-            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped && !apply_q.drop) ? ERR_NDERR : ERR_OK;
+            rd_err_q[t]   <= (wbq_write_ok && !apply_mapped && !apply_q.drop && apply_own_q)
+                           ? ERR_NDERR : ERR_OK;
           end else if (!apply_mapped) begin
             rd_state_q[t] <= RD_DONE;
             rd_err_q[t]   <= ERR_NDERR;
