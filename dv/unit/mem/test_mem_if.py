@@ -339,7 +339,10 @@ class Bench:
                 self.error(f"tracker {read.trk}: write done before its entry retired")
             expect_err = entry.comp_err if mapped else ERR_NDERR
         elif read.kind in WRITES:
-            expect_err = ERR_OK if mapped else ERR_NDERR
+            # A victim's entry holds another line than the command, and its unmapped error is a
+            # record only
+            victim = read.line != read.entry.line
+            expect_err = ERR_OK if mapped or victim else ERR_NDERR
         elif not mapped:
             expect_err = ERR_NDERR
             if read.sent_cycle is not None:
@@ -739,6 +742,34 @@ async def errors(dut):
     read_err = [rec for rec in bench.mem_err if rec["info"] == 3][0]
     assert read_err["addr"] == good << 6 and read_err["info"] & 0x3F == 3
     assert [rec["addr"] for rec in bench.unmapped] == [unmapped_line << 6]
+
+
+@cocotb.test()
+async def unmapped_victim_write(dut):
+    """A tracker of a mapped line writes back a dirty victim of an unmapped line, then its own
+    unmapped line. Only its own write is done with NDERR, and both make a record."""
+    random.seed(23)
+    bench = Bench(dut)
+    await bench.reset()
+    own = random_line(bench.regions)
+    victim_line = 0x0000_9000_0040 >> 6
+    own_unmapped = 0x0000_9000_1000 >> 6
+    mapped_victim = random_line(bench.regions)
+    for lb in (11, 12, 13):
+        preload(bench, lb)
+    bench.alloc_queue += [(victim_line, 11, 3), (own_unmapped, 12, 4), (mapped_victim, 13, 5)]
+    await ClockCycles(dut.clk_i, 5)
+    commands = ((0, own, 11, 25), (1, own_unmapped, 12, 26), (2, own, 13, 27))
+    for index, line, lb, trk in commands:
+        cmd = Read(trk, random.choice(WRITES), line, lb=lb)
+        cmd.wbq_idx = index
+        bench.cmd_queue.append(cmd)
+    await bench.drain()
+    bench.finish()
+    errs = {d["trk"]: d["err"] for _, d in bench.done}
+    assert errs == {25: ERR_OK, 26: ERR_NDERR, 27: ERR_OK}, f"write dones {errs}"
+    records = sorted((rec["addr"], rec["info"] & 0x3F) for rec in bench.unmapped)
+    assert records == [(victim_line << 6, 25), (own_unmapped << 6, 26)], f"unmapped records {bench.unmapped}"
 
 
 @cocotb.test()
