@@ -106,3 +106,21 @@ async def write_back_evicts_dirty_unmapped_line(dut):
     expect(beat_errors(txn) == [ERR_OK, ERR_OK], f"ReadOnce of {addr:#x} after its write-back got resp_err "
            f"{beat_errors(txn)}")
     await check_victim_dropped(env, hole, addr)
+
+
+@cocotb.test()
+async def declined_stash_evicts_dirty_unmapped_line(dut):
+    """A declined WriteUniqueFullStash leaves its line dirty in the SLC over the dirty unmapped victim.
+    Its Comp waits for that placement and must carry OK."""
+    env = await start(dut, regions=REGIONS)
+    slc_set = 0x26
+    hole = await dirty_unmapped_victim(env, slc_set)
+    addr = env.model.geo.slc_line(slc_set, 0x6B05) << 6
+    target = env.requesters[20]
+    target.stash_accept = 0.0
+    txn = env.requesters[IO].request("WriteUniqueFullStash", addr, data=env.rng.getrandbits(512),
+                                     stash_nid=target.nid)
+    await env.wait_done([txn], limit=5_000)
+    expect(txn.comp is not None and txn.comp["resp_err"] == ERR_OK,
+           f"declined stash of mapped {addr:#x} got Comp {txn.comp} after evicting the dirty unmapped line {hole:#x}")
+    await check_victim_dropped(env, hole, addr)
