@@ -686,3 +686,36 @@ from a review. Rows 43 to 45 came from a design review of the change.
        A turn's length is stated in Ordering as 80 cycles with a free entry.
      - ``test_tag_pipe_turns.py``. On a copy that refused the holder the last entry,
        ``a_wbq_turn_taken`` fired in both cases.
+
+Found by the reduced-size mix
+-----------------------------
+
+Row 46 came from a directed replay of a failure in the reduced-size random mix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 46
+     - An AtomicLoad to a mapped line misses, and its SLC fill evicts a dirty line of an unmapped
+       address. The victim's write-back is commanded by the atomic's own tracker, and the memory
+       interface reported the unmapped write in that tracker's done as NDERR. The tracker took it
+       as its own error and sent CompData with zero data and NDERR. AtomicCompare and AtomicStore
+       failed the same way, and so did a declined stash, whose Comp also waits for the placement.
+       An instruction read and a WriteBack answer before the victim is written, so they were not
+       affected.
+     - medium
+     - The memory interface reports NDERR for a write only when the queue entry holds the
+       tracker's own line. A victim's unmapped write-back still makes its unmapped-address
+       record and is dropped.
+     - ``dv/unit/mem/test_mem_if.py::unmapped_victim_write`` (failed before the fix), and
+       ``dv/tb_small/test_small_mix_cases.py`` with one case each for AtomicLoad, AtomicCompare,
+       AtomicStore, an allocating instruction ReadShared, a WriteBackFull and a declined
+       WriteUniqueFullStash, each checked by the scoreboard and against the model's record count.
+       The four atomic and stash cases failed before the fix. The read and WriteBack cases
+       passed before and after it.

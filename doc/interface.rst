@@ -1887,9 +1887,11 @@ read of it carries the poison bit with ``resp_err`` OK.
 A read whose data must come from memory gets CompData with zero data and ``resp_err`` = NDERR on
 both beats and still expects CompAck. A write, atomic or CMO whose own memory access is unmapped
 changes nothing in memory and gets ``resp_err`` = NDERR in its Comp or CompData. A write-back of a
-victim or of back-invalidation data to an unmapped address is dropped. Each case makes an
-unmapped-address record with the line address, and info bits [5:0] hold the tracker index, which
-a model need not predict.
+victim or of back-invalidation data to an unmapped address is dropped, and the request whose SLC
+fill evicted the victim gets the response it would get with the victim mapped. For example, an
+AtomicLoad to a mapped line that evicts a dirty unmapped line still gets CompData with its old
+line and ``resp_err`` OK. Each case makes an unmapped-address record with the line address, and
+info bits [5:0] hold the tracker index, which a model need not predict.
 
 **Memory errors.** The memory side makes memory-error records. Info bits [7:6] give the case and
 bits [5:0] an index:
