@@ -746,8 +746,9 @@ async def errors(dut):
 
 @cocotb.test()
 async def unmapped_victim_write(dut):
-    """A tracker of a mapped line writes back a dirty victim of an unmapped line, then its own
-    unmapped line. Only its own write is done with NDERR, and both make a record."""
+    """Trackers of a mapped line write back an unmapped and a mapped victim, and another tracker
+    writes its own unmapped line. Only that own write is done with NDERR, and both unmapped writes
+    make a record."""
     random.seed(23)
     bench = Bench(dut)
     await bench.reset()
