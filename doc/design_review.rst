@@ -12,7 +12,7 @@ snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM i
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
 from a review, rows 37 to 40 from the review of row 36's change, rows 41 and 42 from a reading of the RTL and a
 test, rows 43 to 45 from the review of the turns for the kept write-back queue entry, rows 46 to
-49 from the review of the through-path change and row 50 from a failing test. No requirement was eased by any fix. A row that names no
+49 from the review of the through-path change, and rows 50 and 51 from failing tests. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -771,3 +771,36 @@ of the timing results. Row 50 was found by a test that came with the way-group w
        OFF to ON in one step.
      - ``dv/tb/test_withdraw_fills.py::power_up_opens_after_delay`` (delays 8 and 0), which
        failed before the fix. Mutant m41 (the old count) is killed by it.
+
+Found by the reduced-size mix
+-----------------------------
+
+Row 51 came from a directed replay of a failure in the reduced-size random mix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 51
+     - An AtomicLoad to a mapped line misses, and its SLC fill evicts a dirty line of an unmapped
+       address. The victim's write-back is commanded by the atomic's own tracker, and the memory
+       interface reported the unmapped write in that tracker's done as NDERR. The tracker took it
+       as its own error and sent CompData with zero data and NDERR. AtomicCompare and AtomicStore
+       failed the same way, and so did a declined stash, whose Comp also waits for the placement.
+       An instruction read and a WriteBack answer before the victim is written, so they were not
+       affected.
+     - medium
+     - The memory interface reports NDERR for a write only when the queue entry holds the
+       tracker's own line. A victim's unmapped write-back still makes its unmapped-address
+       record and is dropped.
+     - ``dv/unit/mem/test_mem_if.py::unmapped_victim_write`` (failed before the fix), and
+       ``dv/tb_small/test_small_mix_cases.py`` with one case each for AtomicLoad, AtomicCompare,
+       AtomicStore, an allocating instruction ReadShared, a WriteBackFull and a declined
+       WriteUniqueFullStash, each checked by the scoreboard and against the model's record count.
+       The four atomic and stash cases failed before the fix. The read and WriteBack cases
+       passed before and after it.
