@@ -2,7 +2,8 @@
 //
 // The memory interface spends a credit when it picks a request and sends the flit from its own
 // register two cycles later, so the counters here take the pick (take_i) and the flit passes
-// through. Link-up low clears the counters, so no port input reaches the pick.
+// through. Availability is registered so that the pick starts from flops, and flit-pending is
+// registered so that pend_i ends here and does not run on to a port.
 module shn_mem_req_tx
   import shn_pkg::*;
 #(
@@ -30,6 +31,10 @@ module shn_mem_req_tx
 
   logic [N_MEM-1:0][CRD_W-1:0] crd_q;
   logic [N_MEM-1:0]            take_q;
+  logic [N_MEM-1:0]            avail_q;
+  logic [N_MEM-1:0]            left_one;
+  logic [N_MEM-1:0]            left_two;
+  logic                        flitpend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -39,9 +44,8 @@ module shn_mem_req_tx
     end
   end
 
-  // Credit counters. A take is registered and subtracted a cycle later, and a node counts as
-  // available while its count exceeds the take in flight. The pick then reads registers alone,
-  // and the loop from one pick to the next ends at take_q.
+  // Credit counters. A take is registered and subtracted a cycle later, so the loop from one
+  // pick to the next ends at take_q.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crd_q  <= '0;
@@ -57,6 +61,30 @@ module shn_mem_req_tx
     end
   end
 
+  // Availability for the next cycle, without this cycle's take, which comes too late. A node
+  // that may be taken now stays available only with two credits left after the take in flight
+  // and any credit returned now. A node with one credit left and no take therefore rests for a
+  // cycle, which costs a request only when its node is down to its last credit.
+  always_comb begin
+    for (int unsigned n = 0; n < N_MEM; n++) begin
+      left_one[n] = (crd_q[n] > CRD_W'(take_q[n])) || lcrdv_i[n];
+      left_two[n] = (crd_q[n] > CRD_W'(take_q[n]) + CRD_W'(1))
+                  || (lcrdv_i[n] && (crd_q[n] > CRD_W'(take_q[n])));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= '0;
+    end else if (!lnkup_i) begin
+      avail_q <= '0;
+    end else begin
+      avail_q <= left_two | (left_one & ~avail_q);
+    end
+  end
+
+  assign crd_avail_o = avail_q;
+
   // A request picked just before link-up fell is dropped here, like any flit in flight then,
   // because the node must send nothing while link-up is low
   assign flitv_o = in_valid_i && lnkup_i;
@@ -65,19 +93,32 @@ module shn_mem_req_tx
   always_comb begin
     idle_o = !in_valid_i && !pend_i && (take_q == '0);
     for (int unsigned n = 0; n < N_MEM; n++) begin
-      crd_avail_o[n] = (crd_q[n] > CRD_W'(take_q[n]));
       idle_o = idle_o && (crd_q[n] == CRD_W'(CRD_FULL));
     end
   end
 
-  assign flitpend_o = pend_i || in_valid_i;
+  // Flit-pending a cycle after pend_i. A flit leaves two cycles after its pick, and pend_i is
+  // high from the cycle its request starts to wait until the cycle after the pick, so the
+  // output is high the cycle before every flit and beside it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flitpend_q <= 1'b0;
+    end else begin
+      flitpend_q <= pend_i;
+    end
+  end
+
+  assign flitpend_o = flitpend_q;
 
   `SHN_ASSERT_NEVER(a_mem_take_no_credit, (take_i & ~crd_avail_o) != '0, clk_i, rst_ni)
   `SHN_ASSERT(a_mem_take_onehot, $onehot0(take_i), clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_mem_tgt_range, in_valid_i && (in_flit_i.tgt_id >= NID_W'(N_MEM)), clk_i,
                     rst_ni)
+  `SHN_ASSERT_NEVER(a_mem_flit_not_pending, in_valid_i && !flitpend_q, clk_i, rst_ni)
   for (genvar n = 0; n < N_MEM; n++) begin : g_crd
     `SHN_ASSERT_NEVER(a_mem_credit_overflow, crd_q[n] > CRD_W'(CRD_FULL), clk_i, rst_ni)
+    `SHN_ASSERT_NEVER(a_mem_avail_no_credit, avail_q[n] && (crd_q[n] <= CRD_W'(take_q[n])), clk_i,
+                      rst_ni)
   end
 
 endmodule

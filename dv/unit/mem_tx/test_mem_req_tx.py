@@ -1,0 +1,239 @@
+"""Memory request sender: credits per memory node and flit-pending around every flit."""
+
+import collections
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+N_MEM = 8
+CREDITS = 8
+TGT_LSB = 111
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    dut.rst_ni.value = 0
+    dut.take_i.value = 0
+    dut.pend_i.value = 0
+    dut.in_valid_i.value = 0
+    dut.in_flit_i.value = 0
+    dut.lnkup_i.value = 0
+    dut.lcrdv_i.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+
+class Bench:
+    """Drives the sender as the memory interface does and plays the memory nodes' receivers.
+
+    A request waits with pend_i high, is picked (take_i) only while its node is shown available,
+    and leaves as a flit two cycles after the pick, with pend_i high up to the cycle after the
+    pick. The receivers issue eight credits per node after link-up and return one per flit after
+    a random delay."""
+
+    def __init__(self, dut, rng, return_delay):
+        self.dut = dut
+        self.rng = rng
+        self.return_delay = return_delay
+        self.waiting = collections.deque()
+        self.picked = collections.deque()  # (cycle the flit leaves, node)
+        self.lnkup = 0
+        self.want_up = 0
+        self.issued_left = [0] * N_MEM
+        self.returns = [[] for _ in range(N_MEM)]
+        self.held = [0] * N_MEM  # credits the sender holds, by the testbench's count
+        self.outstanding = [0] * N_MEM  # credits the receiver issued and got no flit for yet
+        self.avail_prev = [0] * N_MEM
+        self.pend_prev = 0
+        self.flitpend_prev = 0
+        self.flits = 0
+        self.sent_nodes = collections.Counter()
+        self.rests = 0
+        self.errors = []
+
+    def add(self, count, nodes=range(N_MEM)):
+        for _ in range(count):
+            self.waiting.append(self.rng.choice(list(nodes)))
+
+    def set_link(self, up):
+        self.want_up = up
+
+    def apply_link(self):
+        if self.want_up and not self.lnkup:
+            self.issued_left = [CREDITS] * N_MEM
+        if not self.want_up:
+            self.issued_left = [0] * N_MEM
+            self.returns = [[] for _ in range(N_MEM)]
+            self.outstanding = [0] * N_MEM
+        self.lnkup = self.want_up
+
+    async def cycle(self, cycle):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+
+        # Outputs of the cycle that starts now
+        avail = [(int(dut.crd_avail_o.value) >> n) & 1 for n in range(N_MEM)]
+        flitpend = int(dut.flitpend_o.value)
+        for n in range(N_MEM):
+            if avail[n] and self.held[n] < 1:
+                self.errors.append(f"{cycle}: node {n} shown available with {self.held[n]} credits")
+            if self.held[n] >= 2 and not avail[n]:
+                self.errors.append(f"{cycle}: node {n} not available with {self.held[n]} credits")
+            if self.held[n] == 1 and not self.avail_prev[n] and not avail[n]:
+                self.errors.append(f"{cycle}: node {n} not available again after a rest")
+            if self.held[n] == 1 and self.avail_prev[n] and not avail[n]:
+                self.rests += 1
+        if self.pend_prev and not flitpend:
+            self.errors.append(f"{cycle}: flit-pending low the cycle after pend_i")
+
+        self.apply_link()
+
+        # A flit picked two cycles ago leaves now, and is lost while link-up is low
+        in_valid = 0
+        flit = 0
+        if self.picked and self.picked[0][0] == cycle:
+            _, node = self.picked.popleft()
+            in_valid = 1
+            flit = (node << TGT_LSB) | self.rng.getrandbits(64)
+        flitv = in_valid and self.lnkup
+        if flitv:
+            node = flit >> TGT_LSB
+            if not self.flitpend_prev:
+                self.errors.append(f"{cycle}: flit to node {node} without flit-pending the cycle before")
+            if not flitpend:
+                self.errors.append(f"{cycle}: flit to node {node} with flit-pending low")
+            if self.outstanding[node] < 1:
+                self.errors.append(f"{cycle}: flit to node {node} without a credit")
+            self.outstanding[node] -= 1
+            self.returns[node].append(cycle + self.rng.randint(1, self.return_delay))
+            self.flits += 1
+            self.sent_nodes[node] += 1
+
+        # One pick a cycle, the oldest waiting request whose node is available
+        take = 0
+        picked_node = None
+        for index, node in enumerate(self.waiting):
+            if avail[node]:
+                picked_node = node
+                del self.waiting[index]
+                break
+        if picked_node is not None:
+            take = 1 << picked_node
+            self.picked.append((cycle + 2, picked_node))
+        pick_valid = any(when == cycle + 1 for when, _ in self.picked)
+        pend = int(bool(self.waiting) or picked_node is not None or pick_valid)
+
+        # Credits from the receivers: the initial set first, then the returns that are due
+        lcrdv = 0
+        if self.lnkup:
+            for n in range(N_MEM):
+                if self.issued_left[n]:
+                    self.issued_left[n] -= 1
+                    lcrdv |= 1 << n
+                elif self.returns[n] and self.returns[n][0] <= cycle:
+                    self.returns[n].pop(0)
+                    lcrdv |= 1 << n
+                if (lcrdv >> n) & 1:
+                    self.outstanding[n] += 1
+
+        dut.take_i.value = take
+        dut.pend_i.value = pend
+        dut.in_valid_i.value = in_valid
+        dut.in_flit_i.value = flit
+        dut.lcrdv_i.value = lcrdv
+        dut.lnkup_i.value = self.lnkup
+
+        # The sender's credits after this cycle, counted here from the credits and takes
+        for n in range(N_MEM):
+            self.held[n] -= (take >> n) & 1
+            if self.held[n] < 0:
+                self.errors.append(f"{cycle}: node {n} taken without a credit")
+            self.held[n] = self.held[n] + ((lcrdv >> n) & 1) if self.lnkup else 0
+        self.avail_prev = avail
+        self.pend_prev = pend
+        self.flitpend_prev = flitpend
+
+        # The flit passes through, and only while link-up is high
+        await ReadOnly()
+        if int(dut.flitv_o.value) != int(bool(flitv)):
+            self.errors.append(f"{cycle}: flitv_o {int(dut.flitv_o.value)} for in_valid_i {in_valid}")
+        if flitv and int(dut.flit_o.value) != flit:
+            self.errors.append(f"{cycle}: flit changed on its way through")
+
+
+async def run(dut, bench, cycles, first=0):
+    for cycle in range(first, first + cycles):
+        await bench.cycle(cycle)
+    return first + cycles
+
+
+@cocotb.test()
+async def credits_and_flit_pending(dut):
+    """Random requests to every node, with credits returned after up to 30 cycles."""
+    await start(dut)
+    bench = Bench(dut, random.Random(11), return_delay=30)
+    cycle = await run(dut, bench, 5)
+    assert int(dut.flitpend_o.value) == 0, "flit-pending high with nothing to send"
+    bench.set_link(1)
+    total = 0
+    for _ in range(40):
+        burst = bench.rng.randint(0, 12)
+        bench.add(burst)
+        total += burst
+        cycle = await run(dut, bench, bench.rng.randint(1, 25), cycle)
+    cycle = await run(dut, bench, 300, cycle)
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    assert not bench.waiting and not bench.picked, f"{len(bench.waiting)} requests never sent"
+    assert bench.flits == total, f"{bench.flits} flits for {total} requests"
+    assert int(dut.idle_o.value) == 1, "sender not idle with every credit back"
+    assert int(dut.crd_avail_o.value) == (1 << N_MEM) - 1, "a node unavailable with all credits back"
+    assert int(dut.flitpend_o.value) == 0, "flit-pending high with nothing to send"
+
+
+@cocotb.test()
+async def one_node_down_to_its_last_credit(dut):
+    """Slow returns on one node drain its credits. The last credit is still spent, and a rest
+    of one cycle is the most the registered availability costs."""
+    await start(dut)
+    bench = Bench(dut, random.Random(5), return_delay=60)
+    cycle = await run(dut, bench, 3)
+    bench.set_link(1)
+    cycle = await run(dut, bench, 12, cycle)
+    bench.add(40, nodes=[3])
+    cycle = await run(dut, bench, 600, cycle)
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    assert bench.flits == 40, f"{bench.flits} flits for 40 requests"
+    assert int(dut.idle_o.value) == 1, "sender not idle with every credit back"
+
+
+@cocotb.test()
+async def link_down_with_requests_waiting(dut):
+    """Link-up falls with requests waiting and flits in flight. Flit-pending stays high while
+    they wait, and after link-up rises again the requests go with the new credits."""
+    await start(dut)
+    bench = Bench(dut, random.Random(23), return_delay=20)
+    cycle = await run(dut, bench, 3)
+    bench.set_link(1)
+    cycle = await run(dut, bench, 10, cycle)
+    bench.add(30)
+    cycle = await run(dut, bench, 6, cycle)
+    bench.set_link(0)
+    lost = bench.flits
+    # Link-up is low from the next cycle on, and clears the counters at the end of that cycle
+    cycle = await run(dut, bench, 1, cycle)
+    for _ in range(20):
+        cycle = await run(dut, bench, 1, cycle)
+        if bench.waiting:
+            assert int(dut.flitpend_o.value) == 1, f"{cycle}: flit-pending low with requests waiting"
+        assert int(dut.crd_avail_o.value) == 0, f"{cycle}: a node available while link-up is low"
+        assert int(dut.flitv_o.value) == 0, f"{cycle}: flit sent while link-up is low"
+    waiting = len(bench.waiting)
+    assert waiting, "every request left before link-up fell"
+    bench.set_link(1)
+    cycle = await run(dut, bench, 300, cycle)
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    assert bench.flits - lost == waiting, f"{bench.flits - lost} flits for {waiting} waiting requests"
+    assert int(dut.idle_o.value) == 1, "sender not idle with every credit back"
