@@ -3,11 +3,15 @@
 // The counter sits on the free-running clock so a credit returned while the
 // units are gated is never missed. The receiver grants exactly CRD_FULL
 // credits after link-up, so a counter back at CRD_FULL means nothing is owed.
+// With PEND_REG, flit-pending comes from a register and a flit is taken only
+// once it is high, which costs the first flit after an idle cycle one cycle.
 module shn_link_tx #(
     parameter type T = logic,
     parameter int unsigned CRD_MAX = 15,
     parameter int unsigned CRD_FULL = 8,
     parameter bit USE_CREDITS = 1'b1,
+    // The memory write data has no credits and can spare the cycle
+    parameter bit PEND_REG = !USE_CREDITS,
     localparam int unsigned CRD_W = $clog2(CRD_MAX + 1)
 ) (
     input  logic clk_i,
@@ -30,6 +34,7 @@ module shn_link_tx #(
 
   logic [CRD_W-1:0] crd_q;
   logic             send;
+  logic             pend_q;
 
   // A channel without credits is always accepted by its receiver while the link is up
   // Sender active: drops with the node's reset, so the receiver drops its link-up and issues a
@@ -42,7 +47,7 @@ module shn_link_tx #(
     end
   end
 
-  assign in_ready_o = lnkup_i && (!USE_CREDITS || (crd_q != '0));
+  assign in_ready_o = lnkup_i && (!USE_CREDITS || (crd_q != '0)) && (!PEND_REG || pend_q);
   assign send = in_valid_i && in_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +77,17 @@ module shn_link_tx #(
 
   // Every credit the receiver issued is back, so nothing is owed across a stop
   assign idle_o = (!USE_CREDITS || (crd_q == CRD_W'(CRD_FULL))) && !flitv_o;
-  assign flitpend_o = in_valid_i || flitv_o;
+
+  // Registered flit-pending
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= 1'b0;
+    end else begin
+      pend_q <= in_valid_i;
+    end
+  end
+
+  assign flitpend_o = (PEND_REG ? pend_q : in_valid_i) || flitv_o;
 
   `SHN_ASSERT_NEVER(a_tx_credit_overflow, USE_CREDITS && lnkup_i && (crd_q > CRD_W'(CRD_FULL)),
                     clk_i, rst_ni)
