@@ -232,8 +232,14 @@ two beats after the request, in order, and never interleaves beats of different 
 
 Flit-pending is a promise to the power controller. A sender raises ``flitpend_i`` at least one
 cycle before it asserts ``flitv_i``, and keeps it high for as long as it holds a flit that it may
-not send because the node is stopped. The node's ``flitpend_o`` outputs are high while it has a
-flit waiting for an outbound channel.
+not send because the node is stopped. The node's ``flitpend_o`` outputs follow the same rule: each
+is high in the cycle before every flit and beside it, and while a flit waits for the channel.
+
+On ``mem_req`` and ``mem_dat_out``, flit-pending comes from a register. On ``mem_req`` it rises
+the cycle after a request starts to wait for its memory node, which is still a cycle before the
+earliest flit, because a request leaves two cycles after it is picked. On ``mem_dat_out`` a write
+beat is sent only once flit-pending is up, so the first beat after a cycle with no beat waiting
+leaves one cycle later than on the other channels, and the beats behind it follow one a cycle.
 
 Flits
 -----
