@@ -338,16 +338,66 @@ module shn_snoop_engine
   // more answers and no command, so its row does not change while it is reported.
   logic [N_TRK-1:0] complete_d;
   logic [N_TRK-1:0] pick_d;
+  logic             any_d;
   logic [TRK_W-1:0] done_trk;
   snp_sum_t         done_sum;
   cluster_vec_t     done_holding;
 
+  function automatic logic [N_TRK-1:0] lowest(logic [N_TRK-1:0] bits);
+    logic [N_TRK-1:0] result;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      result[t] = bits[t] && ((bits & ((N_TRK'(1) << t) - 1'b1)) == '0);
+    end
+    return result;
+  endfunction
+
+  // The answer checks (rsp_ok, dat_ok) come late, so the pick is made four ways ahead of them:
+  // with neither answer, with the RSP answer's entry, with the data answer's entry, and with
+  // both. An answer's entry joins only when the answer closes its last target, which is known
+  // from the entry's row without waiting for the check. The checks then choose among the four.
+  logic [N_TRK-1:0] keep;
+  logic [N_TRK-1:0] base;
+  logic [N_TRK-1:0] rsp_hot;
+  logic [N_TRK-1:0] dat_hot;
+  cluster_vec_t     rsp_left;
+  cluster_vec_t     dat_left;
+  cluster_vec_t     both_left;
+  logic             dat_closes_beat;
+  logic             rsp_closes;
+  logic             dat_closes;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      keep[t] = active_q[t] && !(done_valid_q && done_pick_q[t]);
+      base[t] = (keep[t] && (waiting_q[t] == '0))
+              || (cmd_valid_i && (cmd_i.trk == TRK_W'(t)) && !active_q[t] && (cmd_i.targets == '0));
+    end
+    rsp_hot = N_TRK'(1) << rsp_trk;
+    dat_hot = N_TRK'(1) << dat_trk;
+
+    rsp_left  = waiting_q[rsp_trk] & ~(cluster_vec_t'(1) << rsp_src);
+    dat_left  = waiting_q[dat_trk] & ~(cluster_vec_t'(1) << dat_src);
+    both_left = rsp_left & ~(cluster_vec_t'(1) << dat_src);
+
+    dat_closes_beat = dat_ok && dat_last;
+    // Where both answers close the last two targets of one entry, the data answer takes it
+    rsp_closes = rsp_ok && (rsp_left == '0);
+    dat_closes = dat_closes_beat && ((dat_left == '0)
+               || ((rsp_trk == dat_trk) && rsp_ok && (both_left == '0)));
+
+    unique case ({rsp_closes, dat_closes})
+      2'b00:   pick_d = lowest(base);
+      2'b10:   pick_d = lowest(base | rsp_hot);
+      2'b01:   pick_d = lowest(base | dat_hot);
+      default: pick_d = lowest(base | rsp_hot | dat_hot);
+    endcase
+    any_d = (base != '0) || rsp_closes || dat_closes;
+  end
+
+  // The same completion from the table's next state, for the assertions
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
       complete_d[t] = active_d[t] && (waiting_d[t] == '0);
-    end
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      pick_d[t] = complete_d[t] && ((complete_d & ((N_TRK'(1) << t) - 1'b1)) == '0);
     end
   end
 
@@ -356,7 +406,7 @@ module shn_snoop_engine
       done_valid_q <= 1'b0;
       done_pick_q  <= '0;
     end else begin
-      done_valid_q <= (complete_d != '0);
+      done_valid_q <= any_d;
       done_pick_q  <= pick_d;
     end
   end
@@ -412,6 +462,9 @@ module shn_snoop_engine
       a_snp_sends_lowest,
       load |-> (unsent_q[send_trk] ^ unsent_rest[send_trk]) == (cluster_vec_t'(1) << send_tgt),
       clk_i, rst_ni)
+
+  `SHN_ASSERT(a_snp_pick_ahead, (pick_d == lowest(complete_d)) && (any_d == (complete_d != '0)),
+              clk_i, rst_ni)
 
   // The registered summary is exactly what the present table shows: the lowest complete entry
   // and its own answers

@@ -478,3 +478,42 @@ async def reset_in_traffic(dut):
     bench.finish()
     assert bench.accepts[5] == 1, f"command of the first cycle after reset taken in cycle {bench.accepts[5]}"
     assert len(bench.done) == 2
+
+
+async def count_together(dut, counts):
+    """Cycles in which a SnpResp and a second data beat for the same tracker arrive together."""
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(dut.rsp_valid_i.value) and int(dut.dat_valid_i.value):
+            rsp = RSP.unpack(int(dut.rsp_flit_i.value))
+            dat = DAT.unpack(int(dut.dat_flit_i.value))
+            if rsp["txn_id"] == dat["txn_id"] and dat["data_id"] == 1:
+                counts[0] += 1
+
+
+@cocotb.test()
+async def last_two_targets_close_together(dut):
+    """A SnpResp and the last data beat from the other target of the same tracker arrive in
+    the same cycle. The SnpResp's delay is swept so that some runs coincide."""
+    random.seed(10)
+    counts = [0]
+    first = True
+    for delay in (1, 4):
+        for extra in range(6):
+            if not first:
+                await RisingEdge(dut.clk_i)
+            bench = Bench(dut)
+            await bench.reset(start_clock=first)
+            if first:
+                cocotb.start_soon(count_together(dut, counts))
+            first = False
+            trk = 9 * extra + delay
+            bench.issue(Snoop(trk, P["SNP_UNIQUE"], {
+                3: Reply(delay=delay + extra),
+                20: Reply(data=True, state=ST_I, pass_dirty=1, delay=delay),
+            }))
+            await bench.drain()
+            bench.finish()
+            assert len(bench.done) == 1, f"{len(bench.done)} summaries for one tracker"
+    assert counts[0] >= 2, f"the two answers came together in {counts[0]} runs"
