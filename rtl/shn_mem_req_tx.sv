@@ -85,9 +85,20 @@ module shn_mem_req_tx
 
   assign crd_avail_o = avail_q;
 
-  // A request picked just before link-up fell is dropped here, like any flit in flight then,
-  // because the node must send nothing while link-up is low
-  assign flitv_o = in_valid_i && lnkup_i;
+  // A request picked just before link-up fell is dropped here, like any flit in flight then.
+  // It is also dropped when link-up is back by the time it arrives, because its credit went
+  // with the old link and the receiver counts from a new set.
+  logic [1:0] down_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_q <= '1;
+    end else begin
+      down_q <= {down_q[0], !lnkup_i};
+    end
+  end
+
+  assign flitv_o = in_valid_i && lnkup_i && (down_q == '0);
   assign flit_o  = in_flit_i;
 
   always_comb begin

@@ -52,6 +52,7 @@ class Bench:
         self.flits = 0
         self.sent_nodes = collections.Counter()
         self.rests = 0
+        self.lost = 0
         self.errors = []
 
     def add(self, count, nodes=range(N_MEM)):
@@ -91,14 +92,20 @@ class Bench:
 
         self.apply_link()
 
-        # A flit picked two cycles ago leaves now, and is lost while link-up is low
+        # A flit picked two cycles ago leaves now. It is lost if link-up was low in any cycle
+        # from its pick on, because its credit went with that link.
+        if not self.lnkup:
+            for entry in self.picked:
+                entry[2] = True
         in_valid = 0
         flit = 0
+        broken = False
         if self.picked and self.picked[0][0] == cycle:
-            _, node = self.picked.popleft()
+            _, node, broken = self.picked.popleft()
             in_valid = 1
             flit = (node << TGT_LSB) | self.rng.getrandbits(64)
-        flitv = in_valid and self.lnkup
+        flitv = in_valid and self.lnkup and not broken
+        self.lost += int(in_valid and not flitv)
         if flitv:
             node = flit >> TGT_LSB
             if not self.flitpend_prev:
@@ -122,8 +129,8 @@ class Bench:
                 break
         if picked_node is not None:
             take = 1 << picked_node
-            self.picked.append((cycle + 2, picked_node))
-        pick_valid = any(when == cycle + 1 for when, _ in self.picked)
+            self.picked.append([cycle + 2, picked_node, not self.lnkup])
+        pick_valid = any(entry[0] == cycle + 1 for entry in self.picked)
         pend = int(bool(self.waiting) or picked_node is not None or pick_valid)
 
         # Credits from the receivers: the initial set first, then the returns that are due
@@ -236,4 +243,29 @@ async def link_down_with_requests_waiting(dut):
     cycle = await run(dut, bench, 300, cycle)
     assert not bench.errors, "\n".join(bench.errors[:20])
     assert bench.flits - lost == waiting, f"{bench.flits - lost} flits for {waiting} waiting requests"
+    assert int(dut.idle_o.value) == 1, "sender not idle with every credit back"
+
+
+@cocotb.test()
+async def short_link_drops(dut):
+    """Link-up falls for one or two cycles with requests in flight. A request picked before the
+    drop never reaches the new link, where it would have no credit."""
+    await start(dut)
+    bench = Bench(dut, random.Random(31), return_delay=12)
+    cycle = await run(dut, bench, 3)
+    bench.set_link(1)
+    cycle = await run(dut, bench, 12, cycle)
+    total = 0
+    for length in (1, 2, 1, 2, 3, 1):
+        bench.add(20)
+        total += 20
+        cycle = await run(dut, bench, bench.rng.randint(2, 5), cycle)
+        bench.set_link(0)
+        cycle = await run(dut, bench, length, cycle)
+        bench.set_link(1)
+        cycle = await run(dut, bench, 40, cycle)
+    cycle = await run(dut, bench, 200, cycle)
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    assert bench.lost, "no request was in flight at a drop"
+    assert bench.flits + bench.lost == total, f"{bench.flits} sent and {bench.lost} lost of {total}"
     assert int(dut.idle_o.value) == 1, "sender not idle with every credit back"
