@@ -220,7 +220,9 @@ reset, and the receiver then drops its link-up and forgets its credits. It raise
 only after ``<ch>_txact_o`` is high, so the full set of credits always reaches a node that is out
 of reset. Because each end clears its count when link-up is low, a reset of either end in
 mid-traffic cannot leave the two ends with different counts. Flits that were in
-flight when link-up fell are lost, and the sender must not count on them.
+flight when link-up fell are lost, and the sender must not count on them. The node drops such a
+flit even when link-up has risen again by the time it would leave, because its credit belonged
+to the old link.
 
 A flit that arrives on an inbound channel while the node's link-up is low, or without a credit, is
 dropped and recorded as a protocol error (code 5).
