@@ -2,7 +2,7 @@
 // in req_i is waiting. Both classes share one pointer, which moves past the winner when
 // advance_i is high. The four searches (each class at or above the pointer, and from the
 // bottom) run side by side and one select picks among them at the end, also for the winner's
-// data (gnt_data_o), so that no wide select sits in the middle of the search.
+// data (gnt_data_o) and index, so that no wide select or encoder sits after the search.
 module shn_rr_arb_yield #(
     parameter int unsigned N = 4,
     parameter int unsigned W = 1,
@@ -40,12 +40,13 @@ module shn_rr_arb_yield #(
   logic [N-1:0]        mask_q;
 
   // Searches
-  logic [  3:0][N-1:0] set;
-  logic [  3:0][N-1:0] reached;
-  logic [  3:0][N-1:0] first;
-  logic [  3:0][W-1:0] data;
-  logic [  3:0]        any;
-  logic [  3:0]        choose;
+  logic [3:0][    N-1:0] set;
+  logic [3:0][    N-1:0] reached;
+  logic [3:0][    N-1:0] first;
+  logic [3:0][    W-1:0] data;
+  logic [3:0][IDX_W-1:0] index;
+  logic [3:0]            any;
+  logic [3:0]            choose;
 
   assign set[REQ_HIGH]   = req_i & mask_q;
   assign set[REQ_ALL]    = req_i;
@@ -58,8 +59,10 @@ module shn_rr_arb_yield #(
       first[s] = set[s] & ~(reached[s] << 1);
       any[s] = (set[s] != '0);
       data[s] = '0;
+      index[s] = '0;
       for (int unsigned i = 0; i < N; i++) begin
         data[s] |= first[s][i] ? data_i[i] : '0;
+        index[s] |= first[s][i] ? IDX_W'(i) : '0;
       end
     end
   end
@@ -73,20 +76,15 @@ module shn_rr_arb_yield #(
   always_comb begin
     gnt_o = '0;
     gnt_data_o = '0;
+    gnt_idx_o = '0;
     for (int unsigned s = 0; s < 4; s++) begin
       gnt_o |= choose[s] ? first[s] : '0;
       gnt_data_o |= choose[s] ? data[s] : '0;
+      gnt_idx_o |= choose[s] ? index[s] : '0;
     end
   end
 
   assign gnt_valid_o = any[REQ_ALL] || any[YIELD_ALL];
-
-  always_comb begin
-    gnt_idx_o = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      gnt_idx_o |= gnt_o[i] ? IDX_W'(i) : '0;
-    end
-  end
 
   // Requesters above the winner keep priority next time. The prefix of the set the winner came
   // from has its first bit at the winner, so it gives the new mask.
@@ -110,6 +108,7 @@ module shn_rr_arb_yield #(
   `SHN_ASSERT(a_arb_onehot, $onehot0(gnt_o), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_in_req, (gnt_o & ~(any[REQ_ALL] ? req_i : yield_i)) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_valid, gnt_valid_o == (gnt_o != '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_arb_gnt_idx, !gnt_valid_o || (gnt_o == (N'(1) << gnt_idx_o)), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_choose_onehot, $onehot0(choose), clk_i, rst_ni)
 
 endmodule
