@@ -378,16 +378,16 @@ module shn_hnf_top
       .take_i     (mem_crd_take),
       .pend_i     (mem_req_pend),
       .in_valid_i (mem_req_valid),
-      .in_flit_i  (mem_req_flit),
       .crd_avail_o(mem_crd_avail),
       .idle_o     (tx_idle[3]),
       .txact_o    (mem_req_txact_o),
       .lnkup_i    (mem_req_lnkup_i),
       .lcrdv_i    (mem_req_lcrdv_i),
       .flitpend_o (mem_req_flitpend_o),
-      .flitv_o    (mem_req_flitv_o),
-      .flit_o     (mem_req_flit_o)
+      .flitv_o    (mem_req_flitv_o)
   );
+
+  assign mem_req_flit_o = mem_req_flit;
 
   shn_link_tx #(
       .T          (shn_dat_flit_t),

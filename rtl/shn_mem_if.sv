@@ -810,6 +810,11 @@ module shn_mem_if
   `SHN_ASSERT_KNOWN(a_mem_valid_known, {req_valid_o, wdat_valid_o, done_valid_o, lb_free_valid_o,
                                         crd_take_o}, clk_i, rst_ni)
 
+  // Channel state: pending requests keep the unit busy, and every flit names a memory node
+  `SHN_ASSERT(a_mem_pend_busy, req_pend_o |-> busy_o, clk_i, rst_ni)
+  `SHN_ASSERT_NEVER(a_mem_tgt_range, req_valid_o && (req_flit_o.tgt_id >= NID_W'(N_MEM)), clk_i,
+                    rst_ni)
+
   // Credits: a pick spends a credit its node has, and its flit follows two cycles later
   `SHN_ASSERT(a_mem_pick_credit, send |-> $onehot(crd_take_o)
                                  && ((crd_take_o & ~crd_avail_i) == '0), clk_i, rst_ni)

@@ -1,8 +1,8 @@
 // Memory REQ out: one credit counter per memory node, on the free-running clock
 //
 // The memory interface spends a credit when it picks a request and sends the flit from its own
-// register two cycles later, so the counters here take the pick (take_i) and the flit passes
-// through. Availability is registered so that the pick starts from flops, and flit-pending is
+// register two cycles later, so the counters here take the pick (take_i) and only the flit's
+// valid passes through. Availability is registered so that the pick starts from flops, and flit-pending is
 // registered so that pend_i ends here and does not run on to a port.
 module shn_mem_req_tx
   import shn_pkg::*;
@@ -16,15 +16,13 @@ module shn_mem_req_tx
     input  logic          [N_MEM-1:0] take_i,
     input  logic                      pend_i,
     input  logic                      in_valid_i,
-    input  shn_req_flit_t             in_flit_i,
     output logic          [N_MEM-1:0] crd_avail_o,
     output logic                      idle_o,
     output logic                      txact_o,
     input  logic                      lnkup_i,
     input  logic          [N_MEM-1:0] lcrdv_i,
     output logic                      flitpend_o,
-    output logic                      flitv_o,
-    output shn_req_flit_t             flit_o
+    output logic                      flitv_o
 );
 
   `include "shn_assert.svh"
@@ -61,10 +59,9 @@ module shn_mem_req_tx
     end
   end
 
-  // Availability for the next cycle, without this cycle's take, which comes too late. A node
-  // that may be taken now stays available only with two credits left after the take in flight
-  // and any credit returned now. A node with one credit left and no take therefore rests for a
-  // cycle, which costs a request only when its node is down to its last credit.
+  // Availability for the next cycle: a credit left once the take in flight, the credit
+  // returned now and this cycle's take are counted. The take comes late from the pick, so it
+  // enters only at the last gate before the flop, and both counts are ready before it.
   always_comb begin
     for (int unsigned n = 0; n < N_MEM; n++) begin
       left_one[n] = (crd_q[n] > CRD_W'(take_q[n])) || lcrdv_i[n];
@@ -79,7 +76,7 @@ module shn_mem_req_tx
     end else if (!lnkup_i) begin
       avail_q <= '0;
     end else begin
-      avail_q <= left_two | (left_one & ~avail_q);
+      avail_q <= left_two | (left_one & ~take_i);
     end
   end
 
@@ -99,10 +96,11 @@ module shn_mem_req_tx
   end
 
   assign flitv_o = in_valid_i && lnkup_i && (down_q == '0);
-  assign flit_o  = in_flit_i;
 
+  // Idle from registers only. A request that starts to wait shows here a cycle late, through
+  // flitpend_q, and until then its own unit reports it busy.
   always_comb begin
-    idle_o = !in_valid_i && !pend_i && (take_q == '0);
+    idle_o = !in_valid_i && !flitpend_q && (take_q == '0);
     for (int unsigned n = 0; n < N_MEM; n++) begin
       idle_o = idle_o && (crd_q[n] == CRD_W'(CRD_FULL));
     end
@@ -123,12 +121,14 @@ module shn_mem_req_tx
 
   `SHN_ASSERT_NEVER(a_mem_take_no_credit, (take_i & ~crd_avail_o) != '0, clk_i, rst_ni)
   `SHN_ASSERT(a_mem_take_onehot, $onehot0(take_i), clk_i, rst_ni)
-  `SHN_ASSERT_NEVER(a_mem_tgt_range, in_valid_i && (in_flit_i.tgt_id >= NID_W'(N_MEM)), clk_i,
-                    rst_ni)
+  `SHN_ASSERT_NEVER(a_mem_take_not_pending, (take_i != '0) && !pend_i, clk_i, rst_ni)
+  `SHN_ASSERT(a_mem_picked_pending, (take_i != '0) |=> pend_i, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_mem_flit_not_pending, in_valid_i && !flitpend_q, clk_i, rst_ni)
   for (genvar n = 0; n < N_MEM; n++) begin : g_crd
     `SHN_ASSERT_NEVER(a_mem_credit_overflow, crd_q[n] > CRD_W'(CRD_FULL), clk_i, rst_ni)
     `SHN_ASSERT_NEVER(a_mem_avail_no_credit, avail_q[n] && (crd_q[n] <= CRD_W'(take_q[n])), clk_i,
+                      rst_ni)
+    `SHN_ASSERT_NEVER(a_mem_avail_held_back, !avail_q[n] && (crd_q[n] > CRD_W'(take_q[n])), clk_i,
                       rst_ni)
   end
 

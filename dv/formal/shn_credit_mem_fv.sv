@@ -24,8 +24,6 @@ module shn_credit_mem_fv
   logic             lnkup_q;
   logic             flitpend;
   logic             flitv;
-  shn_req_flit_t    flit;
-  shn_req_flit_t    req_flit;
 
   // The memory interface's side: one pick a cycle among the wanted nodes that have a credit,
   // and the flit two cycles later
@@ -62,11 +60,6 @@ module shn_credit_mem_fv
 
   assign pend = wait_i || (take != '0) || pick_valid_q;
 
-  always_comb begin
-    req_flit = '0;
-    req_flit.tgt_id = NID_W'(req_node_q);
-  end
-
   shn_mem_req_tx #(
       .CRD_MAX (CRD_MAX),
       .CRD_FULL(DEPTH)
@@ -76,15 +69,13 @@ module shn_credit_mem_fv
       .take_i     (take),
       .pend_i     (pend),
       .in_valid_i (req_valid_q),
-      .in_flit_i  (req_flit),
       .crd_avail_o(avail),
       .idle_o     (idle),
       .txact_o    (txact),
       .lnkup_i    (lnkup_q),
       .lcrdv_i    (lcrdv),
       .flitpend_o (flitpend),
-      .flitv_o    (flitv),
-      .flit_o     (flit)
+      .flitv_o    (flitv)
   );
 
   // Receivers: link-up follows enable_i once the sender is active, a full set of credits after
@@ -100,7 +91,7 @@ module shn_credit_mem_fv
   always_comb begin
     for (int unsigned n = 0; n < N_MEM; n++) begin
       lcrdv[n]  = lnkup_q && (owed_q[n] != '0);
-      arrive[n] = flitv && (flit.tgt_id == NID_W'(n));
+      arrive[n] = flitv && (req_node_q == NODE_W'(n));
       freed[n]  = free_i[n] && (count_q[n] != '0);
     end
   end
@@ -144,19 +135,16 @@ module shn_credit_mem_fv
   logic             past_valid_q;
   logic             lnkup_prev_q;
   logic             flitpend_prev_q;
-  logic [N_MEM-1:0] avail_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q    <= 1'b0;
       lnkup_prev_q    <= 1'b0;
       flitpend_prev_q <= 1'b0;
-      avail_prev_q    <= '0;
     end else begin
       past_valid_q    <= 1'b1;
       lnkup_prev_q    <= lnkup_q;
       flitpend_prev_q <= flitpend;
-      avail_prev_q    <= avail;
     end
   end
 
@@ -183,8 +171,7 @@ module shn_credit_mem_fv
         end
         a_no_overflow : assert (!(arrive[n] && (count_q[n] == 3'(DEPTH))));
         a_avail_credit : assert (!avail[n] || (u_tx.crd_q[n] > 3'(u_tx.take_q[n])));
-        a_avail_two : assert (!lnkup_q || (held[n] < 8'd2) || (held[n] > 8'(DEPTH)) || avail[n]);
-        a_avail_back : assert (!lnkup_q || (held[n] != 8'd1) || avail_prev_q[n] || avail[n]);
+        a_avail_held : assert (avail[n] || (u_tx.crd_q[n] <= 3'(u_tx.take_q[n])));
       end
     end
 
@@ -208,6 +195,8 @@ module shn_credit_mem_fv
     if (rst_ni && past_valid_q) begin
       c_full : cover (count_q[0] == 3'(DEPTH));
       c_last_credit : cover (lnkup_q && (held[1] == 8'd1) && (take == 8'b10));
+      c_drop_with_credits : cover (lnkup_q && !lnkup_d && avail[0] && (held[0] >= 8'd2)
+                                   && want_i[0]);
     end
   end
 
@@ -222,7 +211,7 @@ module shn_credit_mem_fv
       past_valid_q |-> !(arrive[n] && (count_q[n] == 3'(DEPTH))));
     a_sva_avail_credit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      past_valid_q && avail[n] |-> u_tx.crd_q[n] > 3'(u_tx.take_q[n]));
+      past_valid_q |-> avail[n] == (u_tx.crd_q[n] > 3'(u_tx.take_q[n])));
   end
   a_sva_pend :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,7 +9,6 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 N_MEM = 8
 CREDITS = 8
-TGT_LSB = 111
 
 
 async def start(dut):
@@ -18,7 +17,6 @@ async def start(dut):
     dut.take_i.value = 0
     dut.pend_i.value = 0
     dut.in_valid_i.value = 0
-    dut.in_flit_i.value = 0
     dut.lnkup_i.value = 0
     dut.lcrdv_i.value = 0
     for _ in range(3):
@@ -32,7 +30,8 @@ class Bench:
     A request waits with pend_i high, is picked (take_i) only while its node is shown available,
     and leaves as a flit two cycles after the pick, with pend_i high up to the cycle after the
     pick. The receivers issue eight credits per node after link-up and return one per flit after
-    a random delay."""
+    a random delay. Requests are picked oldest first, or round-robin over fixed slots as the read
+    arbiter does once slots are given."""
 
     def __init__(self, dut, rng, return_delay):
         self.dut = dut
@@ -51,7 +50,11 @@ class Bench:
         self.flitpend_prev = 0
         self.flits = 0
         self.sent_nodes = collections.Counter()
-        self.rests = 0
+        self.slots = None
+        self.refill = set()
+        self.pointer = 0
+        self.slot_picks = collections.defaultdict(list)
+        self.initial = [CREDITS] * N_MEM
         self.lost = 0
         self.errors = []
 
@@ -64,7 +67,7 @@ class Bench:
 
     def apply_link(self):
         if self.want_up and not self.lnkup:
-            self.issued_left = [CREDITS] * N_MEM
+            self.issued_left = list(self.initial)
         if not self.want_up:
             self.issued_left = [0] * N_MEM
             self.returns = [[] for _ in range(N_MEM)]
@@ -81,12 +84,8 @@ class Bench:
         for n in range(N_MEM):
             if avail[n] and self.held[n] < 1:
                 self.errors.append(f"{cycle}: node {n} shown available with {self.held[n]} credits")
-            if self.held[n] >= 2 and not avail[n]:
+            if self.held[n] >= 1 and not avail[n]:
                 self.errors.append(f"{cycle}: node {n} not available with {self.held[n]} credits")
-            if self.held[n] == 1 and not self.avail_prev[n] and not avail[n]:
-                self.errors.append(f"{cycle}: node {n} not available again after a rest")
-            if self.held[n] == 1 and self.avail_prev[n] and not avail[n]:
-                self.rests += 1
         if self.pend_prev and not flitpend:
             self.errors.append(f"{cycle}: flit-pending low the cycle after pend_i")
 
@@ -98,16 +97,14 @@ class Bench:
             for entry in self.picked:
                 entry[2] = True
         in_valid = 0
-        flit = 0
+        node = None
         broken = False
         if self.picked and self.picked[0][0] == cycle:
             _, node, broken = self.picked.popleft()
             in_valid = 1
-            flit = (node << TGT_LSB) | self.rng.getrandbits(64)
         flitv = in_valid and self.lnkup and not broken
         self.lost += int(in_valid and not flitv)
         if flitv:
-            node = flit >> TGT_LSB
             if not self.flitpend_prev:
                 self.errors.append(f"{cycle}: flit to node {node} without flit-pending the cycle before")
             if not flitpend:
@@ -119,19 +116,34 @@ class Bench:
             self.flits += 1
             self.sent_nodes[node] += 1
 
-        # One pick a cycle, the oldest waiting request whose node is available
+        # One pick a cycle: the oldest waiting request whose node is available, or with slots
+        # the first ready slot at or after the pointer, which then moves past it
         take = 0
         picked_node = None
-        for index, node in enumerate(self.waiting):
-            if avail[node]:
-                picked_node = node
-                del self.waiting[index]
-                break
+        if self.slots is None:
+            for index, node in enumerate(self.waiting):
+                if avail[node]:
+                    picked_node = node
+                    del self.waiting[index]
+                    break
+        else:
+            count = len(self.slots)
+            for step in range(count):
+                slot = (self.pointer + step) % count
+                node = self.slots[slot]
+                if node is not None and avail[node]:
+                    picked_node = node
+                    self.slot_picks[slot].append(cycle)
+                    if slot not in self.refill:
+                        self.slots[slot] = None
+                    self.pointer = (slot + 1) % count
+                    break
         if picked_node is not None:
             take = 1 << picked_node
             self.picked.append([cycle + 2, picked_node, not self.lnkup])
         pick_valid = any(entry[0] == cycle + 1 for entry in self.picked)
-        pend = int(bool(self.waiting) or picked_node is not None or pick_valid)
+        slot_waiting = self.slots is not None and any(node is not None for node in self.slots)
+        pend = int(bool(self.waiting) or slot_waiting or picked_node is not None or pick_valid)
 
         # Credits from the receivers: the initial set first, then the returns that are due
         lcrdv = 0
@@ -149,7 +161,6 @@ class Bench:
         dut.take_i.value = take
         dut.pend_i.value = pend
         dut.in_valid_i.value = in_valid
-        dut.in_flit_i.value = flit
         dut.lcrdv_i.value = lcrdv
         dut.lnkup_i.value = self.lnkup
 
@@ -163,12 +174,10 @@ class Bench:
         self.pend_prev = pend
         self.flitpend_prev = flitpend
 
-        # The flit passes through, and only while link-up is high
+        # The flit's valid passes through, and only while link-up is high
         await ReadOnly()
         if int(dut.flitv_o.value) != int(bool(flitv)):
             self.errors.append(f"{cycle}: flitv_o {int(dut.flitv_o.value)} for in_valid_i {in_valid}")
-        if flitv and int(dut.flit_o.value) != flit:
-            self.errors.append(f"{cycle}: flit changed on its way through")
 
 
 async def run(dut, bench, cycles, first=0):
@@ -202,8 +211,8 @@ async def credits_and_flit_pending(dut):
 
 @cocotb.test()
 async def one_node_down_to_its_last_credit(dut):
-    """Slow returns on one node drain its credits. The last credit is still spent, and a rest
-    of one cycle is the most the registered availability costs."""
+    """Slow returns on one node drain its credits. The node stays available down to its last
+    credit, and that credit is spent."""
     await start(dut)
     bench = Bench(dut, random.Random(5), return_delay=60)
     cycle = await run(dut, bench, 3)
@@ -227,6 +236,9 @@ async def link_down_with_requests_waiting(dut):
     cycle = await run(dut, bench, 10, cycle)
     bench.add(30)
     cycle = await run(dut, bench, 6, cycle)
+    avail = int(dut.crd_avail_o.value)
+    ready = [n for n in set(bench.waiting) if (avail >> n) & 1 and bench.held[n] >= 2]
+    assert ready, "no waiting request has an available node with two or more credits at the drop"
     bench.set_link(0)
     lost = bench.flits
     # Link-up is low from the next cycle on, and clears the counters at the end of that cycle
@@ -269,3 +281,44 @@ async def short_link_drops(dut):
     assert bench.lost, "no request was in flight at a drop"
     assert bench.flits + bench.lost == total, f"{bench.flits} sent and {bench.lost} lost of {total}"
     assert int(dut.idle_o.value) == 1, "sender not idle with every credit back"
+
+
+async def last_credit_against_slots(dut, others):
+    """Node 3 holds a single credit and its read sits in slot 0, behind the pointer, while the
+    other slots always hold a read for a node with credits to spare. Round-robin over the
+    slots must reach slot 0 within one round. The read is placed four times, a cycle later
+    each time, so that it meets the pointer at either parity of the cycle."""
+    await start(dut)
+    bench = Bench(dut, random.Random(41), return_delay=2)
+    bench.initial[3] = 1
+    bench.slots = [None] + [n for n in range(N_MEM) if n != 3][:others]
+    bench.refill = set(range(1, others + 1))
+    bench.pointer = 1
+    cycle = await run(dut, bench, 3)
+    bench.set_link(1)
+    cycle = await run(dut, bench, 12, cycle)
+    for placement in range(4):
+        cycle = await run(dut, bench, placement, cycle)
+        assert bench.held[3] == 1, f"node 3 holds {bench.held[3]} credits before placement {placement}"
+        bench.slots[0] = 3
+        ready = cycle
+        picked_before = len(bench.slot_picks[0])
+        cycle = await run(dut, bench, 4 * (others + 1), cycle)
+        picks = bench.slot_picks[0][picked_before:]
+        assert picks, f"the read for node 3 was never picked against {others} ready slots"
+        wait = picks[0] - ready
+        assert wait <= others, f"the read for node 3 waited {wait} cycles against {others} ready slots"
+        cycle = await run(dut, bench, 8, cycle)
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    for slot in range(1, others + 1):
+        assert bench.slot_picks[slot], f"slot {slot} was never picked"
+
+
+@cocotb.test()
+async def last_credit_against_two_slots(dut):
+    await last_credit_against_slots(dut, 2)
+
+
+@cocotb.test()
+async def last_credit_against_four_slots(dut):
+    await last_credit_against_slots(dut, 4)
