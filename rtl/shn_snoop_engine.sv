@@ -334,8 +334,9 @@ module shn_snoop_engine
   // already sits in a register, and the summary is only an AND-OR over the one-hot pick. The
   // pick from the present table, a 64-bit prefix OR in front of that AND-OR, missed the clock
   // into the trackers. The AND-OR and the index stay after the register, because with the
-  // answers' decode and the pick in front of them, they missed the clock into the register. A complete entry takes no
-  // more answers and no command, so its row does not change while it is reported.
+  // answers' decode and the pick in front of them, they missed the clock into the register. A
+  // complete entry takes no more answers and no command, so its row does not change while it
+  // is reported.
   logic [N_TRK-1:0] complete_d;
   logic [N_TRK-1:0] pick_d;
   logic             any_d;
@@ -351,47 +352,61 @@ module shn_snoop_engine
     return result;
   endfunction
 
-  // The answer checks (rsp_ok, dat_ok) come late, so the pick is made four ways ahead of them:
-  // with neither answer, with the RSP answer's entry, with the data answer's entry, and with
-  // both. An answer's entry joins only when the answer closes its last target, which is known
-  // from the entry's row without waiting for the check. The checks then choose among the four.
+  // The answer checks (rsp_ok, dat_ok) come late, so the pick is made four ways ahead of them
+  // and the checks only choose among the four. Each entry tests the answers against its own row,
+  // with no 64-way row select behind the answer's tracker index: it joins when an answer names
+  // it and closes its last target. Where both answers close the last two targets of one entry,
+  // the data answer's term takes it. The duplicate test of dat_ok is taken apart here so that
+  // rsp_ok and the data check reach the select side by side.
   logic [N_TRK-1:0] keep;
   logic [N_TRK-1:0] base;
-  logic [N_TRK-1:0] rsp_hot;
-  logic [N_TRK-1:0] dat_hot;
-  cluster_vec_t     rsp_left;
-  cluster_vec_t     dat_left;
-  cluster_vec_t     both_left;
-  logic             dat_closes_beat;
-  logic             rsp_closes;
-  logic             dat_closes;
+  logic [N_TRK-1:0] rsp_closes;
+  logic [N_TRK-1:0] dat_closes;
+  logic [N_TRK-1:0] both_closes;
+  logic [N_TRK-1:0] pick_none;
+  logic [N_TRK-1:0] pick_rsp;
+  logic [N_TRK-1:0] pick_dat;
+  logic [N_TRK-1:0] pick_both;
+  cluster_vec_t     rsp_bit;
+  cluster_vec_t     dat_bit;
+  logic             dat_alone_ok;
+  logic             same_target;
 
   always_comb begin
+    rsp_bit = cluster_vec_t'(1) << rsp_src;
+    dat_bit = cluster_vec_t'(1) << dat_src;
     for (int unsigned t = 0; t < N_TRK; t++) begin
       keep[t] = active_q[t] && !(done_valid_q && done_pick_q[t]);
       base[t] = (keep[t] && (waiting_q[t] == '0))
               || (cmd_valid_i && (cmd_i.trk == TRK_W'(t)) && !active_q[t] && (cmd_i.targets == '0));
+      rsp_closes[t] = (rsp_trk == TRK_W'(t)) && ((waiting_q[t] & ~rsp_bit) == '0);
+      dat_closes[t] = (dat_trk == TRK_W'(t)) && half_q[t][dat_src]
+                    && ((waiting_q[t] & ~dat_bit) == '0);
+      both_closes[t] = (dat_trk == TRK_W'(t)) && (rsp_trk == TRK_W'(t)) && half_q[t][dat_src]
+                     && ((waiting_q[t] & ~dat_bit & ~rsp_bit) == '0);
     end
-    rsp_hot = N_TRK'(1) << rsp_trk;
-    dat_hot = N_TRK'(1) << dat_trk;
 
-    rsp_left  = waiting_q[rsp_trk] & ~(cluster_vec_t'(1) << rsp_src);
-    dat_left  = waiting_q[dat_trk] & ~(cluster_vec_t'(1) << dat_src);
-    both_left = rsp_left & ~(cluster_vec_t'(1) << dat_src);
+    pick_none = lowest(base);
+    pick_rsp  = lowest(base | rsp_closes);
+    pick_dat  = lowest(base | dat_closes);
+    pick_both = lowest(base | rsp_closes | dat_closes | both_closes);
 
-    dat_closes_beat = dat_ok && dat_last;
-    // Where both answers close the last two targets of one entry, the data answer takes it
-    rsp_closes = rsp_ok && (rsp_left == '0);
-    dat_closes = dat_closes_beat && ((dat_left == '0)
-               || ((rsp_trk == dat_trk) && rsp_ok && (both_left == '0)));
+    same_target  = (rsp_trk == dat_trk) && (rsp_src == dat_src);
+    dat_alone_ok = dat_valid_i && dat_known && dat_expected && !dat_is_stash;
 
-    unique case ({rsp_closes, dat_closes})
-      2'b00:   pick_d = lowest(base);
-      2'b10:   pick_d = lowest(base | rsp_hot);
-      2'b01:   pick_d = lowest(base | dat_hot);
-      default: pick_d = lowest(base | rsp_hot | dat_hot);
-    endcase
-    any_d = (base != '0) || rsp_closes || dat_closes;
+    if (rsp_ok && dat_alone_ok && !same_target) begin
+      pick_d = pick_both;
+      any_d  = ((base | rsp_closes | dat_closes | both_closes) != '0);
+    end else if (rsp_ok) begin
+      pick_d = pick_rsp;
+      any_d  = ((base | rsp_closes) != '0);
+    end else if (dat_alone_ok) begin
+      pick_d = pick_dat;
+      any_d  = ((base | dat_closes) != '0);
+    end else begin
+      pick_d = pick_none;
+      any_d  = (base != '0);
+    end
   end
 
   // The same completion from the table's next state, for the assertions
