@@ -356,8 +356,9 @@ module shn_snoop_engine
   // and the checks only choose among the four. Each entry tests the answers against its own row,
   // with no 64-way row select behind the answer's tracker index: it joins when an answer names
   // it and closes its last target. Where both answers close the last two targets of one entry,
-  // the data answer's term takes it. The duplicate test of dat_ok is taken apart here so that
-  // rsp_ok and the data check reach the select side by side.
+  // the data answer's term takes it. The select leaves out the duplicate test of dat_ok, so
+  // rsp_ok and the data check arrive side by side. This is safe because a duplicate beat closes
+  // nothing: rsp_ok needs the target's half flag clear, and a closing beat needs it set.
   logic [N_TRK-1:0] keep;
   logic [N_TRK-1:0] base;
   logic [N_TRK-1:0] rsp_closes;
@@ -370,7 +371,6 @@ module shn_snoop_engine
   cluster_vec_t     rsp_bit;
   cluster_vec_t     dat_bit;
   logic             dat_alone_ok;
-  logic             same_target;
 
   always_comb begin
     rsp_bit = cluster_vec_t'(1) << rsp_src;
@@ -391,10 +391,9 @@ module shn_snoop_engine
     pick_dat  = lowest(base | dat_closes);
     pick_both = lowest(base | rsp_closes | dat_closes | both_closes);
 
-    same_target  = (rsp_trk == dat_trk) && (rsp_src == dat_src);
     dat_alone_ok = dat_valid_i && dat_known && dat_expected && !dat_is_stash;
 
-    if (rsp_ok && dat_alone_ok && !same_target) begin
+    if (rsp_ok && dat_alone_ok) begin
       pick_d = pick_both;
       any_d  = ((base | rsp_closes | dat_closes | both_closes) != '0);
     end else if (rsp_ok) begin

@@ -517,3 +517,45 @@ async def last_two_targets_close_together(dut):
             bench.finish()
             assert len(bench.done) == 1, f"{len(bench.done)} summaries for one tracker"
     assert counts[0] >= 2, f"the two answers came together in {counts[0]} runs"
+
+
+async def count_crossed(dut, counts, rsp_trk, dat_trk):
+    """Cycles in which a SnpResp for one tracker meets the last data beat for another."""
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(dut.rsp_valid_i.value) and int(dut.dat_valid_i.value):
+            rsp = RSP.unpack(int(dut.rsp_flit_i.value))
+            dat = DAT.unpack(int(dut.dat_flit_i.value))
+            if rsp["txn_id"] == rsp_trk and dat["txn_id"] == dat_trk and dat["data_id"] == 1:
+                counts[0] += 1
+
+
+@cocotb.test()
+async def answers_for_two_trackers_together(dut):
+    """Tracker 12 waits on clusters 3 and 20, and tracker 30 on clusters 3 and 11. The SnpResp
+    from cluster 3 to tracker 30 meets the last data beat from cluster 20 to tracker 12, which
+    must stay open because its own answer from cluster 3 is still to come."""
+    random.seed(12)
+    counts = [0]
+    first = True
+    for delay in range(2, 10):
+        if not first:
+            await RisingEdge(dut.clk_i)
+        bench = Bench(dut)
+        await bench.reset(start_clock=first)
+        if first:
+            cocotb.start_soon(count_crossed(dut, counts, 30, 12))
+        first = False
+        bench.issue(Snoop(12, P["SNP_UNIQUE"], {
+            3: Reply(delay=30),
+            20: Reply(data=True, state=ST_I, delay=4),
+        }))
+        bench.issue(Snoop(30, P["SNP_SHARED"], {
+            3: Reply(delay=delay),
+            11: Reply(delay=30),
+        }))
+        await bench.drain()
+        bench.finish()
+        assert len(bench.done) == 2, f"{len(bench.done)} summaries for two trackers"
+    assert counts[0] >= 1, f"the two answers came together in {counts[0]} runs"
