@@ -10,7 +10,8 @@ and the retry grant, rows 21 to 24 for the SF victim rule, rows 25 to 28 for the
 array's input register and the bound on a hit's wait, rows 29 and 30 for the registered
 snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM in the cycle
 that has room. Rows 35 and 36 came from a reading of the RTL, not from a review, and rows 37 to
-40 from the review of row 36's change. No requirement was eased by any fix. A row that names no
+40 from the review of row 36's change. Rows 41 to 43 are from the review of the registered
+credit flag and flit-pending on the memory request channel. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -580,3 +581,52 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
      - The nine bounded tasks of ``dv/formal/shn_retire.sby``, ``back_inv_flush`` among them,
        passed again at depth 54 (``make`` of ``$(BUILD_DIR)/formal/shn_retire.rc`` with an
        absolute path).
+   * - 41
+     - Memory node 3 holds its last credit and its read sits in slot 0, while slots 1 to 4 hold
+       reads for nodes with credits to spare that are always ready. The registered availability
+       flag of a node with one credit and no take was low every other cycle. With an even number
+       of competing slots the read arbiter came back to slot 0 only in cycles when the flag was
+       low, so the read never issued.
+     - unbounded wait
+     - The flag for the next cycle now counts this cycle's take as well. A node stays available
+       with two or more credits left after the take in flight and the returned credit, or with
+       one and no take for it in this cycle. The take enters at the last gate before the
+       register. The flag is then high exactly while the node holds a credit
+       (``a_mem_avail_no_credit`` and ``a_mem_avail_held_back``). Full-size synthesis
+       (``make synth NUM_CORES=4``, run twice) left no endpoint within 100 ps of the clock.
+     - ``dv/unit/mem_tx/test_mem_req_tx.py::last_credit_against_two_slots`` and
+       ``::last_credit_against_four_slots``. The testbench picks round-robin over the slots as
+       the read arbiter does, places the read four times at different cycles and allows a wait
+       of one cycle per competing slot. Both failed with the old flag (the read was never
+       picked). ``make formal`` (``shn_credit_mem``, ``a_avail_held``) also fails with the old
+       flag.
+   * - 42
+     - Link-up falls while a node's flag is high with three credits. If the flag, made from the
+       old count, stayed high for a cycle after the counters cleared, a read would be picked
+       with no credit.
+     - lost credit
+     - No RTL change. The flag has been cleared with the counters while link-up is low since it
+       became a register, so after the cycle in which link-up falls it is low. A pick in that
+       cycle spends a credit of the old link, and its flit is dropped.
+     - ``dv/unit/mem_tx/test_mem_req_tx.py::link_down_with_requests_waiting`` now checks that
+       a waiting request's node is available with two or more credits when link-up falls. The
+       testbench compares the flag with its own count in every cycle, and the sender's
+       assertions run through link-up low. With the clear removed, this test and
+       ``short_link_drops`` fail. ``make formal`` (``shn_credit_mem``) covers it, because
+       ``a_avail_credit`` holds in every cycle with link-up low included, and it fails with the
+       clear removed.
+   * - 43
+     - Flit-pending on ``mem_req`` is now a register of ``pend_i`` alone. A pick in a cycle with
+       ``pend_i`` low, such as the arrival cycle of a request, would send a flit with no
+       flit-pending the cycle before.
+     - none (cannot happen)
+     - No RTL change. The memory interface can pick only a read slot that waits to send or a
+       write-back entry that asks to send, and both are registers that also drive ``pend_i``.
+       A request is therefore pending from its first cycle of waiting, and the pick register
+       keeps ``pend_i`` high the cycle after. New assertions in the sender
+       (``a_mem_take_not_pending`` and ``a_mem_picked_pending``) check both cycles for reads and
+       writes, because every pick spends a credit through ``take_i``.
+     - The assertions run in every top-level test. With the write-back term taken out of
+       ``pend_i`` (on a copy), ``dv/tb/test_coherence_cases.py`` fails on
+       ``a_mem_take_not_pending`` and ``dv/tb/test_links.py`` still passes. No proof covers the
+       memory interface's side of the rule.
