@@ -592,8 +592,9 @@ happen, row 39 can and is fixed, and row 40 corrected the wording of the retirem
        with two or more credits left after the take in flight and the returned credit, or with
        one and no take for it in this cycle. The take enters at the last gate before the
        register. The flag is then high exactly while the node holds a credit
-       (``a_mem_avail_no_credit`` and ``a_mem_avail_held_back``). Full-size synthesis
-       (``make synth NUM_CORES=4``, run twice) left no endpoint within 100 ps of the clock.
+       (``a_mem_avail_no_credit`` and ``a_mem_avail_held_back``). In full-size synthesis
+       (``make synth NUM_CORES=4``, run twice) no endpoint of the credit path or the snoop
+       engine was within 100 ps of the clock.
      - ``dv/unit/mem_tx/test_mem_req_tx.py::last_credit_against_two_slots`` and
        ``::last_credit_against_four_slots``. The testbench picks round-robin over the slots as
        the read arbiter does, places the read four times at different cycles and allows a wait
