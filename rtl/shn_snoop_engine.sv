@@ -334,20 +334,84 @@ module shn_snoop_engine
   // already sits in a register, and the summary is only an AND-OR over the one-hot pick. The
   // pick from the present table, a 64-bit prefix OR in front of that AND-OR, missed the clock
   // into the trackers. The AND-OR and the index stay after the register, because with the
-  // answers' decode and the pick in front of them, they missed the clock into the register. A complete entry takes no
-  // more answers and no command, so its row does not change while it is reported.
+  // answers' decode and the pick in front of them, they missed the clock into the register. A
+  // complete entry takes no more answers and no command, so its row does not change while it
+  // is reported.
   logic [N_TRK-1:0] complete_d;
   logic [N_TRK-1:0] pick_d;
+  logic             any_d;
   logic [TRK_W-1:0] done_trk;
   snp_sum_t         done_sum;
   cluster_vec_t     done_holding;
 
+  function automatic logic [N_TRK-1:0] lowest(logic [N_TRK-1:0] bits);
+    logic [N_TRK-1:0] result;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      result[t] = bits[t] && ((bits & ((N_TRK'(1) << t) - 1'b1)) == '0);
+    end
+    return result;
+  endfunction
+
+  // The answer checks (rsp_ok, dat_ok) come late, so the pick is made four ways ahead of them
+  // and the checks only choose among the four. Each entry tests the answers against its own row,
+  // with no 64-way row select behind the answer's tracker index: it joins when an answer names
+  // it and closes its last target. Where both answers close the last two targets of one entry,
+  // the data answer's term takes it. The select leaves out the duplicate test of dat_ok, so
+  // rsp_ok and the data check arrive side by side. This is safe because a duplicate beat closes
+  // nothing: rsp_ok needs the target's half flag clear, and a closing beat needs it set.
+  logic [N_TRK-1:0] keep;
+  logic [N_TRK-1:0] base;
+  logic [N_TRK-1:0] rsp_closes;
+  logic [N_TRK-1:0] dat_closes;
+  logic [N_TRK-1:0] both_closes;
+  logic [N_TRK-1:0] pick_none;
+  logic [N_TRK-1:0] pick_rsp;
+  logic [N_TRK-1:0] pick_dat;
+  logic [N_TRK-1:0] pick_both;
+  cluster_vec_t     rsp_bit;
+  cluster_vec_t     dat_bit;
+  logic             dat_alone_ok;
+
+  always_comb begin
+    rsp_bit = cluster_vec_t'(1) << rsp_src;
+    dat_bit = cluster_vec_t'(1) << dat_src;
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      keep[t] = active_q[t] && !(done_valid_q && done_pick_q[t]);
+      base[t] = (keep[t] && (waiting_q[t] == '0))
+              || (cmd_valid_i && (cmd_i.trk == TRK_W'(t)) && !active_q[t] && (cmd_i.targets == '0));
+      rsp_closes[t] = (rsp_trk == TRK_W'(t)) && ((waiting_q[t] & ~rsp_bit) == '0);
+      dat_closes[t] = (dat_trk == TRK_W'(t)) && half_q[t][dat_src]
+                    && ((waiting_q[t] & ~dat_bit) == '0);
+      both_closes[t] = (dat_trk == TRK_W'(t)) && (rsp_trk == TRK_W'(t)) && half_q[t][dat_src]
+                     && ((waiting_q[t] & ~dat_bit & ~rsp_bit) == '0);
+    end
+
+    pick_none = lowest(base);
+    pick_rsp  = lowest(base | rsp_closes);
+    pick_dat  = lowest(base | dat_closes);
+    pick_both = lowest(base | rsp_closes | dat_closes | both_closes);
+
+    dat_alone_ok = dat_valid_i && dat_known && dat_expected && !dat_is_stash;
+
+    if (rsp_ok && dat_alone_ok) begin
+      pick_d = pick_both;
+      any_d  = ((base | rsp_closes | dat_closes | both_closes) != '0);
+    end else if (rsp_ok) begin
+      pick_d = pick_rsp;
+      any_d  = ((base | rsp_closes) != '0);
+    end else if (dat_alone_ok) begin
+      pick_d = pick_dat;
+      any_d  = ((base | dat_closes) != '0);
+    end else begin
+      pick_d = pick_none;
+      any_d  = (base != '0);
+    end
+  end
+
+  // The same completion from the table's next state, for the assertions
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
       complete_d[t] = active_d[t] && (waiting_d[t] == '0);
-    end
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      pick_d[t] = complete_d[t] && ((complete_d & ((N_TRK'(1) << t) - 1'b1)) == '0);
     end
   end
 
@@ -356,7 +420,7 @@ module shn_snoop_engine
       done_valid_q <= 1'b0;
       done_pick_q  <= '0;
     end else begin
-      done_valid_q <= (complete_d != '0);
+      done_valid_q <= any_d;
       done_pick_q  <= pick_d;
     end
   end
@@ -412,6 +476,9 @@ module shn_snoop_engine
       a_snp_sends_lowest,
       load |-> (unsent_q[send_trk] ^ unsent_rest[send_trk]) == (cluster_vec_t'(1) << send_tgt),
       clk_i, rst_ni)
+
+  `SHN_ASSERT(a_snp_pick_ahead, (pick_d == lowest(complete_d)) && (any_d == (complete_d != '0)),
+              clk_i, rst_ni)
 
   // The registered summary is exactly what the present table shows: the lowest complete entry
   // and its own answers
