@@ -686,3 +686,36 @@ from a review. Rows 43 to 45 came from a design review of the change.
        A turn's length is stated in Ordering as 80 cycles with a free entry.
      - ``test_tag_pipe_turns.py``. On a copy that refused the holder the last entry,
        ``a_wbq_turn_taken`` fired in both cases.
+
+Pass order under a hot SF set
+-----------------------------
+
+Row 46 came from the reduced-size random mix and a trace of its pass results, not from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 46
+     - Three or more misses of one full SF set replay with ``RPL_VICTIM_BUSY``, because their SF
+       victim is the line of a tracker that the victim search counts as busy: an older request
+       that has not had its first pass, or a flush tracker, which counts as decided from
+       allocation. Replays were issued ahead of every first pass, and the SF set interlock lets
+       only one pass of the set into the pipeline every four cycles, so a replay always waited
+       and that tracker's own pass was never issued. In seed 3 of the reduced-size mix, trackers
+       7, 14 and 40 of SF set 0x53 replayed in turn on victim line 0x816216 of the older tracker
+       4, whose first pass never came, and 40 requests stayed open. With replays and first
+       passes in age order alone, seed 7 hung in the same way on the line of flush tracker 59.
+     - livelock
+     - Completing passes go first, then passes of flush trackers, then replays and first passes
+       together, oldest tracker first (Ordering).
+     - ``dv/tb_small/test_small_mix.py``, whose hang watch fired at seed 3 on the RTL before
+       the fix and at seed 7 with age order alone, and
+       ``dv/unit/poc/test_poc_order.py::older_first_pass_beats_replays`` and
+       ``flush_pass_beats_older_replays``, which did not finish within 2,000 cycles on the RTL
+       before the fix.

@@ -1785,6 +1785,12 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
    * - Retry and credit grant
      - As in Retry and protocol credits. A new request that meets waiters and no free tracker
        gets RetryAck even if it has a higher QoS than the waiters.
+   * - Pipeline passes
+     - Completing passes are issued first, then passes of flush trackers, then replays and first
+       passes together, oldest tracker first. A replay is therefore never issued ahead of an
+       older tracker's first pass. For example, if tracker 4 arrived before trackers 7 and 14 and
+       their passes replay on its line as their SF victim, the first pass of tracker 4 goes ahead
+       of their next replays.
    * - Line buffers (32)
      - A pass that needs a buffer when none is free replays. Replays run oldest tracker first, so
        the order in which waiting trackers get buffers is their age order.

@@ -289,14 +289,21 @@ module shn_poc_queue
       .decided_i      (decided)
   );
 
-  // Pipeline passes: completing passes, then replays, then first passes, oldest first. The
-  // tracker whose pass waits in the issue register is left out of the pick. A tracker that a
-  // back-invalidation displaces from the head of its line stops asking, but a pass already in
-  // the register stays there until the pipeline takes it, and the pipeline then replays it.
+  // Pipeline passes: completing passes, then passes of flush trackers, then replays and first
+  // passes together, oldest first. The tracker whose pass waits in the issue register is left out
+  // of the pick. A tracker that a back-invalidation displaces from the head of its line stops
+  // asking, but a pass already in the register stays there until the pipeline takes it, and the
+  // pipeline then replays it.
+  //
+  // The victim search treats a flush tracker as decided from allocation, and an older tracker as
+  // busy until it has decided, so passes replaying on either kind of line wait for that tracker's
+  // own pass. A flush pass therefore goes ahead of every request pass, and a replay does not go
+  // ahead of an older tracker's first pass. Otherwise three or more replaying passes of one SF set
+  // can keep that pass out of the pipeline for ever.
   logic [N_TRK-1:0] pass_ask;
   logic [N_TRK-1:0] pass_open;
   logic [N_TRK-1:0] pass_complete;
-  logic [N_TRK-1:0] pass_replay;
+  logic [N_TRK-1:0] pass_flush;
   logic [N_TRK-1:0] pass_class;
   logic [N_TRK-1:0] pass_oldest;
 
@@ -306,12 +313,12 @@ module shn_poc_queue
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
       pass_complete[t] = pass_open[t] && pass_all[t].kind == PASS_COMPLETE;
-      pass_replay[t]   = pass_open[t] && pass_all[t].kind == PASS_REPLAY;
+      pass_flush[t]    = pass_open[t] && pass_all[t].cls == CLS_FLUSH;
     end
     if (pass_complete != '0) begin
       pass_class = pass_complete;
-    end else if (pass_replay != '0) begin
-      pass_class = pass_replay;
+    end else if (pass_flush != '0) begin
+      pass_class = pass_flush;
     end else begin
       pass_class = pass_open;
     end

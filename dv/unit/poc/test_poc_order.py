@@ -97,8 +97,8 @@ async def first_passes_oldest_first_then_replays(dut):
 @cocotb.test()
 async def completing_pass_before_replay_before_first(dut):
     """A stalled pipeline keeps the pass it was offered. Meanwhile a completing pass, a replay and a
-    first pass come to wait, younger to older; once the offered pass is taken they go in that
-    order, against their age."""
+    first pass come to wait, younger to older; once the offered pass is taken the completing pass
+    goes first, against its age, and the first pass goes ahead of the younger replay."""
 
     def plan(request, word):
         if request.trk == 41 and env.cycle_no < 44:
@@ -127,8 +127,70 @@ async def completing_pass_before_replay_before_first(dut):
     offered.at = 14
     await env.run_until_idle()
     after = [(info["trk"], info["kind"]) for cycle, info in env.events_of("pass") if cycle >= 44]
-    assert after[:4] == [(39, P["PASS_FIRST"]), (40, P["PASS_COMPLETE"]), (41, P["PASS_REPLAY"]),
-                         (42, P["PASS_FIRST"])], after
+    assert after[:4] == [(39, P["PASS_FIRST"]), (40, P["PASS_COMPLETE"]), (42, P["PASS_FIRST"]),
+                         (41, P["PASS_REPLAY"])], after
+    env.check_clean()
+
+
+# Eight reads that replay until one other tracker has had its pass keep a replay waiting in every
+# cycle, as passes of one hot SF set do at the top level
+REPLAYERS = range(40, 48)
+
+
+def replay_until_passed(blocker):
+    passed = set()
+
+    def plan(request, word):
+        if request.trk == blocker:
+            passed.add(blocker)
+        if request.trk in REPLAYERS and blocker not in passed:
+            return replay("RPL_VICTIM_BUSY")
+        if request.kind == P["TRK_FLUSH"]:
+            return dict(slc_set=0x12, slc_way=13, slc_lock=1, slc_hit=1, slc_dirty=1, slc_to_lb=1,
+                        mem_write=1, wbq_idx=4)
+        if request.trk == 31:
+            return dict(snp_valid=1, snp_op=P["SNP_SHARED"], snp_targets=2, dsrc=P["DSRC_SNOOP"],
+                        dsrc_fallback=P["DSRC_SLC"], grant=resp(ST_SC))
+        return hit(request, word)
+
+    return plan
+
+
+@cocotb.test()
+async def older_first_pass_beats_replays(dut):
+    """A read waits behind an older tracker of its line while younger reads replay on its line as
+    their victim. Once it heads the line its first pass goes ahead of their replays, and all
+    finish."""
+    env = PocEnv(dut, replay_until_passed(30), snoop_reply=lambda r, c: dict(delay=60))
+    await env.start()
+    head = env.add(Request(trk=31, line=LINE))
+    older = env.add(Request(trk=30, line=LINE))
+    for trk in REPLAYERS:
+        env.add(Request(trk=trk, line=LINE + trk))
+    await env.run_until_idle()
+    waited = first_pass(env, older.trk)
+    assert waited >= head.retired_at
+    between = [cycle for cycle, info in env.events_of("pass")
+               if info["trk"] in REPLAYERS and head.retired_at <= cycle < waited]
+    # Only a pass already in the issue register may go in between
+    assert len(between) <= 1, (head.retired_at, waited, between)
+    env.check_clean()
+
+
+@cocotb.test()
+async def flush_pass_beats_older_replays(dut):
+    """A flush tracker allocated after eight reads that replay on its line as their victim gets its
+    pass ahead of their replays."""
+    env = PocEnv(dut, replay_until_passed(62))
+    await env.start()
+    for trk in REPLAYERS:
+        env.add(Request(trk=trk, line=LINE + trk))
+    flush = Request(trk=62, line=LINE, kind=P["TRK_FLUSH"])
+    flush.at = 6
+    env.add(flush)
+    await env.run_until_idle()
+    passes = env.events_of("pass", 62)
+    assert [info["kind"] for _, info in passes] == [P["PASS_FIRST"]], passes
     env.check_clean()
 
 
