@@ -12,7 +12,7 @@ snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM i
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
 from a review, rows 37 to 40 from the review of row 36's change, rows 41 and 42 from a reading of the RTL and a
 test, rows 43 to 45 from the review of the turns for the kept write-back queue entry, rows 46 to
-49 from the review of the through-path change, rows 50 and 51 from failing tests, and rows 52 to 54 from the review of the memory request credits. No requirement was eased by any fix. A row that names no
+49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, and row 55 from the reduced-size mix. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -871,3 +871,36 @@ note, and rows 52 to 54 are the findings.
        ``pend_i`` (on a copy), ``dv/tb/test_coherence_cases.py`` fails on
        ``a_mem_take_not_pending`` and ``dv/tb/test_links.py`` still passes. No proof covers the
        memory interface's side of the rule.
+
+Pass order under a hot SF set
+-----------------------------
+
+Row 55 came from the reduced-size random mix and a trace of its pass results, not from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 55
+     - Three or more misses of one full SF set replay with ``RPL_VICTIM_BUSY``, because their SF
+       victim is the line of a tracker that the victim search counts as busy: an older request
+       that has not had its first pass, or a flush tracker, which counts as decided from
+       allocation. Replays were issued ahead of every first pass, and the SF set interlock lets
+       only one pass of the set into the pipeline every four cycles, so a replay always waited
+       and that tracker's own pass was never issued. In seed 3 of the reduced-size mix, trackers
+       7, 14 and 40 of SF set 0x53 replayed in turn on victim line 0x816216 of the older tracker
+       4, whose first pass never came, and 40 requests stayed open. With replays and first
+       passes in age order alone, seed 7 hung in the same way on the line of flush tracker 59.
+     - livelock
+     - Completing passes go first, then passes of flush trackers, then replays and first passes
+       together, oldest tracker first (Ordering).
+     - ``dv/tb_small/test_small_mix.py``, whose hang watch fired at seed 3 on the RTL before
+       the fix and at seed 7 with age order alone, and
+       ``dv/unit/poc/test_poc_order.py::older_first_pass_beats_replays`` and
+       ``flush_pass_beats_older_replays``, which did not finish within 2,000 cycles on the RTL
+       before the fix.
