@@ -292,6 +292,32 @@ def write_borders(netlist_path, rows_file, pins_file):
     pins_file.write_text("".join(pin + "\n" for pin in sorted(pins)))
 
 
+def tightest(direction, times, period, untimed):
+    """The time of a group of bits that leaves each bit no more room than its own: the latest
+    input and the earliest output. An untimed bit counts as the untimed share."""
+    if all(time is None for time in times):
+        return None
+    default = untimed if direction == "input" else period - untimed
+    times = [default if time is None else time for time in times]
+    return max(times) if direction == "input" else min(times)
+
+
+def bit_ranges(direction, bits, spread, period, untimed):
+    """Contiguous runs of a port's bits in their declared order, [(index, time)], whose times lie
+    within spread of each other, as (first index, last index, time). Untimed bits form runs of
+    their own."""
+    runs = []
+    for index, time in bits:
+        if runs:
+            times = runs[-1][2] + [time]
+            if all(other is None for other in times) or (
+                    None not in times and max(times) - min(times) <= spread):
+                runs[-1] = (runs[-1][0], index, times)
+                continue
+        runs.append((index, index, [time]))
+    return [(first, last, tightest(direction, times, period, untimed)) for first, last, times in runs]
+
+
 def digest(path):
     sha = hashlib.sha256()
     with open(path, "rb") as handle:
@@ -308,6 +334,10 @@ def main():
     parser.add_argument("--period", type=float, default=2500.0)
     parser.add_argument("--top-input", type=float, default=500.0)
     parser.add_argument("--top-output", type=float, default=500.0)
+    parser.add_argument("--spread", type=float, default=100.0,
+                        help="widest spread of bit times in one row (ps)")
+    parser.add_argument("--untimed-share", type=float, default=0.2,
+                        help="part of the period on each side of a port that no timed path reaches")
     parser.add_argument("--borders-only", action="store_true", help=argparse.SUPPRESS)
     parser.add_argument("--reuse-log", action="store_true", help="read the last timing log again")
     parser.add_argument("--check", action="store_true",
@@ -349,12 +379,14 @@ def main():
     # reaches (resets, ties) get none.
     times = {pin: arrivals[pin] + slacks[pin] / 2 for pin in pins if pin in arrivals and slacks[pin] < 1e29}
 
-    # One figure for each port of a module, from the bit with the least room over every instance:
-    # the latest input and the earliest output, so that each border adds up to one period at
-    # most. Outputs to the top's own pins leave the top's output budget. An untimed bit of a
-    # timed bus counts as half the period, as it would alone, so a bus figure only tightens a bit.
-    table = {}
-    half = args.period / 2
+    # An untimed port takes a fixed share on each side rather than half the period, so that a
+    # path from one untimed port straight to another keeps the rest of the period
+    untimed = args.untimed_share * args.period
+
+    # Each port bit over every instance of its module takes the latest input and the earliest
+    # output, so that each border adds up to one period at most. Outputs to the top's own pins
+    # leave the top's output budget.
+    bits = {}
     for line in open(rows_file):
         module, bit, direction, driver, top_output = line.split()
         if driver == "-":
@@ -367,23 +399,43 @@ def main():
             time = times.get(driver)
         if top_output == "1" and time is not None:
             time = min(time, args.period - args.top_output)
-        key = (module, BUS_BIT.sub("", bit), direction)
-        tighter = max if direction == "input" else min
-        if key not in table:
-            table[key] = time
-        elif time is not None or table[key] is not None:
-            table[key] = tighter(half if table[key] is None else table[key], half if time is None else time)
+        port = BUS_BIT.sub("", bit)
+        index = int(bit[len(port) + 1:-1]) if port != bit else None
+        ports = bits.setdefault((module, port, direction), {})
+        if index not in ports:
+            ports[index] = time
+        elif time is not None or ports[index] is not None:
+            ports[index] = tightest(direction, [ports[index], time], args.period, untimed)
+
+    # Rows: one per port where its bits lie within the spread of each other, else one per
+    # contiguous range within it, at the range's tightest bit
+    table = []
+    split = 0
+    for (module, port, direction), ports in sorted(bits.items()):
+        ranges = bit_ranges(direction, list(ports.items()), args.spread, args.period, untimed)
+        split += len(ranges) > 1
+        for first, last, time in ranges:
+            if len(ranges) == 1:
+                name = port
+            elif first == last:
+                name = f"{port}[{first}]"
+            else:
+                name = f"{port}[{first}:{last}]"
+            table.append((module, name, direction, time))
 
     with open(args.out, "w") as handle:
         handle.write("# Generated by tools/unit_budgets.py from the reduced netlist with every unit's ports kept.\n")
         handle.write(f"# Whole netlist at {args.period:.0f} ps, slow corner: worst setup slack {summary['wns']:.1f} ps, "
                      f"total negative slack {summary['tns']:.1f} ps.\n")
         handle.write(f"# netlist sha256 {digest(args.netlist)}\n")
-        handle.write("# module port direction time in ps (- where no timed path reaches the port)\n")
-        for (module, port, direction), time in sorted(table.items()):
+        handle.write(f"# One row per port, or per contiguous bit range name[hi:lo] where its bits lie more than "
+                     f"{args.spread:.0f} ps apart, at the tightest bit of the row.\n")
+        handle.write(f"# Untimed ports (-) take {untimed:.0f} ps on each side.\n")
+        handle.write("# module port direction time in ps\n")
+        for module, port, direction, time in table:
             handle.write(f"{module} {port} {direction} {'-' if time is None else f'{time:.0f}'}\n")
-    timed = sum(time is not None for time in table.values())
-    print(f"{len(table)} ports, {timed} timed; whole netlist: worst setup slack {summary['wns']:.1f} ps, "
+    timed = sum(time is not None for *_, time in table)
+    print(f"{len(bits)} ports in {len(table)} rows, {timed} timed, {split} split by bits; whole netlist: worst setup slack {summary['wns']:.1f} ps, "
           f"total negative slack {summary['tns']:.1f} ps")
 
 
