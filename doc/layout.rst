@@ -30,8 +30,9 @@ are alike, each with its write buffer, forwarding and RAM (``shn_set_bank``). Th
 logic and its array's read-data multiplexer, write register and refusal rule lie outside the banks,
 so ``make pnr`` gives them no layout. ``make pnr UNIT=u_sf`` tries the whole filter.
 
-The top's own logic, such as the gating of the receive buffers' valid and ready by the clock
-enables, belongs to no unit and is not laid out.
+The top's own cells, such as the gating of the receive buffers' valid and ready by the clock
+enables, are laid out as one more unit, the top's glue (``glue``). A unit that is laid out by its
+parts has a glue of its own for the cells outside them (``u_sf/glue``).
 
 Port budgets
 ------------
@@ -42,21 +43,39 @@ netlist at the slow corner with every unit's ports kept and writes ``syn/unit_bu
 every port bit of every unit it finds the pin that drives the border, and it takes the arrival of
 the signal there plus half the slack of the worst path through it. That one time splits the period
 between the two sides. The receiving unit takes it as its input delay, and the driving unit takes
-the period less that time as its output delay, so the two add up to exactly 2.5 ns.
+the period less that time as its output delay, so for one bit the two add up to exactly 2.5 ns.
 
-For example, when the table holds 1,416 ps for bit 0 of the tag pipeline's back-invalidation
-request (``bi_req_o``), the request ingress takes that bit with 1,416 ps of input delay and the
-tag pipeline gives it 1,084 ps of output delay.
+The bits of a bus can arrive far apart, and one time for the whole bus would have to be the latest
+input bit and the earliest output bit. A path through a unit from a late input bit to an early
+output bit could then be left less than nothing, even where the bits' own times leave it plenty.
+The table therefore has one row per port only where the times of all its bits lie within 100 ps
+of each other. Any other port is split into contiguous bit ranges whose times lie within 100 ps,
+and a range takes the time of its tightest bit (the latest for an input, the earliest for an
+output). A bit thus never gets more room than its own time gives it, and at most 100 ps less.
+
+For example, the table holds 1,385 ps for bits 32 to 0 of the tag pipeline's back-invalidation
+request (``bi_req_o[32:0]``), so the tag pipeline gives those bits 1,115 ps of output delay. The
+request ingress has its own row for the same bits (``bi_req_i[32:0]``) at 1,484 ps, the latest of
+them, and takes them with 1,484 ps of input delay. The two sides of a border can thus add up to
+as much as 200 ps over the period, which only takes room away.
 
 A few rules complete the table:
 
-* A module with several instances takes the latest input and the earliest output over them, which
-  adds up to less than a period.
-* A port that no timed path reaches, such as the synchronized reset, takes half the period on each
-  side.
+* A module with several instances takes the latest input and the earliest output of each bit over
+  them, which again only takes room away.
+* A port or range that no timed path reaches, such as the synchronized reset, is written as ``-``
+  and takes 20% of the period (500 ps) on each side. A path through a unit from one such port to
+  another is then left 1,500 ps, where half the period on each side would leave it nothing.
+  Untimed bits of a timed bus get ranges of their own, and where they meet a timed bit in one
+  budget (the glue, or a module with several instances) they count as 500 ps of input delay or
+  of output delay.
 * The top's own pins leave 500 ps to the outside on each side.
 * Hold budgets are the same on every port. Inputs change 50 ps after the clock at the earliest, and
   outputs may change right after it.
+
+A glue has no rows of its own. Its ports are the nets that its cells share with the units and
+with the top's pins, one bit each, and a port takes the time of the bit on the other side of the
+border, or the tightest of them where the net has several loads.
 
 The table is generated, and it is only valid for the netlist it was made from. Its header holds
 the netlist's SHA-256, and ``make pnr`` stops before the first unit if that does not match. After

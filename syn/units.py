@@ -308,12 +308,12 @@ class Glue:
         for bit in sorted(leaf_nets):
             if bit in driven_by_sub:
                 instance, cell, pin, pin_bit = driven_by_sub[bit]
-                self.ports.append((port_name(f"{instance}_{pin_bit}"), "input", bit, [(cell, pin)]))
+                self.ports.append((port_name(f"{instance}_{pin_bit}"), "input", bit, [(cell, pin_bit)]))
             elif own_ports.get(bit) == "input":
                 self.ports.append((port_name(bit), "input", bit, [("", bit)]))
             else:
                 targets = [("", bit)] if bit in own_ports else []
-                targets += [(load_cell, load_pin) for _, load_cell, load_pin, _ in loads.get(bit, [])]
+                targets += [(load_cell, load_bit) for _, load_cell, _, load_bit in loads.get(bit, [])]
                 if targets:
                     name = bit if bit in own_ports else f"{loads[bit][0][0]}_{loads[bit][0][3]}"
                     self.ports.append((port_name(name), "output", bit, targets))
@@ -359,50 +359,74 @@ class Glue:
         pins = ",\n".join(f"    .{name}({net})" for name, _, net, _ in self.ports)
         return result + [f"  {self.name} u_glue (\n{pins}\n  );\n", lines[last]]
 
-    def budgets(self, table, period):
-        """Budget rows of the glue's ports, from the table's rows of the ports on the other side:
-        the latest time for an input and the earliest for an output, an untimed one counting
-        as half the period."""
+    def budgets(self, table):
+        """Budget rows of the glue's ports, from the table's rows of the port bits on the other
+        side: the latest time for an input and the earliest for an output, an untimed bit
+        counting as the untimed share."""
         rows = []
         for name, direction, _, sources in self.ports:
             if name == "clk_i":
                 continue
             times = []
-            for cell, pin in sources:
+            for cell, bit in sources:
                 if cell == "":
-                    key = (self.module, BUS.sub("", pin), direction)
+                    times.append(table.time(self.module, bit.strip(), direction))
                 else:
-                    key = (cell, pin, "output" if direction == "input" else "input")
-                if key not in table:
-                    sys.exit(f"error: the budget table has no row {' '.join(key)}")
-                times.append(table[key])
-            if all(time is None for time in times):
-                rows.append((name, direction, None))
-                continue
-            times = [period / 2 if time is None else time for time in times]
-            rows.append((name, direction, max(times) if direction == "input" else min(times)))
+                    times.append(table.time(cell, bit.strip(), "output" if direction == "input" else "input"))
+            rows.append((name, direction, table.tightest(direction, times)))
         return rows
 
 
-BUS = re.compile(r"\[\d+\]$")
+ROW = re.compile(r"^(\\?\S+?)(?:\[(\d+)(?::(\d+))?\])?$")
 
 
-def read_table(path):
-    """The budget table and the clock period that its header names."""
-    table = {}
-    period = None
-    with open(path) as handle:
-        for line in handle:
-            match = re.match(r"^# Whole netlist at ([\d.]+) ps", line)
-            if match:
-                period = float(match.group(1))
-            if line.startswith("#") or not line.strip():
-                continue
-            module, port, direction, time = line.split()
-            table[(module, port, direction)] = None if time == "-" else float(time)
-    if period is None:
-        sys.exit(f"error: {path} names no clock period")
-    return table, period
+class BudgetTable:
+    """The budget table: rows of ports or of bit ranges (name[hi:lo]), the clock period and the
+    share of the period that an untimed port takes on each side."""
+
+    def __init__(self, path):
+        self.rows = []
+        self.ranges = {}
+        self.period = self.untimed = None
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r"^# Whole netlist at ([\d.]+) ps", line)
+                if match:
+                    self.period = float(match.group(1))
+                match = re.match(r"^# Untimed ports \(-\) take ([\d.]+) ps on each side", line)
+                if match:
+                    self.untimed = float(match.group(1))
+                if line.startswith("#") or not line.strip():
+                    continue
+                module, port, direction, time = line.split()
+                time = None if time == "-" else float(time)
+                self.rows.append((module, port, direction, time))
+                base, high, low = ROW.match(port).groups()
+                high = None if high is None else int(high)
+                low = high if low is None else int(low)
+                self.ranges.setdefault((module, base, direction), []).append((high, low, time))
+        if self.period is None or self.untimed is None:
+            sys.exit(f"error: {path} names no clock period or no untimed share")
+
+    def time(self, module, bit, direction):
+        """Time of one port bit, from its port's row or the row of the range that holds it."""
+        base, index, _ = ROW.match(bit).groups()
+        for high, low, time in self.ranges.get((module, base, direction), []):
+            if high is None or (index is not None and min(high, low) <= int(index) <= max(high, low)):
+                return time
+        sys.exit(f"error: the budget table has no row for {module} {bit} {direction}")
+
+    def tightest(self, direction, times):
+        if all(time is None for time in times):
+            return None
+        default = self.untimed if direction == "input" else self.period - self.untimed
+        times = [default if time is None else time for time in times]
+        return max(times) if direction == "input" else min(times)
+
+    def header(self, module, source):
+        return (f"# Whole netlist at {self.period:.0f} ps, rows of {module} from {source}\n"
+                f"# Untimed ports (-) take {self.untimed:.0f} ps on each side.\n")
+
 
 def variant(path):
     return re.sub(r"[^A-Za-z0-9]+", "_", path).strip("_")
@@ -491,16 +515,15 @@ def main():
 
         # The unit's own rows of the budget table; those of a glue come from its neighbours
         if args.budgets:
-            table, period = read_table(args.budgets[0])
+            table = BudgetTable(args.budgets[0])
             if glue:
-                rows = glue.budgets(table, period)
+                rows = glue.budgets(table)
             else:
-                rows = [(port, direction, time) for (name, port, direction), time in sorted(table.items())
-                        if name == module]
+                rows = [(port, direction, time) for name, port, direction, time in table.rows if name == module]
             if not rows:
                 sys.exit(f"error: {args.budgets[0]} has no rows of {module}")
             with open(args.budgets[1], "w") as handle:
-                handle.write(f"# Whole netlist at {period:.0f} ps, rows of {module} from {os.path.basename(args.budgets[0])}\n")
+                handle.write(table.header(module, os.path.basename(args.budgets[0])))
                 for port, direction, time in rows:
                     handle.write(f"{module} {port} {direction} {'-' if time is None else f'{time:.0f}'}\n")
         print(module)
