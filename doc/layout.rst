@@ -77,6 +77,16 @@ A glue has no rows of its own. Its ports are the nets that its cells share with 
 with the top's pins, one bit each, and a port takes the time of the bit on the other side of the
 border, or the tightest of them where the net has several loads.
 
+Note that a path straight through a unit, from an input port to an output port, is left only
+the delay that synthesis gave it. Its two ends share the slack of the whole path, and the unit in
+between gets none of it. Its layout then adds an input and an output buffer and takes the clock
+uncertainty once more. On the RTL of commit f3889e1 this was the worst path of every unit that
+missed setup (``make pnr UNIT=u_cfg`` missed by 114.2 ps from ``part_rd_limit_i[8]`` to
+``prdata_o[8]``, a path with 612 ps of slack in the whole netlist). Without the port buffers
+(``DONT_BUFFER_PORTS=1``) the power controller's worst path went from -59.8 ps to -15.2 ps and the
+top's glue from -55.0 ps to -24.4 ps. That does not close these paths, so the setting is left at
+the flow's default.
+
 The table is generated, and it is only valid for the netlist it was made from. Its header holds
 the netlist's SHA-256, and ``make pnr`` stops before the first unit if that does not match. After
 any change of the RTL the table must be made again with ``PNR_BUDGETS=1``.
