@@ -87,6 +87,12 @@ missed setup (``make pnr UNIT=u_cfg`` missed by 114.2 ps from ``part_rd_limit_i[
 top's glue from -55.0 ps to -24.4 ps. That does not close these paths, so the setting is left at
 the flow's default.
 
+The 100 ps of a bit range can take the rest of such a path. In ``make pnr UNIT=u_pipe`` the path
+from ``pass_i[52]`` to ``sf_lk_line_o[16]`` has 51 ps of synthesized delay and the bits' own times
+leave it 51 ps, but the input's range (``pass_i[67:48]``) is 83 ps later than bit 52, so the
+budgets leave it -32 ps before any cell is placed. The snoop filter's lookup lost 101 ps the same
+way, from ``upd_entry_i[9]`` to ``upd_row_o[639]``.
+
 The table is generated, and it is only valid for the netlist it was made from. Its header holds
 the netlist's SHA-256, and ``make pnr`` stops before the first unit if that does not match. After
 any change of the RTL the table must be made again with ``PNR_BUDGETS=1``.
