@@ -465,7 +465,11 @@ module shn_slc_lb_engine
   assign step_done_o = (lbe_state_q == LBE_DRAIN) && lbe_drained;
   assign rd_cnt_next = rd_cnt_q + 2'(l_go);
   assign lr_cnt_next = lr_cnt_q + 2'(lr_go);
-  assign cmd_finish = (!need_rd || (rd_cnt_next == 2'd2)) && (!need_lr || (lr_cnt_next == 2'd2));
+
+  // The reads are done once the second beat is under way, because a second beat always goes in
+  // its cycle (a_second_beat_goes). We count it from rd_cnt_q rather than rd_cnt_next, which keeps
+  // the RAM arbitration and the hit path's hold out of the queue pops behind cmd_finish.
+  assign cmd_finish = (!need_rd || (rd_cnt_q != 2'd0)) && (!need_lr || (lr_cnt_next == 2'd2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
