@@ -509,9 +509,7 @@ module shn_tag_pipe
   logic                 turn_held;
   logic                 turn_mine;
   logic                 turn_load;
-  logic [    N_TRK-1:0] turn_pool;
-  logic [    N_TRK-1:0] turn_after;
-  logic [    N_TRK-1:0] turn_next;
+  logic                 turn_pool_any;
   logic [    TRK_W-1:0] turn_next_idx;
 
   assign p3_bi = p3_q.pass.cls == CLS_BACK_INV;
@@ -590,24 +588,43 @@ module shn_tag_pipe
 
   // A turn ends on the level of its holder's cleared bit, whatever cleared it, because a waiter
   // can take an entry out of turn while two are free. The search leaves out a waiter served in
-  // this cycle, so a new holder still waits when its turn starts. Note that this puts the
-  // decision's replay in front of the 64-bit search.
+  // this cycle, so a new holder still waits when its turn starts.
+  //
+  // The decision's replay comes late, so we search twice from registers, once with the P3
+  // tracker's bit and once without it, and let bi_served pick one. Only the choice is behind the
+  // decision, not the 64-bit search.
+  logic [1:0][N_TRK-1:0] search_pool;
+  logic [1:0]            search_any;
+  logic [1:0][TRK_W-1:0] search_idx;
+
   always_comb begin
-    turn_pool = bi_wait_q;
-    if (bi_served) begin
-      turn_pool[p3_q.pass.trk] = 1'b0;
-    end
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      turn_after[t] = turn_pool[t] && (TRK_W'(t) > turn_q);
-    end
-    turn_next = (turn_after != '0) ? turn_after : turn_pool;
-    turn_next_idx = '0;
-    for (int t = N_TRK - 1; t >= 0; t--) begin
-      if (turn_next[t]) begin
-        turn_next_idx = TRK_W'(t);
+    search_pool[0] = bi_wait_q;
+    search_pool[1] = bi_wait_q;
+    search_pool[1][p3_q.pass.trk] = 1'b0;
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_turn_search
+    logic [N_TRK-1:0] after;
+    logic [N_TRK-1:0] next;
+
+    always_comb begin
+      for (int unsigned t = 0; t < N_TRK; t++) begin
+        after[t] = search_pool[k][t] && (TRK_W'(t) > turn_q);
+      end
+      next = (after != '0) ? after : search_pool[k];
+      search_idx[k] = '0;
+      for (int t = N_TRK - 1; t >= 0; t--) begin
+        if (next[t]) begin
+          search_idx[k] = TRK_W'(t);
+        end
       end
     end
+
+    assign search_any[k] = (search_pool[k] != '0);
   end
+
+  assign turn_pool_any = bi_served ? search_any[1] : search_any[0];
+  assign turn_next_idx = bi_served ? search_idx[1] : search_idx[0];
 
   assign turn_load = !turn_held;
 
@@ -616,15 +633,15 @@ module shn_tag_pipe
       turn_valid_q <= 1'b0;
       turn_q <= '0;
     end else if (turn_load) begin
-      turn_valid_q <= (turn_pool != '0);
-      if (turn_pool != '0) begin
+      turn_valid_q <= turn_pool_any;
+      if (turn_pool_any) begin
         turn_q <= turn_next_idx;
       end
     end
   end
 
   // The new holder may be asleep after a replay that found the turn held by another
-  assign turn_wake_valid_o = turn_load && (turn_pool != '0);
+  assign turn_wake_valid_o = turn_load && turn_pool_any;
   assign turn_wake_trk_o = turn_next_idx;
 
 `ifndef SHN_NO_SVA
@@ -643,7 +660,7 @@ module shn_tag_pipe
     end else begin
       turn_moved_q <= turn_wake_valid_o;
       turn_from_q  <= turn_q;
-      turn_pool_q  <= turn_pool;
+      turn_pool_q  <= bi_served ? search_pool[1] : search_pool[0];
     end
   end
 
