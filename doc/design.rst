@@ -52,14 +52,14 @@ Units
        ``shn_trk_steps``, ``shn_trk_place`` and ``shn_trk_pkg``), ``shn_hazard_cam``,
        ``shn_poc_issue``, ``shn_poc_arb``, ``shn_poc_mux_arb``, ``shn_age_matrix``
      - The trackers and their state machines, the same-line chains, the way locks, and the
-       schedulers towards the pipeline, snoops, memory and responses. Replays go oldest first.
+       schedulers towards the pipeline, snoops, memory and responses.
    * - Tag pipeline
      - ``shn_tag_pipe``, ``shn_pipe_decide``, ``shn_rrip_victim``, ``shn_set_array``,
-       ``shn_set_bank``
+       ``shn_set_bank``, ``shn_set_ctrl``, ``shn_set_rd_mux``
      - One pass a cycle: tag read, compare, decision, victim choice, write-back. Also array
        initialization after reset, flush passes and scrub passes.
    * - Snoop filter
-     - ``shn_snoop_filter``
+     - ``shn_snoop_filter``, ``shn_sf_lookup``
      - The SF rows, compare and NRU victim, merged into the pipeline's stages.
    * - SLC data array
      - ``shn_slc_data``, ``shn_slc_hit_path``, ``shn_slc_lb_engine``, ``shn_slc_rd_pipe``,
@@ -100,8 +100,12 @@ for the SLC tags, set modulo 16 for the SF). Almost every pass writes its set ba
 has a small write buffer that drains when the bank is not being read, and a read of a row with a
 buffered write takes the buffered row. Each bank, with its buffer, its forwarding and its RAM, is
 one ``shn_set_bank``, so that the layout can take a bank alone. The ``shn_set_array`` around the
-banks keeps what they share: the initialization walk, the reads in flight that decide whether a
-read is accepted, the write register and the read-data multiplexer. The rows are registered at the
+banks holds what they share in two more modules. ``shn_set_ctrl`` has the initialization walk,
+the write register and the count of reads in flight that decides whether a read is accepted, and
+``shn_set_rd_mux`` selects the row of the bank read in the cycle before. The snoop filter keeps its
+compare, NRU victim choice and row update in ``shn_sf_lookup``, beside its set array. We split
+them this way because the SF array alone is far too large for one layout, and each part can now be
+laid out and timed on its own. The rows are registered at the
 end of P1, the compare and the victim choice take P2, and the decision is made in P3. The updated
 rows are registered once and enter the write buffers in the next cycle (P4), because the decision
 is too deep to be merged into a buffer row in the same cycle. The result goes to the trackers in P4
@@ -128,9 +132,17 @@ the result in P4 and the younger pass compares locks in P1. This interlock costs
 of passes with hashed set indexes and keeps the decision free of a same-cycle forwarding path,
 which would not close at 2.5 ns.
 
-Arbitration into the pipeline, highest first: completing passes, replays (oldest first), new
-requests, back-invalidation and flush passes, scrub passes. Flush and scrub get a guaranteed slot
-at the programmed minimum rate.
+The POC queue offers one tracker pass a cycle. Completing passes go first (a back-invalidation's
+only pass is a completing one), then the passes of flush trackers, and then replays and first
+passes together, oldest tracker first. The pipeline takes a tracker pass ahead of the flush walk,
+which goes ahead of the scrubber, but the flush walk or the scrubber takes the slot once it has
+waited the programmed minimum rate.
+
+Replays used to go ahead of every first pass. With three or more misses of one full SF set, each
+replaying on the line of an older tracker that had not had its first pass, the SF set interlock let
+one pass of the set in every four cycles and a replay always took it, so the older tracker never
+got its pass. A flush tracker's line hangs in the same way, because the victim search counts a
+flush tracker as decided from allocation, so its pass now goes ahead of every request pass.
 
 The pass never reads data. A hit sends one read command for the hit way to the data array, and a
 miss sends none, so a hit reads exactly one data way and a miss reads none.
@@ -153,7 +165,8 @@ Victims and locks
 A victim must never be a line that some tracker is working on. Every tracker records the SLC and
 SF ways its pass used or allocated, and each pass masks the ways of its sets that are recorded.
 A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
-hazard CAM in P3, and a match replays the pass. Replays go oldest first, ahead of first passes.
+hazard CAM in P3, and a match replays the pass. A replay goes in age order with first passes
+(see Pipeline), so it never overtakes the first pass of the older tracker it waits for.
 
 For both victims of a pass, the search skips younger trackers that have not yet had their
 deciding pass. If we matched them, a steady stream of new requests for the victim line could hold
@@ -194,8 +207,30 @@ entries in any order, and without the replay the two writes could swap.
 When that entry retires, the freed entry would normally go to whichever pass needing one decides
 first, and the passes already in P0 to P3 come before the back-invalidation's new pass. With a
 queue kept full by dirty victims it could lose every time. We therefore keep the last free entry
-for back-invalidations: the queue reports ``nearly_full_o`` with one entry or none free, every
-other pass replays on it, and a back-invalidation's completing pass replays only on a full queue.
+for back-invalidations. The queue reports ``nearly_full_o`` with one entry or none free, and every
+other pass replays on it. A back-invalidation's completing pass replays on a full queue, and on
+the last entry when another waiting back-invalidation holds the turn.
+
+Keeping the entry is not enough when several back-invalidations wait, because a younger one that
+happens to reach P3 first would take it, and a stream of them could hold one off for ever. The
+tag pipeline therefore keeps a bit for every back-invalidation that replayed for want of an entry
+and a turn register that names one of them. The turn moves to the waiter with the next higher
+tracker number after the holder, wrapping round to the lowest. It ends on the level of the
+holder's cleared bit, whatever cleared it, because with two entries free a waiter can also be
+served out of turn. The search for the next holder leaves out a waiter served in the same cycle,
+so a new holder still waits when its turn starts. The decision's replay comes late in P3, so we
+search twice from registers, once with the P3 tracker's bit and once without it, and the decision
+only picks one. The 64-bit search is thus kept off the path from the decision to the turn
+register and the tracker wake-up.
+
+A back-invalidation that replays for want of an entry goes to sleep, as a tracker behind a queued
+line does, instead of asking for a pass again at once. Every freed entry wakes every sleeping
+back-invalidation, and the pipeline wakes the new holder when a turn starts, because it may have
+gone to sleep after finding the turn held by another. The wake reaches the tracker on the same
+input as a release. While memory holds write credit back, the sleeping trackers thus leave the
+pipeline to other passes, such as reads of other memory nodes. The bound on a turn that this
+gives is stated in *Serchio-HNF interface specification*, Ordering, and ``dv/tb_small/test_wbq_bound.py``
+measures it.
 
 The oldest live tracker now replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
@@ -513,10 +548,25 @@ A request takes three cycles from its slot to the wire, and one request can leav
      - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
        two beats are read from the line buffer after this and follow on ``mem_dat_out``.
 
-The credit counters (``shn_mem_req_tx``) sit on the free-running clock, and the pick reads them
-directly. They are cleared while link-up is low, so no port input reaches the pick. A request
-picked in the two cycles before link-up falls is dropped like any flit in flight, and its
-tracker waits.
+The credit counters (``shn_mem_req_tx``) sit on the free-running clock. The pick does not read
+the counts. It reads one registered flag per memory node that says whether the node has a credit
+in the next cycle, so the pick starts from flops. A take is registered and subtracted a cycle
+later, so the flag for the next cycle must count the take in flight, a credit returned now and
+the pick of this cycle. The pick comes late, so it enters at the last gate before the flag's flop.
+An earlier flag that left out the current take dropped to low every other cycle on a node's last
+credit, and a read for that node could starve behind an even number of always-ready slots. The
+counters and flags are cleared while link-up is low, so no port input reaches the pick. A request
+picked in the two cycles before link-up falls is dropped like any flit in flight, and its tracker
+waits.
+
+The request flit goes from the memory interface's register straight to the port at the top, and
+only its valid passes through the sender, to count credits. Flit-pending on ``mem_req`` is a
+register of the interface's pending flag (``pend_i``), which is high from the cycle a request
+starts to wait until the cycle after its pick. A flit leaves two cycles after its pick, so
+flit-pending is high in the cycle before every flit, and no path runs from a unit input to the
+port. The sender's idle comes from registers alone. The memory write data channel, which has no
+credits, registers its flit-pending too (``shn_link_tx`` with ``PEND_REG``). It takes a beat only
+once flit-pending is high, which costs the first beat after an idle cycle one cycle.
 
 Read data that returns to the node is registered once on its way to the line buffer. The slot is
 done when the line buffer has taken the last beat, so a tracker never reads its buffer before the
