@@ -136,13 +136,14 @@ The POC queue offers one tracker pass a cycle. Completing passes go first (a bac
 only pass is a completing one), then the passes of flush trackers, and then replays and first
 passes together, oldest tracker first. The pipeline takes a tracker pass ahead of the flush walk,
 which goes ahead of the scrubber, but the flush walk or the scrubber takes the slot once it has
-waited the programmed minimum rate.
+waited ``FLUSH_RATE`` cycles (a value of 0 turns this off).
 
-Replays used to go ahead of every first pass. With three or more misses of one full SF set, each
-replaying on the line of an older tracker that had not had its first pass, the SF set interlock let
-one pass of the set in every four cycles and a replay always took it, so the older tracker never
-got its pass. A flush tracker's line hangs in the same way, because the victim search counts a
-flush tracker as decided from allocation, so its pass now goes ahead of every request pass.
+A replay must not go ahead of an older tracker's first pass. Take three or more misses of one
+full SF set, each replaying on the line of an older tracker that has not had its first pass. The
+SF set interlock lets one pass of the set in every four cycles, and if replays came first, one of
+them would always take that slot and the older tracker would never get its pass. A flush
+tracker's line would hang in the same way, because the victim search counts a flush tracker as
+decided from allocation, which is why its pass goes ahead of every request pass.
 
 The pass never reads data. A hit sends one read command for the hit way to the data array, and a
 miss sends none, so a hit reads exactly one data way and a miss reads none.
