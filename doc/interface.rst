@@ -1681,6 +1681,17 @@ depend on timing, so a model predicts the victim by applying the rules above wit
 the ways that other live trackers may lock left out, and accepts the node's choice if one such
 subset gives it. Apart from the order of passes below, replays change only the timing.
 
+The following passes lock no way of the array named, because they leave its entry alone:
+
+* An Evict, and a CleanUnique that keeps its SLC line (Comp I to a cluster that no longer holds
+  the line, or SC to an exclusive one whose monitor has lost it), lock no SLC way.
+* The deciding pass of a WriteBackPtl locks no SLC way, because the SLC is looked up only by its
+  completing pass.
+* ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl lock no SF way.
+
+A declined stash clears T's presence bit (see Stashing writes) in its completing pass, after T
+has answered. Until then the SF entry names T alone and its way stays locked by the stash.
+
 **Order of passes.** The ports do not show in which order the deciding passes of requests for
 different lines run while the requests are in the node together, and a replay can change that
 order. In one SF set the order decides which way each new entry takes and which NRU bits are set,
