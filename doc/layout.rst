@@ -25,14 +25,28 @@ path can go deeper than one level, so a unit can also be laid out by its parts (
 UNIT='u_poc/g_trk[0].u_entry'`` is one tracker entry).
 
 A unit of more than 250,000 cells is replaced by its own submodules. Only the snoop filter is that
-large. It is laid out by one of its 16 banks (``u_sf/u_array/g_bank[0].u_bank``), because the banks
-are alike, each with its write buffer, forwarding and RAM (``shn_set_bank``). The filter's own
-logic and its array's read-data multiplexer, write register and refusal rule lie outside the banks,
-so ``make pnr`` gives them no layout. ``make pnr UNIT=u_sf`` tries the whole filter.
+large, and synthesis keeps its set array's submodules under names such as ``u_array.u_ctrl``. The
+filter is laid out in these parts:
+
+==================================  ==================  =================================================
+Part                                Module              Contents
+==================================  ==================  =================================================
+``u_sf/u_lookup``                   ``shn_sf_lookup``   compare, NRU victim choice and row update
+``u_sf/u_array.u_ctrl``             ``shn_set_ctrl``    initialization walk, write register, read refusal
+``u_sf/u_array.u_rd_mux``           ``shn_set_rd_mux``  read-data multiplexer over the 16 banks
+``u_sf/u_array.g_bank[0].u_bank``   ``shn_set_bank``    one bank with its write buffer, forwarding and RAM
+``u_sf/glue``                       glue                the filter's remaining cells
+==================================  ==================  =================================================
+
+The banks are alike, so one of the 16 stands for all. ``make pnr UNIT=u_sf`` tries the whole
+filter.
 
 The top's own cells, such as the gating of the receive buffers' valid and ready by the clock
 enables, are laid out as one more unit, the top's glue (``glue``). A unit that is laid out by its
-parts has a glue of its own for the cells outside them (``u_sf/glue``).
+parts has a glue of its own for the cells outside them (``u_sf/glue``). A glue is cut out of the
+netlist as a module of its own, and after the layout the routed glue goes back in place of those
+cells.
+With the snoop filter's parts and glues, ``make pnr`` lays out 27 units and parts.
 
 Port budgets
 ------------
@@ -52,6 +66,9 @@ The table therefore has one row per port only where the times of all its bits li
 of each other. Any other port is split into contiguous bit ranges whose times lie within 100 ps,
 and a range takes the time of its tightest bit (the latest for an input, the earliest for an
 output). A bit thus never gets more room than its own time gives it, and at most 100 ps less.
+
+On the RTL of commit f3889e1, ``make pnr PNR_BUDGETS=1`` wrote 19,715 rows for 5,022 ports, of
+which 1,288 were split into bit ranges.
 
 For example, the table holds 1,385 ps for bits 32 to 0 of the tag pipeline's back-invalidation
 request (``bi_req_o[32:0]``), so the tag pipeline gives those bits 1,115 ps of output delay. The
@@ -95,7 +112,9 @@ way, from ``upd_entry_i[9]`` to ``upd_row_o[639]``.
 
 The table is generated, and it is only valid for the netlist it was made from. Its header holds
 the netlist's SHA-256, and ``make pnr`` stops before the first unit if that does not match. After
-any change of the RTL the table must be made again with ``PNR_BUDGETS=1``.
+any change of the RTL the table must be made again with ``PNR_BUDGETS=1``. The table in the
+repository was made on the RTL of commit f3889e1, so on the current RTL ``make pnr`` stops at this
+check until the table is made again.
 
 Reference register
 ------------------
@@ -163,16 +182,21 @@ Unit                               Cells  Routed  DRC  Latency  WC setup  WC hol
 ``g_cg[*].u_cg``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_rst_sync``                     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_rsp_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``glue``                           TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_snp_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_mem_req_tx``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_mem_dat_tx``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_dat_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_mem_rsp_rx``, ``u_rsp_rx``     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_pwr``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_sf/glue``                      TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_sf/u_array.u_ctrl``            TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_req_rx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_sf/u_array.u_rd_mux``          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_cfg``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_mem_dat_rx``, ``u_dat_rx``     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_sf/u_array/g_bank[*].u_bank``  TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_sf/u_lookup``                  TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
+``u_sf/u_array.g_bank[*].u_bank``  TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_atom``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_dbuf``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
 ``u_ingress``                      TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
@@ -187,6 +211,59 @@ Unit                               Cells  Routed  DRC  Latency  WC setup  WC hol
 The clock gate has no register, so its ports count from the ideal clock, and a setup slack of 0
 there is its latch borrowing time from the enable.
 
+Results on the RTL of commit f3889e1
+------------------------------------
+
+The layout has not been made on one commit yet. The figures below are of the RTL of commit
+f3889e1, from before the last RTL fixes of that day, with the budget table of its netlist. Twelve
+of the 27 units and parts were laid out one at a time (``make pnr UNIT=<path> NUM_CORES=3``) and
+read with ``syn/pnr_report.py``, and every one was proved equal to its RTL (``make eq
+EQ_STEPS=routed EQ_ONLY=<unit>``). The other 15 were not laid out. A whole ``make pnr`` is
+estimated, not measured, at 1.5 to 2.7 hours. Slacks are in ps.
+
+==========================  =======  =======  ===  ========  =======  ========  =======
+Unit                        Cells    Routed   DRC  WC setup  WC hold  BC setup  BC hold
+==========================  =======  =======  ===  ========  =======  ========  =======
+``u_pwr``                   2,225    2,427    0    -59.8     16.5     -0.8      13.6
+``u_dbuf``                  40,611   39,302   0    -69.1     17.3     -23.4     10.8
+``u_mem_req_tx``            296      391      0    -57.0     17.9     -17.4     21.6
+``u_mem_dat_tx``            1,950    2,153    0    -55.2     21.2     -15.9     21.4
+``u_atom``                  24,745   24,049   0    6.0       27.9     127.9     9.9
+``u_cfg``                   12,040   11,916   0    -114.2    14.6     -15.4     9.4
+``glue``                    254      482      0    -55.0     15.9     -15.0     17.9
+``u_pipe``                  167,664  159,221  0    -127.4    31.8     -94.2     3.5
+``u_ingress``               35,786   34,953   0    76.2      23.8     208.3     12.2
+``u_sf/u_array.u_ctrl``     6,553    7,427    0    -76.2     23.7     -27.2     13.3
+``u_sf/u_lookup``           15,908   16,503   0    -176.4    30.9     -116.9    10.1
+``u_sf/u_array.u_rd_mux``   79,676   50,262   0    -828.6    109.0    -437.9    38.9
+==========================  =======  =======  ===  ========  =======  ========  =======
+
+Every one of the twelve routes every net with no DRC violation and meets hold at both corners.
+Only the atomics unit and request ingress meet setup. Each of the other ten misses on a path
+straight through the unit, for the reason given under Port budgets. The table below gives each
+worst path at WC with the input and output delay of its two ends in ps, and whether the RTL after
+commit f3889e1 no longer has the path. The later RTL has not been laid out, so a removed path
+does not yet show that its unit meets setup.
+
+==========================  ========================================================  =====  ======  =======
+Unit                        Worst path at WC                                          Input  Output  Removed
+==========================  ========================================================  =====  ======  =======
+``u_pwr``                   ``rx_pending_i[0]`` to ``qactive_o``                      1,223  1,192   yes
+``u_dbuf``                  ``alloc_req_i`` to ``alloc_gnt_o``                        1,125  1,320   yes
+``u_mem_req_tx``            ``pend_i`` to ``flitpend_o``                              1,351  1,106   yes
+``u_mem_dat_tx``            ``in_valid_i`` to ``flitpend_o``                          1,079  1,377   yes
+``u_cfg``                   ``part_rd_limit_i[8]`` to ``prdata_o[8]``                 1,560  831     no
+``glue``                    ``u_dat_rx_out_valid_o`` to ``u_dbuf_dat_in_valid_i``     242    2,212   no
+``u_pipe``                  ``pass_i[52]`` to ``sf_lk_line_o[16]``                    437    2,095   yes
+``u_sf/u_array.u_ctrl``     ``rd_valid_i`` to ``rd_fire_o``                           1,640  810     no
+``u_sf/u_lookup``           ``upd_entry_i[9]`` to ``upd_row_o[639]``                  1,851  681     no
+``u_sf/u_array.u_rd_mux``   ``bank_data_i[9654]`` to ``rd_row_o[694]``                1,679  756     no
+==========================  ========================================================  =====  ======  =======
+
+The read-data multiplexer stands apart. It is a wide multiplexer on a die that its 19,047 pins
+size, and its budgets leave it 65 ps, so it needs a change of the design or of the partition, not
+of the layout.
+
 Equivalence by unit
 -------------------
 
@@ -199,10 +276,10 @@ several instances, and boxes every other unit. Together these cover every cell o
 a whole netlist without an answer still fails ``make eq``.
 
 Each routed unit is checked in the same way, its routed module in place of the synthesized one in
-the reduced netlist. The snoop filter's check takes the routed bank in place of all 16 banks, so
-its logic outside the banks is checked as synthesized. A unit that ``make pnr`` names but has not
-laid out fails the check, and ``EQ_PNR_DIR`` can point the routed checks at the layout of another
-build folder, which is only read.
+the reduced netlist. For the snoop filter the routed bank takes the place of all 16 banks, and
+each other part and the filter's glue takes the place of its own synthesized module. A unit that
+``make pnr`` names but has not laid out fails the check, and ``EQ_PNR_DIR`` can point the routed
+checks at the layout of another build folder, which is only read.
 
 The unit clocks come from clock gates, so the checker sees crossings between clocks, and its
 check of glitches on clocks and resets is turned off.
