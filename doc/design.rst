@@ -392,8 +392,8 @@ line buffer, retires and allocates. The state and the steps that one stage asks 
 are types of ``shn_trk_pkg``.
 
 The pass, snoop, memory and response ports of the POC queue end in issue registers. In each
-cycle such a port picks one tracker, oldest first for passes and round robin for the others, and
-the register takes that tracker and its payload. The unit sees only the register, and the tracker
+cycle such a port picks one tracker (passes in the order given under Pipeline, the others round
+robin), and the register takes that tracker and its payload. The unit sees only the register, and the tracker
 learns of its grant when the unit takes the command. While a tracker waits in the register it is
 left out of the next pick. For the hazard CAM and the victim search it is still a tracker whose
 pass has not come back. We added these registers because the pick among 64 trackers and the
