@@ -132,6 +132,9 @@ module shn_trk_done
         MEM_READ_NODE: begin
           if (kind_i.stash) begin
             step.send_dbid = 1'b1;
+            if (mem_done_i.err == ERR_NDERR) begin
+              d.resp_err = ERR_NDERR;
+            end
           end else if (kind_i.atomic) begin
             // An old line read with an error is not used. The buffer keeps each beat's error for
             // CompData, and the done carries the error that AtomicStore's Comp takes.
@@ -254,8 +257,10 @@ module shn_trk_done
         d.place_want = 1'b1;
         d.cancel = wdata_ev_i.ev == EV_WDATA_CANCEL;
       end else if (kind_i.stash) begin
+        // An old line read with NDERR holds no data, so the stash ends as a cancelled one and is
+        // not offered. The buffer would otherwise give T the last user's bytes.
         d.stash_data = 1'b1;
-        d.cancel     = wdata_ev_i.ev == EV_WDATA_CANCEL;
+        d.cancel     = (wdata_ev_i.ev == EV_WDATA_CANCEL) || (q.resp_err == ERR_NDERR);
       end else if (kind_i.atomic) begin
         step.atom_refuse = q.atom_skip;
         d.atom_pend = !q.atom_skip;
