@@ -225,20 +225,25 @@ def stash_answer(model, plan, accepted, slc_locked=0, observed_victim=None):
     """T's answer to SnpStash. A decline keeps the new line dirty and takes T out of the SF entry."""
     if not accepted:
         model.keep_dirty(plan, plan.stash_line, getattr(plan, "stash_poison", 0), slc_locked, observed_victim)
-
-        # The entry can free a way that another pass would take, so it changes at the completing pass
-        def drop_target(locks):
-            sf_set, sf_way = model.sf.lookup(plan.request.line)
-            if sf_way is not None:
-                entry = model.sf.row(sf_set)[sf_way]
-                presence = entry.presence & ~(1 << plan.stash_target)
-                if presence:
-                    model.sf.write(sf_set, sf_way, plan.request.line, presence, 0)
-                else:
-                    model.sf.invalidate(sf_set, sf_way)
-
-        model.array_step(plan, drop_target)
+        stash_drop_target(model, plan)
     plan.done = True
+
+
+def stash_drop_target(model, plan):
+    """T leaves the SF entry after a decline or a stash that is not offered."""
+
+    # The entry can free a way that another pass would take, so it changes at the completing pass
+    def drop_target(locks):
+        sf_set, sf_way = model.sf.lookup(plan.request.line)
+        if sf_way is not None:
+            entry = model.sf.row(sf_set)[sf_way]
+            presence = entry.presence & ~(1 << plan.stash_target)
+            if presence:
+                model.sf.write(sf_set, sf_way, plan.request.line, presence, 0)
+            else:
+                model.sf.invalidate(sf_set, sf_way)
+
+    model.array_step(plan, drop_target)
 
 
 def stash_reads_memory(model, plan):

@@ -503,9 +503,16 @@ class ProtocolModel(HomeModel):
         line = request.line
         dirty_snoop = [o for o in plan.outcomes.values() if o.data is not None and o.pass_dirty]
         if plan.stash_target is not None:
-            if cancel:
+            # An unmapped old line is not merged, so the stash ends as a cancelled one with NDERR
+            unmapped = hnf_atomics.stash_reads_memory(self, plan) and self.cfg.mem_node(line << 6) is None
+            if unmapped:
+                self.record_error(ERRK_UNMAPPED, line << 6, None)
+                plan.resp_err = ERR_NDERR
+            if cancel or unmapped:
+                plan.stash_withheld = True
                 if dirty_snoop:
                     self.keep_dirty(plan, dirty_snoop[0].data, dirty_snoop[0].poison, slc_locked, observed_victim)
+                hnf_atomics.stash_drop_target(self, plan)
                 plan.done = True
                 return None
             return self._stash_line(plan, data, byte_enables, dirty_snoop, poison)

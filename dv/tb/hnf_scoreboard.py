@@ -1156,7 +1156,8 @@ class Scoreboard:
         else:
             if not getattr(plan, "placed", False):
                 self.fail(f"{txn}: Comp before the write was placed")
-            if plan.stash_target is not None and not getattr(plan, "stash_answered", False):
+            if (plan.stash_target is not None and not getattr(plan, "stash_withheld", False)
+                    and not getattr(plan, "stash_answered", False)):
                 self.fail(f"{txn}: Comp before the stash target answered")
         state, pass_dirty = resp_state(flit["resp"])
         want = plan.grant if txn.opcode in ("CleanUnique", "MakeUnique") else 0
@@ -1204,7 +1205,9 @@ class Scoreboard:
                 plan.placed = True
                 line = self.model.write_data(plan, txn.write_data, txn.write_be, cancel=txn.cancel,
                                              poison=txn.write_poison)
-                if plan.stash_target is not None:
+                if getattr(plan, "stash_withheld", False):
+                    plan.finished_stash = True
+                elif plan.stash_target is not None:
                     plan.stash_offered = True
         self._maybe_retire(plan)
 
