@@ -1465,7 +1465,8 @@ without data for a line T no longer holds (``dv/tests/cases/murphi_stash_decline
 A declined stash never loses data.
 
 A WriteUniquePtlStash whose data is WriteDataCancel is not offered. Dirty snoop data is kept (keep
-dirty), T's presence bit is cleared as after a decline, and R gets Comp.
+dirty), T's presence bit is cleared as after a decline, and R gets Comp. A WriteUniquePtlStash
+whose old line must come from an unmapped address is not offered either (see Errors).
 
 Cache maintenance
 -----------------
@@ -1906,6 +1907,13 @@ fill evicted the victim gets the response it would get with the victim mapped. F
 AtomicLoad to a mapped line that evicts a dirty unmapped line still gets CompData with its old
 line and ``resp_err`` OK. Each case makes an unmapped-address record with the line address, and
 info bits [5:0] hold the tracker index, which a model need not predict.
+
+A WriteUniquePtlStash that misses in the SLC and gets no dirty snoop data reads its old line from
+memory, as in Stashing writes. If that line is unmapped, the read makes the only record. The write
+data is not merged and the line is not offered, so nothing is written anywhere. T's presence bit is
+cleared as after a decline, and R gets Comp with NDERR. For example, a WriteUniquePtlStash to an
+unmapped line that no cluster and no SLC way holds gives one record and Comp NDERR, and T sees no
+SnpStash.
 
 **Memory errors.** The memory side makes memory-error records. Info bits [7:6] give the case and
 bits [5:0] an index:
