@@ -4,7 +4,7 @@ import cocotb
 
 from hnf_atomics import operand_enables
 from hnf_common import expect, finish, put_in_slc, start, step
-from hnf_model import ERR_OK, ERRK_UNMAPPED
+from hnf_model import ERR_NDERR, ERR_OK, ERRK_UNMAPPED
 from test_random_mix import REGIONS, UNMAPPED_BASE, error_counts
 
 IO = 32
@@ -124,3 +124,34 @@ async def declined_stash_evicts_dirty_unmapped_line(dut):
     expect(txn.comp is not None and txn.comp["resp_err"] == ERR_OK,
            f"declined stash of mapped {addr:#x} got Comp {txn.comp} after evicting the dirty unmapped line {hole:#x}")
     await check_victim_dropped(env, hole, addr)
+
+
+@cocotb.test()
+async def partial_stash_to_unmapped_line(dut):
+    """A WriteUniquePtlStash to an unmapped line that nothing holds must read its old line from memory.
+    The line is not offered, the read makes the only record, and R gets Comp with the model's NDERR."""
+    env = await start(dut, regions=REGIONS)
+    addr = (UNMAPPED_BASE >> 6 | 0x3C5BC) << 6
+    target = env.requesters[21]
+    enables = 0x00FF_0000_0000_F00F
+    txn = env.requesters[IO].request("WriteUniquePtlStash", addr, data=env.rng.getrandbits(512), be=enables,
+                                     stash_nid=target.nid)
+    await env.wait_done([txn], limit=5_000)
+    await env.drain()
+
+    plan = txn.plan
+    expect(plan is not None and getattr(plan, "stash_withheld", False), "the model offered the stash")
+    expect(plan.resp_err == ERR_NDERR, f"the model gives resp_err {plan.resp_err}, not NDERR")
+    expect(txn.comp is not None and txn.comp["resp_err"] == plan.resp_err,
+           f"WriteUniquePtlStash of unmapped {addr:#x} got Comp {txn.comp}, the model gives {plan.resp_err}")
+    expect(target.state(addr >> 6) == 0, "the target holds the line of a stash that was not offered")
+
+    # A read of the line afterwards still goes to memory and makes a second record
+    again = await step(env, 5, "ReadShared", addr)
+    expect(beat_errors(again) == [ERR_NDERR, ERR_NDERR], f"ReadShared after the stash got {beat_errors(again)}")
+    await finish(env)
+    counts = await error_counts(env)
+    unmapped_model = env.model.records.get(ERRK_UNMAPPED, {}).get("count", 0)
+    expect(unmapped_model == 2, f"the model made {unmapped_model} unmapped-address records, not two")
+    expect(counts[ERRK_UNMAPPED] == unmapped_model, f"ERR_COUNT of unmapped addresses is {counts[ERRK_UNMAPPED]}, "
+           f"the model reported {unmapped_model}")
