@@ -12,7 +12,7 @@ snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM i
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
 from a review, rows 37 to 40 from the review of row 36's change, rows 41 and 42 from a reading of the RTL and a
 test, rows 43 to 45 from the review of the turns for the kept write-back queue entry, rows 46 to
-49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, and row 55 from the reduced-size mix. No requirement was eased by any fix. A row that names no
+49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix and row 56 from the random mixes. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -904,3 +904,32 @@ Row 55 came from the reduced-size random mix and a trace of its pass results, no
        ``dv/unit/poc/test_poc_order.py::older_first_pass_beats_replays`` and
        ``flush_pass_beats_older_replays``, which did not finish within 2,000 cycles on the RTL
        before the fix.
+
+Unmapped old line of a partial stash
+------------------------------------
+
+Row 56 came from the random mixes, which ended with one unmapped-address record more than the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 56
+     - A WriteUniquePtlStash to an unmapped line misses in the SLC and gets no dirty snoop data, so
+       it reads its old line from memory. The read is refused at once with a record and NDERR, and
+       no data reaches the line buffer. The tracker ignored the error, merged the write data over
+       whatever the buffer last held, sent Comp OK and offered that line to T. An accepting target
+       would have got another transaction's bytes as UD with OK.
+     - high
+     - An old-line read that ends in NDERR puts NDERR in the Comp and marks the write data as
+       cancelled. The stash then ends as a cancelled one, so it is not offered, T's presence bit
+       goes as after a decline, and nothing is written. The read makes the only record. The model
+       now does the same.
+     - ``dv/tb_small/test_small_mix_cases.py::partial_stash_to_unmapped_line``, the small mix at
+       seed 9 (``make test SEED=9``) and ``dv/tb/test_random_mix.py``, which failed before the fix
+       on the record count.
