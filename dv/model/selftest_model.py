@@ -4,8 +4,8 @@
 import sys
 
 from hnf_arrays import Geometry, Slc, SnoopFilter
-from hnf_model import (LINE_ENABLES, ERR_EXOK, ERR_NDERR, ST_I, ST_SC, ST_UC, ST_UD, Config, HomeModel, ModelError, Region, Request,
-                       SnoopOutcome)
+from hnf_model import (LINE_ENABLES, ERR_EXOK, ERR_NDERR, ERRK_UNMAPPED, ST_I, ST_SC, ST_UC, ST_UD, Config, HomeModel,
+                       ModelError, Region, Request, SnoopOutcome)
 
 
 def check(condition, text):
@@ -218,6 +218,16 @@ def test_stash_and_cmo():
     plan = m.decide(Request(33, 1, "CleanInvalid", line << 6))
     check(plan.snoop_targets == [] and m.slc.lookup(line)[1] is None, "CleanInvalid drops the SLC line")
     check(m.mem_read(line)[0] == 0x5151 and m.sf.entry(line) is None, "the dirty line reached memory")
+
+
+def test_partial_stash_unmapped():
+    m = protocol_model(regions=[Region(0, 0xFFFFF000)])
+    line = 0x1_0000_0000 >> 6
+    plan = m.decide(Request(33, 0, "WriteUniquePtlStash", line << 6, stash_valid=1, stash_nid=9))
+    m.write_data(plan, 0x77, 0xF)
+    check(getattr(plan, "stash_withheld", False) and plan.resp_err == ERR_NDERR, "unmapped old line: no offer, NDERR")
+    check(len(m.errors[ERRK_UNMAPPED]) == 1, "one record for the old-line read")
+    check(m.sf.entry(line) is None and m.slc.lookup(line)[1] is None, "target dropped, nothing placed")
 
 
 def test_victim_locks():
