@@ -930,6 +930,7 @@ Row 56 came from the random mixes, which ended with one unmapped-address record 
        cancelled. The stash then ends as a cancelled one, so it is not offered, T's presence bit
        goes as after a decline, and nothing is written. The read makes the only record. The model
        now does the same.
-     - ``dv/tb_small/test_small_mix_cases.py::partial_stash_to_unmapped_line``, the small mix at
-       seed 9 (``make test SEED=9``) and ``dv/tb/test_random_mix.py``, which failed before the fix
-       on the record count.
+     - ``dv/tb_small/test_small_mix_cases.py::partial_stash_to_unmapped_line``, which failed
+       before the fix on the SnpStash. The small mix at seed 9 (``make test SEED=9``) and
+       ``dv/tb/test_random_mix.py::seed_25_every_kind_reset`` failed before the fix on the record
+       count and pass after it.
