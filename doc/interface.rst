@@ -1946,7 +1946,8 @@ gets the memory data with OK on beat 0 and zero data with NDERR on beat 1. Such 
 filled into the SLC. An allocating instruction read chooses its way only once good data is in, so
 after an error it leaves the set as it was, with no victim taken, and the next read of the line
 goes to memory again. One memory-error record (case 0) is made for the read. The node does not see
-DMT data, so errors in it are the requester's.
+DMT data, so errors in it are the requester's. A partial stash whose old line comes back NDERR on
+both beats is not offered and gets Comp NDERR, as for an unmapped line.
 
 A CleanShared or CleanInvalid waits for memory's Comp of each write it causes, and its own Comp
 carries DERR if any of those Comps carried DERR, else NDERR if any carried NDERR. Other writes get
