@@ -175,7 +175,8 @@ class HnfEnv:
 
     async def start(self):
         self.test_task = current_task()
-        cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps").start())
+        self.clock_driver = Clock(self.clock, CLOCK_PS, unit="ps")
+        self.clock_driver.start()
         self.loop = cocotb.start_soon(self._run())
 
     def waiting_at(self):

@@ -1,7 +1,6 @@
 """Q-channel handshake and wake-up."""
 
 import cocotb
-from cocotb.handle import Force, Release
 from cocotb.triggers import Edge, FallingEdge, First, ReadOnly, RisingEdge, Timer
 
 from hnf_accept import clock_enables, set_off_req, wait_group_state, waygroup_status
@@ -346,9 +345,11 @@ async def flit_pending_wakes_node_with_clock_stopped(dut):
     for link in env.inbound:
         expect(await ask(env) == "accept", "an idle node did not accept")
 
-        # Hold the clock low from a falling edge
+        # Stop the clock low from a falling edge. The clock driver itself is stopped, because a
+        # forced value does not hold against it in every simulator.
         await FallingEdge(env.clock)
-        dut.clk_i.value = Force(0)
+        env.clock_driver.stop()
+        dut.clk_i.value = 0
         edges = []
 
         async def count_edges():
@@ -378,8 +379,8 @@ async def flit_pending_wakes_node_with_clock_stopped(dut):
             expect(int(dut.qactive_o.value) == 1, f"qactive_o did not stay high for {link.name}_flitpend_i")
         finally:
             await Timer(1, unit="ps")
-            dut.clk_i.value = Release()
             counter.cancel()
+            env.clock_driver.start(start_high=False)
 
         # Release the node. The request link's sender then sends the request it held
         # flit-pending for.
