@@ -202,10 +202,11 @@ def main() -> int:
             failed = True
 
     # A design file that no run simulated has no points at all. A package of types and constants
-    # alone has nothing to run, so it has no points either way.
+    # alone has nothing to run, so it has no points either way, and neither has a file of instances
+    # and continuous assignments, because line coverage counts only procedural code.
     design = [word for word in FILELIST.read_text().split() if word.endswith(".sv")]
     for path in design:
-        runs_code = re.search(r"\b(function|task|always\w*|assign|initial)\b",
+        runs_code = re.search(r"\b(function|task|always\w*|initial)\b",
                               (ROOT / path).read_text()) is not None
         if runs_code and path not in points and not any(exclusion.covers(path, 0) and exclusion.lines is None
                                                         for exclusion in exclusions):
