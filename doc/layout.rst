@@ -171,51 +171,22 @@ routed nets, the router's DRC count, the reference register's clock latency at W
 slacks. A missing report or section, a missing latency line, a port delay in the final
 constraints that does not name the reference register, or a line it cannot read fails the report.
 
-The table below is for the release commit, from ``make pnr`` (``make pnr UNIT=<path>`` for one
-unit). Cells are synthesis's count, before the layout adds buffers, taps and fill. Latency is the
-reference register's clock arrival at WC, and it and the slacks are in ps. ``TBD`` marks a figure
-that is still to be measured.
+On the RTL of the present commit only the top's glue was laid out (``make pnr PNR_BUDGETS=1
+UNIT=glue``), under a budget table made from that RTL's reduced netlist. It has 261 cells, routes
+523 of 523 nets with no DRC violation and meets hold (15.7 ps at WC, 17.7 ps at BC), but misses
+setup by 624.2 ps at WC and 540.0 ps at BC, on the path from the memory data receiver's pending
+output to ``qactive_o``. The top's constraints give the flit-pending to ``qactive_o`` paths two
+periods, and the glue's port budgets do not carry that exception yet. The other 26 units and parts
+were not laid out on this RTL. The figures of the RTL of commit f3889e1 follow.
 
-=================================  =====  ======  ===  =======  ========  =======  ========  =======
-Unit                               Cells  Routed  DRC  Latency  WC setup  WC hold  BC setup  BC hold
-=================================  =====  ======  ===  =======  ========  =======  ========  =======
-``g_cg[*].u_cg``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_rst_sync``                     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_rsp_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``glue``                           TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_snp_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_mem_req_tx``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_mem_dat_tx``                   TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_dat_tx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_mem_rsp_rx``, ``u_rsp_rx``     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_pwr``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_sf/glue``                      TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_sf/u_array.u_ctrl``            TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_req_rx``                       TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_sf/u_array.u_rd_mux``          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_cfg``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_mem_dat_rx``, ``u_dat_rx``     TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_sf/u_lookup``                  TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_sf/u_array.g_bank[*].u_bank``  TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_atom``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_dbuf``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_ingress``                      TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_part``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_mem``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_data``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_snoop``                        TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_pipe``                         TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-``u_poc``                          TBD    TBD     TBD  TBD      TBD       TBD      TBD       TBD
-=================================  =====  ======  ===  =======  ========  =======  ========  =======
-
-The clock gate has no register, so its ports count from the ideal clock, and a setup slack of 0
-there is its latch borrowing time from the enable.
+When the clock gate is laid out, note that it has no register, so its ports count from the ideal
+clock, and a setup slack of 0 there is its latch borrowing time from the enable.
 
 Results on the RTL of commit f3889e1
 ------------------------------------
 
 The layout has not been made on one commit yet. The figures below are of the RTL of commit
-f3889e1, from before the last RTL fixes of that day, with the budget table of its netlist. Twelve
+f3889e1, from before the last RTL fixes, with the budget table of its netlist. Twelve
 of the 27 units and parts were laid out one at a time (``make pnr UNIT=<path> NUM_CORES=3``) and
 read with ``syn/pnr_report.py``, and every one was proved equal to its RTL (``make eq
 EQ_STEPS=routed EQ_ONLY=<unit>``). The other 15 were not laid out. A whole ``make pnr`` is
