@@ -72,7 +72,8 @@ Units
        one summary per tracker from a registered pick (see Trackers). Snoop data goes straight
        to the line buffers.
    * - Memory interface
-     - ``shn_mem_if``
+     - ``shn_mem_if``, ``shn_mem_pick``, ``shn_mem_wdat``, ``shn_wbq``, ``shn_mem_map``,
+       ``shn_mem_map_pick``
      - Address map, DMT and node reads, the 16-entry write-back queue, per-node credits and the
        partition bandwidth arbiter.
    * - Data buffers and responses
@@ -548,6 +549,12 @@ A request takes three cycles from its slot to the wire, and one request can leav
    * - Send
      - The flit is on ``mem_req`` together with the bandwidth event of its partition. A write's
        two beats are read from the line buffer after this and follow on ``mem_dat_out``.
+
+The pick is a module of its own (``shn_mem_pick``) with the read and write arbiters and the turn
+between them. It gets the waiting slots and entries with their nodes and over-limit flags, and
+hands back the credit take, the slot or entry it moved on and the registered pick. A sent write's
+entry index then queues in ``shn_mem_wdat``, which reads the two beats from the line buffer and
+sends them.
 
 The credit counters (``shn_mem_req_tx``) sit on the free-running clock. The pick does not read
 the counts. It reads one registered flag per memory node that says whether the node has a credit

@@ -1,11 +1,8 @@
-// Memory interface: maps each line to its memory node, sends reads and
-// write-backs on the memory REQ channel, and returns read data to the line
-// buffers. A read waits in its tracker's slot until its node has a credit, so
-// one busy node never holds up the others. A request is picked from registered
-// slot, credit and bandwidth state and spends its credit at once, and its flit
-// is built and registered in the next cycle, so one request still leaves every
-// cycle. Write-backs leave from the write-back queue, their two beats read from
-// the line buffer after the request.
+// Memory interface: maps each line to its memory node, sends reads and write-backs on the
+// memory REQ channel, and returns read data to the line buffers. A read waits in its tracker's
+// slot until its node has a credit, so one busy node never holds up the others. The pick
+// (shn_mem_pick) spends its credit at once, the flit is built from the picked slot or entry in
+// the next cycle, and a write's two beats (shn_mem_wdat) follow from the line buffer.
 module shn_mem_if
   import shn_pkg::*;
 (
@@ -290,137 +287,42 @@ module shn_mem_if
     end
   end
 
-  // Request candidates: a credit at the target node, and over-limit partitions last
-  logic [N_TRK-1:0] rd_waiting;
-  logic [N_TRK-1:0] rd_under;
-  logic [N_TRK-1:0] rd_over;
-  logic [N_WBQ-1:0] wr_under;
-  logic [N_WBQ-1:0] wr_over;
+  // Request pick
+  logic                        send;
+  logic [N_TRK-1:0]            rd_waiting;
+  logic [N_TRK-1:0][MEM_W-1:0] rd_node;
+  logic [N_TRK-1:0]            rd_sent;
+  logic                        pick_valid_q;
+  logic                        pick_write_q;
+  logic [TRK_W-1:0]            pick_trk_q;
+  logic [WBQ_W-1:0]            pick_wbq_q;
 
   always_comb begin
     for (int unsigned t = 0; t < N_TRK; t++) begin
       rd_waiting[t] = (rd_state_q[t] == RD_SEND);
-      rd_under[t] = rd_waiting[t] && crd_avail_i[rd_slot_q[t].node];
-      rd_over[t] = rd_under[t] && rd_over_q[t];
-      rd_under[t] = rd_under[t] && !rd_over_q[t];
-    end
-    for (int unsigned e = 0; e < N_WBQ; e++) begin
-      wr_under[e] = wbq_send_req[e] && crd_avail_i[wbq_node[e]];
-      wr_over[e]  = wr_under[e] && wr_over_q[e];
-      wr_under[e] = wr_under[e] && !wr_over_q[e];
+      rd_node[t] = rd_slot_q[t].node;
     end
   end
 
-  logic             rd_any_under;
-  logic             wr_any_under;
-  logic             rd_any;
-  logic             wr_any;
-  logic             pick_write;
-  logic             write_turn_q;
-  logic [N_TRK-1:0] rd_gnt;
-  logic [N_WBQ-1:0] wr_gnt;
-  logic [TRK_W-1:0] rd_idx;
-  logic [WBQ_W-1:0] wr_idx;
-  logic             send;
-  logic             send_read;
-  logic             send_write;
-
-  assign rd_any_under = (rd_under != '0);
-  assign wr_any_under = (wr_under != '0);
-  assign rd_any = rd_any_under || (rd_over != '0);
-  assign wr_any = wr_any_under || (wr_over != '0);
-
-  // Reads and writes take turns, but a class with in-limit requests goes before one without
-  always_comb begin
-    if (rd_any_under != wr_any_under) begin
-      pick_write = wr_any_under;
-    end else if (rd_any && wr_any) begin
-      pick_write = write_turn_q;
-    end else begin
-      pick_write = wr_any;
-    end
-  end
-
-  assign send = rd_any || wr_any;
-  assign send_write = send && pick_write;
-  assign send_read = send && !pick_write;
-
-  // The pick spends its node's credit in the same cycle. Each arbiter hands out its winner's
-  // node, decoded, beside its grant, so only the choice of class follows the search.
-  logic [N_TRK-1:0][N_MEM-1:0] rd_node_bit;
-  logic [N_WBQ-1:0][N_MEM-1:0] wr_node_bit;
-  logic [N_MEM-1:0]            take_read;
-  logic [N_MEM-1:0]            take_write;
-
-  always_comb begin
-    for (int unsigned t = 0; t < N_TRK; t++) begin
-      rd_node_bit[t] = N_MEM'(1) << rd_slot_q[t].node;
-    end
-    for (int unsigned e = 0; e < N_WBQ; e++) begin
-      wr_node_bit[e] = N_MEM'(1) << wbq_node[e];
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  shn_rr_arb_yield #(
-      .N(N_TRK),
-      .W(N_MEM)
-  ) u_rd_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (rd_under),
-      .yield_i    (rd_over),
-      .data_i     (rd_node_bit),
-      .advance_i  (send_read),
-      .gnt_o      (rd_gnt),
-      .gnt_idx_o  (rd_idx),
-      .gnt_data_o (take_read),
-      .gnt_valid_o()
+  shn_mem_pick u_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_waiting_i(rd_waiting),
+      .rd_node_i   (rd_node),
+      .rd_over_i   (rd_over_q),
+      .wr_waiting_i(wbq_send_req),
+      .wr_node_i   (wbq_node),
+      .wr_over_i   (wr_over_q),
+      .crd_avail_i (crd_avail_i),
+      .crd_take_o  (crd_take_o),
+      .send_o      (send),
+      .rd_sent_o   (rd_sent),
+      .wr_sent_o   (wbq_sent),
+      .pick_valid_o(pick_valid_q),
+      .pick_write_o(pick_write_q),
+      .pick_trk_o  (pick_trk_q),
+      .pick_wbq_o  (pick_wbq_q)
   );
-
-  shn_rr_arb_yield #(
-      .N(N_WBQ),
-      .W(N_MEM)
-  ) u_wr_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (wr_under),
-      .yield_i    (wr_over),
-      .data_i     (wr_node_bit),
-      .advance_i  (send_write),
-      .gnt_o      (wr_gnt),
-      .gnt_idx_o  (wr_idx),
-      .gnt_data_o (take_write),
-      .gnt_valid_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign crd_take_o = !send ? '0 : pick_write ? take_write : take_read;
-  assign wbq_sent   = send_write ? wr_gnt : '0;
-
-  // Pick register
-  logic             pick_valid_q;
-  logic             pick_write_q;
-  logic [TRK_W-1:0] pick_trk_q;
-  logic [WBQ_W-1:0] pick_wbq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_turn_q <= 1'b0;
-      pick_valid_q <= 1'b0;
-      pick_write_q <= 1'b0;
-      pick_trk_q   <= '0;
-      pick_wbq_q   <= '0;
-    end else begin
-      pick_valid_q <= send;
-      if (send) begin
-        write_turn_q <= send_read;
-        pick_write_q <= pick_write;
-        pick_trk_q   <= rd_idx;
-        pick_wbq_q   <= wr_idx;
-      end
-    end
-  end
 
   // Request flit, from the picked slot or entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -491,99 +393,32 @@ module shn_mem_if
   // Something waits for the channel or is on its way to it
   assign req_pend_o = pick_valid_q || (rd_waiting != '0) || (wbq_send_req != '0);
 
-  // Write data: both beats of each sent write, in send order, after its request
-  logic                      wd_push_ready;
-  logic                      wd_head_valid;
-  logic          [WBQ_W-1:0] wd_head;
-  logic                      wd_pop;
-  logic                      rd_beat_q;
-  logic                      rd_inflight_q;
-  logic                      rd_inflight_beat_q;
-  logic          [WBQ_W-1:0] rd_inflight_idx_q;
-  logic                      lb_rd_take;
-  logic                      out_push;
-  logic                      out_push_ready;
-  logic          [      1:0] out_count;
-  shn_dat_flit_t             out_flit;
-  logic                      wdat_take;
+  // Write data
+  logic wd_busy;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  shn_fifo #(
-      .T    (logic [WBQ_W-1:0]),
-      .DEPTH(N_WBQ)
-  ) u_wd_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(pick_valid_q && pick_write_q),
-      .push_data_i (pick_wbq_q),
-      .push_ready_o(wd_push_ready),
-      .pop_valid_o (wd_head_valid),
-      .pop_data_o  (wd_head),
-      .pop_ready_i (wd_pop),
-      .count_o     ()
+  shn_mem_wdat #(
+      .WRITE_TXN(WRITE_TXN)
+  ) u_wdat (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .node_id_i        (node_id_i),
+      .sent_valid_i     (pick_valid_q && pick_write_q),
+      .sent_idx_i       (pick_wbq_q),
+      .wbq_lb_i         (wbq_lb),
+      .wbq_qos_i        (wbq_qos),
+      .wbq_node_i       (wbq_node),
+      .wbq_ptl_i        (wbq_ptl),
+      .lb_rd_valid_o    (lb_rd_valid_o),
+      .lb_rd_o          (lb_rd_o),
+      .lb_rd_ready_i    (lb_rd_ready_i),
+      .lb_rd_data_i     (lb_rd_data_i),
+      .wdat_valid_o     (wdat_valid_o),
+      .wdat_flit_o      (wdat_flit_o),
+      .wdat_ready_i     (wdat_ready_i),
+      .data_done_valid_o(wbq_data_done),
+      .data_done_idx_o  (wbq_data_done_idx),
+      .busy_o           (wd_busy)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // A beat is read only when the output queue has room for it on return
-  assign lb_rd_valid_o = wd_head_valid && ((32'(out_count) + 32'(rd_inflight_q)) < 2);
-  assign lb_rd_o.lb = wbq_lb[wd_head];
-  assign lb_rd_o.beat = rd_beat_q;
-  assign lb_rd_take = lb_rd_valid_o && lb_rd_ready_i;
-  assign wd_pop = lb_rd_take && rd_beat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_beat_q <= 1'b0;
-      rd_inflight_q <= 1'b0;
-    end else begin
-      rd_inflight_q <= lb_rd_take;
-      if (lb_rd_take) begin
-        rd_beat_q <= !rd_beat_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lb_rd_take) begin
-      rd_inflight_beat_q <= rd_beat_q;
-      rd_inflight_idx_q  <= wd_head;
-    end
-  end
-
-  // A partial write sends the buffer's byte enables as they are, a full write every byte
-  always_comb begin
-    out_flit = '0;
-    out_flit.qos = wbq_qos[rd_inflight_idx_q];
-    out_flit.tgt_id = NID_W'(wbq_node[rd_inflight_idx_q]);
-    out_flit.src_id = node_id_i;
-    out_flit.txn_id = WRITE_TXN | TXN_W'(rd_inflight_idx_q);
-    out_flit.opcode = DAT_NON_COPY_BACK_WR;
-    out_flit.data_id = rd_inflight_beat_q;
-    out_flit.be = wbq_ptl[rd_inflight_idx_q] ? lb_rd_data_i.be : '1;
-    out_flit.data = lb_rd_data_i.data;
-    out_flit.poison = lb_rd_data_i.poison;
-  end
-
-  assign out_push = rd_inflight_q;
-
-  shn_fifo #(
-      .T    (shn_dat_flit_t),
-      .DEPTH(2)
-  ) u_wdat_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(out_push),
-      .push_data_i (out_flit),
-      .push_ready_o(out_push_ready),
-      .pop_valid_o (wdat_valid_o),
-      .pop_data_o  (wdat_flit_o),
-      .pop_ready_i (wdat_ready_i),
-      .count_o     (out_count)
-  );
-
-  assign wdat_take = wdat_valid_o && wdat_ready_i;
-  assign wbq_data_done = wdat_take && wdat_flit_o.data_id;
-  assign wbq_data_done_idx = wdat_flit_o.txn_id[WBQ_W-1:0];
 
   // Read data from memory into the line buffer
   logic [TRK_W-1:0] dat_trk;
@@ -740,7 +575,7 @@ module shn_mem_if
           rd_state_q[t] <= RD_IDLE;
         end
 
-        if (send_read && rd_gnt[t]) begin
+        if (rd_sent[t]) begin
           rd_state_q[t] <= (rd_slot_q[t].kind == MEM_READ_DMT) ? RD_DONE : RD_DATA;
         end
 
@@ -805,13 +640,10 @@ module shn_mem_if
   end
 
   assign busy_o = cmd_valid_q || cmd_take || (rd_state_q != {N_TRK{RD_IDLE}}) || pick_valid_q || req_valid_o
-                || done_valid_o || !wbq_empty_o || wd_head_valid || rd_inflight_q || wdat_valid_o
-                || mem_err_valid_o || unmapped_valid_o || lbw_valid_q;
+                || done_valid_o || !wbq_empty_o || wd_busy || mem_err_valid_o || unmapped_valid_o || lbw_valid_q;
 
   // Handshakes
-  `SHN_ASSERT_HANDSHAKE(a_mem_wdat_stable, wdat_valid_o, wdat_ready_i, wdat_flit_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_mem_lb_wr_stable, lb_wr_valid_o, lb_wr_ready_i, lb_wr_o, clk_i, rst_ni)
-  `SHN_ASSERT_HANDSHAKE(a_mem_lb_rd_stable, lb_rd_valid_o, lb_rd_ready_i, lb_rd_o, clk_i, rst_ni)
   `SHN_ASSERT_KNOWN(a_mem_valid_known, {req_valid_o, wdat_valid_o, done_valid_o, lb_free_valid_o,
                                         crd_take_o}, clk_i, rst_ni)
 
@@ -820,9 +652,7 @@ module shn_mem_if
   `SHN_ASSERT_NEVER(a_mem_tgt_range, req_valid_o && (req_flit_o.tgt_id >= NID_W'(N_MEM)), clk_i,
                     rst_ni)
 
-  // Credits: a pick spends a credit its node has, and its flit follows two cycles later
-  `SHN_ASSERT(a_mem_pick_credit, send |-> $onehot(crd_take_o)
-                                 && ((crd_take_o & ~crd_avail_i) == '0), clk_i, rst_ni)
+  // A pick's flit follows two cycles later
   `SHN_ASSERT(a_mem_pick_flit, send |=> ##1 req_valid_o, clk_i, rst_ni)
 
   // A tracker has one memory command at a time, and a write names a held entry
@@ -832,19 +662,11 @@ module shn_mem_if
   `SHN_ASSERT(a_mem_notify_waits, wbq_notify |-> rd_state_q[wbq_notify_trk] == RD_WRITE, clk_i,
               rst_ni)
 
-  // Write data never overruns its output queue
-  `SHN_ASSERT_NEVER(a_mem_wdat_overrun, out_push && !out_push_ready, clk_i, rst_ni)
-  `SHN_ASSERT_NEVER(a_mem_wd_queue_full, pick_valid_q && pick_write_q && !wd_push_ready, clk_i,
-                    rst_ni)
-
   // Cases the tests must reach
-  `SHN_COVER(c_mem_over_limit_waits, send && (rd_over != '0) && rd_any_under, clk_i, rst_ni)
-  `SHN_COVER(c_mem_no_credit_waits, (rd_state_q != {N_TRK{RD_IDLE}}) && !rd_any && !wr_any, clk_i,
-             rst_ni)
-  `SHN_COVER(c_mem_read_and_write_ready, rd_any && wr_any, clk_i, rst_ni)
+  `SHN_COVER(c_mem_no_credit_waits, (rd_state_q != {N_TRK{RD_IDLE}}) && !send, clk_i, rst_ni)
   `SHN_COVER(c_mem_beat_one_first, dat_take && dat_flit_i.data_id && !rd_beats_q[dat_trk][0],
              clk_i, rst_ni)
-  `SHN_COVER(c_mem_partial_write, send_write && wbq_ptl[wr_idx], clk_i, rst_ni)
+  `SHN_COVER(c_mem_partial_write, (wbq_sent & wbq_ptl) != '0, clk_i, rst_ni)
   `SHN_COVER(c_mem_write_waits_comp, wbq_notify, clk_i, rst_ni)
 
 endmodule
