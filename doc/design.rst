@@ -231,7 +231,11 @@ gone to sleep after finding the turn held by another. The wake reaches the track
 input as a release. While memory holds write credit back, the sleeping trackers thus leave the
 pipeline to other passes, such as reads of other memory nodes. The bound on a turn that this
 gives is stated in *Serchio-HNF interface specification*, Ordering, and ``dv/tb_small/test_wbq_bound.py``
-measures it.
+measures it. The checker ``dv/tb/shn_hnf_wbq_check.sv`` is bound into the top-level testbench and
+asserts the bound in every top-level test (``a_bi_turn_bound``, ``a_bi_wait_bound``,
+``a_bi_wait_turns``), counting only cycles in which the queue has a free entry. It is not bound
+into the pipeline's unit testbench, because the bound holds only while every woken tracker asks
+for its pass, which that testbench does not model.
 
 The oldest live tracker now replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
@@ -377,15 +381,27 @@ matters when two events meet in one cycle.
        DBIDResp, and the request for a completing pass.
 
 Each tracker checks for itself that it expects a completion that carries its index, so the
-check does not pick one of 64 expectations on the completion's way into the tracker. The snoop
-engine works out its table's next state, picks from it the lowest entry that will be complete
-and registers that one-hot pick. In the cycle in which the table shows the entry complete, its
-index and summary are an AND-OR of the table over the registered pick, exactly as a summary
-picked from the table would be. A complete entry takes no more answers and no new command, so
-its row does not change while it is reported, and assertions compare the report with the table
-in every simulation (``a_snp_done_summary``, ``a_snp_done_lowest``). We register the pick alone
-because a summary picked from the present table missed the clock into the trackers, and a
-registered summary missed it into its own register.
+check does not pick one of 64 expectations on the completion's way into the tracker.
+
+The snoop engine reports one complete entry a cycle, the lowest first, from a registered one-hot
+pick. In the cycle in which the table shows the entry complete, its index and summary are an
+AND-OR of the table over that pick. A complete entry takes no more answers and no new command, so
+its row does not change while it is reported. The pick is formed a cycle ahead from the present
+table and the answers of the cycle. The checks of the RSP and the DAT answer (``rsp_ok``,
+``dat_ok``) come late, so we form four picks before them (no answer, the RSP answer alone, the
+data answer alone, both), and the checks only choose one. Each entry tests the answers against
+its own row, and it joins a pick when an answer names it and closes its last target, so no 64-way
+row select sits behind an answer's tracker index. A command without targets joins at once. The
+select leaves out the data check's duplicate test, which is safe because a duplicate beat closes
+nothing (an accepted SnpResp needs the target's half flag clear, and a closing beat needs it set).
+For example, when the last SnpResp of tracker 12 and the second beat of the last SnpRespData of
+tracker 5 arrive together, the "both" pick names tracker 5 and the summary of 12 follows a cycle
+later.
+
+We register the pick alone because a summary picked from the present table missed the clock into
+the trackers, and a registered summary missed it into its own register. In every simulation
+``a_snp_pick_ahead`` compares the pick with the lowest complete entry of the table's next state,
+and ``a_snp_done_summary`` and ``a_snp_done_lowest`` compare the report with the table.
 
 ``shn_trk_entry`` holds the state register, decodes the request kind for the stages, frees the
 line buffer, retires and allocates. The state and the steps that one stage asks of a later one
@@ -643,8 +659,9 @@ Every RAM access is one of five kinds, and each RAM takes at most one a cycle, i
 Hits wait in a pool of sixteen in the hit path (``shn_slc_hit_path``) rather than in one queue. In
 each cycle the oldest hit whose RAM is open starts, so a hit to a RAM that is busy with a fill, a
 victim read, a fix-up or another hit holds back nobody else, and hits to one RAM still start in
-the order they came. A hit that arrives at an idle hit path with an open RAM starts in the same
-cycle without entering the pool, which keeps the first beat three cycles after the command. The
+the order they came. A hit can also bypass the pool. It starts in the cycle it arrives when no
+waiting hit can start, no RAM is due (see below), the path can start a line and its own RAM is
+open, which keeps the first beat three cycles after the command on an idle node. The
 order of CompData between transactions is free, and the two beats of one line leave DAT out
 back to back and in order.
 
@@ -659,13 +676,16 @@ The start choice reads the registered due flags for this, since a start needs th
 and in a cycle with room a due RAM is held. With two RAMs held and room for one line, the younger
 hit waits for the next room (review row 32). Reads and fill writes already started finish, the RAM
 opens, and the hit starts. The counter saturates at
-32, and the RAM becomes due in the second cycle after the count reaches 32, because that flag is
-registered. Neither the cycle in which a hit starts nor the next one is counted for the hits of the
-RAM still waiting, so a hit queued behind another closes the RAM 35 cycles after that start,
-against 34 cycles after a hit is taken (review row 34). The unit test that streams fills and line
-reads to one RAM (``test_slc_data.py::test_hit_wait_bounded``) requires the hit's first beat
-within 41 cycles of the command, the 32 cycles of the limit and 9 for the reads and fills already
-started to drain. A due RAM is held only in
+32. A hit waits from the cycle after it is taken, the counter reads 32 in the cycle after the
+32nd counted cycle, and the due flag is registered from that, so the RAM is due from the second
+cycle after the 32nd counted cycle. Neither the cycle in which a hit starts nor the next one is
+counted for the hits of the RAM still waiting, so a hit queued behind another closes the RAM 35
+cycles after that start, against 34 cycles after a hit is taken (review row 34). The unit test
+that streams fills and line reads to one RAM (``test_slc_data.py::test_hit_wait_bounded``)
+requires the hit's first beat within 41 cycles of the command. That is the 32 cycles of the
+limit, one for the cycle in which the hit enters its slot, one for the due register, four for a
+fill that started just before the hold, and three from the hit's start to its first beat. A due
+RAM is held only in
 cycles in which the hit path has room for a line in its output buffer and fix-up queue, counting
 the beats still in the read path. Corrected beats of earlier hits can therefore leave a due RAM
 unheld for a few cycles while DAT out has room (review row 33). A hit that waits because DAT out is
@@ -701,6 +721,11 @@ read path, and each path is fed by one issuer that reads one RAM a cycle. Two RA
 deliver to one path in the same cycle, which was the beat lost in review finding 17. The hit
 path's output buffer holds six beats, so a stream of hits to different RAMs keeps DAT out busy in
 every cycle.
+
+The data array shows one ready for each of its three queues (hits, line reads and swaps, fills),
+each from registers, and the POC queue takes the one that its command's operation needs, so no
+path runs from the command port to a ready port. The hit path is ready while its pool has a free
+slot.
 
 Commands for the line buffers keep their own order. Every command other than a hit is first
 written into one input register and goes into its queue in the next cycle. A command can follow a
@@ -922,8 +947,9 @@ predicts every response, the SLC and SF rows, and memory. The ports do not show 
 node runs the passes of requests for different lines, nor when a tracker's locks are released, and
 both decide victims, fill ways, RRIP values and NRU bits. So the testbench has one view inside the
 node, the pass monitor (``dv/tb/shn_hnf_pass_monitor.sv``), which is bound into the testbench top and
-reads the POC queue and the tag pipeline by hierarchical reference. It reports four events and
-nothing else:
+reads the POC queue, the tag pipeline and the top's flush-walk and way-group signals by
+hierarchical reference.
+It reports these events and nothing else:
 
 .. list-table:: Pass monitor events
    :header-rows: 1
@@ -941,8 +967,12 @@ nothing else:
    * - Flush pass taken
      - SLC set, way group, the way whose clean line it invalidated, and the dirty way it handed to
        a flush tracker
+   * - Way group closed or opened
+     - for each group, whether it closed or opened, and whether the rules say that it must close
+       or open in this cycle
 
-Apart from the flush pass, the monitor carries no way, victim, state or data. The scoreboard ties each tracker to its request
+Apart from the flush pass, the monitor carries no way, victim, state or data. The scoreboard ties
+each tracker to its request
 and applies the request's deciding pass when the tracker's first result is taken. An allocation of
 a completing step (an instruction fill, dirty snoop data, an atomic's or a declined stash's new
 line) waits for the tracker's completing pass. Each pass sees as locked the ways of every other
@@ -951,8 +981,8 @@ compares locks in P1 and its result is taken in P4. A back-invalidation takes th
 allocated for back-invalidations in the order of the passes that made them. The model then
 predicts every victim and every way exactly, and the array check compares the rows way by way.
 
-The testbench closes a way group in the model when it writes ``OFF_REQ``, and from then on the
-model follows the walk pass by pass. A flush pass that drops a clean line takes it out of the model
+The scoreboard closes a way group in the model when the monitor reports the group closed, and
+from then on the model follows the walk pass by pass. A flush pass that drops a clean line takes it out of the model
 at once, and the line leaves its partition's occupancy in that cycle. The scoreboard checks that the
 way is the lowest clean way of the group that no tracker locks, with the lock rules above. A flush
 pass that hands a dirty line on is matched with the flush tracker allocated for that line in the
@@ -960,8 +990,27 @@ same cycle, and the model writes the line to memory and invalidates its way when
 pass is taken. A read of a line of the group is therefore a hit before the pass that
 takes the line out and a miss after it, and a request that arrives while a flush tracker holds the
 line waits behind it as it would behind any other tracker of its line. When a power-down is
-withdrawn, the lines that no flush pass took out stay in the model, and when ``sram_pwr_o`` shows
-the group OFF, the model must hold no line of it.
+withdrawn, the group opens in the model when the monitor reports it open, and the lines that no
+flush pass took out stay in the model. When ``sram_pwr_o`` shows the group OFF, the model must hold
+no line of it.
+
+A pass chooses its victim among the open groups in P2 and replays in P3 if the group has closed
+since, so the monitor delays a closing by one cycle and an opening by two. Each then comes out in
+the cycle of the first pass result that it governs, and the scoreboard applies it before that
+result. Beside each event the monitor gives the cycle in which the rules of *Serchio-HNF interface
+specification*, Power, want it, worked out from ``OFF_REQ`` and the flush walk's handshake alone
+and not from the group's state. A group must close in the first cycle in which ``OFF_REQ`` is
+set. A withdrawn power-down must open the group in the cycle after the later of the first cycle
+in which ``OFF_REQ`` reads clear and the cycle in which the group's last flush pass writes its tag
+row in P3, and a pass that was on offer when ``OFF_REQ`` cleared counts, because it is issued
+anyway. The scoreboard fails a closing or opening that comes in another cycle than the rules give.
+The opening at the end of a power-up has no such cycle in the monitor and is taken as reported
+(``test_withdraw_fills.py::power_up_opens_after_delay`` checks its delay).
+
+For example, if ``OFF_REQ`` of group 1 is cleared by a write whose access cycle is cycle 100 while
+the walk offers a pass of the group, and the pipeline takes that pass in cycle 101, the pass
+writes its tag row in cycle 104 and the group opens in cycle 105. Its opening is reported in cycle
+107, with the result of the first pass that could fill the group.
 
 A flush pass writes its tag row in P3, a cycle before a tracker's result is taken in P4. The monitor
 holds the flush pass for that cycle, so that flush passes and pass results come out in the order in
@@ -973,6 +1022,11 @@ tracker, or no tracker is free for the flush.
 
 The monitor's outputs are read by the testbench through the hierarchy. It is bound from its own
 file, so the gate-level runs, whose netlist has none of the names it reads, leave it out.
+Two checkers are bound into the testbench top in the same way and report nothing. The CAM check
+(``dv/tb/shn_hnf_cam_check.sv``) asserts at every back-invalidation allocation that the evicting
+pass decides on another line and that every busy tracker of the victim line is younger than it,
+and at every flush allocation that no tracker holds the line. The write-back queue check is
+described under Victims and locks.
 
 .. list-table:: Pass monitor outputs
    :header-rows: 1
@@ -1027,10 +1081,27 @@ file, so the gate-level runs, whose netlist has none of the names it reads, leav
    * - ``flush_dirty_way_o``
      - 4
      - Its way, the lowest dirty and unlocked way of the group
+   * - ``grp_close_o``
+     - ``N_WAYGRP``
+     - One bit for each group that closed, a cycle late
+   * - ``grp_close_due_o``
+     - ``N_WAYGRP``
+     - One bit for each group that the rules close, in the same cycle as ``grp_close_o``
+   * - ``grp_open_o``
+     - ``N_WAYGRP``
+     - One bit for each group that opened, two cycles late
+   * - ``grp_open_due_o``
+     - ``N_WAYGRP``
+     - One bit for each group whose withdrawn power-down the rules open, in the same cycle as
+       ``grp_open_o``
 
-The monitor checks two things itself. A tracker that sets its decided bit must be the one whose
+The monitor checks four things itself. A tracker that sets its decided bit must be the one whose
 result is taken in that cycle, or the scoreboard would tie the pass to the wrong tracker. A flush
-pass's ways must lie in its own group, and no pass result may share its cycle.
+pass's ways must lie in its own group, and no pass result may share its cycle. After a
+power-down is withdrawn, the walk may finish the pass of the group that it was offering but must
+offer no other. The flush passes that the monitor follows from the walk's handshake must reach P3
+three cycles after the pipeline takes them, as the pipeline's own do, so the opening cycle that
+the monitor works out follows the pipeline's timing.
 
 The testbench hands each event to the callables in ``flush_pass_listeners`` as a ``FlushPass``
 (SLC set, group, clean way, dirty way), with ``None`` for a way the pass did not touch. The
@@ -1047,6 +1118,7 @@ sends copy-backs while the walk drops its lines.
 A pass whose victim by the rule is the line of an older or decided live tracker fails the check,
 because the node must replay it. A line that MakeUnique or MakeInvalid drops leaves its way
 unlocked, as the node does. The gate-level run leaves the monitor out, so there the scoreboard
-decides a request when the ports first show it, which is exact only for requests that do not
-overlap in one set. It sees no flush pass either, so a power-down of a group that holds lines
-fails the check when the group goes OFF, and no gate-level test powers a group down.
+decides a request when the ports first show it, which is exact only for requests that do not overlap
+in one set. It sees no flush pass and no group event either. The scoreboard then closes a group when
+the testbench writes ``OFF_REQ`` and opens a withdrawn one at once, a power-down of a group that
+holds lines fails the check when the group goes OFF, and no gate-level test powers a group down.
