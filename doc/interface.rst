@@ -1774,7 +1774,7 @@ of the written bytes.
 
 The last free entry is kept for back-invalidation data. Any other pass that needs an entry replays
 while one entry or none is free. A back-invalidation replays when none is free, or when one is free
-and another waiting back-invalidation holds the turn (see Ordering). A back-invalidation that has
+while any back-invalidation waits and the turn is not its own (see Ordering). A back-invalidation that has
 waited for an earlier write of its line would otherwise lose each freed entry to passes that are
 already in the pipeline. A back-invalidation that replays for want of an entry is not issued again
 until the queue frees an entry or the turn passes to it, so waiting back-invalidations leave the
