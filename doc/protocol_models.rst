@@ -130,9 +130,13 @@ queue of one entry and one SF way a set. Lines 0 and 2 are written (their fill
 is dirty), the others are read.
 
 Passes run through four stages. Arbitration puts one pass into the issue
-register, replays first, oldest first, then first passes, oldest first. P0
-takes the register's pass unless its set is in P1, P2 or P3, and the register
-then keeps it and blocks the others, as in the node. P0 reads the tag bank and
+register, replays first, oldest first, then first passes, oldest first. This
+is the order the node had when the model was written. The node now issues
+completing passes first, then the passes of flush trackers, then replays and
+first passes together, oldest first, and the model was not changed to match
+(see What the models leave out). P0 takes the register's pass unless its set
+is in P1, P2 or P3, and the register then keeps it and blocks the others, as
+in the node. P0 reads the tag bank and
 the SF bank, P1 carries the read data, P2 compares, builds the locked-way mask
 from the lock table, picks the victim and searches the write-back queue, and
 P3 searches the hazard CAM for the victims, decides, records the locks and
@@ -334,9 +338,16 @@ What the models leave out
   ordering against the queue.
 * The pipeline model's write-back queue has one entry and keeps none for
   back-invalidations, and its back-invalidation carries no data. The node keeps
-  the last free entry for back-invalidations, and holds a back-invalidation's
-  dirty data while the queue holds an earlier write of its line. Both are
-  checked in simulation only (review rows 36 to 40).
+  the last free entry for back-invalidations, gives it to waiting
+  back-invalidations in turn, lets a waiting one sleep until a release or its
+  turn, and holds a back-invalidation's dirty data while the queue holds an
+  earlier write of its line. These are checked in simulation only (review
+  rows 36 to 45).
+* The pipeline model issues replays ahead of first passes. The node issues
+  replays and first passes together in age order, because with replays first
+  three or more misses of one full SF set could keep an older tracker's first
+  pass out for good (review row 55). The case found takes four trackers, one
+  more than the model has, and the model was not run with the node's order.
 * The pipeline model has no RRIP, no partitions or way groups, no completing
   passes, no flush passes and no scrubber. Its SF has one way a set and its
   requesters hold a line from the deciding pass on, with no data. It has room
