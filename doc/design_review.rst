@@ -304,6 +304,22 @@ back-invalidation goes in front of those trackers. Rows 21 to 24 are its finding
        whatever their ages.
      - ``dv/unit/pipe/test_tag_pipe.py::back_to_back_and_interlock``, ``make formal``
        (``shn_inclusion``)
+
+Review of the input register and hit-wait changes
+-------------------------------------------------
+
+Rows 25 to 28 are the findings of the review of the data array's input register in front of its
+line-buffer queues and of the bound on a hit's wait for its RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
    * - 25
      - A swap in the data array's input register is counted in neither queue's ready, so the
        line-read queue takes a line read while it holds 7 entries and a swap waits in the
@@ -384,9 +400,26 @@ the grant, and the PCrdGrant event of ingress registered. Rows 29 and 30 are its
      - Full-size synthesis of the registered summary missed the clock into the summary registers
        and into the registered tracker index. Only the one-hot pick is registered now, and the
        index and summary are AND-ORs over it. The path into the pick is timed by ``make synth``.
-     - ``make synth``; ``dv/unit/snoop/test_snoop_engine.py`` with ``a_snp_done_summary`` and
-       ``a_snp_done_lowest``; every seed of ``dv/tb/test_random_mix.py`` and
-       ``dv/tb/test_random_reads.py``
+     - ``make synth``, ``dv/unit/snoop/test_snoop_engine.py`` with ``a_snp_done_summary`` and
+       ``a_snp_done_lowest``, and every seed of ``dv/tb/test_random_mix.py`` and
+       ``dv/tb/test_random_reads.py``. The pick was later formed ahead of the answer checks, and
+       ``test_snoop_engine.py::last_two_targets_close_together`` and
+       ``::answers_for_two_trackers_together`` cover that form with ``a_snp_pick_ahead``.
+
+Found by a failing test
+-----------------------
+
+Row 31 came from a failing test, not from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
    * - 31
      - The hold is registered from the room for a line, so in the cycle in which DAT out frees room
        the held RAM is not yet closed. A hit to another RAM, a fill or a line read takes the room,
@@ -639,7 +672,9 @@ from a review. Rows 43 to 45 came from a design review of the change.
        passes (Ordering).
      - medium
      - Fixed with row 44.
-     - See row 44.
+     - ``dv/tb_small/test_wbq_bound.py::back_invalidations_wait_for_write_credit``, in which eight
+       reads of lines on memory nodes 0 to 3 must finish within 2,000 cycles beside 11 waiting
+       back-invalidations (see row 44).
    * - 43
      - Three entries free at once. Holder H takes one in cycle 0, and its waiting bit clears in
        cycle 1. In cycle 1 the turn still names H, and the next waiter N, one cycle behind, takes
