@@ -132,18 +132,21 @@ class HangWatch:
 
 
 class Counts:
-    """Stimulus measures: memory writes open at once (the write-back queue's fill) and snoops that
-    met a request of the snooped cluster to the same line."""
+    """Stimulus measures: memory writes open at once (the write-back queue's fill), snoops that met
+    a request of the snooped cluster to the same line, and the cycle in which each way group first
+    showed OFF on sram_pwr_o."""
 
     def __init__(self, env):
         self.env = env
         self.open_writes = 0
         self.most_open_writes = 0
         self.raced_snoops = 0
+        self.went_off = {}
         scoreboard = env.scoreboard
         memory_request = scoreboard.memory_request
         write_done = scoreboard.memory_write_done
         snoop_sent = scoreboard.snoop_sent
+        group_went_off = scoreboard.group_went_off
 
         def on_memory_request(node, flit, cycle):
             if flit.opname().startswith("Write"):
@@ -161,9 +164,14 @@ class Counts:
                 self.raced_snoops += 1
             snoop_sent(flit, cycle)
 
+        def on_group_off(group):
+            self.went_off.setdefault(group, env.cycle)
+            group_went_off(group)
+
         scoreboard.memory_request = on_memory_request
         scoreboard.memory_write_done = on_write_done
         scoreboard.snoop_sent = on_snoop
+        scoreboard.group_went_off = on_group_off
 
     def node_reset(self):
         self.open_writes = 0
@@ -229,6 +237,7 @@ async def small_mix(dut, requests):
     # The model's event counts restart at the reset, so we add them up around it
     events = collections.Counter()
     group = plan["down_group"]
+    down_requested = None
     went_off = None
     power_up_cycles = None
     withdrawn_while = None
@@ -250,6 +259,7 @@ async def small_mix(dut, requests):
         # Power-down under traffic
         if issued == plan["down_at"]:
             env.log.info(f"cycle {env.cycle}: OFF_REQ for group {group}")
+            down_requested = env.cycle
             await set_off_req(env, env.scoreboard.off_req | 1 << group)
             for node in env.memory:
                 node.write_latency = SLOW_WRITE_CYCLES
@@ -263,8 +273,9 @@ async def small_mix(dut, requests):
             await set_off_req(env, env.scoreboard.off_req | other)
             await env.wait_cycles(plan["withdraw_after"])
             withdrawn_while = "OFF" if env.groups_off & other else "closing"
+            down_state = "OFF" if env.groups_off >> group & 1 else "not OFF"
             env.log.info(f"cycle {env.cycle}: OFF_REQ for group {plan['withdraw_group']} withdrawn while "
-                         f"{withdrawn_while}")
+                         f"{withdrawn_while}, with group {group} {down_state}")
             if withdrawn_while == "OFF":
                 # The group flushed faster than we withdrew: power it up as above
                 await power_up(env, plan["withdraw_group"], watch)
@@ -296,12 +307,17 @@ async def small_mix(dut, requests):
     memory_errors_seen = sum(node.write_errors for node in env.memory) - env.memory_errors_before
     unmapped_model = env.model.records.get(ERRK_UNMAPPED, {}).get("count", 0)
     events.update(env.model.events)
+    if group in counts.went_off:
+        flushed = f"OFF {counts.went_off[group] - down_requested} cycles after OFF_REQ"
+    else:
+        flushed = "not OFF before the reset"
     env.log.info(f"seed {seed}: {issued} requests ({', '.join(f'{k} {v}' for k, v in source.counts.items())}), "
                  f"{env.scoreboard.checked_responses} responses checked; SF allocations {events['SF_ALLOC']}, "
                  f"back-invalidations {events['SF_BACK_INV']}, SLC evictions {events['SLC_EVICT']}; "
                  f"{counts.raced_snoops} snoops met a request of their cluster; up to {counts.most_open_writes} "
-                 f"memory writes open; group {group} OFF after {went_off} cycles and open {power_up_cycles} "
-                 f"cycles after OFF_REQ cleared; group {plan['withdraw_group']} withdrawn while "
+                 f"memory writes open; group {group} {flushed}, "
+                 f"OFF {went_off} cycles after the drain before its power-up and open {power_up_cycles} cycles "
+                 f"after OFF_REQ cleared; group {plan['withdraw_group']} withdrawn while "
                  f"{withdrawn_while}; oldest wait {watch.oldest} cycles")
     expect(errors[ERRK_UNMAPPED] == unmapped_model, f"ERR_COUNT of unmapped addresses is "
            f"{errors[ERRK_UNMAPPED]}, the model reported {unmapped_model}")
