@@ -54,10 +54,15 @@ Units
      - The trackers and their state machines, the same-line chains, the way locks, and the
        schedulers towards the pipeline, snoops, memory and responses.
    * - Tag pipeline
-     - ``shn_tag_pipe``, ``shn_pipe_decide``, ``shn_rrip_victim``, ``shn_set_array``,
-       ``shn_set_bank``, ``shn_set_ctrl``, ``shn_set_rd_mux``
+     - ``shn_tag_pipe``, ``shn_tag_compare``, ``shn_rrip_victim``, ``shn_pipe_commit``,
+       ``shn_pipe_decide``, ``shn_bi_turn``, ``shn_set_array``, ``shn_set_bank``,
+       ``shn_set_ctrl``, ``shn_set_rd_mux``
      - One pass a cycle: tag read, compare, decision, victim choice, write-back. Also array
-       initialization after reset, flush passes and scrub passes.
+       initialization after reset, flush passes and scrub passes. ``shn_tag_pipe`` holds P0 to P2
+       and ``shn_tag_compare`` the compare, victim and flush choice of P2. ``shn_pipe_commit``
+       makes the decision, the write-back and the side requests of P3 and registers the result
+       for P4, and ``shn_bi_turn`` keeps the back-invalidations' turns for the last write-back
+       queue entry.
    * - Snoop filter
      - ``shn_snoop_filter``, ``shn_sf_lookup``
      - The SF rows, compare and NRU victim, merged into the pipeline's stages.

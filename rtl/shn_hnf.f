@@ -6,6 +6,7 @@ rtl/shn_slc_data_pkg.sv
 rtl/shn_age_matrix.sv
 rtl/shn_atomic_alu.sv
 rtl/shn_atomics.sv
+rtl/shn_bi_turn.sv
 rtl/shn_cfg_regs.sv
 rtl/shn_clk_gate.sv
 rtl/shn_data_buf.sv
@@ -19,6 +20,7 @@ rtl/shn_mem_map.sv
 rtl/shn_mem_map_pick.sv
 rtl/shn_mem_req_tx.sv
 rtl/shn_partition.sv
+rtl/shn_pipe_commit.sv
 rtl/shn_pipe_decide.sv
 rtl/shn_poc_arb.sv
 rtl/shn_poc_issue.sv
@@ -48,6 +50,7 @@ rtl/shn_snoop_engine.sv
 rtl/shn_sf_lookup.sv
 rtl/shn_snoop_filter.sv
 rtl/shn_sync.sv
+rtl/shn_tag_compare.sv
 rtl/shn_tag_pipe.sv
 rtl/shn_trk_plan.sv
 rtl/shn_trk_done.sv

@@ -73,8 +73,8 @@ endmodule
 bind shn_hnf_tb shn_hnf_wbq_check u_wbq_check (
     .clk_i       (node_clk),
     .rst_ni      (node_rst_n),
-    .bi_wait_i   (u_dut.u_pipe.bi_wait_q),
-    .turn_valid_i(u_dut.u_pipe.turn_valid_q),
-    .turn_i      (u_dut.u_pipe.turn_q),
+    .bi_wait_i   (u_dut.u_pipe.u_commit.u_bi_turn.bi_wait_q),
+    .turn_valid_i(u_dut.u_pipe.u_commit.u_bi_turn.turn_valid_q),
+    .turn_i      (u_dut.u_pipe.u_commit.u_bi_turn.turn_q),
     .wbq_full_i  (u_dut.u_pipe.wbq_full_i)
 );
