@@ -1662,36 +1662,195 @@ bit unless it invalidates the entry. When that leaves every valid entry of the s
 set, every other entry's bit is cleared. A new entry starts with the bit set, and an invalid
 entry has it clear.
 
-**Locks.** A tracker locks the SLC and SF ways that its deciding pass used or allocated, until it
-retires. A deciding pass that drops its SLC line unread (MakeUnique, MakeInvalid) does not lock
-that way, while one that drops it after reading or snooping (ReadUnique, CleanUnique,
-CleanInvalid) does. A pass compares locks when it enters the pipeline, three cycles before its
-result is taken, so a tracker that retires in those three cycles still locks its ways for that
-pass. A locked way is never a victim, never scrubbed and never flushed. An SLC or SF victim
-whose line is the line of a live tracker that was allocated before the request or has had its
-deciding pass is not taken either, and the pass replays instead. A victim whose line belongs only
-to younger trackers without their deciding pass is taken. For an SLC victim their passes then miss
-the SLC. For an SF victim the back-invalidation goes first: it is placed ahead of those trackers,
-which keep their order behind it and act only once it has retired, so their deciding passes miss
-the SF. A pass of theirs that was already on its way to the pipeline is replayed. A request that
-is still in the REQ buffer holds no tracker, so its line can be taken, and the request then waits
-behind the back-invalidation. A request that arrived before the deciding one, and was not retried,
-already holds a tracker. The oldest live tracker therefore replays only on ways and lines held by
-trackers that have had their deciding pass, and these retire without waiting for it. Locks
-depend on timing, so a model predicts the victim by applying the rules above with some subset of
-the ways that other live trackers may lock left out, and accepts the node's choice if one such
-subset gives it. Apart from the order of passes below, replays change only the timing.
+**Locks.** A tracker locks the SLC and SF ways that its passes use or allocate, and it holds every
+lock until it retires. A completing pass keeps the locks of the deciding pass and adds the way that
+it writes or allocates. That way needs the lock as much as a deciding pass's way does, because the
+data array writes the line after the pass, and no victim choice, scrub step or flush may act on the
+way before the tracker is done with it. A pass that drops its SLC line unread (MakeUnique,
+MakeInvalid) does not lock that way, while one that drops it after reading or snooping keeps the
+way locked even though the way is now invalid. In the table, the hit way is the way in which the
+pass finds its line, and the SF entry is the way of the line's entry, found or allocated.
 
-The following passes lock no way of the array named, because they leave its entry alone:
+.. list-table:: Ways locked by each pass
+   :header-rows: 1
+   :widths: 22 22 14 10 10 22
 
-* An Evict, and a CleanUnique that keeps its SLC line (Comp I to a cluster that no longer holds
-  the line, or SC to an exclusive one whose monitor has lost it), lock no SLC way.
-* The deciding pass of a WriteBackPtl locks no SLC way, because the SLC is looked up only by its
-  completing pass.
-* ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl lock no SF way.
+   * - Pass
+     - SLC way locked
+     - SF way locked
+     - From
+     - Until
+     - Notes
+   * - ReadShared, ReadClean, deciding
+     - hit way
+     - SF entry
+     - deciding pass
+     - retirement
+     - Also with ``excl``. A miss locks no SLC way, also for an instruction read that fills.
+   * - ReadShared, ReadClean, completing
+     - adds the way that takes dirty snoop data or an instruction fill
+     - as deciding
+     - completing pass
+     - retirement
+     - On a miss the way is newly allocated. An instruction fill chooses its way only here.
+   * - ReadOnce, deciding
+     - hit way
+     - SF entry if found
+     - deciding pass
+     - retirement
+     - Also for reads from an I/O requester that are served as ReadOnce. No completing pass.
+   * - ReadNoSnp, deciding
+     - hit way
+     - none
+     - deciding pass
+     - retirement
+     - The SF is not read.
+   * - ReadUnique, deciding
+     - hit way
+     - SF entry
+     - deciding pass
+     - retirement
+     - Also when the line is discarded in this pass.
+   * - CleanUnique granted UC, deciding
+     - hit way
+     - SF entry
+     - deciding pass
+     - retirement
+     - Also with ``excl``, and also when the line is discarded in this pass.
+   * - CleanUnique answered Comp I or Comp SC
+     - none
+     - SF entry if found
+     - deciding pass
+     - retirement
+     - The SLC line is left alone.
+   * - MakeUnique
+     - none
+     - SF entry
+     - deciding pass
+     - retirement
+     - The SLC line is discarded unread.
+   * - Evict
+     - none
+     - SF entry if found
+     - deciding pass
+     - retirement
+     -
+   * - WriteBackFull, WriteCleanFull, WriteEvictFull, deciding
+     - hit way, or the allocated way
+     - SF entry if found
+     - deciding pass
+     - retirement
+     - The SF way is locked also when R is not present and when the entry is unchanged
+       (WriteCleanFull). With no candidate way no SLC way is locked.
+   * - WriteBackPtl, deciding
+     - none
+     - SF entry if found
+     - deciding pass
+     - retirement
+     - The SLC is looked up only by the completing pass.
+   * - WriteBackPtl, completing
+     - hit way that takes the merged bytes
+     - as deciding
+     - completing pass
+     - retirement
+     - No SLC way when the data misses or comes in state I.
+   * - WriteUnique, WriteNoSnp, deciding
+     - hit way
+     - SF entry if found, for WriteUnique only
+     - deciding pass
+     - retirement
+     - Full and partial forms alike.
+   * - Stashing write, deciding
+     - hit way
+     - SF entry
+     - deciding pass
+     - retirement
+     - The entry names T alone from this pass.
+   * - Stashing write, completing
+     - adds the allocated way when a decline keeps a line that missed
+     - as deciding
+     - completing pass
+     - retirement
+     - The SF way stays locked after the decline has cleared T's presence bit.
+   * - CleanShared, CleanInvalid, deciding
+     - hit way
+     - SF entry if found
+     - deciding pass
+     - retirement
+     - Also when CleanInvalid discards the line in this pass.
+   * - MakeInvalid
+     - none
+     - SF entry if found
+     - deciding pass
+     - retirement
+     - The SLC line is discarded unread.
+   * - Atomic, deciding
+     - hit way
+     - SF entry if found
+     - deciding pass
+     - retirement
+     - An atomic with an illegal size, alignment or operation locks no way.
+   * - Atomic, completing
+     - adds the allocated way when the result misses
+     - as deciding
+     - completing pass
+     - retirement
+     -
+   * - Completing pass of ReadUnique, CleanUnique, a full copy-back, WriteUnique, WriteNoSnp,
+       CleanShared or CleanInvalid
+     - as deciding
+     - as deciding
+     - deciding pass
+     - retirement
+     - The pass writes, drops or restores the line only in a way that is locked already.
+   * - Back-invalidation, completing
+     - hit way that takes dirty data
+     - none
+     - completing pass
+     - retirement
+     - There is no deciding pass. The victim entry's way holds the new entry, which the tracker
+       that took it locks.
+   * - Flush tracker's pass
+     - the dirty way that it writes back
+     - none
+     - its pass
+     - retirement
+     -
+   * - Flush pass, scrub pass
+     - none
+     - none
+     -
+     -
+     - They hold no tracker. They skip locked ways, and a locked way of the group leaves a flushed
+       set unfinished.
+   * - Any pass that replays
+     - none added
+     - none added
+     -
+     -
+     - The tracker keeps the locks it already holds.
 
-A declined stash clears T's presence bit (see Stashing writes) in its completing pass, after T
-has answered. Until then the SF entry names T alone and its way stays locked by the stash.
+A pass compares locks when it enters the pipeline, three cycles before its result is taken, so a
+tracker that retires in those three cycles still locks its ways for that pass. A lock is in place
+for every later pass of the set. A locked way is never a victim, never scrubbed and never flushed.
+An SLC or SF victim whose line is the line of a live tracker that was allocated before the request
+or has had its deciding pass is not taken either, and the pass replays instead. A back-invalidation
+and a flush tracker count as having had their deciding pass from their allocation. A victim whose
+line belongs only to younger trackers without their deciding pass is taken. For an SLC victim
+their passes then miss the SLC. For an SF victim the back-invalidation goes first: it is placed
+ahead of those trackers, which keep their order behind it and act only once it has retired, so
+their deciding passes miss the SF. A pass of theirs that was already on its way to the pipeline is
+replayed. A request that is still in the REQ buffer holds no tracker, so its line can be taken, and
+the request then waits behind the back-invalidation. A request that arrived before the deciding
+one, and was not retried, already holds a tracker. The oldest live tracker therefore replays only
+on ways and lines held by trackers that have had their deciding pass, and these retire without
+waiting for it.
+
+Locks depend on timing, so a model predicts the victim by applying the rules above with some
+subset of the ways that other live trackers may lock left out, and accepts the node's choice if one
+such subset gives it. A way that a completing pass locks may be locked from the time the inputs of
+that pass are in (write data, snoop answers or memory data) until the tracker retires. Apart from
+the order of passes below, replays change only the timing.
 
 **Order of passes.** The ports do not show in which order the deciding passes of requests for
 different lines run while the requests are in the node together, and a replay can change that
