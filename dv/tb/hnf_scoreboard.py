@@ -22,12 +22,10 @@ GRANT_SLACK = 16
 # three cycles before the result still locked its ways for that pass
 LOCK_LAG = 3
 DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
-# Passes that neither read nor change an array entry of their line use no way of that array, so
-# they lock none. An Evict, and a CleanUnique that keeps the SLC line, leave the SLC alone, and a
-# WriteBackPtl looks up the SLC only at its completing pass. The NoSnp requests never look at the
-# SF, and WriteCleanFull leaves its entry as it was.
+# Deciding passes that lock no SLC way though the line may be there. A CleanUnique granted UC is
+# the exception, and a WriteBackPtl locks its hit way only at a completing pass that merges.
 SLC_UNUSED = ("Evict", "CleanUnique", "WriteBackPtl")
-SF_UNUSED = ("ReadNoSnp", "WriteNoSnpFull", "WriteNoSnpPtl", "WriteCleanFull")
+SF_UNUSED = ("ReadNoSnp", "WriteNoSnpFull", "WriteNoSnpPtl")
 TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
 TRK_FLUSH = PKG.enums["shn_trk_kind_e"]["TRK_FLUSH"]
@@ -441,7 +439,10 @@ class Scoreboard:
         if isinstance(owner, FlushTracker):
             self._flush_pass(owner, kind)
             return
-        if owner is None or not hasattr(owner, "txn_id"):
+        if hasattr(owner, "presence"):
+            self._back_inv_pass(owner, kind)
+            return
+        if owner is None:
             return
         plan = self.plans.get(owner)
         if plan is None:
@@ -450,6 +451,13 @@ class Scoreboard:
             self._decide_now(owner)
         else:
             self._complete_now(plan)
+
+    def _back_inv_pass(self, back_inv, kind):
+        """A back-invalidation has only a completing pass, and one that writes dirty data into the
+        SLC copy locks that way."""
+        update = getattr(back_inv, "slc_update", None)
+        if update is not None:
+            back_inv.slc_lock = update
 
     def tracker_retired(self, trk):
         owner = self.live.pop(trk, "none")
@@ -473,9 +481,12 @@ class Scoreboard:
                 if owner.way is not None and owner.slc_set == slc_set:
                     slc |= 1 << owner.way
                 continue
-            # A back-invalidation has no deciding pass of its own, so it locks no way. The way its
-            # victim left holds the new entry, which the tracker that made it locks.
+            # A back-invalidation locks only the SLC way taking its dirty data. The SF way it left
+            # holds the new entry, which the tracker that made it locks.
             if hasattr(owner, "presence"):
+                held = getattr(owner, "slc_lock", None)
+                if held is not None and held[0] == slc_set:
+                    slc |= 1 << held[1]
                 continue
             plan = self.plans.get(owner)
             if plan is None:
@@ -492,14 +503,17 @@ class Scoreboard:
         A line that MakeUnique or MakeInvalid drops, whose data nothing reads, leaves its way unlocked."""
         geo = self.model.geo
         line = plan.request.line
+        opcode = plan.request.opcode
         slc_way = self.model.slc.lookup(line)[1]
         sf_way = self.model.sf.lookup(line)[1]
         plan.lock_slc_set = geo.slc_set(line)
         plan.lock_sf_set = geo.sf_set(line)
+        if getattr(plan, "atomic_illegal", False):
+            return
         used = before[0]
-        if used is not None and slc_way is None and plan.request.opcode in DATALESS_DROPS:
+        if used is not None and slc_way is None and opcode in DATALESS_DROPS:
             used = None
-        if plan.request.opcode in SLC_UNUSED and slc_way == used:
+        if opcode in SLC_UNUSED and not (opcode == "CleanUnique" and plan.grant == ST_UC):
             used = slc_way = None
         for way in (used, slc_way, plan.fill[2] if plan.fill and plan.fill[1] == plan.lock_slc_set else None):
             if way is not None:
@@ -551,9 +565,14 @@ class Scoreboard:
     def _check_victims(self, txn, victims):
         for array, line in victims:
             for owner in self.live.values():
+                # Back-invalidations and flush trackers count as decided from allocation
                 if isinstance(owner, FlushTracker) and owner.line == line:
                     self.fail(f"{txn} (tracker {txn.tracker}) passed without a replay, but its {array} victim by "
                               f"the replacement rule is {line:#x}, the line of {owner}, so the pass must replay")
+                if hasattr(owner, "presence") and owner.line == line:
+                    self.fail(f"{txn} (tracker {txn.tracker}) passed without a replay, but its {array} victim by "
+                              f"the replacement rule is {line:#x}, the line of the back-invalidation on tracker "
+                              f"{owner.tracker}, so the pass must replay")
                 if owner is txn or owner is None or not hasattr(owner, "txn_id") or owner.line != line:
                     continue
                 if owner.alloc_seq < txn.alloc_seq or owner in self.plans:
@@ -563,10 +582,28 @@ class Scoreboard:
 
     def _complete_now(self, plan):
         steps, plan.array_steps = plan.array_steps, []
+        if plan.request.opcode == "WriteBackPtl":
+            self._merge_lock(plan)
         if not steps:
             plan.completed_early = True
             return
         self._run_steps(plan, steps)
+
+    def _merge_lock(self, plan):
+        """A WriteBackPtl's completing pass locks the way that takes its bytes. The model merged them
+        when the data was sent, and the line cannot leave its way in between, because a decided
+        tracker's line is never a victim."""
+        if not getattr(plan, "placed", False):
+            self.fail(f"completing pass of {plan.txn} before its data was sent")
+        if getattr(plan, "copy_back_result", None) != "merged":
+            return
+        slc_set, way = self.model.slc.lookup(plan.request.line)
+        if way is None:
+            self.fail(f"{plan.txn} merged into the SLC, but the model lost the line before the completing pass")
+        plan.slc_lock |= 1 << way
+        if self.env.trace is not None:
+            self.env.trace.write(f"{self.env.cycle} COMPLETE trk {plan.txn.tracker} {plan.txn} merge lock "
+                                 f"slc set {slc_set:#x} way {way}\n")
 
     def _run_steps(self, plan, steps):
         line = plan.request.line
@@ -936,11 +973,7 @@ class Scoreboard:
         for other, plan in self._near(self.by_slc_set, slc_set):
             if other is txn or plan.slc_set != slc_set:
                 continue
-            ways = 0
-            if plan.slc_way is not None and plan.slc_hit:
-                ways |= 1 << plan.slc_way
-            if plan.fill and plan.fill[2] is not None:
-                ways |= 1 << plan.fill[2]
+            ways = self._table_slc_ways(plan)
             if not plan.retired and (other.held_ack is not None or not getattr(plan, "acked", False)):
                 if other.held_ack is not None:
                     sure |= ways
@@ -948,7 +981,35 @@ class Scoreboard:
                     possible |= ways
             elif plan.retired and self.env.cycle - (other.done_cycle or 0) < RETIRE_GRACE:
                 possible |= ways
+
+        # A back-invalidation's dirty answer may already have reached its way
+        for items in self.back_invs.values():
+            for back_inv in items:
+                update = getattr(back_inv, "slc_update", None)
+                answered = getattr(back_inv, "answered_cycle", None)
+                if update is not None and update[0] == slc_set and (
+                        answered is None or self.env.cycle - answered < RETIRE_GRACE):
+                    possible |= 1 << update[1]
         return sure, possible & ~sure
+
+    def _table_slc_ways(self, plan):
+        """SLC ways that a request's passes may lock, read from the plan without the pass monitor."""
+        opcode = plan.request.opcode
+        ways = 0
+        if getattr(plan, "atomic_illegal", False):
+            return 0
+        hit = plan.slc_way is not None and plan.slc_hit
+        if opcode == "WriteBackPtl":
+            hit = hit and getattr(plan, "copy_back_result", None) == "merged"
+        elif opcode in SLC_UNUSED and not (opcode == "CleanUnique" and plan.grant == ST_UC):
+            hit = False
+        elif opcode in DATALESS_DROPS:
+            hit = False
+        if hit:
+            ways |= 1 << plan.slc_way
+        if plan.fill and plan.fill[2] is not None:
+            ways |= 1 << plan.fill[2]
+        return ways
 
     def memory_write_done(self, line, resp_err=ERR_OK):
         """The memory node sent Comp for a write of this line.
@@ -1184,7 +1245,8 @@ class Scoreboard:
                 plan.placed = True
                 state = txn.sent_state
                 enables = txn.write_be if op == "WriteBackPtl" else LINE_ENABLES
-                self.model.copy_back_data(plan, txn.write_data or 0, enables, state, 0, txn.write_poison)
+                plan.copy_back_result = self.model.copy_back_data(plan, txn.write_data or 0, enables, state, 0,
+                                                                  txn.write_poison)
                 plan.acked = True
         elif op in ("CleanShared", "CleanInvalid", "MakeInvalid"):
             if answered and not getattr(plan, "placed", False):
