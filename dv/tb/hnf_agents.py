@@ -84,6 +84,11 @@ class Requester:
         self.stash_accept = 1.0
         self.hold_acks = False
         self.held = []
+        # With hold_data set, write data waits for release_data, which keeps the write's tracker live
+        self.hold_data = False
+        self.held_data = []
+        self.hold_snoops = False
+        self.held_snoops = []
         self.stash_pending = {}
         self.stash_beats = {}
         self.log = env.log
@@ -140,12 +145,24 @@ class Requester:
             self.env.rsp_link.send(word, acked)
         self.held = []
 
+    def release_data(self):
+        """Send the write data that the test held back, oldest first."""
+        held, self.held_data = self.held_data, []
+        for send in held:
+            send()
+
     def _finish(self, txn, cycle):
         self.outstanding.pop(txn.txn_id, None)
         txn.done_cycle = cycle
         txn.done.set()
 
     def _send_data(self, txn, dbid, opcode, state, data, be, cycle, poison=0):
+        if self.hold_data:
+            self.held_data.append(lambda: self._send_beats(txn, dbid, opcode, state, data, be, poison))
+            return
+        self._send_beats(txn, dbid, opcode, state, data, be, poison)
+
+    def _send_beats(self, txn, dbid, opcode, state, data, be, poison):
         for beat in range(2):
             word = DAT.pack(qos=txn.qos, tgt_id=self.env.node_id, src_id=self.nid, txn_id=dbid,
                             opcode=DAT_OP[opcode], resp=resp(state), data_id=beat,
@@ -327,8 +344,17 @@ class Requester:
     def on_snp(self, flit, cycle):
         if not self.cache:
             raise AgentError(f"{cycle}: I/O requester {self.nid} got {flit}")
+        if self.hold_snoops:
+            self.held_snoops.append(flit)
+            return
         delay = self.env.rng.randint(*self.snoop_delay)
         self.env.at(cycle + delay, lambda c: self._answer_snoop(flit, c))
+
+    def release_snoops(self):
+        """Answer the snoops that the test held back, in the order they came."""
+        held, self.held_snoops = self.held_snoops, []
+        for flit in held:
+            self._answer_snoop(flit, self.env.cycle)
 
     def _answer_snoop(self, flit, cycle):
         line = flit["addr"]
