@@ -484,7 +484,7 @@ async def stash_decline_keeps_locked_way(dut):
     stash's partition can take LOCKED_WAY alone, and the target declines. The completing pass
     allocates the way, and a copy-back whose deciding pass comes before the stash retires must take
     OTHER_WAY. The completing pass is not held, so the copy-back is sent at a range of delays after
-    the decline, one SLC set each, until one is decided inside the lock."""
+    the decline, one SLC set each, and at least one of them must be decided inside the lock."""
     env = await start(dut, dmt=True, dct=True)
     log = PassLog(env)
     target = env.requesters[12]
