@@ -1743,17 +1743,18 @@ pass finds its line, and the SF entry is the way of the line's entry, found or a
      - The SF way is locked also when R is not present and when the entry is unchanged
        (WriteCleanFull). With no candidate way no SLC way is locked.
    * - WriteBackPtl, deciding
-     - none
+     - hit way
      - SF entry if found
      - deciding pass
      - retirement
-     - The SLC is looked up only by the completing pass.
+     - The way stays locked for the merge, so a flush cannot write the line back between the
+       two passes.
    * - WriteBackPtl, completing
-     - hit way that takes the merged bytes
      - as deciding
-     - completing pass
+     - as deciding
+     - deciding pass
      - retirement
-     - No SLC way when the data misses or comes in state I.
+     - The merged bytes go into the locked way. A miss, or data in state I, locks no SLC way.
    * - WriteUnique, WriteNoSnp, deciding
      - hit way
      - SF entry if found, for WriteUnique only

@@ -135,6 +135,13 @@ module shn_pipe_decide
   assign mem_src = dmt_en_i ? DSRC_MEM_DMT : DSRC_MEM_NODE;
   assign home_src = slc_hit_i ? DSRC_SLC : mem_src;
 
+  // Classes whose deciding pass reads the SF
+  logic sf_reader;
+
+  assign sf_reader = !(table_cls inside {CLS_READ_NOSNP, CLS_WRITE_NOSNP, CLS_BACK_INV, CLS_FLUSH,
+                                         CLS_ILLEGAL})
+                   && !((table_cls == CLS_ATOMIC) && !pass_i.atomic_legal);
+
   // What the SLC keeps of the line buffer's data
   typedef enum logic [1:0] {
     KEEP_NONE  = 2'd0,
@@ -396,6 +403,10 @@ module shn_pipe_decide
         if (!complete) begin
           sf_remove = (pass_i.opcode != REQ_WRITE_CLEAN_FULL);
           if (!full_copy_back) begin
+            // The hit way stays locked until the merge, so that no flush writes it back between
+            // the passes
+            plan.slc_lock      = slc_hit_i;
+            plan.slc_way       = slc_hit_way_i;
             plan.complete_pass = 1'b1;
           end else if (slc_hit_i) begin
             // Clean data never replaces a dirty line
@@ -675,6 +686,12 @@ module shn_pipe_decide
     if (sf_write && !sf_remove) begin
       plan.sf_lock = 1'b1;
       plan.sf_way  = sf_way;
+    end
+
+    // A coherent deciding pass locks the entry it found, also where it leaves the entry unwritten
+    if (!complete && sf_hit_i && sf_reader) begin
+      plan.sf_lock = 1'b1;
+      plan.sf_way  = sf_way_i;
     end
 
     // Data kept in the SLC: the line's own way on a hit, else a victim, else memory if dirty

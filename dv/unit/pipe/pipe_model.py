@@ -436,6 +436,8 @@ class PipeModel:
         if not s.complete:
             s.sf_action = ("touch",) if op == REQ_WRITE_CLEAN_FULL else ("remove", s.mine)
             if op == REQ_WRITE_BACK_PTL:
+                # The hit way stays locked for the merge of the completing pass
+                s.lock_hit()
                 res["complete_pass"] = 1
                 return
             s.keep = "dirty" if implied else "clean"
@@ -687,18 +689,15 @@ class PipeModel:
                 else SfModel.empty()
             out.sf_update = (s.sf_way, entry)
         elif action is not None and s.sf_hit:
-            # Finding the line marks its entry used. ReadOnce and Evict lock the entry they
-            # found, the other passes that leave it as it stands only when they set the bit.
-            if cls in (CLS_READ_ONCE, CLS_EVICT, CLS_CMO):
-                res.update(sf_lock=1, sf_way=s.sf_way)
+            # Finding the line locks its entry and marks it used, also where the pass leaves the
+            # entry as it stands
+            res.update(sf_lock=1, sf_way=s.sf_way)
             if not s.sf_entry["nru"]:
-                res.update(sf_lock=1, sf_way=s.sf_way)
                 out.sf_update = (s.sf_way, dict(s.sf_entry, nru=1))
                 out.touch_only = cls not in (CLS_READ_ONCE, CLS_EVICT, CLS_CMO)
             elif all(e["nru"] for e in self.sf.row(s.sf_set) if e["valid"]):
                 # The bit is set already, but an invalidation left every valid bit of the set
-                # on, so the pass writes its entry as it stands to clear the others, and locks it
-                res.update(sf_lock=1, sf_way=s.sf_way)
+                # on, so the pass writes its entry as it stands to clear the others
                 out.sf_used = s.sf_way
 
 

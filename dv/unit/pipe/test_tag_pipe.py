@@ -205,8 +205,7 @@ class Bench:
         # A pass that leaves its SF entry as it stands must still set the entry's NRU bit. The
         # node does not, which is recorded and fails the test at its end; the model then takes
         # the entry back as it was, so that the rest of the run is still checked.
-        if out.touch_only and out.replay == M.RPL_NONE and side["sf_upd"] is None \
-                and res["sf_lock"] == 0:
+        if out.touch_only and out.replay == M.RPL_NONE and side["sf_upd"] is None:
             self.nru_misses.append(p)
             self.dut._log.warning("NRU bit left clear by %s\nmodel found %s\nearlier passes:\n%s",
                                   p, out.found, self.recent(p))
@@ -216,7 +215,6 @@ class Bench:
                 if row[w]["valid"] and row[w]["tag"] == out.sf_row_before[w]["tag"]:
                     row[w]["nru"] = nru
             out.sf_update = None
-            ignored += ("sf_lock", "sf_way")
         for name, value in out.res.items():
             if name in ignored:
                 continue
@@ -537,14 +535,17 @@ async def decisions_against_model(dut):
             pending.append(("complete", after))
         else:
             done.append(p["trk"])
-        # A back-invalidation takes a reserved tracker and comes back with the snoop outcome
+        # A back-invalidation takes a reserved tracker and comes back with the snoop outcome.
+        # Dirty data matters most where the line has an SLC copy, so it comes more often there.
         free_reserved = [t for t in range(60, 64) if bench.busy[t] is None]
         if out.bi is not None and free_reserved:
             trk = free_reserved[0]
             bench.busy[trk] = out.bi["line"]
+            copy = bench.model.slc.lookup(out.bi["line"])[0]
+            data = int(random.random() < (0.8 if copy else 0.5))
             pending.append(("complete", Bench.make_pass(
                 trk, out.bi["line"], 0, opcode=0, cls=M.CLS_BACK_INV, kind=M.PASS_COMPLETE,
-                has_lb=1, lb=3, data_in_lb=random.randrange(2), data_dirty=random.randrange(2))))
+                has_lb=1, lb=3, data_in_lb=data, data_dirty=random.randrange(2))))
         # Now and then a flush tracker moves a dirty line of the pool to memory
         free_reserved = [t for t in range(60, 64) if bench.busy[t] is None]
         dirty = [line for line in pool if line not in bench.busy and bench.model.slc.lookup(line)[0]
