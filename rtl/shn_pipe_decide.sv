@@ -149,6 +149,12 @@ module shn_pipe_decide
     KEEP_DIRTY = 2'd2
   } keep_e;
 
+  // A completing pass whose victim is the line of a live tracker takes the no-candidate path
+  // instead of replaying. That tracker may be waiting for a line buffer the completing pass holds.
+  logic vic_usable;
+
+  assign vic_usable = slc_vic_found_i && !(complete && slc_vic_entry_i.valid && vcam_hit_i[0]);
+
   // Plan before replay checks
   shn_pass_res_t             plan;
   keep_e                     keep;
@@ -702,7 +708,7 @@ module shn_pipe_decide
           plan.slc_lock = 1'b1;
           plan.slc_way  = slc_hit_way_i;
           mark_dirty    = 1'b1;
-        end else if (slc_vic_found_i) begin
+        end else if (vic_usable) begin
           fill       = 1'b1;
           fill_dirty = 1'b1;
         end else begin
@@ -716,7 +722,7 @@ module shn_pipe_decide
           plan.fill     = !slc_hit_entry_i.dirty;
           plan.slc_lock = 1'b1;
           plan.slc_way  = slc_hit_way_i;
-        end else if (slc_vic_found_i) begin
+        end else if (vic_usable) begin
           fill = 1'b1;
         end
       end

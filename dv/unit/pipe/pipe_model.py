@@ -620,6 +620,11 @@ class PipeModel:
         cands = self.slc.candidates(line, env["way_mask"], env["at_limit"], p["part_id"],
                                     env["slc_lock"], env["shut_groups"])
         vic_way, aged = self.slc.victim(line, cands)
+        # A completing pass takes no victim whose line a live tracker holds, and keeps the data
+        # as if there were no candidate
+        if s.complete and vic_way is not None and slc_row[vic_way]["valid"] and \
+                geo.slc_line(s.slc_set, slc_row[vic_way]["tag"]) in env["busy_lines"]:
+            vic_way, aged = None, None
         need_sf_alloc = need_slc_victim = wbq_victim = False
         own_wbq = s.own_write
         if s.own_write:

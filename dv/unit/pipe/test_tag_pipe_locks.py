@@ -1,4 +1,4 @@
-"""Ways that each pass locks."""
+"""Ways that each pass locks, and completing passes whose victim line a live tracker holds."""
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -93,6 +93,55 @@ async def write_back_ptl_locks_its_hit_way_between_passes(dut):
     out = await bench.run_pass(Bench.make_pass(2, other, 3, opcode=M.REQ_WRITE_BACK_PTL,
                                                has_lb=1, lb=3))
     assert out.replay == M.RPL_NONE and out.res["slc_lock"] == 0, out.res
+
+
+@cocotb.test()
+async def completing_pass_with_a_held_victim_takes_no_way(dut):
+    """In a full SLC set whose RRIP victim is way 0, the line of way 0 belongs to a live
+    tracker. An instruction fill's completing pass then allocates nothing, and an atomic's
+    completing pass that misses sends its result to memory. Neither replays. A deciding pass
+    with the same victim still replays, and once the tracker retires the victim is taken."""
+    bench = Bench(dut, instr_alloc_en=1)
+    bench.apply_cfg()
+    await bench.start()
+    set_index = 321
+    lines = await full_slc_set(bench, set_index)
+    held = lines[0]
+    bench.busy[40] = held
+    before = [dict(entry) for entry in bench.model.slc.row(set_index)]
+
+    fill_line = GEO.slc_line(set_index, 60)
+    bench.busy[1] = fill_line
+    out = await bench.instr_fill(1, fill_line, 2)
+    assert out.replay == M.RPL_NONE, f"the instruction fill replayed ({out.replay})"
+    assert out.res["fill"] == 0 and out.res["slc_lock"] == 0, out.res
+    assert out.res["mem_write"] == 0
+    bench.retire(1)
+
+    atomic_line = GEO.slc_line(set_index, 61)
+    bench.busy[2] = atomic_line
+    atomic = Bench.make_pass(2, atomic_line, IO_NODE, opcode=M.REQ_ATOMIC_LOAD, has_lb=1, lb=4)
+    out = await bench.run_pass(atomic)
+    assert out.replay == M.RPL_NONE and out.res["complete_pass"] == 1, out.res
+    out = await bench.run_pass(dict(atomic, kind=M.PASS_COMPLETE, data_in_lb=1, data_dirty=1))
+    assert out.replay == M.RPL_NONE, f"the atomic's completing pass replayed ({out.replay})"
+    assert out.res["fill"] == 0 and out.res["mem_write"] == 1 and out.wbq is not None, out.res
+    assert out.wbq["line"] == atomic_line
+    bench.retire(2)
+    assert bench.model.slc.row(set_index) == before, "the set changed"
+
+    # A deciding pass replays on the same victim
+    copy_line = GEO.slc_line(set_index, 62)
+    bench.busy[3] = copy_line
+    copy_back = Bench.make_pass(3, copy_line, 3, opcode=M.REQ_WRITE_BACK_FULL, has_lb=1, lb=5)
+    out = await bench.run_pass(copy_back)
+    assert out.replay == M.RPL_VICTIM_BUSY, f"replay {out.replay}"
+
+    # With the tracker gone the completing pass of a new fill takes way 0
+    bench.retire(40)
+    bench.busy[4] = GEO.slc_line(set_index, 63)
+    out = await bench.instr_fill(4, bench.busy[4], 2)
+    assert out.replay == M.RPL_NONE and out.res["fill"] == 1 and out.res["slc_way"] == 0, out.res
 
 
 @cocotb.test()
