@@ -170,10 +170,27 @@ Victims and locks
 -----------------
 
 A victim must never be a line that some tracker is working on. Every tracker records the SLC and
-SF ways its pass used or allocated, and each pass masks the ways of its sets that are recorded.
+SF ways its passes used or allocated, and each pass masks the ways of its sets that are recorded.
 A tracker that has not had its pass has no lock yet, so the victim line is also searched in the
-hazard CAM in P3, and a match replays the pass. A replay goes in age order with first passes
-(see Pipeline), so it never overtakes the first pass of the older tracker it waits for.
+hazard CAM in P3, and a match replays a deciding pass. A replay goes in age order with first
+passes (see Pipeline), so it never overtakes the first pass of the older tracker it waits for.
+
+A completing pass does not replay on a match. It takes the path of no candidate instead: an
+instruction fill is not allocated, and kept dirty data goes to memory. We need this because the
+tracker that holds the victim line may be waiting for a line buffer, and completing passes hold
+buffers. With 32 instruction fills all picking the line of a waiting atomic as their victim, the
+fills would replay until the atomic retired, and the atomic would wait for a buffer for ever.
+In ``shn_pipe_decide`` the CAM's answer only takes the victim away (``vic_usable``).
+
+A deciding pass that finds its line in the SF locks the entry, also when it leaves the entry
+unwritten (a WriteCleanFull whose NRU bit is set, or a copy-back from a cluster not in the entry).
+A WriteBackPtl locks its SLC hit way from the deciding pass, so that no flush writes the line back
+while the partial data is on its way.
+
+A model outside the node cannot tell when a tracker retires, because nothing bounds the data-array
+and write-back queue steps after its last message. The testbench takes the retirement from the
+pass monitor. A model without that view has to treat every lock as possibly held until the end
+of the run, which weakens its victim check.
 
 For both victims of a pass, the search skips younger trackers that have not yet had their
 deciding pass. If we matched them, a steady stream of new requests for the victim line could hold

@@ -1655,8 +1655,10 @@ partition's occupancy falls by one. For example, candidates with RRIP values {1,
 4 to 7 age by one to {2, 3, 1, 3}, and way 5 is the victim.
 
 **SF replacement.** A request that needs a new entry takes the lowest-numbered invalid way of its
-set. In a full set the victim is the lowest-numbered way that no tracker locks and whose NRU bit
-is clear, or the lowest-numbered unlocked way if every unlocked way has its NRU bit set. A
+set, also when a tracker still locks that way (a CleanInvalid that invalidated the entry and waits
+for memory, for example). Locks matter only in a full set. There the victim is the lowest-numbered
+way that no tracker locks and whose NRU bit is clear, or the lowest-numbered unlocked way if every
+unlocked way has its NRU bit set. If every way of a full set is locked, the pass replays. A
 deciding pass that finds the line in the SF, or allocates an entry for it, sets the entry's NRU
 bit unless it invalidates the entry. When that leaves every valid entry of the set with the bit
 set, every other entry's bit is cleared. A new entry starts with the bit set, and an invalid
@@ -1832,25 +1834,46 @@ pass finds its line, and the SF entry is the way of the line's entry, found or a
      - The tracker keeps the locks it already holds.
 
 A pass compares locks when it enters the pipeline, three cycles before its result is taken, so a
-tracker that retires in those three cycles still locks its ways for that pass. A lock is in place
-for every later pass of the set. A locked way is never a victim, never scrubbed and never flushed.
+tracker that retires in those three cycles still locks its ways for that pass. A pass waits to
+enter while an older pass of the same SLC set is in the pipeline, and a tracker's pass also waits
+behind an older tracker pass of the same SF set. A lock is therefore in place for every later pass
+of that set, where the set is each array's own. A locked way is never an SLC victim, never the
+victim of a full SF set, never scrubbed and never flushed.
+
 An SLC or SF victim whose line is the line of a live tracker that was allocated before the request
-or has had its deciding pass is not taken either, and the pass replays instead. A back-invalidation
-and a flush tracker count as having had their deciding pass from their allocation. A victim whose
+or has had its deciding pass is not taken either. A deciding pass then replays. A completing pass
+does not replay on an SLC victim held in this way. It allocates nothing, as if no way were a
+candidate, so an instruction fill is not allocated, and dirty data that the node keeps (the snoop
+data of a read, the line of a declined stash, the result of an atomic) goes to memory. A
+completing pass never needs an SF victim. A back-invalidation and a flush tracker count as having
+had their deciding pass from their allocation. A victim whose
 line belongs only to younger trackers without their deciding pass is taken. For an SLC victim
 their passes then miss the SLC. For an SF victim the back-invalidation goes first: it is placed
 ahead of those trackers, which keep their order behind it and act only once it has retired, so
 their deciding passes miss the SF. A pass of theirs that was already on its way to the pipeline is
 replayed. A request that is still in the REQ buffer holds no tracker, so its line can be taken, and
 the request then waits behind the back-invalidation. A request that arrived before the deciding
-one, and was not retried, already holds a tracker. The oldest live tracker therefore replays only
-on ways and lines held by trackers that have had their deciding pass, and these retire without
-waiting for it.
+one, and was not retried, already holds a tracker.
+
+This keeps the node moving. A tracker that has had its deciding pass waits only for messages,
+the data array and the write-back queue, and never for another tracker's line, because its
+completing pass takes no held victim. So it retires, and it frees its ways, its line and its line
+buffer. The oldest live tracker can replay on ways and lines held by such trackers and on
+resources that they hold (line buffers, write-back queue entries, free trackers for a
+back-invalidation), and each of these is freed as they retire. For example, an AtomicStore
+waiting for a line buffer while 32 instruction fills hold every buffer gets one once the fills
+complete, also when each fill's victim is the line that the atomic's tracker holds, because those
+fills then allocate nothing.
 
 Locks depend on timing, so a model predicts the victim by applying the rules above with some
 subset of the ways that other live trackers may lock left out, and accepts the node's choice if one
 such subset gives it. A way that a completing pass locks may be locked from the time the inputs of
-that pass are in (write data, snoop answers or memory data) until the tracker retires. Apart from
+that pass are in (write data, snoop answers or memory data) until the tracker retires. The node
+gives no bound on the time from a tracker's last message or completing pass to its retirement,
+because the data-array and write-back queue steps in between wait on other traffic. A model that
+sees only the ports must therefore take every lock of a tracker as possible until it sees the
+tracker retire. The testbench sees retirement through its pass monitor (*Serchio-HNF design*,
+Testbench), and without it the victim check accepts more than the node can do. Apart from
 the order of passes below, replays change only the timing.
 
 **Order of passes.** The ports do not show in which order the deciding passes of requests for
@@ -1960,8 +1983,8 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
    * - Back-invalidation and a request for the victim line
      - The back-invalidation goes first. The request then misses the SF.
    * - Tracker pool
-     - A freed tracker goes to a waiting back-invalidation, then a PCrdGrant, then a new
-       request. Which free tracker is taken is free.
+     - A freed tracker goes to a back-invalidation or flush tracker that the pipeline asks for,
+       then a PCrdGrant, then a new request. Which free tracker is taken is free.
    * - Retry and credit grant
      - As in Retry and protocol credits. A new request that meets waiters and no free tracker
        gets RetryAck even if it has a higher QoS than the waiters.
@@ -2252,12 +2275,22 @@ is stopped, partition-table writes included, and an access neither wakes the nod
 
 1. The group closes to allocation at once, and ``WAYGRP_STATUS.BUSY[g]`` rises.
 2. The node waits until no tracker holds a way of the group.
-3. The flush walk sends one pass per set. A pass writes back the group's dirty lines through the
-   write-back queue and invalidates the group's four ways. A pass that finds a locked way of the
-   group replays that set, and the walk goes on until every set has been flushed whole.
+3. The flush walk sends passes set by set. A flush pass invalidates one clean, unlocked way of
+   the group and hands one dirty, unlocked way to a flush tracker. A set with a locked way of the
+   group, or with a valid way left, is not flushed whole and gets another pass, and the walk goes
+   on until every set has been flushed whole.
 4. The group goes OFF only when every set was flushed whole, no tracker holds a way in it, no
    write-back queue entry still has its data in the group, and no data-array operation on it is
    pending. ``sram_pwr_o[g]`` becomes OFF, ``WAYGRP_STATUS.OFF[g]`` rises and ``BUSY[g]`` falls.
+
+A flush tracker writes back one dirty line. The flush pass allocates it only when its line has no
+live tracker and a tracker is free, and otherwise leaves the dirty way for a later pass of the
+set. It takes a free tracker in the same way as a back-invalidation, so a request that arrives
+while flush trackers hold the last free trackers gets RetryAck. It holds the line like any tracker
+of it, so a request for the line waits behind it, and it counts as having had its deciding pass
+from its allocation. Its one pass locks the way, reads the line into a line buffer, invalidates
+the way and hands the write to the write-back queue. The tracker retires once the queue has the
+write, without waiting for memory's Comp.
 
 Clearing ``OFF_REQ[g]`` of a group that is OFF powers it up: ``BUSY[g]`` rises,
 ``sram_pwr_o[g]`` becomes ON, and after ``PWR_UP_DELAY`` cycles the group opens for allocation
