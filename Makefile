@@ -52,7 +52,7 @@ BUILDS := full small
 
 help:
 	@echo "CI:      make lint test elab formal coverage mutants"
-	@echo "Others:  make model synth synth-ports pnr eq gate-test gate-reset (pnr takes UNIT=<instance path>)"
+	@echo "Others:  make model synth synth-ports pnr eq gate-test gate-reset"
 	@echo "Tools and which one runs each step: tools/README.rst"
 
 check-filelist:
@@ -201,8 +201,7 @@ mutants: $$(ci_first)
 	@$(call time_job,$(BUILD_DIR)/mutants.time) $(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT) \
 	  $(if $(MUTANTS),--only $(MUTANTS))
 
-# Synthesis at full size, and the layout at reduced sizes one unit at a time (every unit below
-# the top, or the one that UNIT names by its instance path, such as u_sf or u_poc/g_trk[0].u_entry)
+# Synthesis at full size, and the layout of the whole block at reduced sizes
 synth: check-filelist
 	$(call synth_run,$(BUILD_DIR)/synth)
 
@@ -213,17 +212,18 @@ pnr: check-filelist
 synth-ports: check-filelist
 	$(call synth_ports_run,$(BUILD_DIR)/synth_ports)
 
-# Equivalence to the RTL of the full-size netlist of synth-ports and of every routed unit; a missing
-# one fails. EQ_PNR_DIR can name the layout of another build folder, which is only read, and
-# EQ_STEPS one of the two parts.
+# Equivalence to the RTL of the full-size netlist of synth-ports and of the routed block; a missing
+# one fails. EQ_PNR_DIR can name the layout of another build folder, which is only read,
+# EQ_PNR_SYNTH_DIR the synthesis run that it was laid out from, and EQ_STEPS one of the two parts.
 EQ_OUT_DIR ?= $(BUILD_DIR)/eq
 EQ_SYNTH_DIR ?= $(BUILD_DIR)/synth_ports
 EQ_PNR_DIR ?= $(BUILD_DIR)/pnr
+EQ_PNR_SYNTH_DIR ?= $(EQ_PNR_DIR)/synth
 EQ_STEPS ?= synth routed
 eq:
 	@[[ -n "$(strip $(EQ_STEPS))" && -z "$(filter-out synth routed,$(EQ_STEPS))" ]] || \
 	  { echo "error: EQ_STEPS must name synth, routed or both, not '$(EQ_STEPS)'"; exit 1; }
-	$(call eq_run,$(EQ_OUT_DIR),$(EQ_SYNTH_DIR),$(EQ_PNR_DIR))
+	$(call eq_run,$(EQ_OUT_DIR),$(EQ_SYNTH_DIR),$(EQ_PNR_DIR),$(EQ_PNR_SYNTH_DIR))
 
 # The reduced build's netlist in simulation, with our RAM macro models: one top-level test, and
 # reset from unknown state. The netlist is the one make pnr lays out, synthesized here if missing.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Routed nets, DRC count, port clock latency and worst slack by corner of each unit's layout."""
+"""Figures of a finished layout of the block, from the stock flow's logs and reports."""
 import argparse
 import json
 import re
@@ -10,20 +10,40 @@ PLATFORM = "asap7"
 DESIGN = "shn_hnf"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-LATENCY = re.compile(
-    r"^Port clock latency (-?\d+(?:\.\d+)?) ps \((?:no register clock pins, ideal clock|.* at (\S+))\)$",
-    re.MULTILINE)
-PORT_DELAY = re.compile(r"^set_(?:input|output)_delay .*$", re.MULTILINE)
+STAGES = ("1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
+          "2_3_floorplan_tapcell", "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
+          "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
+          "5_3_fillcell", "6_1_fill", "6_1_merge", "6_report")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*"
+                     r"Peak memory: (\d+)KB\.$", re.MULTILINE)
+LISTED = 1000
+NUMBER = re.compile(r"-?\d+(?:\.\d+)?")
 
 
 class Unreadable(Exception):
     pass
 
 
+def read(path):
+    try:
+        return path.read_text()
+    except OSError as error:
+        raise Unreadable(str(error))
+
+
+def stage_time(path):
+    """Wall seconds and peak MB of one stage, from the time line that the flow writes."""
+    found = ELAPSED.findall(read(path))
+    if len(found) != 1:
+        raise Unreadable(f"{path}: {len(found)} time lines, where one is expected")
+    hours, minutes, seconds, peak = found[0]
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024
+
+
 def metric(path, key):
     try:
-        value = json.loads(path.read_text())[key]
-    except (OSError, ValueError) as error:
+        value = json.loads(read(path))[key]
+    except ValueError as error:
         raise Unreadable(f"{path}: {error}")
     except KeyError:
         raise Unreadable(f"{path}: no {key}")
@@ -34,14 +54,10 @@ def metric(path, key):
 
 def figures(path):
     """Nets, routed nets and the worst slack of each corner and check."""
-    try:
-        lines = path.read_text().splitlines()
-    except OSError as error:
-        raise Unreadable(str(error))
     nets = routed = None
     slacks = {}
     section = None
-    for number, line in enumerate(lines, 1):
+    for number, line in enumerate(read(path).splitlines(), 1):
         words = line.split()
         if not words or set(line.strip()) == {"-"} or words == ["Group", "Slack"]:
             continue
@@ -50,7 +66,7 @@ def figures(path):
         elif len(words) == 3 and words[0] == "corner" and words[2] in CHECKS:
             section = (words[1], words[2])
             slacks[section] = None
-        elif section and len(words) == 2 and re.fullmatch(r"-?\d+(\.\d+)?", words[1]):
+        elif section and len(words) == 2 and NUMBER.fullmatch(words[1]):
             value = float(words[1])
             slacks[section] = value if slacks[section] is None else min(slacks[section], value)
         else:
@@ -64,59 +80,87 @@ def figures(path):
     return nets, routed, slacks
 
 
-def port_latency(log, sdc):
-    """The port clock latency that the clock tree step measured. Every port delay of the final
-    constraints must count from the clock at the register that it names, or, where the unit has
-    no registers, from the ideal clock."""
+def failing(path):
+    """{(start, end): slack in ps} of the worst failing path to each endpoint."""
     try:
-        values = LATENCY.findall(log.read_text())
-        delays = PORT_DELAY.findall(sdc.read_text())
-    except OSError as error:
-        raise Unreadable(str(error))
-    if len(values) != 1:
-        raise Unreadable(f"{log}: {len(values)} port clock latency lines")
-    latency, reference = values[0]
-    if not delays:
-        raise Unreadable(f"{sdc}: no port delays")
-    expected = f"-reference_pin [get_pins {{{reference}}}]" if reference else None
-    for line in delays:
-        if expected and expected not in line:
-            raise Unreadable(f"{sdc}: a port delay without the reference {reference}: {line!r}")
-        if not expected and "-reference_pin" in line:
-            raise Unreadable(f"{sdc}: a port delay with a reference pin: {line!r}")
-    return float(latency)
+        checks = json.loads(read(path))["checks"]
+        return {(check["startpoint"], check["endpoint"]): float(check["slack"]) * 1e12 for check in checks}
+    except (ValueError, KeyError, TypeError) as error:
+        raise Unreadable(f"{path}: {error!r}")
+
+
+def unit(pin):
+    """The instance below the top that holds a pin, or top for a port or a cell of the top."""
+    instance = pin.rpartition("/")[0]
+    return instance.split("/")[0] if "/" in instance else "top"
+
+
+def path_table(paths, limit=None):
+    """One line a path, worst first, with its slack at each corner where it fails there."""
+    rows = sorted(paths.items(), key=lambda item: min(item[1].values()))
+    lines = [f"{'WC ps':>9} {'BC ps':>9}  {'units':24} start -> end"]
+    for (start, end), slacks in rows[:limit]:
+        units = unit(start) if unit(start) == unit(end) else f"{unit(start)} -> {unit(end)}"
+        cells = [f"{slacks[corner]:9.1f}" if corner in slacks else f"{'-':>9}" for corner in CORNERS]
+        lines.append(f"{cells[0]} {cells[1]}  {units:24} {start} -> {end}")
+    return lines
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("work", type=Path, help="WORK_HOME of the layout runs")
-    parser.add_argument("variants", nargs="+", help="FLOW_VARIANT of each unit")
+    parser.add_argument("work", type=Path, help="WORK_HOME of the layout run")
+    parser.add_argument("--paths", type=Path, help="write every failing path here")
+    parser.add_argument("--show", type=int, default=20, help="failing paths of each check to print")
     args = parser.parse_args()
+    logs = args.work / "logs" / PLATFORM / DESIGN / "base"
+    reports = args.work / "reports" / PLATFORM / DESIGN / "base"
 
-    header = f"{'unit':28} {'cells':>8} {'nets':>8} {'routed':>8} {'DRC':>5} {'latency':>8}"
-    header += "".join(f" {corner + ' ' + check:>10}" for corner in CORNERS for check in CHECKS)
-    print(header + "  result")
-    status = 0
-    for variant in args.variants:
-        logs = args.work / "logs" / PLATFORM / DESIGN / variant
-        reports = args.work / "reports" / PLATFORM / DESIGN / variant
-        results = args.work / "results" / PLATFORM / DESIGN / variant
-        try:
-            cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
-            drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-            nets, routed, slacks = figures(reports / "unit_figures.rpt")
-            latency = port_latency(logs / "4_1_cts.log", results / "6_final.sdc")
-        except Unreadable as error:
-            print(f"{variant:28} not read: {error}")
-            status = 2
-            continue
-        met = routed == nets and drc == 0 and min(slacks.values()) >= 0
-        row = f"{variant:28} {cells:8} {nets:8} {routed:8} {drc:5} {latency:8.1f}"
-        row += "".join(f" {slacks[corner, check]:10.1f}" for corner in CORNERS for check in CHECKS)
-        print(row + ("  met" if met else "  not met"))
-        if not met:
-            status = max(status, 1)
-    return status
+    try:
+        times = {stage: stage_time(logs / f"{stage}.log") for stage in STAGES}
+        drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+        cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
+        nets, routed, slacks = figures(reports / "final_figures.rpt")
+        paths = {check: {} for check in CHECKS}
+        for check in CHECKS:
+            for corner in CORNERS:
+                for key, slack in failing(reports / f"failing_{corner}_{check}.json").items():
+                    paths[check].setdefault(key, {})[corner] = slack
+    except Unreadable as error:
+        print(f"layout report FAILED, not read: {error}")
+        return 2
+
+    # A path listed at one corner only has positive slack at the other or is past the list's end
+    for check in CHECKS:
+        for corner in CORNERS:
+            count = sum(corner in slacks_of for slacks_of in paths[check].values())
+            if count == 0 and slacks[corner, check] < 0:
+                print(f"layout report FAILED: {check} misses at {corner} but no failing path is listed")
+                return 2
+
+    print(f"{'stage':24} {'seconds':>9} {'peak MB':>9}")
+    for stage, (seconds, peak) in times.items():
+        print(f"{stage:24} {seconds:9.1f} {peak:9.0f}")
+    total = sum(seconds for seconds, _ in times.values())
+    print(f"{'all stages':24} {total:9.1f} {max(peak for _, peak in times.values()):9.0f}")
+    print()
+    print(f"cells {cells}, signal nets {nets}, routed {routed}, router DRC violations {drc}")
+    for corner in CORNERS:
+        print(f"{corner}: worst setup slack {slacks[corner, 'setup']:.1f} ps, worst hold slack {slacks[corner, 'hold']:.1f} ps")
+    for check in CHECKS:
+        # The hook lists at most LISTED paths a path group at each corner
+        listed = max(sum(corner in slacks_of for slacks_of in paths[check].values()) for corner in CORNERS)
+        count = f"{len(paths[check])}" + (" or more" if listed >= LISTED else "")
+        print(f"\n{count} endpoints fail {check}" + (", the worst:" if paths[check] else ""))
+        if paths[check]:
+            print("\n".join(path_table(paths[check], args.show)))
+    if args.paths:
+        with open(args.paths, "w") as handle:
+            for check in CHECKS:
+                handle.write(f"{check}\n" + "\n".join(path_table(paths[check])) + "\n\n")
+
+    met = routed == nets and drc == 0 and min(slacks.values()) >= 0
+    print("\nlayout " + ("met" if met else "NOT met"))
+    return 0 if met else 1
 
 
 if __name__ == "__main__":
