@@ -1,9 +1,9 @@
 #!/bin/bash
 # eqcheck of netlists against the RTL reference of their synthesis run
 #   eq.sh OUT_DIR SYNTH_DIR                 the synthesized netlist, whole, then unit by unit
-#   eq.sh OUT_DIR SYNTH_DIR PNR_DIR         each routed unit of make pnr
-# EQ_ONLY names the checks to run, for a second try of some: "whole", units of the synthesized
-# netlist, or paths of routed units. A name that matches no check fails.
+#   eq.sh OUT_DIR SYNTH_DIR PNR_DIR         the routed block of make pnr, unit by unit
+# EQ_ONLY names the checks to run, for a second try of some: "whole" or units. A name that
+# matches no check fails.
 # EQ_BUDGETS gives some checks a budget of their own, such as "u_snoop=3600".
 set -euo pipefail
 out=$(realpath -m "$1")
@@ -108,71 +108,53 @@ JOB
   return $rc
 }
 
+# Each unit with the other units boxed, and the top with all of them boxed
+unit_checks() {
+  local netlist=$1 groups=$2 name module cells boxed boxes
+  while read -r -u 3 name module cells boxed; do
+    if [[ $named != "  " && $named != *" $name "* ]]; then
+      continue
+    fi
+    boxes=$(python3 "$root/syn/units.py" "$netlist" --boxes "$name")
+    reference "$out/refs/$name" "$boxes" || { echo "$name: FAILED, no reference" | tee -a "$out/summary.txt"; failed=1; continue; }
+    python3 "$root/syn/units.py" "$netlist" --candidate "$name" --out "$out/refs/$name/net.v"
+    check "$name" "$out/refs/$name" "$out/refs/$name/net.v" "$(budget_of "$name" "${EQ_UNIT_BUDGET_S:-900}")" || failed=1
+  done 3< "$groups"
+}
+
 groups=$out/groups.txt
 python3 "$root/syn/units.py" "$synth/netlist.v" --eq-groups > "$groups"
 [[ -s $groups ]] || missing "no unit checks listed for $synth/netlist.v"
 failed=0
 
 if [[ -z $pnr ]]; then
-  # The whole netlist, and where that gets no answer, each unit with the others boxed. The
-  # whole's missing answer stays a failure when every unit is proved.
+  # The whole netlist, and where that gets no answer, each unit. The whole's missing answer
+  # stays a failure when every unit is proved.
   rc=2
   if [[ $named == "  " || $named == *" whole "* ]]; then
     rc=0
     check whole "$synth" "$synth/netlist.v" "$(budget_of whole "${EQ_BUDGET_S:-1800}")" || rc=$?
     [[ $rc == 0 ]] || failed=1
   fi
-  units_named=$(echo ${named// whole / })
-  if [[ ($named == "  " && $rc == 2) || -n $units_named ]]; then
-    while read -r -u 3 name module cells boxed; do
-      if [[ $named != "  " && $named != *" $name "* ]]; then
-        continue
-      fi
-      boxes=$(python3 "$root/syn/units.py" "$synth/netlist.v" --boxes "$name")
-      reference "$out/refs/$name" "$boxes" || { echo "$name: FAILED, no reference" | tee -a "$out/summary.txt"; failed=1; continue; }
-      python3 "$root/syn/units.py" "$synth/netlist.v" --candidate "$name" --out "$out/refs/$name/net.v"
-      check "$name" "$out/refs/$name" "$out/refs/$name/net.v" "$(budget_of "$name" "${EQ_UNIT_BUDGET_S:-900}")" || failed=1
-    done 3< "$groups"
+  if [[ ($named == "  " && $rc == 2) || -n $(echo ${named// whole / }) ]]; then
+    unit_checks "$synth/netlist.v" "$groups"
   fi
 else
-  # Each routed unit in place of its synthesized module, in the check of its unit
-  list=$pnr/units/all.txt
-  [[ -s $list ]] || missing "$list does not exist or is empty (make pnr)"
-
-  # Units named by EQ_ONLY may lie deeper than those of make pnr, such as one tracker entry
-  if [[ $named != "  " ]]; then
-    for path in $named; do
-      line=$(awk -v path="$path" '$1 == path' "$list")
-      if [[ -z $line ]]; then
-        module=$(python3 "$root/syn/units.py" "$synth/netlist.v" --module "$path")
-        line="$path $module - $(echo "$path" | sed -e 's/[^A-Za-z0-9]\+/_/g' -e 's/^_//' -e 's/_$//')"
-      fi
-      echo "$line"
-    done > "$out/units.txt"
-    list=$out/units.txt
+  # The routed block keeps the units of its synthesized netlist, so it is proved unit by unit
+  # against the reference of that synthesis run
+  routed=$pnr/flow/results/asap7/shn_hnf/base/6_final.v
+  [[ -f $routed ]] || missing "$routed does not exist (make pnr)"
+  python3 "$root/syn/units.py" "$routed" --eq-groups > "$out/routed_groups.txt"
+  units_of() { cut -d' ' -f1,2,4- "$1" | sed -E 's/^([^ ]+ [^ ]+)__[0-9a-f]{8} /\1 /'; }
+  if ! diff <(units_of "$groups") <(units_of "$out/routed_groups.txt") > "$out/groups.diff"; then
+    missing "the routed netlist has other units than $synth/netlist.v ($out/groups.diff)"
   fi
-  while read -r -u 3 path module cells variant; do
-    routed=$pnr/flow/results/asap7/shn_hnf/$variant/6_final.v
-    if [[ ! -f $routed ]]; then
-      echo "$variant: FAILED, $routed does not exist (make pnr UNIT=$path)" | tee -a "$out/summary.txt"
-      failed=1
-      continue
-    fi
-    name=$(awk -v unit="${path%%/*}" '$1 == unit { print $1 }' "$groups")
-    name=${name:-top}
-    boxes=$(python3 "$root/syn/units.py" "$synth/netlist.v" --boxes "$name")
-    reference "$out/refs/$name" "$boxes" || { echo "$variant: FAILED, no reference" | tee -a "$out/summary.txt"; failed=1; continue; }
-    python3 "$root/syn/units.py" "$synth/netlist.v" --candidate "$name" --replace "$routed" --out "$out/refs/$name/$variant.v"
-    check "$variant" "$out/refs/$name" "$out/refs/$name/$variant.v" "$(budget_of "$path" "${EQ_UNIT_BUDGET_S:-900}")" || failed=1
-  done 3< "$list"
+  unit_checks "$routed" "$out/routed_groups.txt"
 fi
 
 # Every check that EQ_ONLY names must have run
 for name in $named; do
-  variant=$(echo "$name" | sed -e 's/[^A-Za-z0-9]\+/_/g' -e 's/^_//' -e 's/_$//')
-  if ! awk -v name="$name" -v variant="$variant" \
-    '$1 == name || $1 == variant || $1 == name ":" || $1 == variant ":" { found = 1 } END { exit !found }' \
-    "$out/summary.txt"; then
+  if ! awk -v name="$name" '$1 == name || $1 == name ":" { found = 1 } END { exit !found }' "$out/summary.txt"; then
     echo "$name: FAILED, EQ_ONLY names it but no such check ran" | tee -a "$out/summary.txt"
     failed=1
   fi

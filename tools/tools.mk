@@ -21,15 +21,15 @@ ELAB_WAIVED := SV-258
 synth_run = tools/synth.sh $(1) full $(FILELIST)
 synth_small_run = SYNTH_KEEP_PORTS=1 tools/synth.sh $(1) small $(FILELIST)
 synth_ports_run = SYNTH_KEEP_PORTS=1 tools/synth.sh $(1) full $(FILELIST)
-pnr_run = tools/pnr.sh $(1) $(FILELIST) $(UNIT)
+pnr_run = tools/pnr.sh $(1) $(FILELIST)
 
 # Netlist simulation in Poppy with the cell models and our macro models
 gate_test_run = tools/gate_test.sh $(1) $(2) $(3)
 gate_reset_run = tools/gate_reset.sh $(1) $(2)
 
 # Equivalence with eqcheck: the synthesized netlist, whole and then unit by unit where the whole
-# gets no answer, and each routed unit of the layout; a netlist that is missing fails
+# gets no answer, and the routed block unit by unit; a netlist that is missing fails
 eq_run = status=0; \
   $(if $(filter synth,$(EQ_STEPS)),tools/eq.sh $(1)/synth $(2) || status=1;) \
-  $(if $(filter routed,$(EQ_STEPS)),tools/eq.sh $(1)/routed $(3)/synth $(3) || status=1;) \
+  $(if $(filter routed,$(EQ_STEPS)),tools/eq.sh $(1)/routed $(4) $(3) || status=1;) \
   exit $$status
