@@ -6,9 +6,13 @@ set output_max 500.0
 set input_min 50.0
 set output_min 0.0
 
-# Clock
+# Clocks
+# The port delays count from a virtual clock of the same period, which the layout gives the
+# latency of our own tree. Timed from the clock port, every port would lose the tree's delay
+# (about 1 ns) on one check, the outputs on setup and the inputs on hold.
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 25.0 [get_clocks clk_i]
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 25.0 [get_clocks {clk_i clk_ports}]
 
 # Synthesis builds buffer trees only under a fan-out limit on the design. Without one, a unit
 # output that feeds all 64 tracker entries was left to a single small driver.
@@ -17,10 +21,10 @@ set_max_fanout 24 [current_design]
 # Ports
 # The pins leave 500 ps to the outside on each side. Inputs change 50 ps after the clock at the
 # earliest, and outputs may change right after it.
-set_input_delay -max $input_max -clock clk_i [all_inputs -no_clocks]
-set_output_delay -max $output_max -clock clk_i [all_outputs]
-set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+set_input_delay -max $input_max -clock clk_ports [all_inputs -no_clocks]
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_input_delay -min $input_min -clock clk_ports [all_inputs -no_clocks]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
 # rst_ni only clears the reset synchronizer, whose release is synchronous
 set_false_path -from [get_ports rst_ni]
