@@ -31,12 +31,15 @@ else
   rm -rf "$flow"
 fi
 
-# One run of the stock flow with laypnr, from gatesyn's netlist
+# One run of the stock flow with laypnr, from gatesyn's netlist. The stock flow has no step that
+# gives the ports' virtual clock the latency of the tree, so laypnr's PNR_ALIGN_VIRTUAL_CLOCKS
+# has the virtual clock follow it from the first step on. Without it the hold repair after the
+# tree padded 19,830 endpoints by up to 1 ns, and the run outgrew the machine.
 mkdir -p "$flow"
 rc=0
 timeout -k 60 "${PNR_TIMEOUT:-21600}" \
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$flow" \
-    SHN_SIZE=small SHN_FILELIST="$filelist" \
+    SHN_SIZE=small SHN_FILELIST="$filelist" PNR_ALIGN_VIRTUAL_CLOCKS=1 \
     OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$netlist" NUM_CORES="$cores" \
     "${resume[@]}" finish > "$out/flow.log" 2>&1 || rc=$?
 if [[ $rc != 0 ]]; then
