@@ -33,8 +33,8 @@ fi
 
 # One run of the stock flow with laypnr, from gatesyn's netlist. The stock flow has no step that
 # gives the ports' virtual clock the latency of the tree, so laypnr's PNR_ALIGN_VIRTUAL_CLOCKS
-# has the virtual clock follow it from the first step on. Without it the hold repair after the
-# tree padded 19,830 endpoints by up to 1 ns, and the run outgrew the machine.
+# has the virtual clock follow it from the first step on. Without it every input missed hold by
+# about the tree's delay (1 ns), and the hold repair after the tree took 19,830 endpoints.
 mkdir -p "$flow"
 rc=0
 timeout -k 60 "${PNR_TIMEOUT:-21600}" \
