@@ -37,7 +37,7 @@ def stage_time(path):
     if len(found) != 1:
         raise Unreadable(f"{path}: {len(found)} time lines, where one is expected")
     hours, minutes, seconds, peak = found[0]
-    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1000
 
 
 def metric(path, key):
