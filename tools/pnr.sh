@@ -23,7 +23,7 @@ fi
 # A run on this netlist with these settings goes on from its last finished stage. make would
 # otherwise redo every stage, because it takes the copied netlist as newer than the stages.
 settings=("$netlist" "$root/syn/config.mk" "$root/syn/shn_hnf.sdc" "$root/syn/time_resets.tcl" "$root/syn/final_figures.tcl"
-  "$root/tools/follow_tree.tcl")
+  "$root/tools/pnr_options.tcl")
 resume=()
 if [[ -f $results/1_2_yosys.v && -z $(find "${settings[@]}" -newer "$results/1_2_yosys.v" | head -n 1) ]]; then
   resume=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
@@ -32,16 +32,17 @@ else
   rm -rf "$flow"
 fi
 
-# One run of the stock flow with laypnr, from gatesyn's netlist. The stock flow has no step that
-# gives the ports' virtual clock the latency of the tree, so follow_tree.tcl does that after the
-# floorplan. Without it every input missed hold by about the tree's delay (1 ns), and the hold
-# repair after the tree took 19,830 endpoints. PNR_ALIGN_VIRTUAL_CLOCKS=1 on the make command
-# line did not reach laypnr (LPN-0034 in the clock tree step), so the hook calls the command.
+# One run of the stock flow with laypnr, from gatesyn's netlist. The stock flow has no setting
+# that keeps the units' ports or gives the ports' virtual clock the latency of the tree, so
+# pnr_options.tcl does both before the floorplan. Without the second, every input missed hold by
+# about the tree's delay (1 ns), and the hold repair after the tree took 19,830 endpoints.
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 on the make command line did not reach laypnr (LPN-0034 in the
+# clock tree step), so the hook calls the commands.
 mkdir -p "$flow"
 rc=0
 timeout -k 60 "${PNR_TIMEOUT:-21600}" \
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$flow" \
-    SHN_SIZE=small SHN_FILELIST="$filelist" POST_FLOORPLAN_TCL="$root/tools/follow_tree.tcl" \
+    SHN_SIZE=small SHN_FILELIST="$filelist" PRE_FLOORPLAN_TCL="$root/tools/pnr_options.tcl" \
     OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$netlist" NUM_CORES="$cores" \
     "${resume[@]}" finish > "$out/flow.log" 2>&1 || rc=$?
 if [[ $rc != 0 ]]; then

@@ -1,0 +1,8 @@
+# laypnr settings of the block's layout, before the first step of the floorplan (PRE_FLOORPLAN_TCL)
+# laypnr keeps both in the database, so they hold for every later stage.
+
+# The units keep their ports, so that the routed block can be proved one unit at a time
+set_opt_config -keep_module_ports 1
+
+# The ports' virtual clock takes the latency of the clock tree at every step
+align_virtual_clocks -follow
