@@ -89,7 +89,7 @@ node, and they are held to two clock periods, port delays included.
 Hooks
 -----
 
-Two hooks remain, each for a step that the stock flow does not have:
+Two hooks in ``syn/`` remain, each for a step that the stock flow does not have:
 
 ``syn/time_resets.tcl`` (``PRE_CTS_TCL``)
    Lifts the false paths to the reset pins before the clock tree, so that recovery and removal
@@ -101,16 +101,22 @@ Two hooks remain, each for a step that the stock flow does not have:
    path to each endpoint at each corner. The flow's own report gives one worst slack over both
    corners and no count of routed nets.
 
+A third hook runs before the floorplan, with the router's own commands, so it is kept with the
+tools (``tools/``). It keeps every unit's ports as synthesis wrote them, with buffers, clock trees
+and new logic on one side of each port, so that the routed units can be proved alone. It also has
+the ports' virtual clock follow the latency of the tree.
+
 Results
 -------
 
 The layout has not reached the end of the flow on this machine, so there are no routed
-figures yet. The run was made as ``make pnr`` makes it, on the netlist that its synthesis writes
-(the same file, byte for byte), with ``NUM_CORES=8`` on a machine of 24 GB shared with other
-jobs, but without the hook that has the ports' clock follow the tree (a variable meant to do the
-same did not reach the router). That hook acts from the clock tree on, because the clocks are
-ideal until then, so the stages before the tree are those of ``make pnr``. Their times and peak
-memory, from the stage logs:
+figures yet. The run was made with the flow settings of ``make pnr``, on the netlist that its
+synthesis writes (the same file, byte for byte), with ``NUM_CORES=8`` on a machine of 24 GB
+shared with other jobs, but without the hook before the floorplan (a variable meant to have the
+ports' clock follow the tree did not reach the router). The clocks are ideal until the tree, so
+the port clock makes no difference before it, but the kept unit ports can change what the
+placement steps buffer. The figures below are therefore of a run close to ``make pnr``, not the
+same. The times and peak memory of its stages, from the stage logs:
 
 ==========================  ========  ===========
 Stage                       Time      Peak memory
@@ -144,8 +150,8 @@ What misses
   finishes.
 * The clock tree stage did not finish, and its memory need is not known beyond 9.0 GB. A run
   needs a machine with that much free, and more, for the whole of the stage.
-* The hook that has the ports' clock follow the tree has only been tried on a seven-cell timing
-  test, not on the block.
+* The hook before the floorplan has only been tried on a seven-cell timing test, not on the
+  block. Kept unit ports may cost timing where a repair would have put a buffer across a port.
 * Synthesis of the reduced build misses setup by 83.1 ps over six endpoints inside the tag
   pipeline (``make pnr``, ``synth_units.txt``), before any layout.
 
