@@ -45,26 +45,26 @@ Settings
 
 ``syn/config.mk`` holds every setting of the run, in the stock flow's variables:
 
-==========================  ===================  ==============================================
-Variable                    Value                Reason
-==========================  ===================  ==============================================
-``OPENROAD_HIERARCHICAL``   1                    keeps the units as modules of the routed
-                                                 netlist, for the equivalence check by unit
-``SYNTH_HIERARCHICAL``      1                    the same for synthesis, with the modules
-                                                 that ``syn/units.py --keep`` names
-``CORNERS``                 WC BC                setup and hold at the slow and fast corners
-``CORE_UTILIZATION``        40                   room for the clock tree, buffers and repair
+==========================  =======================  ==============================================
+Variable                    Value                    Reason
+==========================  =======================  ==============================================
+``OPENROAD_HIERARCHICAL``   1                        keeps the units as modules of the routed
+                                                     netlist, for the equivalence check by unit
+``SYNTH_HIERARCHICAL``      1                        the same for synthesis, with the modules
+                                                     that ``syn/units.py --keep`` names
+``CORNERS``                 WC BC                    setup and hold at the slow and fast corners
+``CORE_UTILIZATION``        40                       room for the clock tree, buffers and repair
 ``PLACE_DENSITY``           0.60
-``MACRO_PLACE_HALO``        5 5                  with 2 um, global routing ran short of tracks
-                                                 between the data array's RAMs
-``TNS_END_PERCENT``         100                  every failing endpoint is repaired
-``HOLD_SLACK_MARGIN``       10                   hold is repaired to 10 ps, which leaves room
-                                                 for what routing adds
-``SYNTH_MEMORY_MAX_BITS``   8192                 the snoop engine keeps 4,160 bits of state in
-                                                 flops
-``PRE_CTS_TCL``             ``time_resets.tcl``  see below
-``POST_FINAL_REPORT_TCL``   ``final_figures.tcl``  see below
-==========================  ===================  ==============================================
+``MACRO_PLACE_HALO``        5 5                      with 2 um, global routing ran short of tracks
+                                                     between the data array's RAMs
+``TNS_END_PERCENT``         100                      every failing endpoint is repaired
+``HOLD_SLACK_MARGIN``       10                       hold is repaired to 10 ps, which leaves room
+                                                     for what routing adds
+``SYNTH_MEMORY_MAX_BITS``   8192                     the snoop engine keeps 4,160 bits of state in
+                                                     flops
+``PRE_CTS_TCL``             ``time_resets.tcl``      see Hooks
+``POST_FINAL_REPORT_TCL``   ``final_figures.tcl``    see Hooks
+==========================  =======================  ==============================================
 
 Constraints
 -----------
