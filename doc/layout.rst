@@ -138,7 +138,7 @@ After detailed placement the block has 1,300,020 standard cells at 41.2% utiliza
 clocks the worst setup slack is -339.9 ps and hold -27.0 ps, before any timing repair.
 
 The clock tree stage built a tree of 10,862 buffers over 188,330 sinks, with a latency of 964.8 to
-1,079.9 ps and 115.2 ps of skew, in 174 s. The kernel then ended the stage for lack of memory during
+1,079.9 ps and 115.2 ps of skew, in 314 s. The kernel then ended the stage for lack of memory during
 the setup repair that follows the tree, at 9.0 GB, while other jobs held about 15 GB of the
 machine. This figure is a lower bound on what the stage needs. The routing stages have not run.
 
