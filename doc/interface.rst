@@ -243,6 +243,51 @@ earliest flit, because a request leaves two cycles after it is picked. On ``mem_
 beat is sent only once flit-pending is up, so the first beat after a cycle with no beat waiting
 leaves one cycle later than on the other channels, and the beats behind it follow one a cycle.
 
+**Link drops.** A receiver that lowers the link-up of one of the node's outbound channels has
+reset, and the flits and requests it held are gone. The eight memory nodes sit behind one link
+partner, which drives ``mem_req_lnkup_i`` and ``mem_dat_out_lnkup_i``, and the mesh is the
+partner of ``rsp_out``, ``snp_out`` and ``dat_out``. A channel falls in cycle *f* when its
+link-up is high in cycle *f* - 1 and low in cycle *f*. The node then takes stock of the work
+that its side has outstanding at the end of cycle *f*, and if there is any it makes a link-drop
+record (see Errors). A fall with nothing outstanding is normal, because a partner may reset while
+idle, and it leaves no trace.
+
+.. list-table:: Work outstanding at a fall
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Side
+     - Outstanding work
+   * - Memory
+     - A read to memory node *n* whose credit was spent and whose second CompData beat has not
+       been taken from the node's receive buffer. A DMT read to node *n* whose tracker has not
+       retired, because the node cannot see whether memory sent the data before it reset. A
+       write to node *n* whose credit was spent and whose write-back queue entry has not retired,
+       which is the case until its Comp has been taken and both of its beats have left.
+   * - Mesh
+     - A live tracker (busy or held for a granted credit). A flit waiting for the fallen channel.
+       A flit sent on the fallen channel since the node last held all 8 of its credits.
+
+At the ports this reads as follows. A request to memory spends its credit when it is picked, two
+cycles before its flit would leave. When ``mem_req`` falls, a request picked in cycle *f* - 2,
+*f* - 1 or *f* is dropped before the port and still counts. A testbench cannot see its memory
+node and knows of it only because ``mem_req_flitpend_o`` is high in one of the cycles *f* - 1 to
+*f* + 1. A CompData beat or a Comp has been taken when its credit has come back on
+``mem_dat_in_lcrdv_o`` or ``mem_rsp_in_lcrdv_o`` by cycle *f* + 1. A write beat has left when it
+was on ``mem_dat_out_flitv_o`` by cycle *f* + 1. A flit waits for a mesh channel when the
+channel's ``flitpend_o`` is high in cycle *f* + 1. A tracker retires a few cycles after the last
+message of its transaction, which a model does not predict, so a testbench must take the
+retirement from the node's tracker state.
+
+After the fall the node goes on working. Requests that had not been picked wait for the new
+link's credits and are served as usual, and so are later requests, and flits waiting for a mesh
+channel leave once its link-up is back. Answers that were already on their way are used as
+usual, so a request counted in the record can still complete. The lost requests get no answer,
+so their trackers, write-back queue entries and line buffers stay busy. Later requests for their
+lines wait behind them, the node never becomes idle, and the Q-channel denies every quiescence
+request.
+Only a reset of the node (``rst_ni``) clears this.
+
 Flits
 -----
 
@@ -1995,6 +2040,56 @@ wait for one, and the request's REQ buffer entry is freed as usual.
      - Atomic with an illegal size, alignment or operation
      - As in Atomics
 
+**Link drops.** A fall of an outbound link-up while its side has work outstanding (see Links)
+makes a link-drop record. Info bits [4:0] name the channels that fell in the cycle with work
+outstanding on their side, and bits [7:5] say what was outstanding. Address bits [7:0] hold one
+bit per memory node with a read or write outstanding, and they are 0 when no memory channel is
+named.
+
+.. list-table:: Link-drop info
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``RSP_OUT``
+     - ``rsp_out`` fell and the mesh side had work outstanding
+   * - 1
+     - ``SNP_OUT``
+     - ``snp_out`` fell, likewise
+   * - 2
+     - ``DAT_OUT``
+     - ``dat_out`` fell, likewise
+   * - 3
+     - ``MEM_REQ``
+     - ``mem_req`` fell and the memory side had work outstanding
+   * - 4
+     - ``MEM_DAT_OUT``
+     - ``mem_dat_out`` fell, likewise
+   * - 5
+     - ``READ``
+     - a memory channel is named and a read, DMT reads included, was outstanding
+   * - 6
+     - ``WRITE``
+     - a memory channel is named and a write was outstanding
+   * - 7
+     - ``TRACKER``
+     - a mesh channel is named and a tracker was live. A mesh channel named without this bit
+       means that only flits were outstanding.
+
+Channels that fall in the same cycle make one report, which names all of them. A fall in a later
+cycle makes a report of its own, and so does a second fall of the same channel after its link-up
+has risen again. A lost request stays outstanding unless its answer still comes, so a later fall
+of a memory channel is reported again, and because the request keeps its tracker live, a later
+fall of a mesh channel is reported too. For example, if memory nodes 2 and 5 each have a read in
+flight and the memory partner lowers both of its link-ups in one cycle, the record has info 0x38
+and address 0x24. If the mesh later drops ``snp_out``, the second report sets ``OVERFLOW``. Had
+software cleared ``VALID`` in between, the record would instead capture info 0x82 and address 0.
+A stopped node has no work outstanding, so a fall while the node is stopped is never reported.
+The report reaches the record and ``IRQ_STATUS.ERR[5]`` within five cycles of the fall.
+
 Every error report sets its kind's bit in ``IRQ_STATUS``. The first report of a kind fills the
 kind's record, later ones count and set its overflow flag (see Registers).
 
@@ -2024,6 +2119,12 @@ high and it has credits.
 A reset in mid-traffic loses every transaction, the SLC contents (dirty lines included), the SF,
 the monitors and the records. The link partners see link-up fall, forget their credits and
 in-flight flits, and must not expect answers to requests sent before. Memory keeps what it had.
+
+A reset is also the only way out of a link drop with work outstanding (see Links). The lost
+requests hold their trackers and write-back queue entries until ``rst_ni`` falls, and the reset
+clears them with everything else, the link-drop record included. Software should read the record
+first. After the reset the node runs as after any other reset, and it sends on a channel again
+once the receiver's link-up is high and its credits have come.
 
 Power
 -----
@@ -2240,7 +2341,7 @@ value (and a W1C lane clears nothing).
    * - 0x0308 + 0x20 k
      - ``ERR_ADDR_LO`` k
      - RO
-     - [31:0] address bits [31:0] of the recorded error
+     - [31:0] address bits [31:0] of the recorded error (for a link drop, [7:0] the memory nodes)
    * - 0x030C + 0x20 k
      - ``ERR_ADDR_HI`` k
      - RO
@@ -2248,15 +2349,15 @@ value (and a W1C lane clears nothing).
    * - 0x0310 + 0x20 k
      - ``ERR_INFO`` k
      - RO
-     - [7:0] syndrome, protocol error code, opcode or memory answer (see Errors)
+     - [7:0] syndrome, protocol error code, opcode, memory answer or link drop (see Errors)
    * - 0x0400
      - ``IRQ_STATUS``
      - W1C
-     - [4:0] ``ERR``, an error of kind k was reported. [15:8] ``EVT_OVF``, counter c wrapped.
+     - [5:0] ``ERR``, an error of kind k was reported. [15:8] ``EVT_OVF``, counter c wrapped.
    * - 0x0404
      - ``IRQ_ENABLE``
      - RW
-     - Same layout, reset 0x0000001E (every error kind but corrected errors)
+     - Same layout, reset 0x0000003E (every error kind but corrected errors)
    * - 0x0500 + 8 c
      - ``EVT_SEL`` c
      - RW
@@ -2267,8 +2368,8 @@ value (and a W1C lane clears nothing).
      - [31:0] count, reset 0
 
 Reset values are zero where none is given. Error kinds k are 0 corrected SLC error, 1
-uncorrected SLC error, 2 protocol error, 3 unmapped address, 4 memory error response
-(``shn_err_kind_e``). The register header ``include/shn_hnf_regs.h`` has the same offsets and
+uncorrected SLC error, 2 protocol error, 3 unmapped address, 4 memory error response, 5 link
+drop (``shn_err_kind_e``). The register header ``include/shn_hnf_regs.h`` has the same offsets and
 masks.
 
 .. list-table:: ``CTRL`` fields
@@ -2311,7 +2412,7 @@ address and info are stored and ``VALID`` is set. A report while ``VALID`` is se
 ``VALID`` re-arms the record. Reports reach the records a few cycles after the event, and at most
 one report of each kind is made per cycle.
 
-**Interrupts.** ``irq_err_o`` is high while ``IRQ_STATUS[4:0] & IRQ_ENABLE[4:0]`` is not zero, and
+**Interrupts.** ``irq_err_o`` is high while ``IRQ_STATUS[5:0] & IRQ_ENABLE[5:0]`` is not zero, and
 ``irq_evt_o`` while ``IRQ_STATUS[15:8] & IRQ_ENABLE[15:8]`` is not zero. Both are levels that
 fall when software clears the status bits.
 

@@ -78,12 +78,13 @@
 #define SHN_PART_OCCUPANCY        0x0210u
 
 /* Error records, one block a kind */
-#define SHN_ERR_KINDS             5
+#define SHN_ERR_KINDS             6
 #define SHN_ERR_ECC_CE            0
 #define SHN_ERR_ECC_UE            1
 #define SHN_ERR_PROTOCOL          2
 #define SHN_ERR_UNMAPPED          3
 #define SHN_ERR_MEM               4
+#define SHN_ERR_LINK              5
 #define SHN_ERR(k)                (0x0300u + 0x20u * (k))
 #define SHN_ERR_STATUS(k)         (SHN_ERR(k) + 0x00u)
 #define SHN_ERR_COUNT(k)          (SHN_ERR(k) + 0x04u)
@@ -113,14 +114,26 @@
 #define SHN_MERR_UNEXPECTED_RSP   2u
 #define SHN_MERR_UNEXPECTED_DAT   3u
 
+/* Link-drop records: channels and outstanding work in SHN_ERR_INFO, memory nodes in SHN_ERR_ADDR_LO */
+#define SHN_LERR_CHANNEL_MASK     0x1Fu
+#define SHN_LERR_RSP_OUT          0x01u
+#define SHN_LERR_SNP_OUT          0x02u
+#define SHN_LERR_DAT_OUT          0x04u
+#define SHN_LERR_MEM_REQ          0x08u
+#define SHN_LERR_MEM_DAT_OUT      0x10u
+#define SHN_LERR_READ             0x20u
+#define SHN_LERR_WRITE            0x40u
+#define SHN_LERR_TRACKER          0x80u
+#define SHN_LERR_NODE_MASK        0x000000FFu
+
 /* Interrupts */
 #define SHN_IRQ_STATUS            0x0400u
 #define SHN_IRQ_ENABLE            0x0404u
 #define SHN_IRQ_ERR(k)            (1u << (k))
-#define SHN_IRQ_ERR_MASK          0x0000001Fu
+#define SHN_IRQ_ERR_MASK          0x0000003Fu
 #define SHN_IRQ_EVT_OVF(c)        (1u << (8 + (c)))
 #define SHN_IRQ_EVT_OVF_MASK      0x0000FF00u
-#define SHN_IRQ_ENABLE_RESET      0x0000001Eu
+#define SHN_IRQ_ENABLE_RESET      0x0000003Eu
 
 /* Event counters */
 #define SHN_EVT_COUNTERS          8
