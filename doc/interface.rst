@@ -69,7 +69,8 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
      - out
      - 1
      - Link up. Low in reset (it drops asynchronously with ``rst_ni``) and until array
-       initialization is done, then high until the next reset.
+       initialization is done, then high until the next reset, except while the channel starts
+       afresh after a link drop of its partner (see Links).
    * - ``<ch>_flitpend_i``
      - in
      - 1
@@ -243,14 +244,34 @@ earliest flit, because a request leaves two cycles after it is picked. On ``mem_
 beat is sent only once flit-pending is up, so the first beat after a cycle with no beat waiting
 leaves one cycle later than on the other channels, and the beats behind it follow one a cycle.
 
-**Link drops.** A receiver that lowers the link-up of one of the node's outbound channels has
-reset, and the flits and requests it held are gone. The eight memory nodes sit behind one link
-partner, which drives ``mem_req_lnkup_i`` and ``mem_dat_out_lnkup_i``, and the mesh is the
-partner of ``rsp_out``, ``snp_out`` and ``dat_out``. A channel falls in cycle *f* when its
-link-up is high in cycle *f* - 1 and low in cycle *f*. The node then takes stock of the work
-that its side has outstanding at the end of cycle *f*, and if there is any it makes a link-drop
-record (see Errors). A fall with nothing outstanding is normal, because a partner may reset while
-idle, and it leaves no trace.
+**Link drops.** The node has two link partners, and each of them is one side of the node. The
+mesh drives the link-ups of ``rsp_out``, ``snp_out`` and ``dat_out`` and sends on ``req``,
+``rsp_in`` and ``dat_in``. The memory partner, behind which sit the eight memory nodes, drives
+the link-ups of ``mem_req`` and ``mem_dat_out`` and sends on ``mem_rsp_in`` and ``mem_dat_in``.
+A side is up in every cycle in which all of its outbound link-ups are high. It falls in cycle *f*
+when it was up in cycle *f* - 1 and is not up in cycle *f*, and it stays down until all of them
+are high again. The node takes a fall as a reset of the partner. A partner should lower all of
+its link-ups in the same cycle. If it lowers them over several cycles, only the first cycle is a
+fall, and the channels whose link-up is still high go on sending.
+
+Because the partner has forgotten the credits it held, the node lowers the partner's inbound
+link-ups in cycle *f* + 1 and gives them a fresh start. The flits already in those receive buffers
+are kept and served as usual, and a flit that arrives while the link-up is low is dropped and
+recorded as above. Each inbound link-up rises again in the cycle after the first cycle in which
+the side is up and the channel's receive buffer is empty, and the channel then returns its 8
+credits, one per cycle, as after reset. This happens after every fall, also while the node is
+stopped, so a partner that resets while idle leaves the node working. For example, if the memory
+partner lowers both of its link-ups in cycle 100 and raises them in cycle 110 while
+``mem_dat_in`` still holds two beats, ``mem_rsp_in_lnkup_o`` and ``mem_dat_in_lnkup_o`` are low
+from cycle 101, and each is high again in the cycle after its buffer is first empty with the side
+up, cycle 111 at the earliest.
+
+The partner has also lost whatever the node had sent it. At a fall the node takes stock of the
+work that it had outstanding with that partner, and if there is any it makes one link-drop record
+(see Errors). A fall with nothing outstanding is normal and leaves no trace. The mesh side is
+counted at the end of cycle *f*. The memory side is counted once the node has taken every flit
+that was in the memory receive buffers at the end of cycle *f*, so that answers which arrived in
+time are used first, and the node picks no memory request from cycle *f* + 1 until then.
 
 .. list-table:: Work outstanding at a fall
    :header-rows: 1
@@ -259,34 +280,47 @@ idle, and it leaves no trace.
    * - Side
      - Outstanding work
    * - Memory
-     - A read to memory node *n* whose credit was spent and whose second CompData beat has not
-       been taken from the node's receive buffer. A DMT read to node *n* whose tracker has not
-       retired, because the node cannot see whether memory sent the data before it reset. A
-       write to node *n* whose credit was spent and whose write-back queue entry has not retired,
-       which is the case until its Comp has been taken and both of its beats have left.
+     - A read to memory node *n* that was picked by cycle *f* and whose second CompData beat had
+       not arrived by cycle *f*. A DMT read to node *n* that was picked by cycle *f* and whose
+       tracker has not retired when the side is counted, because the node cannot see whether
+       memory sent the data before it reset. A write to node *n* that was picked by cycle *f* and
+       whose Comp had not arrived by cycle *f*.
    * - Mesh
-     - A live tracker (busy or held for a granted credit). A flit waiting for the fallen channel.
-       A flit sent on the fallen channel since the node last held all 8 of its credits.
+     - A live tracker other than a flush tracker. A flit waiting for ``rsp_out``, ``snp_out`` or
+       ``dat_out``. A flit sent on one of them since its link-up last rose, unless all 8 of the
+       channel's credits were back by cycle *f* - 1.
 
-At the ports this reads as follows. A request to memory spends its credit when it is picked, two
-cycles before its flit would leave. When ``mem_req`` falls, a request picked in cycle *f* - 2,
-*f* - 1 or *f* is dropped before the port and still counts. A testbench cannot see its memory
-node and knows of it only because ``mem_req_flitpend_o`` is high in one of the cycles *f* - 1 to
-*f* + 1. A CompData beat or a Comp has been taken when its credit has come back on
-``mem_dat_in_lcrdv_o`` or ``mem_rsp_in_lcrdv_o`` by cycle *f* + 1. A write beat has left when it
-was on ``mem_dat_out_flitv_o`` by cycle *f* + 1. A flit waits for a mesh channel when the
-channel's ``flitpend_o`` is high in cycle *f* + 1. A tracker retires a few cycles after the last
-message of its transaction, which a model does not predict, so a testbench must take the
-retirement from the node's tracker state.
+Requests waiting for a memory credit that had not been picked are not outstanding. They wait for
+the new link's credits and go out as usual.
 
-After the fall the node goes on working. Requests that had not been picked wait for the new
-link's credits and are served as usual, and so are later requests, and flits waiting for a mesh
-channel leave once its link-up is back. Answers that were already on their way are used as
-usual, so a request counted in the record can still complete. The lost requests get no answer,
-so their trackers, write-back queue entries and line buffers stay busy. Later requests for their
-lines wait behind them, the node never becomes idle, and the Q-channel denies every quiescence
-request.
-Only a reset of the node (``rst_ni``) clears this.
+At the ports this reads as follows. A memory request is picked, and spends its credit, two cycles
+before its flit leaves. When ``mem_req`` falls, a request picked in cycle *f* - 2, *f* - 1 or *f*
+is dropped before the port, because its credit belonged to the old link, and it still counts. The
+node does not try again, so such a request is lost as if the partner had dropped it. A testbench
+cannot see its memory node. It knows of it only because ``mem_req_flitpend_o`` is high in one of
+the cycles *f* - 1 to *f* + 1, and it must then accept one memory node and one ``READ`` or
+``WRITE`` flag in the record that it cannot predict. When the memory side falls, every write beat
+of a write picked by cycle *f* that is not on ``mem_dat_out_flitv_o`` by cycle *f* + 1 is
+dropped, also after ``mem_dat_out`` is up again. A flit waits for a mesh channel when its
+``flitpend_o`` is high in cycle *f* + 1. A credit that arrives on a mesh channel in cycle *f*
+does not count.
+
+A tracker is live from the cycle after its request leaves the REQ buffer until it retires, and it
+retires within 16 cycles after its last message at the ports (the last flit that it receives or
+sends). A model sees neither point exactly. For a fall of the mesh side within 16 cycles after a
+request's arrival or a transaction's last message, it must accept a record for that work or none,
+and likewise for a DMT read on the memory side.
+
+The lost requests get no answer, so their trackers, write-back queue entries and line buffers stay
+busy for ever, and later requests for their lines wait behind them. The rest of the node goes on
+only while the lost work leaves it what other work needs. A pass that needs a write-back queue
+entry replays while one entry or none is free, a pass that needs a line buffer replays while none
+is free, and new requests get RetryAck while no tracker is free. An SF set whose victim is the
+line of a lost tracker stops allocating. For example, a memory partner that resets with 15 writes
+outstanding stops every dirty eviction, write miss, CMO and flush of the node. Answers that were
+already in a receive buffer are used as usual, so a request counted in the record can still
+complete. The node is not idle again, and the Q-channel denies every quiescence request. Only a
+reset of the node (``rst_ni``) clears this.
 
 Flits
 -----
@@ -2040,11 +2074,12 @@ wait for one, and the request's REQ buffer entry is freed as usual.
      - Atomic with an illegal size, alignment or operation
      - As in Atomics
 
-**Link drops.** A fall of an outbound link-up while its side has work outstanding (see Links)
-makes a link-drop record. Info bits [4:0] name the channels that fell in the cycle with work
-outstanding on their side, and bits [7:5] say what was outstanding. Address bits [7:0] hold one
-bit per memory node with a read or write outstanding, and they are 0 when no memory channel is
-named.
+**Link drops.** A fall of a side with work outstanding (see Links) makes a link-drop record. Each
+fall of a side makes its own report, so the two sides falling in the same cycle make two reports,
+the memory side's first. Info bits [4:0] name the side's channels whose link-up was low in the
+cycle of the fall, and bits [7:5] say what was outstanding. Address bits [7:0] of a memory side
+report hold one bit per memory node with a read or write outstanding. Every other address bit is
+0, and so is the whole address of a mesh side report.
 
 .. list-table:: Link-drop info
    :header-rows: 1
@@ -2055,40 +2090,41 @@ named.
      - Set when
    * - 0
      - ``RSP_OUT``
-     - ``rsp_out`` fell and the mesh side had work outstanding
+     - a mesh side report, and ``rsp_out`` was low in the cycle of the fall
    * - 1
      - ``SNP_OUT``
-     - ``snp_out`` fell, likewise
+     - a mesh side report, and ``snp_out`` was low then
    * - 2
      - ``DAT_OUT``
-     - ``dat_out`` fell, likewise
+     - a mesh side report, and ``dat_out`` was low then
    * - 3
      - ``MEM_REQ``
-     - ``mem_req`` fell and the memory side had work outstanding
+     - a memory side report, and ``mem_req`` was low then
    * - 4
      - ``MEM_DAT_OUT``
-     - ``mem_dat_out`` fell, likewise
+     - a memory side report, and ``mem_dat_out`` was low then
    * - 5
      - ``READ``
-     - a memory channel is named and a read, DMT reads included, was outstanding
+     - a memory side report, and a read (DMT reads included) was outstanding
    * - 6
      - ``WRITE``
-     - a memory channel is named and a write was outstanding
+     - a memory side report, and a write was outstanding
    * - 7
      - ``TRACKER``
-     - a mesh channel is named and a tracker was live. A mesh channel named without this bit
-       means that only flits were outstanding.
+     - a mesh side report, and a tracker was live. Without this bit only flits were outstanding.
 
-Channels that fall in the same cycle make one report, which names all of them. A fall in a later
-cycle makes a report of its own, and so does a second fall of the same channel after its link-up
-has risen again. A lost request stays outstanding unless its answer still comes, so a later fall
-of a memory channel is reported again, and because the request keeps its tracker live, a later
-fall of a mesh channel is reported too. For example, if memory nodes 2 and 5 each have a read in
-flight and the memory partner lowers both of its link-ups in one cycle, the record has info 0x38
-and address 0x24. If the mesh later drops ``snp_out``, the second report sets ``OVERFLOW``. Had
-software cleared ``VALID`` in between, the record would instead capture info 0x82 and address 0.
-A stopped node has no work outstanding, so a fall while the node is stopped is never reported.
-The report reaches the record and ``IRQ_STATUS.ERR[5]`` within five cycles of the fall.
+A lost request stays outstanding, so every later fall of its side is reported again, and because
+it keeps its tracker live, every later fall of the mesh side is reported too. For example, if
+memory nodes 2 and 5 each have a read in flight and the memory partner lowers both of its
+link-ups in one cycle, the record has info 0x38 and address 0x24. If the mesh later lowers only
+``snp_out``, the second report sets ``OVERFLOW``. Had software cleared ``VALID`` in between, the
+record would instead hold info 0x82 and address 0. A stopped node has no work outstanding, so a
+fall while the node is stopped is never reported.
+
+A mesh side report reaches the record and ``IRQ_STATUS.ERR[5]`` within five cycles of the fall. A
+memory side report does so within five cycles of the later of the fall and the cycle in which the
+node takes the last flit that was in the memory receive buffers at the fall. A report that meets
+the other side's report in the same cycle waits one more cycle.
 
 Every error report sets its kind's bit in ``IRQ_STATUS``. The first report of a kind fills the
 kind's record, later ones count and set its overflow flag (see Registers).
@@ -2122,9 +2158,11 @@ in-flight flits, and must not expect answers to requests sent before. Memory kee
 
 A reset is also the only way out of a link drop with work outstanding (see Links). The lost
 requests hold their trackers and write-back queue entries until ``rst_ni`` falls, and the reset
-clears them with everything else, the link-drop record included. Software should read the record
-first. After the reset the node runs as after any other reset, and it sends on a channel again
-once the receiver's link-up is high and its credits have come.
+clears them with everything else, the link-drop record included, so software should read the
+record first. After the reset the node runs as after any other reset. It sends on a channel again
+once the receiver's link-up is high and its credits have come. A side that is still down when
+the reset ends counts as not yet up, so its inbound link-ups rise after array initialization as
+usual, and its own link-ups rising later are no fall.
 
 Power
 -----
@@ -2341,7 +2379,8 @@ value (and a W1C lane clears nothing).
    * - 0x0308 + 0x20 k
      - ``ERR_ADDR_LO`` k
      - RO
-     - [31:0] address bits [31:0] of the recorded error (for a link drop, [7:0] the memory nodes)
+     - [31:0] address bits [31:0] of the recorded error (for a link drop, [7:0] the memory nodes
+       and 0 above)
    * - 0x030C + 0x20 k
      - ``ERR_ADDR_HI`` k
      - RO
