@@ -95,7 +95,7 @@ module shn_cfg_regs
   localparam int unsigned EVT_CNT_W = 32;
   localparam int unsigned IRQ_EVT_LSB = 8;
   localparam logic [2:0] GRANULE_MAX = 3'd4;
-  localparam logic [31:0] IRQ_MASK = 32'h0000_FF1F;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_FF3F;
 
   // Reset values
   localparam logic [3:0] CG_HOLD_RESET = 4'd4;
@@ -104,7 +104,7 @@ module shn_cfg_regs
   localparam logic [7:0] FLUSH_RATE_RESET = 8'h10;
   localparam logic [15:0] BW_WINDOW_RESET = 16'h0400;
   localparam logic [15:0] PWR_UP_DELAY_RESET = 16'h0040;
-  localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_001E;
+  localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_003E;
 
   // Partition table fields
   localparam logic [1:0] PF_WAY_MASK = 2'd0;

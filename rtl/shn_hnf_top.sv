@@ -167,6 +167,8 @@ module shn_hnf_top
   logic                mem_dat_empty;
   logic          [4:0] rx_pending;
   logic          [4:0] rx_overflow;
+  logic                mesh_down;
+  logic                mem_down;
 
   shn_link_rx #(
       .T    (shn_req_flit_t),
@@ -175,6 +177,7 @@ module shn_hnf_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .enable_i      (init_done),
+      .partner_down_i(mesh_down),
       .lnkup_o       (req_lnkup_o),
       .flitpend_i    (req_flitpend_i),
       .flitv_i       (req_flitv_i),
@@ -195,6 +198,7 @@ module shn_hnf_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .enable_i      (init_done),
+      .partner_down_i(mesh_down),
       .lnkup_o       (rsp_in_lnkup_o),
       .flitpend_i    (rsp_in_flitpend_i),
       .flitv_i       (rsp_in_flitv_i),
@@ -215,6 +219,7 @@ module shn_hnf_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .enable_i      (init_done),
+      .partner_down_i(mesh_down),
       .lnkup_o       (dat_in_lnkup_o),
       .flitpend_i    (dat_in_flitpend_i),
       .flitv_i       (dat_in_flitv_i),
@@ -235,6 +240,7 @@ module shn_hnf_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .enable_i      (init_done),
+      .partner_down_i(mem_down),
       .lnkup_o       (mem_rsp_in_lnkup_o),
       .flitpend_i    (mem_rsp_in_flitpend_i),
       .flitv_i       (mem_rsp_in_flitv_i),
@@ -255,6 +261,7 @@ module shn_hnf_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .enable_i      (init_done),
+      .partner_down_i(mem_down),
       .lnkup_o       (mem_dat_in_lnkup_o),
       .flitpend_i    (mem_dat_in_flitpend_i),
       .flitv_i       (mem_dat_in_flitv_i),
@@ -311,6 +318,13 @@ module shn_hnf_top
   shn_dat_flit_t             mem_wdat_flit;
   logic                      mem_wdat_ready;
   logic          [      4:0] tx_idle;
+  logic          [      2:0] tx_owed;
+  logic          [N_MEM-1:0] mem_crd_free;
+  logic                      mem_hold;
+  logic                      mem_wdat_drop;
+  logic                      mem_wdat_hold;
+  logic                      mem_wdat_send;
+  logic                      mem_wdat_tx_ready;
 
   shn_link_tx #(
       .T       (shn_rsp_flit_t),
@@ -323,6 +337,7 @@ module shn_hnf_top
       .in_flit_i (rsp_out_flit),
       .in_ready_o(rsp_out_ready),
       .idle_o    (tx_idle[0]),
+      .owed_o    (tx_owed[0]),
       .txact_o   (rsp_out_txact_o),
       .lnkup_i   (rsp_out_lnkup_i),
       .lcrdv_i   (rsp_out_lcrdv_i),
@@ -342,6 +357,7 @@ module shn_hnf_top
       .in_flit_i (snp_out_flit),
       .in_ready_o(snp_out_ready),
       .idle_o    (tx_idle[1]),
+      .owed_o    (tx_owed[1]),
       .txact_o   (snp_out_txact_o),
       .lnkup_i   (snp_out_lnkup_i),
       .lcrdv_i   (snp_out_lcrdv_i),
@@ -361,6 +377,7 @@ module shn_hnf_top
       .in_flit_i (dat_out_flit),
       .in_ready_o(dat_out_ready),
       .idle_o    (tx_idle[2]),
+      .owed_o    (tx_owed[2]),
       .txact_o   (dat_out_txact_o),
       .lnkup_i   (dat_out_lnkup_i),
       .lcrdv_i   (dat_out_lcrdv_i),
@@ -378,7 +395,7 @@ module shn_hnf_top
       .take_i     (mem_crd_take),
       .pend_i     (mem_req_pend),
       .in_valid_i (mem_req_valid),
-      .crd_avail_o(mem_crd_avail),
+      .crd_avail_o(mem_crd_free),
       .idle_o     (tx_idle[3]),
       .txact_o    (mem_req_txact_o),
       .lnkup_i    (mem_req_lnkup_i),
@@ -389,6 +406,14 @@ module shn_hnf_top
 
   assign mem_req_flit_o = mem_req_flit;
 
+  // No pick while the memory side is being counted after a link drop
+  assign mem_crd_avail  = mem_hold ? '0 : mem_crd_free;
+
+  // Beats of writes lost with a link drop are taken here and never reach the channel
+  assign mem_wdat_send  = mem_wdat_valid && !mem_wdat_drop && !mem_wdat_hold;
+  assign mem_wdat_ready = mem_wdat_drop || (mem_wdat_tx_ready && !mem_wdat_hold);
+
+  /* verilator lint_off PINCONNECTEMPTY */
   shn_link_tx #(
       .T          (shn_dat_flit_t),
       .CRD_MAX    (LCRD_MAX),
@@ -396,10 +421,11 @@ module shn_hnf_top
   ) u_mem_dat_tx (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
-      .in_valid_i(mem_wdat_valid),
+      .in_valid_i(mem_wdat_send),
       .in_flit_i (mem_wdat_flit),
-      .in_ready_o(mem_wdat_ready),
+      .in_ready_o(mem_wdat_tx_ready),
       .idle_o    (tx_idle[4]),
+      .owed_o    (),
       .txact_o   (mem_dat_out_txact_o),
       .lnkup_i   (mem_dat_out_lnkup_i),
       .lcrdv_i   (1'b0),
@@ -407,6 +433,7 @@ module shn_hnf_top
       .flitv_o   (mem_dat_out_flitv_o),
       .flit_o    (mem_dat_out_flit_o)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Ingress to the POC queue
   logic                                       alloc_valid;
@@ -550,6 +577,14 @@ module shn_hnf_top
   shn_rsp_flit_t                              snp_rsp_flit;
   logic                                       snp_dat_valid;
   shn_dat_flit_t                              snp_dat_flit;
+
+  // Memory requests in flight, for the link watch
+  logic           [    N_TRK-1:0]             mem_rd_waiting;
+  logic           [    N_TRK-1:0]             mem_rd_open;
+  logic           [    N_TRK-1:0]             mem_rd_dmt;
+  logic           [    N_TRK-1:0][ MEM_W-1:0] mem_rd_node;
+  logic           [    N_WBQ-1:0]             mem_wr_open;
+  logic           [    N_WBQ-1:0][ MEM_W-1:0] mem_wr_node;
 
   // Power
   logic                                       wbq_empty;
@@ -750,28 +785,28 @@ module shn_hnf_top
 
   // Snoop filter array
   shn_snoop_filter u_sf (
-      .clk_i      (unit_clk[U_SF]),
-      .rst_ni     (rst_n),
-      .sf_pwr_i   (ram_pwr[RG_SF]),
-      .lk_valid_i (sf_lk_valid),
-      .lk_ready_o (sf_lk_ready),
-      .lk_line_i  (pass_req.line),
-      .lock_mask_i(sf_lock_mask),
-      .lk_hit_o   (sf_lk_hit),
-      .lk_way_o   (sf_lk_way),
-      .lk_entry_o (sf_lk_entry),
-      .lk_all_used_o (sf_lk_all_used),
-      .vic_valid_o(sf_vic_valid),
-      .vic_none_o (sf_vic_none),
-      .vic_way_o  (sf_vic_way),
-      .vic_entry_o(sf_vic_entry),
-      .vic_line_o (sf_vic_line),
-      .upd_valid_i(sf_upd_valid),
-      .upd_line_i (sf_upd_line),
-      .upd_way_i  (sf_upd_way),
-      .upd_entry_i(sf_upd_entry),
-      .init_done_o(sf_init_done),
-      .busy_o     (unit_busy[U_SF])
+      .clk_i        (unit_clk[U_SF]),
+      .rst_ni       (rst_n),
+      .sf_pwr_i     (ram_pwr[RG_SF]),
+      .lk_valid_i   (sf_lk_valid),
+      .lk_ready_o   (sf_lk_ready),
+      .lk_line_i    (pass_req.line),
+      .lock_mask_i  (sf_lock_mask),
+      .lk_hit_o     (sf_lk_hit),
+      .lk_way_o     (sf_lk_way),
+      .lk_entry_o   (sf_lk_entry),
+      .lk_all_used_o(sf_lk_all_used),
+      .vic_valid_o  (sf_vic_valid),
+      .vic_none_o   (sf_vic_none),
+      .vic_way_o    (sf_vic_way),
+      .vic_entry_o  (sf_vic_entry),
+      .vic_line_o   (sf_vic_line),
+      .upd_valid_i  (sf_upd_valid),
+      .upd_line_i   (sf_upd_line),
+      .upd_way_i    (sf_upd_way),
+      .upd_entry_i  (sf_upd_entry),
+      .init_done_o  (sf_init_done),
+      .busy_o       (unit_busy[U_SF])
   );
 
   // SLC data array
@@ -896,7 +931,48 @@ module shn_hnf_top
       .evt_read_o       (evt[EVT_MEM_READ]),
       .evt_write_o      (evt[EVT_MEM_WRITE]),
       .evt_dmt_o        (evt[EVT_DMT]),
+      .rd_waiting_o     (mem_rd_waiting),
+      .rd_open_o        (mem_rd_open),
+      .rd_dmt_o         (mem_rd_dmt),
+      .rd_node_o        (mem_rd_node),
+      .wr_open_o        (mem_wr_open),
+      .wr_node_o        (mem_wr_node),
       .busy_o           (unit_busy[U_MEM])
+  );
+
+  // Link drops
+  logic link_wake;
+
+  shn_link_watch u_link_watch (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .lnkup_i({
+        mem_dat_out_lnkup_i, mem_req_lnkup_i, dat_out_lnkup_i, snp_out_lnkup_i, rsp_out_lnkup_i
+      }),
+      .mesh_down_o(mesh_down),
+      .mem_down_o(mem_down),
+      .trk_free_i(trk_free),
+      .alloc_valid_i(alloc_valid),
+      .alloc_trk_i(alloc_trk),
+      .alloc_kind_i(alloc.kind),
+      .mesh_pend_i({dat_out_flitpend_o, snp_out_flitpend_o, rsp_out_flitpend_o}),
+      .mesh_owed_i(tx_owed),
+      .mem_rx_empty_i(mem_rsp_empty && mem_dat_empty),
+      .rd_waiting_i(mem_rd_waiting),
+      .rd_open_i(mem_rd_open),
+      .rd_dmt_i(mem_rd_dmt),
+      .rd_node_i(mem_rd_node),
+      .wr_open_i(mem_wr_open),
+      .wr_node_i(mem_wr_node),
+      .mem_hold_o(mem_hold),
+      .wdat_valid_i(mem_wdat_valid),
+      .wdat_entry_i(mem_wdat_flit.txn_id[WBQ_W-1:0]),
+      .wdat_drop_o(mem_wdat_drop),
+      .wdat_hold_o(mem_wdat_hold),
+      .cfg_en_i(cg_en[U_CFG]),
+      .wake_o(link_wake),
+      .err_valid_o(err_valid[ERRK_LINK]),
+      .err_rec_o(err_rec[ERRK_LINK])
   );
 
   assign bw_evt_valid[1] = 1'b0;
@@ -1051,7 +1127,7 @@ module shn_hnf_top
     unit_early[U_DBUF] = rsp_in_flitv_i | dat_in_flitv_i;
     unit_early[U_MEM] = mem_rsp_in_flitv_i | mem_dat_in_flitv_i;
     unit_early[U_PART] = psel_i;
-    unit_early[U_CFG] = psel_i | flit_arriving | overflow_q;
+    unit_early[U_CFG] = psel_i | flit_arriving | overflow_q | link_wake;
   end
 
   // Which units drive valids or events into which, from the connections above. The
@@ -1194,6 +1270,8 @@ module shn_hnf_top
   );
 
   `SHN_ASSERT(a_top_no_credit_in_reset, !init_done |-> !req_lcrdv_o, clk_i, rst_n)
+  // While the memory side is counted after a link drop nothing is picked
+  `SHN_ASSERT_NEVER(a_top_link_hold_pick, mem_hold && (mem_crd_take != '0), clk_i, rst_n)
   // The configuration unit runs in every cycle that brings it an access, an error or an event
   `SHN_ASSERT(
       a_top_cfg_clocked,

@@ -3,6 +3,8 @@
 // The buffer returns one credit per free entry. While the link is down (reset,
 // or before enable_i rises after array initialization) no credit leaves and any
 // flit is dropped and flagged, because the sender must hold its flits then.
+// After the partner resets (partner_down_i) the link goes down and comes up
+// again with a full set of credits once the buffer has drained.
 module shn_link_rx #(
     parameter type T = logic,
     parameter int unsigned DEPTH = 8,
@@ -11,6 +13,7 @@ module shn_link_rx #(
     input  logic clk_i,
     input  logic rst_ni,
     input  logic enable_i,
+    input  logic partner_down_i,
     // Link side
     output logic lnkup_o,
     input  logic flitpend_i,
@@ -55,10 +58,13 @@ module shn_link_rx #(
       up_q   <= 1'b0;
       owed_q <= '0;
     end else begin
-      if (!up_q && enable_i) begin
+      if (up_q && partner_down_i) begin
+        up_q   <= 1'b0;
+        owed_q <= '0;
+      end else if (!up_q && enable_i && !partner_down_i && (count == '0)) begin
         up_q   <= 1'b1;
         owed_q <= CNT_W'(DEPTH);
-      end else begin
+      end else if (up_q) begin
         owed_q <= owed_d;
       end
     end
@@ -86,6 +92,8 @@ module shn_link_rx #(
   );
 
   // A flit beyond the credits is an error the node records (err_overflow_o), so it is no assertion
+  `SHN_ASSERT_NEVER(a_rx_down_owes, !up_q && (owed_q != '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_rx_up_empty, !up_q ##1 up_q |-> $past(count == '0), clk_i, rst_ni)
   `SHN_ASSERT(a_rx_credit_bound, (32'(owed_q) + 32'(count)) <= DEPTH, clk_i, rst_ni)
 
 endmodule

@@ -21,6 +21,7 @@ module shn_link_tx #(
     input  T     in_flit_i,
     output logic in_ready_o,
     output logic idle_o,
+    output logic owed_o,
     // Link side
     output logic txact_o,
     input  logic lnkup_i,
@@ -74,6 +75,24 @@ module shn_link_tx #(
       flit_o <= in_flit_i;
     end
   end
+
+  // Sent since link-up rose and not yet answered by the receiver's last credit. A credit that
+  // arrives in this cycle is not counted yet.
+  logic owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= 1'b0;
+    end else if (!lnkup_i) begin
+      owed_q <= 1'b0;
+    end else if (send) begin
+      owed_q <= 1'b1;
+    end else if (crd_q == CRD_W'(CRD_FULL)) begin
+      owed_q <= 1'b0;
+    end
+  end
+
+  assign owed_o = USE_CREDITS && owed_q && (crd_q != CRD_W'(CRD_FULL));
 
   // Every credit the receiver issued is back, so nothing is owed across a stop
   assign idle_o = (!USE_CREDITS || (crd_q == CRD_W'(CRD_FULL))) && !flitv_o;

@@ -6,70 +6,77 @@
 module shn_mem_if
   import shn_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
     // Only the memory map is used here, and only the header fields of a flit
     /* verilator lint_off UNUSEDSIGNAL */
-    input  shn_cfg_t                      cfg_i,
+    input  shn_cfg_t                                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [   NID_W-1:0] node_id_i,
-    input  logic                          cmd_valid_i,
-    input  shn_mem_cmd_t                  cmd_i,
-    output logic                          cmd_ready_o,
-    output logic                          done_valid_o,
-    output shn_mem_done_t                 done_o,
-    input  logic           [  LINE_W-1:0] wbq_search_line_i,
-    output logic                          wbq_search_hit_o,
-    input  logic                          wbq_alloc_valid_i,
-    input  shn_wbq_alloc_t                wbq_alloc_i,
-    input  logic           [N_WAYGRP-1:0] wbq_alloc_grp_i,
-    output logic           [   WBQ_W-1:0] wbq_alloc_idx_o,
-    output logic                          wbq_full_o,
-    output logic                          wbq_nearly_full_o,
-    output logic                          wbq_empty_o,
-    output logic                          wbq_release_o,
-    output logic           [N_WAYGRP-1:0] wbq_grp_pending_o,
-    output logic                          req_valid_o,
-    output shn_req_flit_t                 req_flit_o,
-    output logic                          req_pend_o,
-    input  logic           [   N_MEM-1:0] crd_avail_i,
-    output logic           [   N_MEM-1:0] crd_take_o,
-    output logic                          wdat_valid_o,
-    output shn_dat_flit_t                 wdat_flit_o,
-    input  logic                          wdat_ready_i,
-    input  logic                          rsp_valid_i,
+    input  logic           [   NID_W-1:0]            node_id_i,
+    input  logic                                     cmd_valid_i,
+    input  shn_mem_cmd_t                             cmd_i,
+    output logic                                     cmd_ready_o,
+    output logic                                     done_valid_o,
+    output shn_mem_done_t                            done_o,
+    input  logic           [  LINE_W-1:0]            wbq_search_line_i,
+    output logic                                     wbq_search_hit_o,
+    input  logic                                     wbq_alloc_valid_i,
+    input  shn_wbq_alloc_t                           wbq_alloc_i,
+    input  logic           [N_WAYGRP-1:0]            wbq_alloc_grp_i,
+    output logic           [   WBQ_W-1:0]            wbq_alloc_idx_o,
+    output logic                                     wbq_full_o,
+    output logic                                     wbq_nearly_full_o,
+    output logic                                     wbq_empty_o,
+    output logic                                     wbq_release_o,
+    output logic           [N_WAYGRP-1:0]            wbq_grp_pending_o,
+    output logic                                     req_valid_o,
+    output shn_req_flit_t                            req_flit_o,
+    output logic                                     req_pend_o,
+    input  logic           [   N_MEM-1:0]            crd_avail_i,
+    output logic           [   N_MEM-1:0]            crd_take_o,
+    output logic                                     wdat_valid_o,
+    output shn_dat_flit_t                            wdat_flit_o,
+    input  logic                                     wdat_ready_i,
+    input  logic                                     rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  shn_rsp_flit_t                 rsp_flit_i,
+    input  shn_rsp_flit_t                            rsp_flit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          rsp_ready_o,
-    input  logic                          dat_valid_i,
+    output logic                                     rsp_ready_o,
+    input  logic                                     dat_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  shn_dat_flit_t                 dat_flit_i,
+    input  shn_dat_flit_t                            dat_flit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          dat_ready_o,
-    output logic                          lb_wr_valid_o,
-    output shn_lb_wr_t                    lb_wr_o,
-    input  logic                          lb_wr_ready_i,
-    output logic                          lb_rd_valid_o,
-    output shn_lb_rd_t                    lb_rd_o,
-    input  logic                          lb_rd_ready_i,
+    output logic                                     dat_ready_o,
+    output logic                                     lb_wr_valid_o,
+    output shn_lb_wr_t                               lb_wr_o,
+    input  logic                                     lb_wr_ready_i,
+    output logic                                     lb_rd_valid_o,
+    output shn_lb_rd_t                               lb_rd_o,
+    input  logic                                     lb_rd_ready_i,
     // A beat's read error means nothing to a write
     /* verilator lint_off UNUSEDSIGNAL */
-    input  shn_lb_data_t                  lb_rd_data_i,
+    input  shn_lb_data_t                             lb_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          lb_free_valid_o,
-    output logic           [    LB_W-1:0] lb_free_idx_o,
-    output logic                          bw_evt_valid_o,
-    output logic           [  PART_W-1:0] bw_evt_part_o,
-    input  logic           [  N_PART-1:0] bw_over_i,
-    output logic                          unmapped_valid_o,
-    output shn_err_rec_t                  unmapped_rec_o,
-    output logic                          mem_err_valid_o,
-    output shn_err_rec_t                  mem_err_rec_o,
-    output logic                          evt_read_o,
-    output logic                          evt_write_o,
-    output logic                          evt_dmt_o,
-    output logic                          busy_o
+    output logic                                     lb_free_valid_o,
+    output logic           [    LB_W-1:0]            lb_free_idx_o,
+    output logic                                     bw_evt_valid_o,
+    output logic           [  PART_W-1:0]            bw_evt_part_o,
+    input  logic           [  N_PART-1:0]            bw_over_i,
+    output logic                                     unmapped_valid_o,
+    output shn_err_rec_t                             unmapped_rec_o,
+    output logic                                     mem_err_valid_o,
+    output shn_err_rec_t                             mem_err_rec_o,
+    output logic                                     evt_read_o,
+    output logic                                     evt_write_o,
+    output logic                                     evt_dmt_o,
+    // Requests in flight, for the link watch
+    output logic           [   N_TRK-1:0]            rd_waiting_o,
+    output logic           [   N_TRK-1:0]            rd_open_o,
+    output logic           [   N_TRK-1:0]            rd_dmt_o,
+    output logic           [   N_TRK-1:0][MEM_W-1:0] rd_node_o,
+    output logic           [   N_WBQ-1:0]            wr_open_o,
+    output logic           [   N_WBQ-1:0][MEM_W-1:0] wr_node_o,
+    output logic                                     busy_o
 );
 
   `include "shn_assert.svh"
@@ -249,6 +256,7 @@ module shn_mem_if
       .lb_o             (wbq_lb),
       .ptl_o            (wbq_ptl),
       .sent_i           (wbq_sent),
+      .open_o           (wr_open_o),
       .data_done_valid_i(wbq_data_done),
       .data_done_idx_i  (wbq_data_done_idx),
       .comp_valid_i     (wbq_comp),
@@ -303,6 +311,18 @@ module shn_mem_if
       rd_node[t] = rd_slot_q[t].node;
     end
   end
+
+  // A read is open from its pick until its last beat has left the receive buffer
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      rd_open_o[t] = (rd_state_q[t] == RD_DATA) && (rd_beats_q[t] != 2'b11);
+      rd_dmt_o[t]  = (rd_slot_q[t].kind == MEM_READ_DMT);
+    end
+  end
+
+  assign rd_waiting_o = rd_waiting;
+  assign rd_node_o = rd_node;
+  assign wr_node_o = wbq_node;
 
   shn_mem_pick u_pick (
       .clk_i       (clk_i),

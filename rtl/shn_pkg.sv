@@ -665,9 +665,10 @@ package shn_pkg;
     ERRK_ECC_UE   = 3'd1,
     ERRK_PROTOCOL = 3'd2,
     ERRK_UNMAPPED = 3'd3,
-    ERRK_MEM_ERR  = 3'd4
+    ERRK_MEM_ERR  = 3'd4,
+    ERRK_LINK     = 3'd5
   } shn_err_kind_e;
-  localparam int unsigned N_ERR_KIND = 5;
+  localparam int unsigned N_ERR_KIND = 6;
 
   typedef struct packed {
     logic [PA_W-1:0] addr;

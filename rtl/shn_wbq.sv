@@ -41,6 +41,7 @@ module shn_wbq
     output logic           [   N_WBQ-1:0][  LB_W-1:0] lb_o,
     output logic           [   N_WBQ-1:0]             ptl_o,
     input  logic           [   N_WBQ-1:0]             sent_i,
+    output logic           [   N_WBQ-1:0]             open_o,
     // Both data beats handed to the link
     input  logic                                      data_done_valid_i,
     input  logic           [   WBQ_W-1:0]             data_done_idx_i,
@@ -99,6 +100,7 @@ module shn_wbq
       retiring[e] = (state_q[e] == WB_RELEASE);
       held[e] = (state_q[e] == WB_HELD);
       send_req_o[e] = (state_q[e] == WB_READY);
+      open_o[e] = (state_q[e] == WB_SENT) || (state_q[e] == WB_WAIT_COMP);
       if (free[e]) begin
         alloc_idx_o = WBQ_W'(e);
       end
