@@ -40,9 +40,10 @@ Units
      - Module
      - Job
    * - Link ends
-     - ``shn_link_rx``, ``shn_link_tx``, ``shn_mem_req_tx``
-     - Receive buffers with credit return and link-up, outbound credit counters. They sit on the
-       free-running clock so that nothing is lost while units are gated.
+     - ``shn_link_rx``, ``shn_link_tx``, ``shn_mem_req_tx``, ``shn_link_watch``
+     - Receive buffers with credit return and link-up, outbound credit counters, and the watch
+       for a partner's reset. They sit on the free-running clock so that nothing is lost while
+       units are gated.
    * - Request ingress
      - ``shn_req_ingress``, ``shn_retry_table``
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
@@ -596,6 +597,22 @@ flit-pending is high in the cycle before every flit, and no path runs from a uni
 port. The sender's idle comes from registers alone. The memory write data channel, which has no
 credits, registers its flit-pending too (``shn_link_tx`` with ``PEND_REG``). It takes a beat only
 once flit-pending is high, which costs the first beat after an idle cycle one cycle.
+
+The link watch (``shn_link_watch``) takes a fall of either partner's outbound link-ups as that
+partner's reset. It holds the partner's inbound link-ups low (``partner_down_i`` of
+``shn_link_rx``) until the partner is back and each buffer has drained, so that every inbound
+channel starts again with a full set of credits. We count the mesh side in the cycle after the
+fall, from the tracker flags, flit-pending and each sender's owed flag. The owed flag is set by a
+send and cleared once all 8 credits are back, and it is cleared while link-up is low, so a flit
+counts only on the link it was sent on. The memory side is counted only once its receive buffers
+are empty, so that a CompData or Comp that arrived before the fall is used and not reported, and
+the watch holds every pick until then by masking the credit flags at the top. This costs one AND
+gate on the flags after their flops, and the mask itself is a flop. DMT reads leave their slot
+at the pick, so the watch keeps its own flag and node per tracker. It sees the pick a cycle late,
+from the slot leaving the waiting state, because the pick itself is late in its cycle. Beats of
+writes that were open at the fall are taken from the write data queue and never reach the port.
+The queue goes on as if they had left, so its entry waits for a Comp that will not come, as the
+record says.
 
 Read data that returns to the node is registered once on its way to the line buffer. The slot is
 done when the line buffer has taken the last beat, so a tracker never reads its buffer before the

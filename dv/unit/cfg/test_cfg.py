@@ -24,7 +24,7 @@ RESET_VALUES = {
     0x0028: 0x00000000,
     0x0200: 0x00000000,
     0x0400: 0x00000000,
-    0x0404: 0x0000001E,
+    0x0404: 0x0000003E,
 }
 # Writable bits of the plain read/write registers
 RW_MASKS = {
@@ -36,7 +36,7 @@ RW_MASKS = {
     0x0024: 0x0000FFFF,
     0x0028: 0x0000000F,
     0x0200: 0x0000003F,
-    0x0404: 0x0000FF1F,
+    0x0404: 0x0000FF3F,
 }
 
 
@@ -56,7 +56,7 @@ def evt_cnt(counter):
     return 0x504 + 8 * counter
 
 
-N_ERR_KIND = 5
+N_ERR_KIND = 6
 ERR_REC_W = 56
 EVT_CYCLES = 23
 N_EVT = 24
@@ -439,7 +439,7 @@ async def test_partition_window(dut):
 async def test_pslverr(dut):
     """Unmapped addresses answer pslverr, read zero and change nothing."""
     apb = await start(dut)
-    holes = [0x0034, 0x00FC, 0x0114, 0x0118, 0x01FC, 0x0214, 0x02FC, 0x0314, 0x03A0, 0x03FC,
+    holes = [0x0034, 0x00FC, 0x0114, 0x0118, 0x01FC, 0x0214, 0x02FC, 0x0314, 0x03B4, 0x03C0, 0x03FC,
              0x0408, 0x04FC, 0x0540, 0x0600, 0x8000, 0xFFFC]
     for addr in holes:
         assert await apb.read(addr, expect_err=1) == 0
@@ -463,7 +463,7 @@ async def test_error_records(dut):
         assert await apb.read(err(kind, 2)) == addr & 0xFFFFFFFF
         assert await apb.read(err(kind, 3)) == addr >> 32
         assert await apb.read(err(kind, 4)) == 0x40 + kind
-        assert (await apb.read(0x0400)) & 0x1F == (1 << (kind + 1)) - 1
+        assert (await apb.read(0x0400)) & 0x3F == (1 << (kind + 1)) - 1
 
         # A second error keeps the record and sets overflow
         await report_error(dut, kind, 0x123456789, 0x99)
@@ -506,7 +506,7 @@ async def test_interrupts(dut):
     assert int(dut.irq_err_o.value) == 0
 
     # Uncorrected error raises the interrupt with the reset enables
-    await apb.write(0x0404, 0x1E)
+    await apb.write(0x0404, 0x3E)
     await report_error(dut, 1, 0x80, 0x22)
     await settle(dut)
     assert int(dut.irq_err_o.value) == 1
@@ -610,7 +610,12 @@ async def test_header_matches_map(dut):
         "SHN_PWR_UP_DELAY": 0x0024, "SHN_WAYGRP_CTRL": 0x0028, "SHN_WAYGRP_STATUS": 0x002C,
         "SHN_STATUS": 0x0030, "SHN_PART_SEL": 0x0200, "SHN_PART_WAY_MASK": 0x0204,
         "SHN_PART_CAP_LIMIT": 0x0208, "SHN_PART_BW_LIMIT": 0x020C, "SHN_PART_OCCUPANCY": 0x0210,
-        "SHN_IRQ_STATUS": 0x0400, "SHN_IRQ_ENABLE": 0x0404, "SHN_IRQ_ENABLE_RESET": 0x1E,
+        "SHN_IRQ_STATUS": 0x0400, "SHN_IRQ_ENABLE": 0x0404, "SHN_IRQ_ENABLE_RESET": 0x3E,
+        "SHN_IRQ_ERR_MASK": 0x3F, "SHN_ERR_KINDS": N_ERR_KIND, "SHN_ERR_LINK": 5,
+        "SHN_LERR_CHANNEL_MASK": 0x1F, "SHN_LERR_RSP_OUT": 0x01, "SHN_LERR_SNP_OUT": 0x02,
+        "SHN_LERR_DAT_OUT": 0x04, "SHN_LERR_MEM_REQ": 0x08, "SHN_LERR_MEM_DAT_OUT": 0x10,
+        "SHN_LERR_READ": 0x20, "SHN_LERR_WRITE": 0x40, "SHN_LERR_TRACKER": 0x80,
+        "SHN_LERR_NODE_MASK": 0xFF,
         "SHN_CTRL_DMT_EN": 0x1, "SHN_CTRL_DCT_EN": 0x2, "SHN_CTRL_INSTR_ALLOC_EN": 0x4,
         "SHN_CTRL_SCRUB_EN": 0x8, "SHN_CTRL_CG_HOLD_MASK": 0xF00, "SHN_EVT_CYCLES": EVT_CYCLES,
         "SHN_ERR_STATUS_VALID": 0x1, "SHN_ERR_STATUS_OVERFLOW": 0x2,

@@ -13,6 +13,7 @@ async def start(dut):
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     dut.rst_ni.value = 0
     dut.enable_i.value = 0
+    dut.partner_down_i.value = 0
     dut.flitpend_i.value = 0
     dut.flitv_i.value = 0
     dut.flit_i.value = 0
@@ -106,3 +107,63 @@ async def random_flow_keeps_order(dut):
     assert len(sent) > 1000
     assert received == sent[:len(received)], "flits out of order, lost or repeated"
     assert len(sent) - len(received) <= DEPTH
+
+
+@cocotb.test()
+async def partner_reset_relinks_after_drain(dut):
+    """A partner's reset drops link-up at once; the kept flits drain, then 8 fresh credits follow."""
+    await start(dut)
+    await FallingEdge(dut.clk_i)
+    dut.enable_i.value = 1
+    assert await collect_credits(dut) == DEPTH
+    for bit in (1, 0, 1):
+        await FallingEdge(dut.clk_i)
+        dut.flitpend_i.value = 1
+        dut.flitv_i.value = 1
+        dut.flit_i.value = bit
+    await FallingEdge(dut.clk_i)
+    dut.flitv_i.value = 0
+    dut.flitpend_i.value = 0
+
+    # The partner is down for four cycles; link-up follows it a cycle later
+    dut.partner_down_i.value = 1
+    await ReadOnly()
+    assert int(dut.lnkup_o.value) == 1, "link-up fell in the cycle of the partner's fall"
+    await FallingEdge(dut.clk_i)
+    assert int(dut.lnkup_o.value) == 0, "link-up still high the cycle after the partner's fall"
+    dut.flitpend_i.value = 1
+    dut.flitv_i.value = 1
+    dut.flit_i.value = 0
+    await ReadOnly()
+    assert int(dut.err_overflow_o.value) == 1, "flit while link-up is low not flagged"
+    await FallingEdge(dut.clk_i)
+    dut.flitv_i.value = 0
+    dut.flitpend_i.value = 0
+    for _ in range(2):
+        await FallingEdge(dut.clk_i)
+    dut.partner_down_i.value = 0
+
+    # Still three flits kept, so link-up waits for the reader
+    for _ in range(5):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        assert int(dut.lnkup_o.value) == 0, "link-up rose with flits still in the buffer"
+        assert int(dut.lcrdv_o.value) == 0, "credit returned while the link is down"
+    await FallingEdge(dut.clk_i)
+    dut.out_ready_i.value = 1
+    received = []
+    rise = None
+    credits = 0
+    for cycle in range(30):
+        await ReadOnly()
+        if int(dut.out_valid_o.value):
+            received.append(int(dut.out_flit_o.value))
+        if int(dut.lnkup_o.value) and rise is None:
+            rise = cycle
+        credits += int(dut.lcrdv_o.value)
+        if not int(dut.lnkup_o.value):
+            assert int(dut.lcrdv_o.value) == 0, "credit returned while the link is down"
+        await RisingEdge(dut.clk_i)
+    assert received == [1, 0, 1], f"kept flits {received}, expected [1, 0, 1]"
+    assert rise == 4, f"link-up rose {rise} cycles after the reader started, expected 4"
+    assert credits == DEPTH, f"{credits} credits after the relink, expected {DEPTH}"

@@ -136,3 +136,24 @@ async def link_down_holds_flit_pending(dut):
         await source.cycle(cycle)
     assert not source.errors, "\n".join(source.errors[:20])
     assert source.received == [0, 1, 0]
+
+
+@cocotb.test()
+async def no_credits_nothing_owed(dut):
+    """A channel without credits never reports a flit owed, so its receiver's reset finds none."""
+    await start(dut)
+    source = Source(dut, random.Random(6))
+    source.lnkup = 1
+    cycle = 0
+    await source.cycle(cycle, 12)
+    for _ in range(30):
+        cycle += 1
+        await source.cycle(cycle)
+        await ReadOnly()
+        assert int(dut.owed_o.value) == 0, f"{cycle}: flit owed on a channel without credits"
+        if cycle == 8:
+            source.lnkup = 0
+        if cycle == 12:
+            source.lnkup = 1
+    assert not source.errors, "\n".join(source.errors[:20])
+    assert source.received == source.expected, "flits lost, repeated or out of order"
