@@ -149,7 +149,6 @@ async def no_credits_nothing_owed(dut):
     for _ in range(30):
         cycle += 1
         await source.cycle(cycle)
-        await ReadOnly()
         assert int(dut.owed_o.value) == 0, f"{cycle}: flit owed on a channel without credits"
         if cycle == 8:
             source.lnkup = 0
