@@ -605,9 +605,11 @@ channel starts again with a full set of credits. We count the mesh side in the c
 fall, from the tracker flags, flit-pending and each sender's owed flag. The owed flag is set by a
 send and cleared once all 8 credits are back, and it is cleared while link-up is low, so a flit
 counts only on the link it was sent on. The memory side is counted only once its receive buffers
-are empty, so that a CompData or Comp that arrived before the fall is used and not reported, and
-the watch holds every pick until then by masking the credit flags at the top. This costs one AND
-gate on the flags after their flops, and the mask itself is a flop. DMT reads leave their slot
+are empty, so that a CompData or Comp that arrived before the fall is used and not reported. The
+watch keeps the reads and writes that were open in the cycle after the fall and counts only
+those, so a request picked after the fall is never counted. An earlier version held the pick
+instead, by masking the credit flags, and that AND gate cost the pick 58 ps at the slow corner of
+the reduced synthesis, more than the pick could spare. DMT reads leave their slot
 at the pick, so the watch keeps its own flag and node per tracker. It sees the pick a cycle late,
 from the slot leaving the waiting state, because the pick itself is late in its cycle. Beats of
 writes that were open at the fall are taken from the write data queue and never reach the port.

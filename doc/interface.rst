@@ -271,7 +271,7 @@ work that it had outstanding with that partner, and if there is any it makes one
 (see Errors). A fall with nothing outstanding is normal and leaves no trace. The mesh side is
 counted at the end of cycle *f*. The memory side is counted once the node has taken every flit
 that was in the memory receive buffers at the end of cycle *f*, so that answers which arrived in
-time are used first, and the node picks no memory request from cycle *f* + 1 until then.
+time are used first. A request picked after cycle *f* is not counted.
 
 .. list-table:: Work outstanding at a fall
    :header-rows: 1

@@ -319,8 +319,6 @@ module shn_hnf_top
   logic                      mem_wdat_ready;
   logic          [      4:0] tx_idle;
   logic          [      2:0] tx_owed;
-  logic          [N_MEM-1:0] mem_crd_free;
-  logic                      mem_hold;
   logic                      mem_wdat_drop;
   logic                      mem_wdat_hold;
   logic                      mem_wdat_send;
@@ -395,7 +393,7 @@ module shn_hnf_top
       .take_i     (mem_crd_take),
       .pend_i     (mem_req_pend),
       .in_valid_i (mem_req_valid),
-      .crd_avail_o(mem_crd_free),
+      .crd_avail_o(mem_crd_avail),
       .idle_o     (tx_idle[3]),
       .txact_o    (mem_req_txact_o),
       .lnkup_i    (mem_req_lnkup_i),
@@ -405,9 +403,6 @@ module shn_hnf_top
   );
 
   assign mem_req_flit_o = mem_req_flit;
-
-  // No pick while the memory side is being counted after a link drop
-  assign mem_crd_avail  = mem_hold ? '0 : mem_crd_free;
 
   // Beats of writes lost with a link drop are taken here and never reach the channel
   assign mem_wdat_send  = mem_wdat_valid && !mem_wdat_drop && !mem_wdat_hold;
@@ -964,7 +959,6 @@ module shn_hnf_top
       .rd_node_i(mem_rd_node),
       .wr_open_i(mem_wr_open),
       .wr_node_i(mem_wr_node),
-      .mem_hold_o(mem_hold),
       .wdat_valid_i(mem_wdat_valid),
       .wdat_entry_i(mem_wdat_flit.txn_id[WBQ_W-1:0]),
       .wdat_drop_o(mem_wdat_drop),
@@ -1270,8 +1264,6 @@ module shn_hnf_top
   );
 
   `SHN_ASSERT(a_top_no_credit_in_reset, !init_done |-> !req_lcrdv_o, clk_i, rst_n)
-  // While the memory side is counted after a link drop nothing is picked
-  `SHN_ASSERT_NEVER(a_top_link_hold_pick, mem_hold && (mem_crd_take != '0), clk_i, rst_n)
   // The configuration unit runs in every cycle that brings it an access, an error or an event
   `SHN_ASSERT(
       a_top_cfg_clocked,

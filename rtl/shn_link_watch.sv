@@ -3,8 +3,8 @@
 // Each partner is one side, up while all of its outbound link-ups are high, and a fall of a side
 // is taken as the partner's reset. The inbound link-ups of a side that is down are held low so
 // that they start afresh. We count the mesh side in the cycle after the fall and the memory side
-// once its receive buffers have drained, holding memory picks meanwhile, and each count that
-// finds work makes one link-drop report.
+// once its receive buffers have drained, and each count that finds work makes one link-drop
+// report.
 module shn_link_watch
   import shn_pkg::*;
 (
@@ -29,7 +29,6 @@ module shn_link_watch
     input  logic          [N_TRK-1:0][MEM_W-1:0] rd_node_i,
     input  logic          [N_WBQ-1:0]            wr_open_i,
     input  logic          [N_WBQ-1:0][MEM_W-1:0] wr_node_i,
-    output logic                                 mem_hold_o,
     input  logic                                 wdat_valid_i,
     input  logic          [WBQ_W-1:0]            wdat_entry_i,
     output logic                                 wdat_drop_o,
@@ -152,11 +151,18 @@ module shn_link_watch
     end
   end
 
-  // Memory side, counted once every flit that was in its receive buffers has been taken
+  // Memory side, counted once every flit that was in its receive buffers has been taken. What
+  // was open in the cycle after the fall is kept, so that a request picked later is not counted.
   logic             mem_wait_q;
   logic [      1:0] mem_low_q;
   logic             mem_count;
   logic [N_TRK-1:0] dmt_open;
+  logic [N_TRK-1:0] rd_kept_q;
+  logic [N_TRK-1:0] dmt_kept_q;
+  logic [N_WBQ-1:0] wr_kept_q;
+  logic [N_TRK-1:0] rd_lost;
+  logic [N_TRK-1:0] dmt_lost;
+  logic [N_WBQ-1:0] wr_lost;
   logic             mem_read;
   logic             mem_write;
   logic [N_MEM-1:0] mem_nodes;
@@ -165,25 +171,41 @@ module shn_link_watch
   logic [N_MEM-1:0] mem_nodes_q;
   logic             mem_set;
   logic             mem_take;
+  logic             mem_fall_q;
 
-  assign mem_count = mem_wait_q && mem_rx_empty_i;
   assign dmt_open  = (dmt_live_q | dmt_pick) & ~trk_free_i;
-  assign mem_read  = (rd_open_i != '0) || (dmt_open != '0);
-  assign mem_write = (wr_open_i != '0);
+  assign rd_lost   = rd_open_i & (mem_fall_q ? '1 : rd_kept_q);
+  assign dmt_lost  = dmt_open & (mem_fall_q ? '1 : dmt_kept_q);
+  assign wr_lost   = wr_open_i & (mem_fall_q ? '1 : wr_kept_q);
+  assign mem_count = mem_wait_q && mem_rx_empty_i;
+  assign mem_read  = (rd_lost != '0) || (dmt_lost != '0);
+  assign mem_write = (wr_lost != '0);
   assign mem_set   = mem_count && (mem_read || mem_write);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_kept_q  <= '0;
+      dmt_kept_q <= '0;
+      wr_kept_q  <= '0;
+    end else if (mem_wait_q) begin
+      rd_kept_q  <= rd_lost;
+      dmt_kept_q <= dmt_lost;
+      wr_kept_q  <= wr_lost;
+    end
+  end
 
   always_comb begin
     mem_nodes = '0;
     for (int unsigned t = 0; t < N_TRK; t++) begin
-      if (rd_open_i[t]) begin
+      if (rd_lost[t]) begin
         mem_nodes[rd_node_i[t]] = 1'b1;
       end
-      if (dmt_open[t]) begin
+      if (dmt_lost[t]) begin
         mem_nodes[dmt_node_q[t]] = 1'b1;
       end
     end
     for (int unsigned e = 0; e < N_WBQ; e++) begin
-      if (wr_open_i[e]) begin
+      if (wr_lost[e]) begin
         mem_nodes[wr_node_i[e]] = 1'b1;
       end
     end
@@ -215,11 +237,8 @@ module shn_link_watch
     end
   end
 
-  assign mem_hold_o = mem_wait_q;
-
   // Write beats of the writes open at the fall are dropped, and in the cycle after the fall, while
   // they are being marked, no beat leaves
-  logic             mem_fall_q;
   logic [N_WBQ-1:0] lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
