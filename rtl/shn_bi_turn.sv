@@ -31,6 +31,7 @@ module shn_bi_turn
   logic             bi_served;
   logic             turn_valid_q;
   logic [TRK_W-1:0] turn_q;
+  logic [N_TRK-1:0] above_q;
   logic             turn_held;
   logic             turn_load;
   logic             turn_pool_any;
@@ -82,16 +83,23 @@ module shn_bi_turn
     logic [N_TRK-1:0] next;
 
     always_comb begin
-      for (int unsigned t = 0; t < N_TRK; t++) begin
-        after[t] = search_pool[k][t] && (TRK_W'(t) > turn_q);
-      end
-      next = (after != '0) ? after : search_pool[k];
-      search_idx[k] = '0;
-      for (int t = N_TRK - 1; t >= 0; t--) begin
-        if (next[t]) begin
-          search_idx[k] = TRK_W'(t);
+      after = search_pool[k] & above_q;
+      next  = (after != '0) ? after : search_pool[k];
+    end
+
+    // Lowest waiter of next, by a tree of pairwise choices rather than a chain over the trackers
+    always_comb begin
+      logic [N_TRK-1:0]            any;
+      logic [N_TRK-1:0][TRK_W-1:0] idx;
+      any = next;
+      idx = '0;
+      for (int unsigned level = 0; level < TRK_W; level++) begin
+        for (int unsigned n = 0; n < (N_TRK >> (level + 1)); n++) begin
+          idx[n] = any[2*n] ? idx[2*n] : (idx[2*n+1] | TRK_W'(1 << level));
+          any[n] = any[2*n] || any[2*n+1];
         end
       end
+      search_idx[k] = any[0] ? idx[0] : '0;
     end
 
     assign search_any[k] = (search_pool[k] != '0);
@@ -102,14 +110,26 @@ module shn_bi_turn
 
   assign turn_load = !turn_held;
 
+  // The trackers above the holder are kept as a mask beside turn_q, so that the search starts
+  // from a register instead of 64 compares with turn_q
+  logic [N_TRK-1:0] above_next;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      above_next[t] = (TRK_W'(t) > turn_next_idx);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_valid_q <= 1'b0;
       turn_q <= '0;
+      above_q <= '1 << 1;
     end else if (turn_load) begin
       turn_valid_q <= turn_pool_any;
       if (turn_pool_any) begin
-        turn_q <= turn_next_idx;
+        turn_q  <= turn_next_idx;
+        above_q <= above_next;
       end
     end
   end
@@ -127,6 +147,7 @@ module shn_bi_turn
   logic [N_TRK-1:0] turn_pool_q;
   logic [  TRK_W:0] turn_distance;
   logic             turn_skipped;
+  logic [N_TRK-1:0] turn_above;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,6 +165,9 @@ module shn_bi_turn
     turn_distance = {1'b0, turn_q - turn_from_q};
     if (turn_distance == '0) begin
       turn_distance = (TRK_W + 1)'(N_TRK);
+    end
+    for (int unsigned t = 0; t < N_TRK; t++) begin
+      turn_above[t] = (TRK_W'(t) > turn_q);
     end
     turn_skipped = 1'b0;
     for (int unsigned d = 1; d < N_TRK; d++) begin
@@ -164,6 +188,7 @@ module shn_bi_turn
   // Each advance lands on the first waiter after the old holder, by tracker number
   `SHN_ASSERT(a_wbq_turn_advance,
               turn_moved_q |-> turn_valid_q && turn_pool_q[turn_q] && !turn_skipped, clk_i, rst_ni)
+  `SHN_ASSERT(a_turn_above, above_q == turn_above, clk_i, rst_ni)
   `SHN_ASSERT(a_wbq_turn_waits,
               turn_valid_q && !bi_wait_q[turn_q] |=> !turn_valid_q || bi_wait_q[turn_q], clk_i,
               rst_ni)

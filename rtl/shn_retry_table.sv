@@ -214,23 +214,33 @@ module shn_retry_table
     end
   end
 
-  // A free entry below each index, by a prefix OR of the free entries. Synthesis may still build
-  // it as a chain where it has time, so nothing late is put behind it.
-  logic [ENTRIES-1:0] free_below;
+  // Lowest free entry, by a tree of pairwise choices. A prefix OR of the free entries was built
+  // as a chain over all of them, and the chain led the path to the registered choice.
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+
+  logic             free_any;
+  logic [IDX_W-1:0] free_idx;
 
   always_comb begin
-    free_below = ~valid_q << 1;
-    for (int unsigned shift = 1; shift < ENTRIES; shift *= 2) begin
-      free_below = free_below | (free_below << shift);
+    logic [ENTRIES-1:0]            any;
+    logic [ENTRIES-1:0][IDX_W-1:0] idx;
+    any = ~valid_q;
+    idx = '0;
+    for (int unsigned level = 0; level < IDX_W; level++) begin
+      for (int unsigned n = 0; n < (ENTRIES >> (level + 1)); n++) begin
+        idx[n] = any[2*n] ? idx[2*n] : (idx[2*n+1] | IDX_W'(1 << level));
+        any[n] = any[2*n] || any[2*n+1];
+      end
     end
+    free_any = any[0];
+    free_idx = idx[0];
   end
 
   // A full table is registered, because synthesis shared its AND with the prefix above and
   // put the insert's ready at the end of a ripple chain
   logic               full_q;
-  logic [ENTRIES-1:0] valid_next;
 
-  assign free_first = ~valid_q & ~free_below;
+  assign free_first = free_any ? (ENTRIES'(1) << free_idx) : '0;
   assign ins_ready_o = (match != '0) || !full_q;
   assign ins = ins_valid_i && ins_ready_o;
   assign ins_any_new = ins && match == '0;
@@ -323,6 +333,18 @@ module shn_retry_table
     end
   end
 
+  // Index of each registered choice
+  logic [N_POOL-1:0][IDX_W-1:0] pick_idx;
+
+  always_comb begin
+    for (int unsigned p = 0; p < N_POOL; p++) begin
+      pick_idx[p] = '0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        pick_idx[p] = pick_idx[p] | (pick_q[p].onehot[e] ? IDX_W'(e) : '0);
+      end
+    end
+  end
+
   // This cycle's grant and new entry, both the youngest in the next cycle and not starving.
   // Each beats the rest only if no entry there has its class or a higher one.
   choice_t                           inserted;
@@ -337,10 +359,8 @@ module shn_retry_table
     for (int unsigned p = 0; p < N_POOL; p++) begin
       granted_last[p]  = ((pick_q[p].onehot & ~count_one) == '0);
       granted_match[p] = ((pick_q[p].onehot & match) != '0);
-      // Two entries that enter together are ordered by index. The compare takes a prefix of the
-      // valid bits, not a decrement of the pick, so that no carry chain starts at the pick.
-      new_older[p]     = (pick_q[p].onehot == '0) ? (free_first != '0)
-                                                  : ((pick_q[p].onehot & free_below) != '0);
+      // Two entries that enter together are ordered by index
+      new_older[p]     = free_any && ((pick_q[p].onehot == '0) || (free_idx < pick_idx[p]));
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         granted_level[p][e] = entry_q[e].qos >= pick_q[p].qos;
       end
@@ -443,14 +463,19 @@ module shn_retry_table
     end
   end
 
-  // Full table, a cycle early
-  assign valid_next = ins_new | (valid_q & ~(take & ~requeue));
+  // Full table, a cycle early. The table fills when no entry leaves and either every entry is
+  // in use or a new one takes the last free entry, which keeps the late insert off a 32-input AND.
+  logic leave_any;
+  logic one_free;
+
+  assign leave_any = ((take & ~requeue) != '0);
+  assign one_free  = free_any && ((~valid_q & ~free_first) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q <= 1'b0;
     end else begin
-      full_q <= &valid_next;
+      full_q <= !leave_any && (!free_any || (one_free && ins_any_new));
     end
   end
 

@@ -54,13 +54,25 @@ module shn_tag_compare
   // Candidates: partition mask, open groups, unlocked, own lines once at the capacity limit
   assign cand  = part_i.way_mask & ~grp_shut & ~slc_lock_i & (part_i.at_limit ? own_part : '1);
 
-  logic [WAY_W-1:0] vic_way;
+  // Line of every way, from registers, so that no hash is left behind the victim choice
+  logic [SLC_WAYS-1:0][LINE_W-1:0] way_line;
+
+  always_comb begin
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      way_line[w] = shn_slc_line(slc_set_i, row_i[w].tag);
+    end
+  end
+
+  logic [ WAY_W-1:0] vic_way;
+  logic [LINE_W-1:0] vic_line;
 
   shn_rrip_victim u_victim (
       .row_i  (row_i),
       .cand_i (cand),
+      .line_i (way_line),
       .found_o(vic_found_o),
       .way_o  (vic_way),
+      .line_o (vic_line),
       .rrip_o (rrip_o)
   );
 
@@ -102,8 +114,26 @@ module shn_tag_compare
   assign dirty_any_o = dirty_any && flush_i;
   assign whole_o     = (flush_left == '0);
 
+  // Line of the lowest dirty way, way 0 when there is none
+  logic [SLC_WAYS-1:0] dirty_below;
+  logic [SLC_WAYS-1:0] dirty_first;
+  logic [  LINE_W-1:0] dirty_line;
+
+  always_comb begin
+    dirty_below = flush_dirty << 1;
+    for (int unsigned shift = 1; shift < SLC_WAYS; shift *= 2) begin
+      dirty_below = dirty_below | (dirty_below << shift);
+    end
+    dirty_first = flush_dirty & ~dirty_below;
+    dirty_first[0] = dirty_first[0] || !dirty_any;
+    dirty_line = '0;
+    for (int unsigned w = 0; w < SLC_WAYS; w++) begin
+      dirty_line = dirty_line | (dirty_first[w] ? way_line[w] : '0);
+    end
+  end
+
   // The way whose line goes on to P3
-  assign vic_way_o   = flush_i ? dirty_way : vic_way;
-  assign vic_line_o  = shn_slc_line(slc_set_i, row_i[vic_way_o].tag);
+  assign vic_way_o  = flush_i ? dirty_way : vic_way;
+  assign vic_line_o = flush_i ? dirty_line : vic_line;
 
 endmodule
