@@ -67,16 +67,20 @@ module shn_partition
   end
 
   // Occupancy: an allocation and an eviction of one partition in a cycle cancel. Both neighbours
-  // of every count are formed from the registers, and the late decision only picks one. The
-  // decrement is written as an inverted increment so that synthesis cannot fold the two into one
-  // adder behind the select.
+  // of every count are formed from the registers, and the late decision only picks one. They are
+  // written bit by bit, because synthesis folded the increment and the inverted increment into
+  // one ripple adder behind the select.
   logic [N_PART-1:0][OCC_W-1:0] occupancy_up;
   logic [N_PART-1:0][OCC_W-1:0] occupancy_down;
 
   always_comb begin
     for (int unsigned p = 0; p < N_PART; p++) begin
-      occupancy_up[p]   = occupancy_q[p] + 1'b1;
-      occupancy_down[p] = ~(~occupancy_q[p] + 1'b1);
+      for (int unsigned b = 0; b < OCC_W; b++) begin
+        logic [OCC_W-1:0] below;
+        below = OCC_W'((1 << b) - 1);
+        occupancy_up[p][b]   = occupancy_q[p][b] ^ ((occupancy_q[p] | ~below) == '1);
+        occupancy_down[p][b] = occupancy_q[p][b] ^ ((occupancy_q[p] & below) == '0);
+      end
     end
   end
 
