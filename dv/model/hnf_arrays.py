@@ -191,9 +191,10 @@ class SnoopFilter:
     def line_of(self, set_index, way):
         return self.geo.sf_line(set_index, self.row(set_index)[way].tag)
 
-    def free_way(self, set_index):
+    def free_way(self, set_index, locked=0):
+        """Lowest invalid way that no tracker locks. A set whose invalid ways are all locked is full."""
         for way, entry in enumerate(self.row(set_index)):
-            if not entry.valid:
+            if not entry.valid and not (locked >> way) & 1:
                 return way
         return None
 
@@ -205,6 +206,14 @@ class SnoopFilter:
             if not row[way].nru:
                 return way
         return unlocked[0] if unlocked else None
+
+    def new_way(self, set_index, locked=0):
+        """Way for a new entry and whether it evicts one, or None when every way is locked."""
+        way = self.free_way(set_index, locked)
+        if way is not None:
+            return way, False
+        way = self.choose_victim(set_index, locked)
+        return (None, False) if way is None else (way, True)
 
     def touch(self, set_index, way):
         """Set the way's NRU bit; once every valid entry has it, clear the others."""

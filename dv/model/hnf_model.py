@@ -51,6 +51,16 @@ class ModelError(AssertionError):
     """The node did something the specification does not allow."""
 
 
+class PassReplays(ModelError):
+    """The pass the model was given must replay, because every way of its SF set is locked. The
+    model may already have applied part of the pass, so a run cannot go on after it."""
+
+    def __init__(self, sf_set, locked):
+        super().__init__(f"every way of SF set {sf_set:#x} is locked (locks {locked:#06x}), so the pass must replay")
+        self.sf_set = sf_set
+        self.locked = locked
+
+
 class Region:
     def __init__(self, base, limit, first_node=0, node_cnt_log2=0, granule_log2=0, valid=True):
         self.valid = valid
@@ -300,6 +310,8 @@ class HomeModel:
         plan.sf_pre = self.sf.snapshot(sf_set)
         plan.sf_new = None
         entry = self.sf.row(sf_set)[sf_way] if sf_way is not None else None
+        if entry is None and requester_bit and self.sf.new_way(sf_set, sf_locked)[0] is None:
+            raise PassReplays(sf_set, sf_locked)
         others = (entry.presence & ~requester_bit) if entry else 0
         owner = None
         if entry and entry.unique and others:
@@ -352,11 +364,8 @@ class HomeModel:
             self.sf.write(sf_set, sf_way, line, presence, unique)
             self.sf.touch(sf_set, sf_way)
         elif requester_bit:
-            way = self.sf.free_way(sf_set)
-            if way is None:
-                way = self.sf.choose_victim(sf_set, sf_locked)
-                if way is None:
-                    raise ModelError("every SF way is locked; the pass must replay")
+            way, evicts = self.sf.new_way(sf_set, sf_locked)
+            if evicts:
                 victim = self.sf.row(sf_set)[way]
                 plan.back_inv = BackInvalidation(self.sf.line_of(sf_set, way), victim.presence,
                                                  victim.unique, sf_set, way)

@@ -3,8 +3,8 @@ atomics and stashing writes, as the protocol tables give them."""
 
 import hnf_atomics
 from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, LINE_ENABLES, N_CLUSTER,
-                       REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, Plan, BackInvalidation,
-                       merge_poison)
+                       REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, PassReplays, Plan,
+                       BackInvalidation, merge_poison)
 
 COPY_BACKS = ("WriteBackFull", "WriteBackPtl", "WriteCleanFull", "WriteEvictFull")
 WRITES = ("WriteUniqueFull", "WriteUniquePtl", "WriteNoSnpFull", "WriteNoSnpPtl")
@@ -153,9 +153,10 @@ class ProtocolModel(HomeModel):
         if sf_way is None:
             if not allocate:
                 return
-            way = self.sf.free_way(sf_set)
+            way, evicts = self.sf.new_way(sf_set, sf_locked)
             if way is None:
-                way = self.sf.choose_victim(sf_set, sf_locked)
+                raise PassReplays(sf_set, sf_locked)
+            if evicts:
                 victim = self.sf.row(sf_set)[way]
                 plan.back_inv = BackInvalidation(self.sf.line_of(sf_set, way), victim.presence, victim.unique,
                                                  sf_set, way)

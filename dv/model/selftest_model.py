@@ -5,7 +5,7 @@ import sys
 
 from hnf_arrays import Geometry, Slc, SnoopFilter
 from hnf_model import (LINE_ENABLES, ERR_EXOK, ERR_NDERR, ERRK_UNMAPPED, ST_I, ST_SC, ST_UC, ST_UD, Config, HomeModel,
-                       ModelError, Region, Request, SnoopOutcome)
+                       ModelError, PassReplays, Region, Request, SnoopOutcome)
 
 
 def check(condition, text):
@@ -60,6 +60,27 @@ def test_nru():
     sf.touch(7, 0)
     check([e.nru for e in sf.row(7)] == [1] + [0] * 15, "touching the last clear way clears the others")
     check(sf.choose_victim(7, locked=0x7) == 3, "locked ways are skipped")
+
+
+def test_sf_locked_invalid_ways():
+    sf = SnoopFilter(Geometry())
+    for way in range(16):
+        sf.write(9, way, way << 12, 1, 0)
+    sf.invalidate(9, 2)
+    sf.invalidate(9, 5)
+    check(sf.new_way(9) == (2, False), "the lowest invalid way when nothing is locked")
+    check(sf.new_way(9, locked=1 << 2) == (5, False), "a locked invalid way is skipped")
+    check(sf.new_way(9, locked=1 << 2 | 1 << 5) == (0, True), "all invalid ways locked: the set is full")
+    check(sf.new_way(9, locked=0xFFFF) == (None, False), "every way locked: no way, the pass replays")
+    m = model()
+    for way in range(16):
+        m.sf.write(m.geo.sf_set(0x40), way, m.geo.sf_line(m.geo.sf_set(0x40), 0x100 + way), 1, 0)
+    try:
+        m.decide_read(Request(3, 0, "ReadShared", 0x40 << 6), sf_locked=0xFFFF)
+    except PassReplays:
+        pass
+    else:
+        raise AssertionError("a read into a fully locked SF set must replay")
 
 
 def test_read_paths():
