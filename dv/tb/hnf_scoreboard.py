@@ -10,7 +10,7 @@ from hnf_flits import BE_ALL, P, PKG, ST_SC, ST_UC, beat_data, beat_poison, resp
 def beat_data_join_flits(beats):
     return sum(beats[beat]["data"] << (256 * beat) for beat in beats)
 from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, LINE_ENABLES, N_CLUSTER, N_RSV_TRK, N_TRK,
-                       ModelError, Request, SnoopOutcome, STATE_NAMES)
+                       ModelError, PassReplays, Request, SnoopOutcome, STATE_NAMES)
 
 GENERAL_TRACKERS = N_TRK - N_RSV_TRK
 PLACING_OPS = ("WriteBackFull", "WriteCleanFull", "WriteEvictFull")
@@ -23,8 +23,8 @@ GRANT_SLACK = 16
 LOCK_LAG = 3
 DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
 # Deciding passes that lock no SLC way though the line may be there. A CleanUnique granted UC is
-# the exception, and a WriteBackPtl locks its hit way only at a completing pass that merges.
-SLC_UNUSED = ("Evict", "CleanUnique", "WriteBackPtl")
+# the exception.
+SLC_UNUSED = ("Evict", "CleanUnique")
 SF_UNUSED = ("ReadNoSnp", "WriteNoSnpFull", "WriteNoSnpPtl")
 TRK_REQ = PKG.enums["shn_trk_kind_e"]["TRK_REQ"]
 TRK_BACK_INV = PKG.enums["shn_trk_kind_e"]["TRK_BACK_INV"]
@@ -543,6 +543,8 @@ class Scoreboard:
         self.model.defer_arrays = None
         try:
             plan = self.plan_for(txn, sf_locked=sf_locked, slc_locked=slc_locked)
+        except PassReplays as replay:
+            self.fail(f"{txn} (tracker {txn.tracker}) passed without a replay, but {replay}")
         finally:
             self.model.defer_arrays = self._queue_step
         self._lock_masks(plan, before)
@@ -590,19 +592,18 @@ class Scoreboard:
         self._run_steps(plan, steps)
 
     def _merge_lock(self, plan):
-        """A WriteBackPtl's completing pass locks the way that takes its bytes. The model merged them
-        when the data was sent, and the line cannot leave its way in between, because a decided
-        tracker's line is never a victim."""
+        """A WriteBackPtl's merge goes into the hit way that its deciding pass locked. The model
+        merged the bytes when the data was sent, and the lock kept the line in its way since."""
         if not getattr(plan, "placed", False):
             self.fail(f"completing pass of {plan.txn} before its data was sent")
         if getattr(plan, "copy_back_result", None) != "merged":
             return
         slc_set, way = self.model.slc.lookup(plan.request.line)
-        if way is None:
-            self.fail(f"{plan.txn} merged into the SLC, but the model lost the line before the completing pass")
-        plan.slc_lock |= 1 << way
+        if way is None or slc_set != plan.lock_slc_set or not plan.slc_lock >> way & 1:
+            self.fail(f"{plan.txn} merged into SLC way {way}, which its deciding pass did not lock "
+                      f"(locks {plan.slc_lock:#06x})")
         if self.env.trace is not None:
-            self.env.trace.write(f"{self.env.cycle} COMPLETE trk {plan.txn.tracker} {plan.txn} merge lock "
+            self.env.trace.write(f"{self.env.cycle} COMPLETE trk {plan.txn.tracker} {plan.txn} merge into locked "
                                  f"slc set {slc_set:#x} way {way}\n")
 
     def _run_steps(self, plan, steps):
@@ -613,6 +614,7 @@ class Scoreboard:
         geo = self.model.geo
         slc_locked, _ = self.live_locks(geo.slc_set(line), geo.sf_set(line), exclude=plan.txn)
         before = self._before(line)
+        placed = plan.fill
         self.model.defer_arrays = None
         try:
             for step in steps:
@@ -620,6 +622,8 @@ class Scoreboard:
         finally:
             self.model.defer_arrays = self._queue_step if self.exact else None
         self._lock_masks(plan, before)
+        if plan.fill is not placed and plan.fill and plan.fill[0] == "fill" and plan.fill[3] is not None:
+            self._check_victims(plan.txn, [("SLC", plan.fill[3])])
         if self.env.trace is not None:
             self.env.trace.write(f"{self.env.cycle} COMPLETE trk {plan.txn.tracker} {plan.txn} locks slc "
                                  f"{slc_locked:#06x} fill {plan.fill}\n")
@@ -999,9 +1003,7 @@ class Scoreboard:
         if getattr(plan, "atomic_illegal", False):
             return 0
         hit = plan.slc_way is not None and plan.slc_hit
-        if opcode == "WriteBackPtl":
-            hit = hit and getattr(plan, "copy_back_result", None) == "merged"
-        elif opcode in SLC_UNUSED and not (opcode == "CleanUnique" and plan.grant == ST_UC):
+        if opcode in SLC_UNUSED and not (opcode == "CleanUnique" and plan.grant == ST_UC):
             hit = False
         elif opcode in DATALESS_DROPS:
             hit = False
