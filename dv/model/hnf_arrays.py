@@ -191,10 +191,10 @@ class SnoopFilter:
     def line_of(self, set_index, way):
         return self.geo.sf_line(set_index, self.row(set_index)[way].tag)
 
-    def free_way(self, set_index, locked=0):
-        """Lowest invalid way that no tracker locks. A set whose invalid ways are all locked is full."""
+    def free_way(self, set_index):
+        """Lowest invalid way, locked or not."""
         for way, entry in enumerate(self.row(set_index)):
-            if not entry.valid and not (locked >> way) & 1:
+            if not entry.valid:
                 return way
         return None
 
@@ -208,8 +208,9 @@ class SnoopFilter:
         return unlocked[0] if unlocked else None
 
     def new_way(self, set_index, locked=0):
-        """Way for a new entry and whether it evicts one, or None when every way is locked."""
-        way = self.free_way(set_index, locked)
+        """Way for a new entry and whether it evicts one. None when the set is full and every way is
+        locked, and the pass then replays."""
+        way = self.free_way(set_index)
         if way is not None:
             return way, False
         way = self.choose_victim(set_index, locked)

@@ -62,15 +62,18 @@ def test_nru():
     check(sf.choose_victim(7, locked=0x7) == 3, "locked ways are skipped")
 
 
-def test_sf_locked_invalid_ways():
+def test_sf_new_way():
     sf = SnoopFilter(Geometry())
     for way in range(16):
         sf.write(9, way, way << 12, 1, 0)
     sf.invalidate(9, 2)
     sf.invalidate(9, 5)
     check(sf.new_way(9) == (2, False), "the lowest invalid way when nothing is locked")
-    check(sf.new_way(9, locked=1 << 2) == (5, False), "a locked invalid way is skipped")
-    check(sf.new_way(9, locked=1 << 2 | 1 << 5) == (0, True), "all invalid ways locked: the set is full")
+    check(sf.new_way(9, locked=1 << 2) == (2, False), "an invalid way is taken even when locked")
+    check(sf.new_way(9, locked=0xFFFF) == (2, False), "a set with an invalid way is not full")
+    sf.write(9, 2, 2 << 12, 1, 0)
+    sf.write(9, 5, 5 << 12, 1, 0)
+    check(sf.new_way(9, locked=0x7FFF) == (15, True), "a full set takes its one unlocked way")
     check(sf.new_way(9, locked=0xFFFF) == (None, False), "every way locked: no way, the pass replays")
     m = model()
     for way in range(16):
