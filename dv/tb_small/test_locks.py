@@ -231,9 +231,10 @@ async def victim_in_window(env, log, addr, cluster, holder, trk, since, release)
 
 @cocotb.test()
 async def write_back_ptl_merge_locks_way(dut):
-    """WriteBackPtl, completing (design review row TBD). L is dirty in LOCKED_WAY beside its owner's newer
-    UD copy, and the owner's WriteBackPtl merges into that way. A copy-back that would take the way
-    replays on L until the merge, and must then take OTHER_WAY until the WriteBackPtl retires."""
+    """WriteBackPtl, deciding and completing. L is dirty in LOCKED_WAY beside its owner's newer UD
+    copy, and the owner's WriteBackPtl hits it with its data held. The deciding pass locks the way, so
+    a copy-back that would take it must take OTHER_WAY at once. Once the merge is in and the
+    WriteBackPtl has retired, the way is free again."""
     env = await start(dut, dmt=True, dct=True)
     log = PassLog(env)
     slc_set = 0x0D
@@ -253,13 +254,17 @@ async def write_back_ptl_merge_locks_way(dut):
     await wait_until(env, lambda: holder in env.scoreboard.plans and agent.held_data, HOLD_LIMIT,
                      f"CompDBIDResp of {holder}")
     trk = tracker_of(holder)
+    # The tracker's earlier request may retire after since, so its own retirement is looked for
+    # only from its CompDBIDResp on
+    held_from = env.cycle
 
-    def release():
-        agent.hold_data = False
-        agent.release_data()
-
-    await victim_in_window(env, log, first, 26, holder, trk, since, release)
-    await victim_after(env, log, second, 27, trk, since, holder)
+    await victim_while_held(env, log, first, 26, holder)
+    expect(log.retired(trk, held_from) is None, f"{holder} retired with its data held")
+    agent.hold_data = False
+    agent.release_data()
+    await env.wait_done([holder], limit=WAIT_LIMIT)
+    expect(env.scoreboard.plans[holder].copy_back_result == "merged", f"setup: {holder} did not merge into L")
+    await victim_after(env, log, second, 27, trk, held_from, holder)
     log.running = False
     await finish(env)
 
@@ -353,6 +358,8 @@ async def sf_way_held(env, log, sf_set, owner, make_holder):
     await wait_until(env, lambda: holder in env.scoreboard.plans and holder_agent.held_data, HOLD_LIMIT,
                      f"CompDBIDResp of {holder}")
     trk = tracker_of(holder)
+    # The last Evict of the scene can retire from the same tracker after since
+    held_from = env.cycle
 
     reader = env.requesters[0].read("ReadShared", first)
     await wait_until(env, lambda: tracker_of(reader) is not None, HOLD_LIMIT, f"a tracker for {reader}")
@@ -362,6 +369,8 @@ async def sf_way_held(env, log, sf_set, owner, make_holder):
     replays = log.replays(reader_trk, since)
     expect(not replays, f"{reader} replayed {len(replays)} times while {holder} held SF way 0, but every "
            f"unlocked way has its NRU bit set, so way 1 must be taken at once")
+    # The scoreboard may take the pass result in a later step of the cycle than the pass log
+    await wait_until(env, lambda: reader in env.scoreboard.plans, HOLD_LIMIT, f"the model's pass of {reader}")
     plan = env.scoreboard.plans[reader]
     expect(plan.sf_way == 1 and plan.back_inv is not None and plan.back_inv.line == b >> 6,
            f"the model gave {reader} SF way {plan.sf_way}, so the setup is wrong")
@@ -370,7 +379,7 @@ async def sf_way_held(env, log, sf_set, owner, make_holder):
 
     holder_agent.hold_data = False
     holder_agent.release_data()
-    await wait_until(env, lambda: log.retired(trk, since) is not None, WAIT_LIMIT, f"retirement of {holder}")
+    await wait_until(env, lambda: log.retired(trk, held_from) is not None, WAIT_LIMIT, f"retirement of {holder}")
     await env.wait_cycles(LOCK_LAG + 1)
     later = env.requesters[1].read("ReadShared", second)
     await env.wait_done([later, holder], limit=WAIT_LIMIT)
