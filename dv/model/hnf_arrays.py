@@ -192,6 +192,7 @@ class SnoopFilter:
         return self.geo.sf_line(set_index, self.row(set_index)[way].tag)
 
     def free_way(self, set_index):
+        """Lowest invalid way, locked or not."""
         for way, entry in enumerate(self.row(set_index)):
             if not entry.valid:
                 return way
@@ -205,6 +206,15 @@ class SnoopFilter:
             if not row[way].nru:
                 return way
         return unlocked[0] if unlocked else None
+
+    def new_way(self, set_index, locked=0):
+        """Way for a new entry and whether it evicts one. None when the set is full and every way is
+        locked, and the pass then replays."""
+        way = self.free_way(set_index)
+        if way is not None:
+            return way, False
+        way = self.choose_victim(set_index, locked)
+        return (None, False) if way is None else (way, True)
 
     def touch(self, set_index, way):
         """Set the way's NRU bit; once every valid entry has it, clear the others."""
