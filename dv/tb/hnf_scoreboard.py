@@ -564,7 +564,14 @@ class Scoreboard:
         if plan.fill_clean and plan.source == "mem_node":
             self._defer_complete(plan)
 
-    def _check_victims(self, txn, victims):
+    def _check_victims(self, txn, victims, completing=False):
+        if completing:
+            for array, line in victims:
+                if self._victim_held(txn, line):
+                    self.fail(f"completing pass of {txn} (tracker {txn.tracker}): its {array} victim by the "
+                              f"replacement rule is {line:#x}, a held line, so the node allocates nothing, "
+                              f"and the model cannot follow that path")
+            return
         for array, line in victims:
             for owner in self.live.values():
                 # Back-invalidations and flush trackers count as decided from allocation
@@ -581,6 +588,16 @@ class Scoreboard:
                     self.fail(f"{txn} (tracker {txn.tracker}) passed without a replay, but its {array} victim by "
                               f"the replacement rule is {line:#x}, the line of {owner} (tracker {owner.tracker}, "
                               f"{'decided' if owner in self.plans else 'allocated earlier'}), so the pass must replay")
+
+    def _victim_held(self, txn, line):
+        for owner in self.live.values():
+            if owner is txn or owner is None or getattr(owner, "line", None) != line:
+                continue
+            if isinstance(owner, FlushTracker) or hasattr(owner, "presence"):
+                return True
+            if hasattr(owner, "txn_id") and (owner.alloc_seq < txn.alloc_seq or owner in self.plans):
+                return True
+        return False
 
     def _complete_now(self, plan):
         steps, plan.array_steps = plan.array_steps, []
@@ -622,8 +639,10 @@ class Scoreboard:
         finally:
             self.model.defer_arrays = self._queue_step if self.exact else None
         self._lock_masks(plan, before)
+        # A completing pass whose victim is a held line allocates nothing (Locks). The model has no
+        # such path yet, so reaching it fails the run with that reason rather than a wrong answer.
         if plan.fill is not placed and plan.fill and plan.fill[0] == "fill" and plan.fill[3] is not None:
-            self._check_victims(plan.txn, [("SLC", plan.fill[3])])
+            self._check_victims(plan.txn, [("SLC", plan.fill[3])], completing=True)
         if self.env.trace is not None:
             self.env.trace.write(f"{self.env.cycle} COMPLETE trk {plan.txn.tracker} {plan.txn} locks slc "
                                  f"{slc_locked:#06x} fill {plan.fill}\n")
