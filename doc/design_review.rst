@@ -969,3 +969,145 @@ Row 56 came from the random mixes, which ended with one unmapped-address record 
        before the fix on the SnpStash. The small mix at seed 9 (``make test SEED=9``) and
        ``dv/tb/test_random_mix.py::seed_25_every_kind_reset`` failed before the fix on the record
        count and pass after it.
+
+Locks of every pass
+-------------------
+
+The specification's Locks rule named only the ways of a deciding pass, while the RTL also locked
+on completing passes, so a model written from it could not predict some victims. The rule became
+one table of every pass kind, and one reviewer read the table with the requirements. Rows 57 to
+62 are that review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 57
+     - With instruction allocation on, 32 instruction fills of set S hold all 32 line buffers and
+       each completing pass finds line A as its victim. A belongs to a CleanUnique that waits for
+       CompAck and to an AtomicStore behind it, so every completing pass replays. Once the
+       CleanUnique retires, the AtomicStore's deciding pass needs a line buffer, which only a fill
+       can give back.
+     - deadlock
+     - A completing pass whose SLC victim is the line of a live tracker does not replay. It takes
+       the path of no candidate: an instruction fill is not allocated and kept dirty data goes to
+       memory. Deciding passes still replay (Locks).
+     - ``dv/unit/pipe/test_tag_pipe_locks.py::completing_pass_with_a_held_victim_takes_no_way``.
+       The top-level scoreboard fails a run that reaches this path, because the model cannot
+       follow it yet (known issues).
+   * - 58
+     - Line L is dirty in an SLC way of group 0 when a WriteBackPtl for L has its deciding pass,
+       which locked no SLC way. A power-down of group 0 flushes L's way and queues its old data.
+       The WriteBackPtl's completing pass then misses and queues the partial write, and nothing
+       orders it behind the flush's write to memory.
+     - data corruption
+     - A WriteBackPtl's deciding pass locks its SLC hit way, and the completing pass merges into
+       that locked way.
+     - ``dv/unit/pipe/test_tag_pipe_locks.py::write_back_ptl_locks_its_hit_way_between_passes``
+       (planted fault m48), and ``dv/tb_small/test_locks.py::write_back_ptl_merge_locks_way``.
+   * - 59
+     - A CleanInvalid invalidates its SF entry and keeps the way locked until it retires. A
+       ReadShared for a new line of that set could take the invalid way or count the set as full
+       and back-invalidate another entry, and the specification did not say which.
+     - model cannot predict
+     - A new entry takes the lowest-numbered invalid way whether or not a tracker locks it, as the
+       node does. Locks decide only in a full set, and a full set with every way locked replays.
+     - ``dv/tb_small/test_small_mix.py`` at seeds 1 to 20, whose model follows the rule (a model
+       that skipped locked invalid ways failed all 20). No directed test makes a fully locked set.
+   * - 60
+     - The Locks table names flush trackers, which the specification never defined, so a model
+       could not tell whether a request met a full tracker pool during a power-down.
+     - model cannot predict
+     - Flush trackers are defined under Power (pool, line, retirement) and in the tracker-pool
+       row of Ordering.
+     - ``dv/tb/test_flush_walk.py`` and ``dv/tb/test_waygroups.py``, which run the power-down
+       under the model's check.
+   * - 61
+     - A lock lasts until its tracker retires, and retirement has no bound at the ports, so a
+       model must take a way as possibly locked for ever.
+     - model cannot predict
+     - None in the RTL. The specification says a model takes the lock as possible until it sees
+       the tracker retire, which the pass monitor reports.
+     - None. The scoreboard without the pass monitor keeps a fixed grace period (known issues).
+   * - 62
+     - "Every later pass of the set" did not say which array's set. Two passes sharing only an
+       SF set could both take one SF way if the interlock covered SLC sets alone.
+     - wording
+     - The interlock holds a pass behind an older pass of the same SLC set and, between tracker
+       passes, of the same SF set. The specification says each array's own set.
+     - The assertion ``a_set_distinct`` of ``shn_tag_pipe``, which runs in every simulation.
+
+The table's rows that a victim choice can reach have directed tests in
+``dv/tb_small/test_locks.py``. Each holds a tracker live, sends a victim-taking request into the
+same set while the lock is held and again after the tracker retires, and checks the way under the
+model's exact check. Planted faults m47 to m55 remove one row's lock each.
+
+Replays on a full write-back queue
+----------------------------------
+
+Row 63 came from ``dv/tb_small/test_wbq_replays.py``, and rows 64 to 69 from the review of a
+change that would have fixed it. The change was not built, for the reasons in row 64.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 63
+     - Memory node 5 holds its write credit back, so the write-back queue fills. Three older
+       copy-backs whose victims are dirty replay on the full queue on almost every cycle (498 to
+       612 replays each in 2,000 cycles), and 23 younger trackers, reads to other memory nodes
+       among them, get no pass until credit returns.
+     - starvation while memory withholds credit
+     - None in this release (known issues). The bound on a back-invalidation's wait for the kept
+       entry still holds, because its turn is measured in cycles with a free entry.
+     - ``dv/tb_small/test_wbq_replays.py``, which measures waits of 6 to 164 cycles against the
+       bound of 5,120 and 28 at most against 80 a turn, and counts the replays.
+   * - 64
+     - Proposed change: every pass that replays on a full queue sleeps until an entry is released.
+       A sleeper is never in the pipeline when an entry frees, so a younger pass issued in the
+       cycles before each release takes it, and the oldest tracker can lose every time.
+     - livelock
+     - A freed entry would have to be claimed for the oldest sleeper, with only that one woken.
+       Not built.
+     - None
+   * - 65
+     - Entries can be freed without a memory answer (a copy-back whose data comes clean or in
+       state I, an unmapped write, a cancelled partial write). If only answers woke sleepers, they
+       would sleep beside an empty queue.
+     - hang
+     - Every way an entry frees would count as a release. Not built.
+     - None
+   * - 66
+     - The flush walk is not a tracker. Flush passes that slept would never be woken, and flush
+       passes that did not sleep would bring the starvation back during a power-down.
+     - hang or livelock
+     - Not built.
+     - None
+   * - 67
+     - Waking every sleeper at each release lets 50 older sleepers go ahead of the turn's holder
+       at every release, so a turn could last over 600 cycles with a free entry.
+     - bound broken
+     - Only trackers that can use a release would be woken. Not built.
+     - None
+   * - 68
+     - Partial write-backs that miss would sleep holding their line buffers, and passes that find
+       no buffer still replay at once, so the starvation comes back through line buffers.
+     - livelock
+     - Not built.
+     - None
+   * - 69
+     - The proposed wording ignored the kept entry, claimed that a woken sleeper takes no slot, and
+       left the bound's old assumption in place.
+     - wording
+     - Not built.
+     - None
