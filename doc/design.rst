@@ -556,6 +556,13 @@ hands back the credit take, the slot or entry it moved on and the registered pic
 entry index then queues in ``shn_mem_wdat``, which reads the two beats from the line buffer and
 sends them.
 
+The read arbiter (``shn_mem_rd_arb``) searches the 64 slots with balanced trees that carry the
+lowest requester's index and node up to the root, and it grants as ``shn_rr_arb_yield`` does. We
+do not use that arbiter for reads, because synthesis built its prefix OR as a chain of about 20
+gates, and the chain sat on the loop from a node's credit flag through the pick to the same flag.
+With the trees the loop has over 400 ps of slack at full size (``make synth``). The writes keep
+``shn_rr_arb_yield``, since their search is only 16 entries wide.
+
 The credit counters (``shn_mem_req_tx``) sit on the free-running clock. The pick does not read
 the counts. It reads one registered flag per memory node that says whether the node has a credit
 in the next cycle, so the pick starts from flops. A take is registered and subtracted a cycle

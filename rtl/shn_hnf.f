@@ -14,6 +14,7 @@ rtl/shn_hazard_cam.sv
 rtl/shn_lb_pool.sv
 rtl/shn_link_rx.sv
 rtl/shn_link_tx.sv
+rtl/shn_mem_rd_arb.sv
 rtl/shn_mem_pick.sv
 rtl/shn_mem_wdat.sv
 rtl/shn_mem_if.sv

@@ -96,7 +96,7 @@ module shn_mem_pick
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
-  shn_rr_arb_yield #(
+  shn_mem_rd_arb #(
       .N(N_TRK),
       .W(N_MEM)
   ) u_rd_arb (
