@@ -575,10 +575,6 @@ module shn_mem_if
           rd_state_q[t] <= RD_IDLE;
         end
 
-        if (rd_sent[t]) begin
-          rd_state_q[t] <= (rd_slot_q[t].kind == MEM_READ_DMT) ? RD_DONE : RD_DATA;
-        end
-
         if (dat_take && (dat_trk == TRK_W'(t))) begin
           rd_beats_q[t] <= dat_beats;
           // The done carries NDERR only when both beats were NDERR, else DERR when either beat
@@ -620,6 +616,12 @@ module shn_mem_if
             rd_err_q[t]   <= ERR_OK;
           end
         end
+
+        // A slot is picked only in RD_SEND, which nothing else above leaves, so the pick can go
+        // last. It comes late in the cycle and then meets only the final select.
+        if (rd_sent[t]) begin
+          rd_state_q[t] <= (rd_slot_q[t].kind == MEM_READ_DMT) ? RD_DONE : RD_DATA;
+        end
       end
     end
   end
@@ -659,6 +661,8 @@ module shn_mem_if
   `SHN_ASSERT_NEVER(a_mem_cmd_busy_trk, cmd_take && (rd_state_q[apply_q.trk] != RD_IDLE), clk_i,
                     rst_ni)
   `SHN_ASSERT_NEVER(a_mem_write_not_held, cmd_take && cmd_write && !wbq_write_ok, clk_i, rst_ni)
+  `SHN_ASSERT(a_mem_last_beat_reads, lbw_fire && lbw_last_q |-> rd_state_q[lbw_trk_q] == RD_DATA,
+              clk_i, rst_ni)
   `SHN_ASSERT(a_mem_notify_waits, wbq_notify |-> rd_state_q[wbq_notify_trk] == RD_WRITE, clk_i,
               rst_ni)
 

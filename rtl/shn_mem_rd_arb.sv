@@ -80,9 +80,27 @@ module shn_mem_rd_arb #(
 
   assign gnt_valid_o = any[REQ_ALL] || any[YIELD_ALL];
 
+  // A leaf is its search's first requester when every left sibling on its way to the root is
+  // empty. This gives the grant from the tree's own nodes, beside the index and not after it.
+  logic [3:0][N-1:0] first;
+
   always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      gnt_o[i] = gnt_valid_o && (gnt_idx_o == IDX_W'(i));
+    for (int unsigned s = 0; s < 4; s++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        first[s][i] = set[s][i];
+        for (int unsigned level = 0; level < IDX_W; level++) begin
+          if (((LEAVES + i) >> level) % 2 == 1) begin
+            first[s][i] = first[s][i] && !tree_any[s][((LEAVES+i)>>level)-1];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    gnt_o = '0;
+    for (int unsigned s = 0; s < 4; s++) begin
+      gnt_o |= choose[s] ? first[s] : '0;
     end
   end
 
@@ -106,6 +124,7 @@ module shn_mem_rd_arb #(
   `SHN_ASSERT(a_arb_onehot, $onehot0(gnt_o), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_in_req, (gnt_o & ~(any[REQ_ALL] ? req_i : yield_i)) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_valid, gnt_valid_o == (gnt_o != '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_arb_gnt_idx, !gnt_valid_o || (gnt_o == (N'(1) << gnt_idx_o)), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_data, !gnt_valid_o || (gnt_data_o == data_i[gnt_idx_o]), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_choose_onehot, $onehot0(choose), clk_i, rst_ni)
 
