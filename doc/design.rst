@@ -560,8 +560,10 @@ The read arbiter (``shn_mem_rd_arb``) searches the 64 slots with balanced trees 
 lowest requester's index and node up to the root, and it grants as ``shn_rr_arb_yield`` does. We
 do not use that arbiter for reads, because synthesis built its prefix OR as a chain of about 20
 gates, and the chain sat on the loop from a node's credit flag through the pick to the same flag.
-With the trees the loop has over 400 ps of slack at full size (``make synth``). The writes keep
-``shn_rr_arb_yield``, since their search is only 16 entries wide.
+With the trees, ``make synth`` lists no endpoint of that loop. Each search's grant is formed
+from the empty left siblings on a leaf's way to the root, beside the index, and a slot's state
+takes its pick at the last select, since only a slot in RD_SEND is picked and nothing else moves
+it. The writes keep ``shn_rr_arb_yield``, because their search is only 16 entries wide.
 
 The credit counters (``shn_mem_req_tx``) sit on the free-running clock. The pick does not read
 the counts. It reads one registered flag per memory node that says whether the node has a credit

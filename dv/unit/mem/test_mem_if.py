@@ -959,3 +959,47 @@ async def one_request_a_cycle(dut):
     cycles = [cycle for cycle, kind, _ in bench.sent]
     assert len(cycles) == N_TRK
     assert cycles == list(range(cycles[0], cycles[0] + N_TRK)), f"gaps in the send cycles {cycles}"
+
+
+def round_robin_order(waiting, over, last):
+    """Send order of reads that all wait on one node: in-limit slots first, each class from the
+    slot above the last winner and round again from slot 0, the pointer shared by both classes."""
+    order = []
+    waiting = set(waiting)
+    while waiting:
+        under = sorted(t for t in waiting if t not in over)
+        pool = under or sorted(waiting)
+        above = [t for t in pool if t > last]
+        last = (above or pool)[0]
+        order.append(last)
+        waiting.remove(last)
+    return order, last
+
+
+@cocotb.test()
+async def round_robin_on_one_node(dut):
+    """Every slot waits on node 0, which has one credit. Reads leave one per credit in slot order
+    from the last winner on, wrapping round, and over-limit slots only once no in-limit one waits."""
+    random.seed(23)
+    regions = [Region(0, 0xFFFF_FFFF, 0, 1, 256)] + [None] * 7
+    bench = Bench(dut, regions=regions, credits=1, mem_delay=(3, 3))
+    bench.credits[0] = 0
+    await bench.reset()
+    last = N_TRK - 1
+    rounds = [(range(20), set()), (range(40), set()), (range(N_TRK), set(range(0, N_TRK, 2)))]
+    for trackers, over in rounds:
+        bench.bw_over = 1 << 1 if over else 0
+        first = len(bench.sent)
+        for trk in trackers:
+            bench.cmd_queue.append(Read(trk, READ_DMT, random_line(regions), part=1 if trk in over else 0))
+        # Hold the credit back until every read waits in its slot
+        await ClockCycles(dut.clk_i, len(trackers) + 8)
+        assert all(r.sent_cycle is None for r in bench.outstanding.values())
+        bench.credits[0] = 1
+        await bench.drain()
+        expected, last = round_robin_order(trackers, over, last)
+        sent = [trk for _, kind, trk in bench.sent[first:] if kind == "read"]
+        assert sent == expected, f"send order {sent}, expected {expected}"
+        bench.credits[0] = 0
+        await ClockCycles(dut.clk_i, 8)
+    bench.finish()
