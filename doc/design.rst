@@ -72,8 +72,8 @@ Units
        one summary per tracker from a registered pick (see Trackers). Snoop data goes straight
        to the line buffers.
    * - Memory interface
-     - ``shn_mem_if``, ``shn_mem_pick``, ``shn_mem_wdat``, ``shn_wbq``, ``shn_mem_map``,
-       ``shn_mem_map_pick``
+     - ``shn_mem_if``, ``shn_mem_pick``, ``shn_mem_rd_arb``, ``shn_mem_wdat``, ``shn_wbq``,
+       ``shn_mem_map``, ``shn_mem_map_pick``
      - Address map, DMT and node reads, the 16-entry write-back queue, per-node credits and the
        partition bandwidth arbiter.
    * - Data buffers and responses
