@@ -81,21 +81,18 @@ module shn_mem_rd_arb #(
   assign gnt_valid_o = any[REQ_ALL] || any[YIELD_ALL];
 
   // A leaf is its search's first requester when every left sibling on its way to the root is
-  // empty, and it is above the first requester when any of them is not. Both come from the
-  // tree's own nodes, beside the index and not after it.
+  // empty. This gives the grant from the tree's own nodes, beside the index and not after it.
   logic [3:0][N-1:0] first;
-  logic [3:0][N-1:0] above;
 
   always_comb begin
     for (int unsigned s = 0; s < 4; s++) begin
       for (int unsigned i = 0; i < N; i++) begin
-        above[s][i] = 1'b0;
+        first[s][i] = set[s][i];
         for (int unsigned level = 0; level < IDX_W; level++) begin
           if (((LEAVES + i) >> level) % 2 == 1) begin
-            above[s][i] = above[s][i] || tree_any[s][((LEAVES+i)>>level)-1];
+            first[s][i] = first[s][i] && !tree_any[s][((LEAVES+i)>>level)-1];
           end
         end
-        first[s][i] = set[s][i] && !above[s][i];
       end
     end
   end
@@ -111,9 +108,8 @@ module shn_mem_rd_arb #(
   logic [N-1:0] mask_d;
 
   always_comb begin
-    mask_d = '0;
-    for (int unsigned s = 0; s < 4; s++) begin
-      mask_d |= choose[s] ? above[s] : '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      mask_d[i] = (IDX_W'(i) > gnt_idx_o);
     end
   end
 
@@ -129,8 +125,6 @@ module shn_mem_rd_arb #(
   `SHN_ASSERT(a_arb_gnt_in_req, (gnt_o & ~(any[REQ_ALL] ? req_i : yield_i)) == '0, clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_valid, gnt_valid_o == (gnt_o != '0), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_idx, !gnt_valid_o || (gnt_o == (N'(1) << gnt_idx_o)), clk_i, rst_ni)
-  `SHN_ASSERT(a_arb_mask_above, !gnt_valid_o || (mask_d == ~((N'(1) << gnt_idx_o << 1) - N'(1))),
-              clk_i, rst_ni)
   `SHN_ASSERT(a_arb_gnt_data, !gnt_valid_o || (gnt_data_o == data_i[gnt_idx_o]), clk_i, rst_ni)
   `SHN_ASSERT(a_arb_choose_onehot, $onehot0(choose), clk_i, rst_ni)
 
