@@ -565,6 +565,13 @@ from the empty left siblings on a leaf's way to the root, beside the index, and 
 takes its pick at the last select, since only a slot in RD_SEND is picked and nothing else moves
 it. The writes keep ``shn_rr_arb_yield``, because their search is only 16 entries wide.
 
+Note that synthesis rebuilds any prefix OR it finds in the search as a chain, also one written as
+terms of the tree. For example, forming the next pointer from the empty left siblings, like the
+grant, made the reduced netlist of ``make pnr`` miss by 127.7 ps on the credit flags, so the
+pointer still comes from a compare with the winner's index. The margin of this loop moves by
+more than 100 ps between such near variants, so it should be timed again after every change to
+the pick.
+
 The credit counters (``shn_mem_req_tx``) sit on the free-running clock. The pick does not read
 the counts. It reads one registered flag per memory node that says whether the node has a credit
 in the next cycle, so the pick starts from flops. A take is registered and subtracted a cycle
