@@ -78,8 +78,8 @@ Units
        one summary per tracker from a registered pick (see Trackers). Snoop data goes straight
        to the line buffers.
    * - Memory interface
-     - ``shn_mem_if``, ``shn_mem_pick``, ``shn_mem_wdat``, ``shn_wbq``, ``shn_mem_map``,
-       ``shn_mem_map_pick``
+     - ``shn_mem_if``, ``shn_mem_pick``, ``shn_mem_rd_arb``, ``shn_mem_wdat``, ``shn_wbq``,
+       ``shn_mem_map``, ``shn_mem_map_pick``
      - Address map, DMT and node reads, the 16-entry write-back queue, per-node credits and the
        partition bandwidth arbiter.
    * - Data buffers and responses
@@ -594,6 +594,22 @@ between them. It gets the waiting slots and entries with their nodes and over-li
 hands back the credit take, the slot or entry it moved on and the registered pick. A sent write's
 entry index then queues in ``shn_mem_wdat``, which reads the two beats from the line buffer and
 sends them.
+
+The read arbiter (``shn_mem_rd_arb``) searches the 64 slots with balanced trees that carry the
+lowest requester's index and node up to the root, and it grants as ``shn_rr_arb_yield`` does. We
+do not use that arbiter for reads, because synthesis built its prefix OR as a chain of about 20
+gates, and the chain sat on the loop from a node's credit flag through the pick to the same flag.
+With the trees, ``make synth`` lists no endpoint of that loop. Each search's grant is formed
+from the empty left siblings on a leaf's way to the root, beside the index, and a slot's state
+takes its pick at the last select, since only a slot in RD_SEND is picked and nothing else moves
+it. The writes keep ``shn_rr_arb_yield``, because their search is only 16 entries wide.
+
+Note that synthesis rebuilds any prefix OR it finds in the search as a chain, also one written as
+terms of the tree. For example, forming the next pointer from the empty left siblings, like the
+grant, made the reduced netlist of ``make pnr`` miss by 127.7 ps on the credit flags, so the
+pointer still comes from a compare with the winner's index. The margin of this loop moves by
+more than 100 ps between such near variants, so it should be timed again after every change to
+the pick.
 
 The credit counters (``shn_mem_req_tx``) sit on the free-running clock. The pick does not read
 the counts. It reads one registered flag per memory node that says whether the node has a credit
