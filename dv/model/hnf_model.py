@@ -15,8 +15,8 @@ ST_I, ST_SC, ST_UC, ST_UD = 0, 1, 2, 3
 STATE_NAMES = {ST_I: "I", ST_SC: "SC", ST_UC: "UC", ST_UD: "UD"}
 ERR_OK, ERR_EXOK, ERR_DERR, ERR_NDERR = 0, 1, 2, 3
 
-ERRK_ECC_CE, ERRK_ECC_UE, ERRK_PROTOCOL, ERRK_UNMAPPED, ERRK_MEM_ERR = range(5)
-IRQ_ENABLE_RESET = 0x1E
+ERRK_ECC_CE, ERRK_ECC_UE, ERRK_PROTOCOL, ERRK_UNMAPPED, ERRK_MEM_ERR, ERRK_LINK = range(6)
+IRQ_ENABLE_RESET = 0x3E
 
 N_CLUSTER = 32
 N_TRK = 64
@@ -280,7 +280,7 @@ class HomeModel:
         self.irq_status |= 1 << kind
 
     def irq_err(self):
-        return bool(self.irq_status & self.irq_enable & 0x1F)
+        return bool(self.irq_status & self.irq_enable & 0x3F)
 
     # Requests
     def decide_read(self, request, sf_locked=0, slc_locked=0):
