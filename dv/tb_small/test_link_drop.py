@@ -6,8 +6,8 @@ import itertools
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from hnf_common import expect, finish, start
-from hnf_flits import unpack
+from hnf_common import expect, finish, put_in_slc, start
+from hnf_flits import RSP, RSP_OP, unpack
 from hnf_model import ERRK_LINK
 from test_random_mix import REGIONS, MixSource
 
@@ -126,6 +126,9 @@ class MemoryPartner(Partner):
         self.open = {}
         self.lost = set()
         self.late_beats = []
+        self.beats_at_fall = []
+        self.fall_cycle = None
+        self.on_request = []
         for node in env.memory:
             node.on_req = self._taking(node, node.on_req)
         self._rsp_send = env.mem_rsp_link.send
@@ -145,6 +148,25 @@ class MemoryPartner(Partner):
 
         env.mem_dat_out.handler = on_write_beat
 
+        # Write beats may still be on the port in the cycle of the fall and the next one. The
+        # partner is in reset by then and loses them, so the link does not report them.
+        sample = env.mem_dat_out.sample
+
+        def sample_beats(cycle):
+            link = env.mem_dat_out
+            if (not link.up and self.fall_cycle is not None and cycle <= self.fall_cycle + 2
+                    and link.read_flitv() == 1):
+                self.beats_at_fall.append(cycle - 1)
+                return
+            sample(cycle)
+
+        env.mem_dat_out.sample = sample_beats
+
+    def lower(self, cycle, links=None):
+        if self.env.mem_dat_out in (links or self.outbound):
+            self.fall_cycle = cycle
+        super().lower(cycle, links)
+
     def _taking(self, node, on_req):
         def taken(flit, cycle):
             txn = None
@@ -154,6 +176,8 @@ class MemoryPartner(Partner):
             self.open[(node.number, flit["txn_id"])] = MemoryRequest(node.number, flit, txn)
             self.lost.discard((node.number, flit["txn_id"]))
             on_req(flit, cycle)
+            for action in self.on_request:
+                action(node.number, flit, cycle)
 
         return taken
 
@@ -166,7 +190,7 @@ class MemoryPartner(Partner):
             if callback:
                 callback(cycle)
 
-        self._pass(self._rsp_send, word, taken)
+        self._pass(self._rsp_send, word, taken, flit["src_id"])
 
     def _send_dat(self, word, callback=None):
         flit = unpack("DAT", word)
@@ -178,24 +202,30 @@ class MemoryPartner(Partner):
             if callback:
                 callback(cycle)
 
-        self._pass(self._dat_send, word, taken)
+        self._pass(self._dat_send, word, taken, flit["src_id"])
 
     def _direct(self, word, origin, cycle):
         if self.holding and origin.startswith("memory"):
-            self.held.append((lambda word, _: self._route_direct(word, origin, self.env.cycle), word, None))
+            send = lambda word, _: self._route_direct(word, origin, self.env.cycle)  # noqa: E731
+            self.held.append((send, word, None, unpack("DAT", word)["src_id"]))
         else:
             self._route_direct(word, origin, cycle)
 
-    def _pass(self, send, word, callback):
+    def _pass(self, send, word, callback, node):
         if self.holding:
-            self.held.append((send, word, callback))
+            self.held.append((send, word, callback, node))
         else:
             send(word, callback)
 
-    def release(self):
-        held, self.held = self.held, []
-        self.holding = False
-        for send, word, callback in held:
+    def release(self, node=None):
+        """Send the held answers, or those of one memory node, and stop holding."""
+        if node is None:
+            held, self.held = self.held, []
+            self.holding = False
+        else:
+            held = [item for item in self.held if item[3] == node]
+            self.held = [item for item in self.held if item[3] != node]
+        for send, word, callback, _ in held:
             send(word, callback)
 
     def outstanding(self, fall):
@@ -671,16 +701,38 @@ async def two_lost_reads(dut):
     memory.holding = True
     txns = [env.requesters[3].read("ReadShared", line_on_node(2, 1)),
             env.requesters[4].read("ReadShared", line_on_node(5, 2))]
+
+    # Both memory nodes have answered, and their data is held back
     for _ in range(500):
-        if sorted(request.node for request in memory.open.values()) == [2, 5]:
+        if sorted(item[3] for item in memory.held) == [2, 2, 5, 5]:
             break
         await RisingEdge(env.clock)
     expect(sorted(request.node for request in memory.open.values()) == [2, 5],
            f"memory holds {[(r.node, r.kind) for r in memory.open.values()]}, expected reads at nodes 2 and 5")
+    expect(sorted(item[3] for item in memory.held) == [2, 2, 5, 5],
+           f"memory holds {len(memory.held)} answers, expected the two beats of each read")
     expect(all(request.kind == "read" for request in memory.open.values()), "the reads went by direct transfer")
     probe = Probe(env)
     await env.wait_cycles(8)
     return env, memory, mesh, probe, txns
+
+
+async def flit_past_link(env, link, word):
+    """One flit on an inbound channel, driven past the link model with flit-pending a cycle
+    ahead. The model writes its outputs only when they change, so it leaves these alone."""
+    def pend(cycle):
+        link.flitpend.value = 1
+
+    def send(cycle):
+        link.flitv.value = 1
+        link.flit.value = word
+
+    def stop(cycle):
+        link.flitv.value = 0
+        link.flitpend.value = 0
+
+    for action in (pend, send, stop):
+        await at_next_cycle(env, action)
 
 
 async def clear_record(env):
@@ -778,12 +830,24 @@ async def staggered_memory_fall(dut):
     fall_cycle, _ = await at_next_cycle(env, first)
     await env.wait_cycles(1)
     await at_next_cycle(env, second)
-    await env.wait_cycles(DOWN_CYCLES)
+
+    # A Comp sent past the link model while the node's link-up is low is dropped with code 5. It
+    # comes after the link-drop report is due, so that its own report cannot stand in for it.
+    await env.wait_cycles(MEMORY_REPORT_CYCLES + 3)
+    comp = RSP.pack(tgt_id=env.node_id, src_id=0, txn_id=0x7F, opcode=RSP_OP["Comp"])
+    await flit_past_link(env, env.mem_rsp_link, comp)
+    await env.wait_cycles(DOWN_CYCLES - MEMORY_REPORT_CYCLES - 8)
     up_cycle, _ = await at_next_cycle(env, memory.lift)
     await env.wait_cycles(2 * CREDIT_CYCLES)
     problems = irq_deadline(probe, fall_cycle, MEMORY_REPORT_CYCLES)
     problems += record_is(await read_record(env), MEM_REQ | READ, 0x24, 1, False)
     problems += inbound_relinked(probe, INBOUND_MEMORY, fall_cycle, up_cycle, exact=True)
+    regs = env.regs
+    status = await env.apb.read(regs.SHN_ERR_STATUS(regs.SHN_ERR_PROTOCOL))
+    info = await env.apb.read(regs.SHN_ERR_INFO(regs.SHN_ERR_PROTOCOL))
+    if not status & regs.SHN_ERR_STATUS_VALID or info & 0xF != regs.SHN_PERR_LINK_OVERFLOW:
+        problems.append(f"protocol record status {status:#x} info {info:#x} after a Comp sent while "
+                        f"mem_rsp_in_lnkup_o was low, expected code 5")
     await node_reset(env)
     expect(not problems, "; ".join(problems))
     await clean_run(env)
@@ -812,5 +876,130 @@ async def partners_reset_while_stopped(dut):
         problems.append("irq_err_o rose after a fall while the node was stopped")
     problems += no_record(await read_record(env))
     await env.qch.exit()
+    expect(not problems, "; ".join(problems))
+    await clean_run(env)
+
+
+@cocotb.test()
+async def answers_in_buffer_are_used_first(dut):
+    """Design review row TBD. *Serchio-HNF interface specification*, Links and Errors (link drops): memory
+    node 2's CompData has arrived when the memory side falls, so its read completes and the record
+    counts node 5 alone."""
+    env, memory, _, probe, txns = await two_lost_reads(dut)
+    memory.release(node=2)
+    for _ in range(200):
+        if not any(request.node == 2 for request in memory.open.values()):
+            break
+        await RisingEdge(env.clock)
+    expect(not any(request.node == 2 for request in memory.open.values()), "node 2's CompData was never taken")
+    fall_cycle, up_cycle = await fall_and_rise(env, [memory], down=3, forget=[memory])
+
+    # The report is due 5 cycles after the node takes the last buffered flit, which is before the
+    # buffers' link-ups rise again
+    rise = max(probe.first(name, 1, up_cycle, max(probe.cycles)) or 0 for name in INBOUND_MEMORY)
+    problems = irq_deadline(probe, fall_cycle, max(MEMORY_REPORT_CYCLES, rise + 4 - fall_cycle))
+    problems += record_is(await read_record(env), MEMORY_CHANNELS | READ, 1 << 5, 1, False)
+    problems += inbound_relinked(probe, INBOUND_MEMORY, fall_cycle, up_cycle, exact=False)
+    await env.wait_done([txns[0]], limit=2_000)
+    if txns[1].done.is_set():
+        problems.append(f"{txns[1]} completed, its memory node had reset")
+    answer = await settle_and_deny(env, cycles=200)
+    if answer != "deny":
+        problems.append(f"the node answered {answer} to a stop request with a lost read")
+    await node_reset(env)
+    expect(not problems, "; ".join(problems))
+    await clean_run(env)
+
+
+@cocotb.test()
+async def lost_write_beats_are_dropped(dut):
+    """Design review row TBD. *Serchio-HNF interface specification*, Links and Errors (link drops): the
+    memory side falls in the cycle after the request of a CleanInvalid's write leaves, the record
+    names the write, and none of its beats leaves after the relink."""
+    env = await start(dut, regions=REGIONS)
+    memory = MemoryPartner(env)
+    node = 3
+    addr = line_on_node(node, next(FRESH_LINES))
+    await put_in_slc(env, addr, dirty=True)
+    await env.drain()
+    probe = Probe(env)
+    await env.wait_cycles(4)
+    memory.holding = True
+    falls = []
+
+    def fall(cycle):
+        memory.lower(cycle)
+        memory.forget(cycle)
+        falls.append(cycle)
+
+    def on_request(number, flit, cycle):
+        # Timers due now run later in the same step, so the fall is the cycle after the request
+        if flit.opname().startswith("Write") and not falls:
+            env.at(cycle, fall)
+
+    memory.on_request.append(on_request)
+    txn = env.requesters[32].request("CleanInvalid", addr)
+    for _ in range(2_000):
+        if falls:
+            break
+        await RisingEdge(env.clock)
+    expect(falls, f"{txn} made no memory write")
+    fall_cycle = falls[0]
+    await env.wait_cycles(DOWN_CYCLES)
+    up_cycle, _ = await at_next_cycle(env, memory.lift)
+    await env.wait_cycles(200)
+    env.log.info(f"memory side fell in cycle {fall_cycle}; write beats in cycles {memory.beats_at_fall} "
+                 f"while it was down")
+
+    problems = irq_deadline(probe, fall_cycle, MEMORY_REPORT_CYCLES)
+    problems += record_is(await read_record(env), MEMORY_CHANNELS | WRITE, 1 << node, 1, False)
+    problems += inbound_relinked(probe, INBOUND_MEMORY, fall_cycle, up_cycle, exact=True)
+    if memory.late_beats:
+        problems.append(f"beats of the lost write left after the relink: {memory.late_beats[:2]}")
+    if txn.done.is_set():
+        problems.append(f"{txn} completed, its write was lost")
+    answer = await settle_and_deny(env, cycles=200)
+    if answer != "deny":
+        problems.append(f"the node answered {answer} to a stop request with a lost write")
+    await node_reset(env)
+    expect(not problems, "; ".join(problems))
+    await clean_run(env)
+
+
+@cocotb.test()
+async def request_waiting_for_credit_is_not_lost(dut):
+    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops): a read that
+    waits for a credit of memory node 6 at the fall is not counted, and it goes out on the new
+    link's credits and completes, while the reads lost at nodes 2 and 5 are counted."""
+    env = await start(dut, dmt=False, regions=REGIONS)
+    memory = MemoryPartner(env)
+
+    # Node 6 keeps back the credits of eight answered reads, so the next read to it waits
+    env.mem_req.held.add(6)
+    answered = [env.requesters[8 + index].read("ReadShared", line_on_node(6, next(FRESH_LINES)))
+                for index in range(8)]
+    await env.wait_done(answered, limit=5_000)
+    expect(env.mem_req.outstanding[6] == 0, f"the node holds {env.mem_req.outstanding[6]} credits of node 6")
+    memory.holding = True
+    lost = [env.requesters[3].read("ReadShared", line_on_node(2, next(FRESH_LINES))),
+            env.requesters[4].read("ReadShared", line_on_node(5, next(FRESH_LINES)))]
+    waiting = env.requesters[5].read("ReadShared", line_on_node(6, next(FRESH_LINES)))
+    for _ in range(500):
+        if sorted(item[3] for item in memory.held) == [2, 2, 5, 5]:
+            break
+        await RisingEdge(env.clock)
+    expect(sorted(item[3] for item in memory.held) == [2, 2, 5, 5],
+           f"memory holds {len(memory.held)} answers, expected the two beats of the reads at nodes 2 and 5")
+    probe = Probe(env)
+    await env.wait_cycles(8)
+
+    fall_cycle, up_cycle = await fall_and_rise(env, [memory], forget=[memory])
+    problems = irq_deadline(probe, fall_cycle, MEMORY_REPORT_CYCLES)
+    problems += record_is(await read_record(env), MEMORY_CHANNELS | READ, 0x24, 1, False)
+    problems += inbound_relinked(probe, INBOUND_MEMORY, fall_cycle, up_cycle, exact=True)
+    await env.wait_done([waiting], limit=3_000)
+    if any(txn.done.is_set() for txn in lost):
+        problems.append(f"a lost read completed: {[txn for txn in lost if txn.done.is_set()]}")
+    await node_reset(env)
     expect(not problems, "; ".join(problems))
     await clean_run(env)
