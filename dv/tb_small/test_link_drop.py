@@ -1003,3 +1003,58 @@ async def request_waiting_for_credit_is_not_lost(dut):
     await node_reset(env)
     expect(not problems, "; ".join(problems))
     await clean_run(env)
+
+
+@cocotb.test()
+async def mesh_flits_without_their_credits(dut):
+    """Design review row TBD. *Serchio-HNF interface specification*, Links and Errors (link drops): a
+    read has retired but the mesh keeps the dat_out credits of its CompData, so a fall of the mesh
+    side makes a record of flits alone (info 0x07). Once the relinked side has the credits of a
+    second read back by the cycle before the next fall, that fall leaves no trace."""
+    env = await start(dut, dmt=False, regions=REGIONS)
+    mesh = MeshPartner(env)
+    probe = Probe(env)
+    problems = []
+
+    # Flits alone
+    env.dat_out.held.add(0)
+    txn = env.requesters[6].read("ReadShared", line_on_node(1, next(FRESH_LINES)))
+    await env.wait_done([txn], limit=2_000)
+    await env.wait_cycles(2 * RETIRE_CYCLES)
+    expect(env.dat_out.outstanding[0] < env.dat_out.depth, "the node holds every dat_out credit, so its "
+           "CompData did not go out on dat_out")
+    fall_cycle, up_cycle = await fall_and_rise(env, [mesh])
+    problems += irq_deadline(probe, fall_cycle, MESH_REPORT_CYCLES)
+    problems += record_is(await read_record(env), MESH_CHANNELS, 0, 1, False)
+    problems += inbound_relinked(probe, INBOUND_MESH, fall_cycle, up_cycle, exact=True)
+    await clear_record(env)
+    await env.apb.write(env.regs.SHN_ERR_COUNT(ERRK_LINK), 0)
+
+    # The last credit comes back in the cycle before the fall
+    env.dat_out.held.add(0)
+    txn = env.requesters[7].read("ReadShared", line_on_node(1, next(FRESH_LINES)))
+    await env.wait_done([txn], limit=2_000)
+    await env.wait_cycles(2 * RETIRE_CYCLES)
+    owed = env.dat_out.depth - env.dat_out.outstanding[0]
+    expect(owed == len(env.dat_out.to_return[0]) > 0, f"the mesh owes {owed} dat_out credits")
+    returned = []
+
+    def release(cycle):
+        env.dat_out.held.discard(0)
+
+    def fall(cycle):
+        returned.append(env.dat_out.outstanding[0] == env.dat_out.depth and not env.dat_out.to_return[0])
+        mesh.lower(cycle)
+
+    start_cycle = env.cycle + 2
+    env.at(start_cycle, release)
+    env.at(start_cycle + owed, fall)
+    while not returned:
+        await RisingEdge(env.clock)
+    expect(returned[0], "the mesh had not returned every dat_out credit by the cycle before the fall")
+    await env.wait_cycles(DOWN_CYCLES)
+    await at_next_cycle(env, mesh.lift)
+    await env.wait_cycles(2 * CREDIT_CYCLES)
+    problems += [f"fall with every credit back: {p}" for p in no_record(await read_record(env))]
+    expect(not problems, "; ".join(problems))
+    await clean_run(env)
