@@ -352,9 +352,11 @@ def record_is(record, info, addr, count, overflow):
     return problems
 
 
-def no_record(record):
+def no_record(record, cleared=False):
+    """Problems with a record that should be empty. Once software has cleared a record, its
+    address and info keep the last report, so only the status and the count are read then."""
     problems = []
-    for name in ("status", "count", "info", "addr_lo", "addr_hi"):
+    for name in ("status", "count") if cleared else ("status", "count", "info", "addr_lo", "addr_hi"):
         if record[name]:
             problems.append(f"{name} {record[name]:#x}")
     if record["irq_status"]:
@@ -621,6 +623,9 @@ async def mesh_partner_reset_in_mid_traffic(dut):
     await env.wait_cycles(4)
 
     def fall(cycle):
+        env.log.info(f"cycle {cycle}: the mesh side falls with the node holding {env.rsp_out.outstanding[0]} "
+                     f"rsp_out, {env.snp_out.outstanding[0]} snp_out and {env.dat_out.outstanding[0]} dat_out "
+                     f"credits")
         partner.lower(cycle)
         partner.forget(cycle)
 
@@ -1055,6 +1060,124 @@ async def mesh_flits_without_their_credits(dut):
     await env.wait_cycles(DOWN_CYCLES)
     await at_next_cycle(env, mesh.lift)
     await env.wait_cycles(2 * CREDIT_CYCLES)
-    problems += [f"fall with every credit back: {p}" for p in no_record(await read_record(env))]
+    problems += [f"fall with every credit back: {p}" for p in no_record(await read_record(env), cleared=True)]
+    expect(not problems, "; ".join(problems))
+    await clean_run(env)
+
+
+@cocotb.test()
+async def no_flit_in_the_cycle_of_the_fall(dut):
+    """Design review row TBD. *Serchio-HNF interface specification*, Ports (outbound channel signals)
+    and Links (link drops): the mesh side falls in the cycle in which a Comp would leave on rsp_out
+    after its credit, and the node must not send it while rsp_out_lnkup_i is low."""
+    env = await start(dut, regions=REGIONS)
+    mesh = MeshPartner(env)
+    rsp_out = env.rsp_out
+    requester = env.requesters[32]
+
+    # Eight Comps spend every rsp_out credit, and a ninth waits for one
+    rsp_out.held.add(0)
+    first = [requester.request("CleanShared", line_on_node(index % 8, next(FRESH_LINES))) for index in range(9)]
+    for _ in range(2_000):
+        if sum(txn.done.is_set() for txn in first) == 8:
+            break
+        await RisingEdge(env.clock)
+    await env.wait_cycles(20)
+    expect(sum(txn.done.is_set() for txn in first) == 8 and rsp_out.outstanding[0] == 0,
+           f"{sum(txn.done.is_set() for txn in first)} Comps came back with rsp_out credits held, expected 8")
+
+    # One credit, and the cycle in which the waiting Comp leaves after it
+    async def one_credit():
+        credit_cycle = env.cycle + 1
+        env.at(credit_cycle, lambda cycle: rsp_out.held.discard(0))
+        env.at(credit_cycle + 1, lambda cycle: rsp_out.held.add(0))
+        return credit_cycle
+
+    credit_cycle = await one_credit()
+    await env.wait_done(first, limit=200)
+    latency = first[-1].done_cycle - 1 - credit_cycle
+    env.log.info(f"a Comp waiting for rsp_out left {latency} cycles after the credit came")
+
+    # The same again, with the mesh side falling in the cycle of the flit
+    waiting = requester.request("CleanShared", line_on_node(3, next(FRESH_LINES)))
+    await env.wait_cycles(40)
+    expect(not waiting.done.is_set(), f"{waiting} completed with no rsp_out credit")
+    probe = Probe(env)
+    await env.wait_cycles(4)
+
+    def fall(cycle):
+        mesh.lower(cycle)
+        mesh.forget(cycle)
+
+    credit_cycle = await one_credit()
+    fall_cycle = credit_cycle + latency
+    env.at(fall_cycle, fall)
+    await env.wait_cycles(latency + DOWN_CYCLES)
+    up_cycle, _ = await at_next_cycle(env, mesh.lift)
+    await env.wait_cycles(2 * CREDIT_CYCLES)
+    problems = irq_deadline(probe, fall_cycle, MESH_REPORT_CYCLES)
+    problems += record_is(await read_record(env), MESH_CHANNELS | TRACKER, 0, 1, False)
+    problems += inbound_relinked(probe, INBOUND_MESH, fall_cycle, up_cycle, exact=True)
+    await node_reset(env)
+    mesh.restore()
+    expect(not problems, "; ".join(problems))
+    await clean_run(env)
+
+
+@cocotb.test()
+async def no_memory_request_in_the_cycle_of_the_fall(dut):
+    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops): the memory
+    side falls in the cycle in which a read would leave on mem_req after its credit. The read was
+    picked two cycles before, so it is dropped before the port and counted at node 6."""
+    env = await start(dut, dmt=False, regions=REGIONS)
+    memory = MemoryPartner(env)
+    mem_req = env.mem_req
+    seen = []
+    memory.on_request.append(lambda node, flit, cycle: seen.append((node, cycle)))
+
+    # Node 6 keeps back the credits of eight answered reads, so the next read to it waits
+    mem_req.held.add(6)
+    answered = [env.requesters[8 + index].read("ReadShared", line_on_node(6, next(FRESH_LINES)))
+                for index in range(8)]
+    await env.wait_done(answered, limit=5_000)
+    waiting = env.requesters[5].read("ReadShared", line_on_node(6, next(FRESH_LINES)))
+    await env.wait_cycles(40)
+    expect(mem_req.outstanding[6] == 0 and len(seen) == 8, f"{len(seen)} reads reached memory and the node "
+           f"holds {mem_req.outstanding[6]} credits of node 6, expected 8 and none")
+
+    async def one_credit():
+        credit_cycle = env.cycle + 1
+        env.at(credit_cycle, lambda cycle: mem_req.held.discard(6))
+        env.at(credit_cycle + 1, lambda cycle: mem_req.held.add(6))
+        return credit_cycle
+
+    credit_cycle = await one_credit()
+    await env.wait_done([waiting], limit=2_000)
+    latency = seen[-1][1] - 1 - credit_cycle
+    env.log.info(f"a read waiting for a credit of node 6 left {latency} cycles after the credit came")
+
+    # The same again, with the memory side falling in the cycle of the flit
+    waiting = env.requesters[6].read("ReadShared", line_on_node(6, next(FRESH_LINES)))
+    await env.wait_cycles(40)
+    probe = Probe(env)
+    await env.wait_cycles(4)
+
+    def fall(cycle):
+        memory.lower(cycle)
+        memory.forget(cycle)
+
+    credit_cycle = await one_credit()
+    fall_cycle = credit_cycle + latency
+    env.at(fall_cycle, fall)
+    await env.wait_cycles(latency + DOWN_CYCLES)
+    up_cycle, _ = await at_next_cycle(env, memory.lift)
+    await env.wait_cycles(2 * CREDIT_CYCLES)
+    problems = irq_deadline(probe, fall_cycle, MEMORY_REPORT_CYCLES)
+    problems += record_is(await read_record(env), MEMORY_CHANNELS | READ, 1 << 6, 1, False)
+    problems += inbound_relinked(probe, INBOUND_MEMORY, fall_cycle, up_cycle, exact=True)
+    await env.wait_cycles(200)
+    if waiting.done.is_set() or len(seen) != 9:
+        problems.append(f"the read picked before the fall went out after it ({len(seen)} reads reached memory)")
+    await node_reset(env)
     expect(not problems, "; ".join(problems))
     await clean_run(env)
