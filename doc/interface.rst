@@ -106,7 +106,8 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
      - in
      - 1
      - Link up, driven by the receiver. While low the node sends nothing on the channel and its
-       credit counter is held at zero.
+       credit counter is held at zero. A flit that would leave in the cycle in which link-up
+       falls is held off the port and lost with the link.
    * - ``<ch>_lcrdv_i``
      - in
      - 1 (8 on ``mem_req``)
@@ -300,7 +301,7 @@ node does not try again, so such a request is lost as if the partner had dropped
 cannot see its memory node. It knows of it only because ``mem_req_flitpend_o`` is high in one of
 the cycles *f* - 1 to *f* + 1, and it must then accept one memory node and one ``READ`` or
 ``WRITE`` flag in the record that it cannot predict. When the memory side falls, every write beat
-of a write picked by cycle *f* that is not on ``mem_dat_out_flitv_o`` by cycle *f* + 1 is
+of a write picked by cycle *f* that is not on ``mem_dat_out_flitv_o`` by cycle *f* - 1 is
 dropped, also after ``mem_dat_out`` is up again. A flit waits for a mesh channel when its
 ``flitpend_o`` is high in cycle *f* + 1. A credit that arrives on a mesh channel in cycle *f*
 does not count.

@@ -61,14 +61,20 @@ module shn_link_tx #(
     end
   end
 
-  // Flit out is registered
+  // Flit out is registered. A flit already in the register when the receiver drops its link-up
+  // is held off the port, because the receiver has reset and the flit's credit was of the old
+  // link.
+  logic flitv_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flitv_o <= 1'b0;
+      flitv_q <= 1'b0;
     end else begin
-      flitv_o <= send;
+      flitv_q <= send;
     end
   end
+
+  assign flitv_o = flitv_q && lnkup_i;
 
   always_ff @(posedge clk_i) begin
     if (send) begin
@@ -95,7 +101,7 @@ module shn_link_tx #(
   assign owed_o = USE_CREDITS && owed_q && (crd_q != CRD_W'(CRD_FULL));
 
   // Every credit the receiver issued is back, so nothing is owed across a stop
-  assign idle_o = (!USE_CREDITS || (crd_q == CRD_W'(CRD_FULL))) && !flitv_o;
+  assign idle_o = (!USE_CREDITS || (crd_q == CRD_W'(CRD_FULL))) && !flitv_q;
 
   // Registered flit-pending
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,7 +112,7 @@ module shn_link_tx #(
     end
   end
 
-  assign flitpend_o = (PEND_REG ? pend_q : in_valid_i) || flitv_o;
+  assign flitpend_o = (PEND_REG ? pend_q : in_valid_i) || flitv_q;
 
   `SHN_ASSERT_NEVER(a_tx_credit_overflow, USE_CREDITS && lnkup_i && (crd_q > CRD_W'(CRD_FULL)),
                     clk_i, rst_ni)
