@@ -12,7 +12,7 @@ snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM i
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
 from a review, rows 37 to 40 from the review of row 36's change, rows 41 and 42 from a reading of the RTL and a
 test, rows 43 to 45 from the review of the turns for the kept write-back queue entry, rows 46 to
-49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix and row 56 from the random mixes. No requirement was eased by any fix. A row that names no
+49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix, row 56 from the random mixes, rows 57 to 62 from the review of the locks table, row 63 from the test of the kept entry under replays and rows 64 to 69 from the review of a change for it that was not built, rows 70 to 78 from the review of the link-drop record and row 79 from its tests. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -1111,3 +1111,93 @@ change that would have fixed it. The change was not built, for the reasons in ro
      - wording
      - Not built.
      - None
+
+Link drop with work outstanding
+-------------------------------
+
+A link partner that drops link-up has reset, and until this change the node left the requests it
+had outstanding there waiting for ever with nothing to tell software. The change makes such a drop
+a link-drop record (error kind 5) and relinks the partner's inbound channels. One reviewer read the
+change with the requirements, and rows 70 to 78 are the findings. Row 79 came from the change's
+top-level tests. The tests named below are in ``dv/tb_small/test_link_drop.py`` unless another
+file is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 70
+     - The memory partner resets and forgets the credits it held for the node's inbound channels.
+       The node's inbound link-ups stay high, so it never issues those credits again, and the
+       partner can never answer a later request.
+     - hang
+     - A fall of a side's link-up is that partner's reset. The node lowers its inbound link-ups
+       from the partner, uses the flits already in its buffers, and raises them again with 8
+       credits once the buffers are empty and the partner's link-ups are high.
+     - ``idle_memory_partner_reset``, ``idle_mesh_partner_reset``,
+       ``answers_in_buffer_are_used_first``, and ``dv/unit/links/test_link_rx.py``.
+   * - 71
+     - A memory request picked in the two cycles before the fall is dropped before the port and
+       is lost, though no partner saw it.
+     - hang until reset
+     - None. The request counts as outstanding, so the record is made and software resets the
+       node. The specification states the window and what a model must accept in it.
+     - ``no_memory_request_in_the_cycle_of_the_fall``.
+   * - 72
+     - Write beats on ``mem_dat_out`` after a fall were not defined, nor whether the partner's two
+       link-ups fall together.
+     - model cannot predict
+     - The side's link-up is the AND of its outbound link-ups, so one reset makes one report. Every
+       beat of a write picked by the fall that has not left is dropped.
+     - ``lost_write_beats_are_dropped``, ``staggered_memory_fall``.
+   * - 73
+     - Two mesh channels that fall together could be named for their own work or for the side.
+     - model cannot predict
+     - One report a side, naming the side's channels that were low in the cycle of the fall.
+     - ``both_sides_fall_in_one_cycle``, ``mesh_partner_reset_in_mid_traffic``.
+   * - 74
+     - A credit returned in the cycle of the fall had no rule, and a flit lost at one fall was
+       counted again at a second fall during the credit issue.
+     - wrong record
+     - Flits count only if sent since the link last rose, and a credit counts up to the cycle
+       before the fall.
+     - ``mesh_flits_without_their_credits``, ``later_falls_overflow_and_count``.
+   * - 75
+     - Whether a record is made depended on tracker retirement, which the ports do not show, and a
+       flush walk alone made a mesh record.
+     - wrong record
+     - Flush trackers do not count. A tracker retires within 16 cycles of its last message, and a
+       model accepts a record or none within that window.
+     - ``mesh_partner_reset_in_mid_traffic`` accepts both inside the window. The 16-cycle bound
+       itself has no assertion (known issues), and no test makes a fall during a flush.
+   * - 76
+     - The DMT row counted a read that had not yet spent its credit.
+     - wording
+     - The row counts a DMT read picked by the fall.
+     - ``request_waiting_for_credit_is_not_lost``.
+   * - 77
+     - "The node goes on working" is false once lost work holds shared resources (15 lost writes
+       hold the write-back queue, 32 lost reads the line buffers, or a lost tracker's line is an
+       SF set's victim).
+     - wording
+     - The specification says which work stops and that only a reset clears it.
+     - ``memory_partner_reset_in_mid_traffic`` checks that the Q-channel denies until the reset
+       and that a clean run follows it. No test fills the queue with lost writes.
+   * - 78
+     - The unused address bits of the record were not given.
+     - wording
+     - They read 0.
+     - The record checks of every test above.
+   * - 79
+     - A Comp waiting for ``rsp_out`` leaves in the cycle in which the mesh lowers
+       ``rsp_out_lnkup_i``, while the port table says nothing is sent while link-up is low.
+     - lost message
+     - The sender holds a flit off the port while the receiver's link-up is low. The flit counts
+       as owed, so the record names it.
+     - ``no_flit_in_the_cycle_of_the_fall``, and ``mesh_partner_reset_in_mid_traffic`` at seed 2,
+       which failed before the fix.

@@ -492,7 +492,7 @@ async def fresh_reads(env, count=4):
 # Mid-traffic resets of a partner
 @cocotb.test()
 async def memory_partner_reset_in_mid_traffic(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops), Errors (link
+    """Design review row 77. *Serchio-HNF interface specification*, Links (link drops), Errors (link
     drops) and Reset: the memory partner resets with reads and writes outstanding at known nodes."""
     env = await start(dut, watchdog=400_000, regions=REGIONS)
     env.set_backpressure(withhold=0.2, gap=0.1)
@@ -596,7 +596,7 @@ async def memory_partner_reset_in_mid_traffic(dut):
 
 @cocotb.test()
 async def mesh_partner_reset_in_mid_traffic(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops), Errors (link
+    """Design review row 73. *Serchio-HNF interface specification*, Links (link drops), Errors (link
     drops) and Reset: the mesh partner resets with trackers live and flits waiting for its channels."""
     env = await start(dut, watchdog=400_000, regions=REGIONS)
     env.set_backpressure(withhold=0.2, gap=0.1)
@@ -686,14 +686,14 @@ async def idle_partner_reset(dut, side):
 
 @cocotb.test()
 async def idle_memory_partner_reset(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops): an idle memory
+    """Design review row 70. *Serchio-HNF interface specification*, Links (link drops): an idle memory
     partner resets, the node makes no record, relinks mem_rsp_in and mem_dat_in and works on."""
     await idle_partner_reset(dut, "memory")
 
 
 @cocotb.test()
 async def idle_mesh_partner_reset(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops): an idle mesh
+    """Design review row 70. *Serchio-HNF interface specification*, Links (link drops): an idle mesh
     partner resets, the node makes no record, relinks req, rsp_in and dat_in and works on."""
     await idle_partner_reset(dut, "mesh")
 
@@ -768,7 +768,7 @@ async def fall_and_rise(env, partners, links=None, down=DOWN_CYCLES, forget=()):
 
 @cocotb.test()
 async def later_falls_overflow_and_count(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Errors (link drops): reads lost at
+    """Design review row 74. *Serchio-HNF interface specification*, Errors (link drops): reads lost at
     memory nodes 2 and 5 give info 0x38 and address 0x24, a fall of snp_out alone then sets OVERFLOW
     with a count of 2, and after VALID is cleared the next reports fill the record again."""
     env, memory, mesh, probe, _ = await two_lost_reads(dut)
@@ -804,7 +804,7 @@ async def later_falls_overflow_and_count(dut):
 
 @cocotb.test()
 async def both_sides_fall_in_one_cycle(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Errors (link drops): with reads lost
+    """Design review row 73. *Serchio-HNF interface specification*, Errors (link drops): with reads lost
     at nodes 2 and 5, both partners fall in one cycle, the memory side's report fills the record and
     the mesh side's report sets OVERFLOW."""
     env, memory, mesh, probe, _ = await two_lost_reads(dut)
@@ -820,7 +820,7 @@ async def both_sides_fall_in_one_cycle(dut):
 
 @cocotb.test()
 async def staggered_memory_fall(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links and Errors (link drops): the
+    """Design review row 72. *Serchio-HNF interface specification*, Links and Errors (link drops): the
     memory partner lowers mem_req two cycles before mem_dat_out, so only the first cycle is a fall and
     the record names mem_req alone."""
     env, memory, mesh, probe, _ = await two_lost_reads(dut)
@@ -860,7 +860,7 @@ async def staggered_memory_fall(dut):
 
 @cocotb.test()
 async def partners_reset_while_stopped(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops), Errors (link
+    """Design review row 70. *Serchio-HNF interface specification*, Links (link drops), Errors (link
     drops) and Power (Q-channel): both partners reset while the node is stopped, with no record, and
     the node relinks their channels before it runs again."""
     env = await start(dut, regions=REGIONS)
@@ -887,7 +887,7 @@ async def partners_reset_while_stopped(dut):
 
 @cocotb.test()
 async def answers_in_buffer_are_used_first(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links and Errors (link drops): memory
+    """Design review row 70. *Serchio-HNF interface specification*, Links and Errors (link drops): memory
     node 2's CompData has arrived when the memory side falls, so its read completes and the record
     counts node 5 alone."""
     env, memory, _, probe, txns = await two_lost_reads(dut)
@@ -918,7 +918,7 @@ async def answers_in_buffer_are_used_first(dut):
 
 @cocotb.test()
 async def lost_write_beats_are_dropped(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links and Errors (link drops): the
+    """Design review row 72. *Serchio-HNF interface specification*, Links and Errors (link drops): the
     memory side falls in the cycle after the request of a CleanInvalid's write leaves, the record
     names the write, and none of its beats leaves after the relink."""
     env = await start(dut, regions=REGIONS)
@@ -973,7 +973,7 @@ async def lost_write_beats_are_dropped(dut):
 
 @cocotb.test()
 async def request_waiting_for_credit_is_not_lost(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops): a read that
+    """Design review row 76. *Serchio-HNF interface specification*, Links (link drops): a read that
     waits for a credit of memory node 6 at the fall is not counted, and it goes out on the new
     link's credits and completes, while the reads lost at nodes 2 and 5 are counted."""
     env = await start(dut, dmt=False, regions=REGIONS)
@@ -1012,7 +1012,7 @@ async def request_waiting_for_credit_is_not_lost(dut):
 
 @cocotb.test()
 async def mesh_flits_without_their_credits(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links and Errors (link drops): a
+    """Design review row 74. *Serchio-HNF interface specification*, Links and Errors (link drops): a
     read has retired but the mesh keeps the dat_out credits of its CompData, so a fall of the mesh
     side makes a record of flits alone (info 0x07). Once the relinked side has the credits of a
     second read back by the cycle before the next fall, that fall leaves no trace."""
@@ -1067,7 +1067,7 @@ async def mesh_flits_without_their_credits(dut):
 
 @cocotb.test()
 async def no_flit_in_the_cycle_of_the_fall(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Ports (outbound channel signals)
+    """Design review row 79. *Serchio-HNF interface specification*, Ports (outbound channel signals)
     and Links (link drops): the mesh side falls in the cycle in which a Comp would leave on rsp_out
     after its credit, and the node must not send it while rsp_out_lnkup_i is low."""
     env = await start(dut, regions=REGIONS)
@@ -1126,7 +1126,7 @@ async def no_flit_in_the_cycle_of_the_fall(dut):
 
 @cocotb.test()
 async def no_memory_request_in_the_cycle_of_the_fall(dut):
-    """Design review row TBD. *Serchio-HNF interface specification*, Links (link drops): the memory
+    """Design review row 71. *Serchio-HNF interface specification*, Links (link drops): the memory
     side falls in the cycle in which a read would leave on mem_req after its credit. The read was
     picked two cycles before, so it is dropped before the port and counted at node 6."""
     env = await start(dut, dmt=False, regions=REGIONS)

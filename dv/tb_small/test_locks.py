@@ -231,7 +231,7 @@ async def victim_in_window(env, log, addr, cluster, holder, trk, since, release)
 
 @cocotb.test()
 async def write_back_ptl_merge_locks_way(dut):
-    """WriteBackPtl, deciding and completing. L is dirty in LOCKED_WAY beside its owner's newer UD
+    """WriteBackPtl, deciding and completing (design review row 58). L is dirty in LOCKED_WAY beside its owner's newer UD
     copy, and the owner's WriteBackPtl hits it with its data held. The deciding pass locks the way, so
     a copy-back that would take it must take OTHER_WAY at once. Once the merge is in and the
     WriteBackPtl has retired, the way is free again."""
@@ -271,7 +271,7 @@ async def write_back_ptl_merge_locks_way(dut):
 
 @cocotb.test()
 async def back_invalidation_dirty_write_locks_way(dut):
-    """Back-invalidation, completing (design review row TBD). L is dirty in LOCKED_WAY after WriteCleanFull
+    """Back-invalidation, completing (design review rows 57 to 62). L is dirty in LOCKED_WAY after WriteCleanFull
     and dirty again in its owner, and a read of a new line takes L's SF entry. The owner's answer is
     held, so a copy-back that would take the way replays on L. Once the answer's data is written into
     the way, the copy-back must take OTHER_WAY until the back-invalidation retires."""
@@ -394,7 +394,7 @@ async def sf_way_held(env, log, sf_set, owner, make_holder):
 @cocotb.test()
 async def write_clean_full_locks_sf_way(dut):
     """WriteBackFull, WriteCleanFull, WriteEvictFull, deciding: SF entry of a WriteCleanFull (design review
-    row TBD). The owner's WriteCleanFull finds its entry with the NRU bit already set and leaves it
+    rows 57 to 62). The owner's WriteCleanFull finds its entry with the NRU bit already set and leaves it
     unchanged. With its data held, a read of a new line must take SF way 1 and not way 0."""
     env = await start(dut, dmt=True, dct=True)
     log = PassLog(env)
@@ -412,7 +412,7 @@ async def write_clean_full_locks_sf_way(dut):
 @cocotb.test()
 async def copy_back_not_in_entry_locks_sf_way(dut):
     """WriteBackFull, WriteCleanFull, WriteEvictFull, deciding: SF entry when R is not present (design
-    review row TBD). A WriteBackFull of A from a cluster that is not in A's entry leaves the entry
+    review rows 57 to 62). A WriteBackFull of A from a cluster that is not in A's entry leaves the entry
     as it was, its NRU bit already set. With its data held, a read of a new line must take SF way 1
     and not way 0."""
     env = await start(dut, dmt=True, dct=True)
@@ -430,7 +430,7 @@ async def copy_back_not_in_entry_locks_sf_way(dut):
 
 @cocotb.test()
 async def read_unique_clean_drop_locks_way(dut):
-    """ReadUnique, deciding, when the line is discarded in the pass (design review row TBD). L is clean in
+    """ReadUnique, deciding, when the line is discarded in the pass (design review rows 57 to 62). L is clean in
     LOCKED_WAY and no cluster holds it, so a ReadUnique takes it from the SLC and drops it. While its
     CompAck is held the way is invalid but locked, and a copy-back must take OTHER_WAY."""
     env = await start(dut, dmt=True, dct=True)
@@ -458,7 +458,7 @@ async def read_unique_clean_drop_locks_way(dut):
 
 @cocotb.test()
 async def clean_unique_dirty_hit_locks_way(dut):
-    """CleanUnique granted UC, deciding (design review row TBD). L is dirty in LOCKED_WAY and shared by two
+    """CleanUnique granted UC, deciding (design review rows 57 to 62). L is dirty in LOCKED_WAY and shared by two
     clusters. One asks CleanUnique, and the other's snoop answer is held. The way is locked from the
     deciding pass, so a copy-back must take OTHER_WAY without a replay."""
     env = await start(dut, dmt=True, dct=True)
@@ -489,7 +489,7 @@ async def clean_unique_dirty_hit_locks_way(dut):
 
 @cocotb.test()
 async def stash_decline_keeps_locked_way(dut):
-    """Stashing write, completing, when a decline keeps a line that missed (design review row TBD). The
+    """Stashing write, completing, when a decline keeps a line that missed (design review rows 57 to 62). The
     stash's partition can take LOCKED_WAY alone, and the target declines. The completing pass
     allocates the way, and a copy-back whose deciding pass comes before the stash retires must take
     OTHER_WAY. The completing pass is not held, so the copy-back is sent at a range of delays after
@@ -538,7 +538,7 @@ async def stash_decline_keeps_locked_way(dut):
 
 @cocotb.test()
 async def atomic_miss_allocation_locks_way(dut):
-    """Atomic, completing, when the result misses (design review row TBD). An AtomicLoad of a line that is
+    """Atomic, completing, when the result misses (design review rows 57 to 62). An AtomicLoad of a line that is
     in neither array allocates LOCKED_WAY for its result, and its CompAck is held. A copy-back must
     take OTHER_WAY without a replay."""
     env = await start(dut, dmt=True, dct=True)

@@ -197,7 +197,7 @@ def copy_back_lines(env, slc_set, count, tag_base, avoid_sf_sets):
 
 @cocotb.test()
 async def back_invalidations_wait_beside_replaying_copy_backs(dut):
-    """Row TBD of the design review (rows 42 and 44 are the same effect from other back-invalidations).
+    """Row 63 of the design review (rows 42 and 44 are the same effect from other back-invalidations).
 
     Memory node 5 keeps its write credit back until the write-back queue is full. Two SLC sets are
     full of dirty lines of node 5, so a WriteBackFull copy-back into them needs an entry for its
