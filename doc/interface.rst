@@ -2642,7 +2642,8 @@ The partitioning unit holds the entries and their reset values (see Partitions).
 **Error records.** A record captures the first report of its kind while ``VALID`` is clear:
 address and info are stored and ``VALID`` is set. A report while ``VALID`` is set only sets
 ``OVERFLOW``. Every report adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS.ERR[k]``. Clearing
-``VALID`` re-arms the record. Reports reach the records a few cycles after the event, and at most
+``VALID`` re-arms the record, and ``ERR_ADDR`` and ``ERR_INFO`` keep their values until the
+next report fills it. Reports reach the records a few cycles after the event, and at most
 one report of each kind is made per cycle.
 
 **Interrupts.** ``irq_err_o`` is high while ``IRQ_STATUS[5:0] & IRQ_ENABLE[5:0]`` is not zero, and
