@@ -2472,7 +2472,7 @@ value (and a W1C lane clears nothing).
    * - 0x0004
      - ``VERSION``
      - RO
-     - [15:8] major = 1, [7:0] minor = 0
+     - [15:8] major = 0, [7:0] minor = 9
    * - 0x0008
      - ``NODE``
      - RO

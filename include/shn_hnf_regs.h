@@ -6,7 +6,7 @@
 #define SHN_ID                    0x0000u
 #define SHN_ID_VALUE              0x53484E46u
 #define SHN_VERSION               0x0004u
-#define SHN_VERSION_VALUE         0x00000100u
+#define SHN_VERSION_VALUE         0x00000009u
 #define SHN_VERSION_MINOR_MASK    0x000000FFu
 #define SHN_VERSION_MAJOR_MASK    0x0000FF00u
 #define SHN_VERSION_MAJOR_SHIFT   8

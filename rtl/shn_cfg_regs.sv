@@ -90,7 +90,7 @@ module shn_cfg_regs
 
   // Fixed values
   localparam logic [31:0] ID_VALUE = 32'h5348_4E46;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0009;
   localparam int unsigned ERR_CNT_W = 16;
   localparam int unsigned EVT_CNT_W = 32;
   localparam int unsigned IRQ_EVT_LSB = 8;

@@ -14,7 +14,7 @@ CLK_NS = 10
 ID_VALUE = 0x53484E46
 RESET_VALUES = {
     0x0000: ID_VALUE,
-    0x0004: 0x00000100,
+    0x0004: 0x00000009,
     0x0010: 0x00000403,
     0x0014: 0x00001000,
     0x0018: 0x00000100,
@@ -635,7 +635,7 @@ async def test_header_matches_map(dut):
 
 @cocotb.test()
 async def test_version(dut):
-    """VERSION reads release 1.0 over APB, the value the software header gives."""
+    """VERSION reads 0.9 over APB, the value the software header gives."""
     apb = await start(dut)
     values = header_values()
     data = await apb.read(values["SHN_VERSION"])
@@ -643,7 +643,7 @@ async def test_version(dut):
 
     major = (data & values["SHN_VERSION_MAJOR_MASK"]) >> values["SHN_VERSION_MAJOR_SHIFT"]
     minor = data & values["SHN_VERSION_MINOR_MASK"]
-    assert (major, minor) == (1, 0), f"VERSION reads {major}.{minor}"
+    assert (major, minor) == (0, 9), f"VERSION reads {major}.{minor}"
     assert data & ~(values["SHN_VERSION_MAJOR_MASK"] | values["SHN_VERSION_MINOR_MASK"]) == 0
 
 
