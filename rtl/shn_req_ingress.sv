@@ -427,9 +427,44 @@ module shn_req_ingress
     end
   end
 
+  // The line and tracker of the allocation are registered once more, already selected, because
+  // they feed the hazard CAM's compare against every tracker. Behind bi_valid_q they waited for the
+  // buffer tree of the whole payload select. Each copy loads what the select will show in the next
+  // cycle, and it is read only while alloc_valid_o is set.
+  logic [LINE_W-1:0] alloc_line_next;
+  logic [ TRK_W-1:0] alloc_trk_next;
+  logic [LINE_W-1:0] out_line_q;
+  logic [ TRK_W-1:0] out_trk_q;
+
+  always_comb begin
+    alloc_line_next = alloc_q.req.addr[PA_W-1:LINE_OFS_W];
+    alloc_trk_next  = alloc_trk_q;
+    if (alloc_open && req_valid_i) begin
+      alloc_line_next = req_flit_i.addr[PA_W-1:LINE_OFS_W];
+      alloc_trk_next  = req_drop_case ? '0 : cand_index;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_trk_q <= '0;
+    end else begin
+      out_trk_q <= bi_fire ? bi_index : alloc_trk_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_line_q <= bi_fire ? bi_req_i.req.addr[PA_W-1:LINE_OFS_W] : alloc_line_next;
+  end
+
+  // Allocation to the POC queue
+  always_comb begin
+    alloc_o = bi_valid_q ? bi_q : alloc_q;
+    alloc_o.req.addr[PA_W-1:LINE_OFS_W] = out_line_q;
+  end
+
   assign alloc_valid_o = bi_valid_q || alloc_valid_q;
-  assign alloc_trk_o   = bi_valid_q ? bi_trk_q : alloc_trk_q;
-  assign alloc_o       = bi_valid_q ? bi_q : alloc_q;
+  assign alloc_trk_o   = out_trk_q;
 
   // Held trackers
   logic [N_TRK-1:0] held_d;
@@ -559,6 +594,10 @@ module shn_req_ingress
                         cfg_i.bw_window, cfg_i.waygrp_off_req, cfg_i.pwr_up_delay, cfg_i.mem_map};
 
   // Checks
+  logic [LINE_W-1:0] shown_line;
+
+  assign shown_line = bi_valid_q ? bi_q.req.addr[PA_W-1:LINE_OFS_W] : alloc_q.req.addr[PA_W-1:LINE_OFS_W];
+
   `SHN_ASSERT_HANDSHAKE(a_ing_rsp_hold, rsp_valid_o, rsp_ready_i, rsp_flit_o, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_ing_req_hold, req_valid_i, req_ready_o, req_flit_i, clk_i, rst_ni)
   `SHN_ASSERT(
@@ -592,5 +631,8 @@ module shn_req_ingress
       && (bi_pick & (req_pick | pending)) == '0 && !(gnt_fire && (bi_pick & gnt_pick) != '0),
       clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_ing_retry_and_alloc, req_alloc && req_retry, clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_out_trk, alloc_valid_o |-> out_trk_q == (bi_valid_q ? bi_trk_q : alloc_trk_q),
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_ing_out_line, alloc_valid_o |-> out_line_q == shown_line, clk_i, rst_ni)
 
 endmodule
