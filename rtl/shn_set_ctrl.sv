@@ -104,10 +104,11 @@ module shn_set_ctrl
     end
   end
 
+  // The row loads in every cycle, so that the write valid, which comes late from the decision,
+  // does not steer the whole row. The banks take wr_data_o only under a bank write, which needs
+  // wr_valid_q, and the read forwarding reads their own buffers, never this register.
   always_ff @(posedge clk_i) begin
-    if (wr_valid_i) begin
-      wr_row_q <= wr_row_i;
-    end
+    wr_row_q <= wr_row_i;
   end
 
   assign wr_bank      = wr_set_q[BANK_W-1:0];
