@@ -649,6 +649,12 @@ writes that were open at the fall are taken from the write data queue and never 
 The queue goes on as if they had left, so its entry waits for a Comp that will not come, as the
 record says.
 
+Each outbound sender registers its flit, and a flit that is in that register when the receiver
+drops its link-up is held off the port by an AND with ``lnkup_i``. Without it, a Comp whose credit
+came two cycles before a mesh reset left in the cycle of the fall, on a link that had already
+forgotten it. The AND is the only path from an input to an output of the sender, and it has the
+whole period less the two port delays.
+
 Read data that returns to the node is registered once on its way to the line buffer. The slot is
 done when the line buffer has taken the last beat, so a tracker never reads its buffer before the
 data is in it. This adds a cycle to reads into the node and none to reads by direct memory
