@@ -7,7 +7,7 @@ import re
 import sys
 
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
-SUMMARY = re.compile(r"^(wns|tns) (-?[\d.]+)$")
+SUMMARY = re.compile(r"^(wns|tns|worst slack) (-?[\d.]+)$")
 # gatesyn's progress note on a long run (BASE-010) can land inside the endpoint list
 PROGRESS = re.compile(r"^Note: \[BASE-010\] ")
 # What report_checks prints in place of the list when no endpoint fails
@@ -71,15 +71,15 @@ def main():
             row[0] += 1
             row[1] = min(row[1], slack)
             row[2] += slack
-    if not seen_end or set(summary) != {"wns", "tns"}:
-        sys.exit(f"{args.log}: the report is incomplete (markers or wns and tns missing)")
+    if not seen_end or set(summary) != {"wns", "tns", "worst slack"}:
+        sys.exit(f"{args.log}: the report is incomplete (markers, wns, tns or worst slack missing)")
 
     count = sum(row[0] for row in by_end.values())
     if seen_no_path and count:
         sys.exit(f"{args.log}: the report says no path fails and also lists failing endpoints")
     if not seen_no_path and not count:
         sys.exit(f"{args.log}: the failing-endpoint list is empty without saying so")
-    print(f"worst setup slack {summary['wns']:.1f} ps, total negative slack {summary['tns']:.1f} ps, "
+    print(f"worst setup slack {summary['worst slack']:+.1f} ps, total negative slack {summary['tns']:.1f} ps, "
           f"{count} failing endpoints")
     print()
     print("\n".join(table("endpoint unit", by_end)))
