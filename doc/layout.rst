@@ -63,6 +63,9 @@ Variable                    Value                    Reason
 ``SYNTH_MEMORY_MAX_BITS``   8192                     the snoop engine keeps 4,160 bits of state in
                                                      flops
 ``PRE_CTS_TCL``             ``time_resets.tcl``      see Hooks
+``PRE_GLOBAL_ROUTE_TCL``    ``corner_modes.tcl``     see Hooks
+``PRE_DETAIL_ROUTE_TCL``    ``corner_modes.tcl``     see Hooks
+``PRE_FINAL_REPORT_TCL``    ``corner_modes.tcl``     see Hooks
 ``POST_FINAL_REPORT_TCL``   ``final_figures.tcl``    see Hooks
 ==========================  =======================  ==============================================
 
@@ -80,6 +83,35 @@ port, every path through a port would lose the tree's delay on one of its checks
 an input that changes 50 ps after the clock would have to be held until its register's clock
 arrives about 1 ns later, and the hold repair would have to pad every input by that much.
 
+The tree is slower at WC than at BC, and a virtual clock has one latency in each timing mode.
+With both corners in one mode, the latency runs from the earliest arrival at BC to the latest at
+WC, and every port path loses the gap between the two trees. On the block the tree took about
+1,220 to 1,330 ps at WC and the virtual clock got 729 to 1,321 ps, so the outputs missed setup
+at WC by up to 679 ps and hold at BC by up to 528 ps, which no repair could recover. From the
+clock tree on, every stage therefore times each corner in a mode of its own
+(``syn/corner_modes.tcl``), and each corner's tree sets the latency of its own mode. The
+database and the SDC that a stage hands on hold one mode, so the split is made again at the
+start of each stage.
+
+On a small test design (a datapath of 208 registers on a 120 um die, taken to the end of the
+stock flow with the block's clock, port delays and corners) the split gave the figures below.
+The slacks are those of the worst output port, timed on the routed layout with its extracted
+parasitics:
+
+==========================  ================  =================================
+Figure                      One mode          Mode by corner
+==========================  ================  =================================
+Latency of ``clk_ports``    62 to 106 ps      103 to 106 ps (WC), 62 to 67 (BC)
+Hold buffers of CTS         216               2
+Port setup slack at WC      1,744.3 ps        1,824.4 ps
+Port hold slack at BC       16.5 ps           27.1 ps
+==========================  ================  =================================
+
+The latencies are those the clock tree stage gave after the tree. With one mode, the capture
+edge of an output at WC was taken at 50 ps (the BC tree) and its hold check at BC at 87 ps (the
+WC tree). With a mode by corner these were 83 ps at WC and 55 ps at BC, the trees of the
+corners themselves.
+
 ``rst_ni`` only clears the reset synchronizer, whose release is synchronous, so the path from
 the port is false. The internal reset net is not buffered until placement, so the reset pins of
 the registers are left untimed until then. The flit-pending inputs reach ``qactive_o`` through an
@@ -89,19 +121,29 @@ node, and they are held to two clock periods, port delays included.
 Hooks
 -----
 
-Two hooks in ``syn/`` remain, each for a step that the stock flow does not have:
+Three hooks in ``syn/`` remain, each for a step that the stock flow does not have:
 
 ``syn/time_resets.tcl`` (``PRE_CTS_TCL``)
    Lifts the false paths to the reset pins before the clock tree, so that recovery and removal
    are timed and repaired from then on. The flow has no way to change a constraint between
-   steps.
+   steps. It then sources ``corner_modes.tcl``.
+
+``syn/corner_modes.tcl`` (``PRE_GLOBAL_ROUTE_TCL``, ``PRE_DETAIL_ROUTE_TCL``, ``PRE_FINAL_REPORT_TCL``)
+   Runs at the start of the clock tree stage (from ``time_resets.tcl``), both routing stages and
+   the final report. It writes the stage's constraints out and reads them back into a mode for
+   each corner of ``CORNERS``, each with a scene of that corner's libraries. A scene cannot be
+   moved or deleted, so the flow's own scenes stay behind in a mode without constraints
+   (``flow_corners``), where nothing is timed. The corner names reach the new scenes, so
+   ``report_checks -corner WC`` and the flow's reports time the WC mode, and the stage's SDC is
+   written from it. Before the tree the clocks are ideal and the latency is 0 at both corners,
+   and the fill step does no timing, so those stages keep one mode.
 
 ``syn/final_figures.tcl`` (``POST_FINAL_REPORT_TCL``)
    Writes the routed nets, the worst setup and hold slack at each corner and the worst failing
    path to each endpoint at each corner. The flow's own report gives one worst slack over both
    corners and no count of routed nets.
 
-A third hook runs before the floorplan, with the router's own commands, so it is kept with the
+A fourth hook runs before the floorplan, with the router's own commands, so it is kept with the
 tools (``tools/``). It keeps every unit's ports as synthesis wrote them, with buffers, clock trees
 and new logic on one side of each port, so that the routed units can be proved alone. It also has
 the ports' virtual clock follow the latency of the tree.
@@ -152,6 +194,9 @@ What misses
   needs a machine with that much free, and more, for the whole of the stage.
 * The hook before the floorplan has only been tried on a seven-cell timing test, not on the
   block. Kept unit ports may cost timing where a repair would have put a buffer across a port.
+* The mode for each corner has been tried on a small test design only, not on the block. The
+  flow's own two scenes stay loaded beside the two new ones, and what they add to the memory of
+  the clock tree and routing stages of the block is not known.
 * Synthesis of the reduced build misses setup by 83.1 ps over six endpoints inside the tag
   pipeline (``make pnr``, ``synth_units.txt``), before any layout.
 

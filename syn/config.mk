@@ -25,6 +25,9 @@ export OPENROAD_HIERARCHICAL = 1
 # Constraints and hooks
 export SDC_FILE = $(SHN_ROOT)/syn/shn_hnf.sdc
 export PRE_CTS_TCL = $(SHN_ROOT)/syn/time_resets.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SHN_ROOT)/syn/corner_modes.tcl
+export PRE_DETAIL_ROUTE_TCL = $(SHN_ROOT)/syn/corner_modes.tcl
+export PRE_FINAL_REPORT_TCL = $(SHN_ROOT)/syn/corner_modes.tcl
 export POST_FINAL_REPORT_TCL = $(SHN_ROOT)/syn/final_figures.tcl
 
 # Corners
