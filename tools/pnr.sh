@@ -22,8 +22,8 @@ fi
 
 # A run on this netlist with these settings goes on from its last finished stage. make would
 # otherwise redo every stage, because it takes the copied netlist as newer than the stages.
-settings=("$netlist" "$root/syn/config.mk" "$root/syn/shn_hnf.sdc" "$root/syn/time_resets.tcl" "$root/syn/final_figures.tcl"
-  "$root/tools/pnr_options.tcl")
+settings=("$netlist" "$root/syn/config.mk" "$root/syn/shn_hnf.sdc" "$root/syn/time_resets.tcl" "$root/syn/corner_modes.tcl"
+  "$root/syn/final_figures.tcl" "$root/tools/pnr_options.tcl")
 resume=()
 if [[ -f $results/1_2_yosys.v && -z $(find "${settings[@]}" -newer "$results/1_2_yosys.v" | head -n 1) ]]; then
   resume=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")

@@ -4,5 +4,6 @@
 # The units keep their ports, so that the routed block can be proved one unit at a time
 set_opt_config -keep_module_ports 1
 
-# The ports' virtual clock takes the latency of the clock tree at every step
+# The ports' virtual clock takes the latency of the clock tree at every step. The latency is one
+# per timing mode, so from the tree on syn/corner_modes.tcl puts each corner in a mode of its own.
 align_virtual_clocks -follow
