@@ -28,7 +28,7 @@ module shn_mem_rd_arb #(
   localparam int unsigned YIELD_ALL = 3;
   localparam int unsigned LEAVES = 1 << IDX_W;
 
-  logic [N-1:0]                          mask_q;
+  logic [N-1:0]                          mask;
 
   // Searches. Node k of a tree has the children 2k and 2k + 1, and leaf i is node LEAVES + i,
   // so the left child always holds the lower requesters.
@@ -39,9 +39,9 @@ module shn_mem_rd_arb #(
   logic [  3:0]                          any;
   logic [  3:0]                          choose;
 
-  assign set[REQ_HIGH]   = req_i & mask_q;
+  assign set[REQ_HIGH]   = req_i & mask;
   assign set[REQ_ALL]    = req_i;
-  assign set[YIELD_HIGH] = yield_i & mask_q;
+  assign set[YIELD_HIGH] = yield_i & mask;
   assign set[YIELD_ALL]  = yield_i;
 
   always_comb begin
@@ -104,20 +104,25 @@ module shn_mem_rd_arb #(
     end
   end
 
-  // Requesters above the winner keep priority next time
-  logic [N-1:0] mask_d;
-
-  always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      mask_d[i] = (IDX_W'(i) > gnt_idx_o);
-    end
-  end
+  // Requesters above the winner keep priority next time. We keep the winner's index and decode
+  // the mask in the next cycle, because the decode then runs beside the late requests instead of
+  // after the trees.
+  logic             last_valid_q;
+  logic [IDX_W-1:0] last_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q <= '1;
+      last_valid_q <= 1'b0;
+      last_idx_q   <= '0;
     end else if (advance_i && gnt_valid_o) begin
-      mask_q <= mask_d;
+      last_valid_q <= 1'b1;
+      last_idx_q   <= gnt_idx_o;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      mask[i] = !last_valid_q || (IDX_W'(i) > last_idx_q);
     end
   end
 
@@ -130,7 +135,7 @@ module shn_mem_rd_arb #(
 
   // A search above the pointer wins whenever its class is chosen and it found a requester
   `SHN_ASSERT(a_arb_high_first,
-              (any[REQ_HIGH] || (!any[REQ_ALL] && any[YIELD_HIGH])) |-> mask_q[gnt_idx_o], clk_i,
+              (any[REQ_HIGH] || (!any[REQ_ALL] && any[YIELD_HIGH])) |-> mask[gnt_idx_o], clk_i,
               rst_ni)
 
 endmodule
