@@ -15,8 +15,8 @@ corners at 400 MHz (2,500 ps), with 25 ps of clock uncertainty.
 Netlist
 -------
 
-Synthesis of the reduced build gives 1,101,789 cells in 396,948 um2, of which 146 RAM macros
-take 248,164 um2. The macros sit in four units:
+Synthesis of the reduced build of the present RTL gives 1,103,631 cells in 397,447 um2, of which
+146 RAM macros take 248,164 um2 (the laid-out RTL of Results gave 1,106,225 cells). The macros sit in four units:
 
 ==========  =====================  ======
 Unit        Macro                  Count
@@ -151,54 +151,54 @@ the ports' virtual clock follow the latency of the tree.
 Results
 -------
 
-The layout has not reached the end of the flow on this machine, so there are no routed
-figures yet. The run was made with the flow settings of ``make pnr``, on the netlist that its
-synthesis writes (the same file, byte for byte), with ``NUM_CORES=8`` on a machine of 24 GB
-shared with other jobs, but without the hook before the floorplan (a variable meant to have the
-ports' clock follow the tree did not reach the router). The clocks are ideal until the tree, so
-the port clock makes no difference before it, but the kept unit ports can change what the
-placement steps buffer. The figures below are therefore of a run close to ``make pnr``, not the
-same. The times and peak memory of its stages, from the stage logs:
+One run of ``make pnr`` was made, on the RTL of commit 9a11c5e, with ``NUM_CORES=8``. That RTL
+differs from the present one in the memory read arbiter, the allocation register of request
+ingress, the set arrays' write row and the link senders' hold of a flit when link-up falls, and
+the run had a single timing mode (the mode for each corner came after it). It was ended during
+the timing repair after global routing, so there is no detailed routing, DRC count or final
+slack. The stages it finished, from their logs:
 
 ==========================  ========  ===========
 Stage                       Time      Peak memory
 ==========================  ========  ===========
-``1_synth``                 6 s       1.6 GB
-``2_1_floorplan``           37 s      5.8 GB
-``2_2_floorplan_macro``     88 s      4.4 GB
-``2_3_floorplan_tapcell``   5 s       1.6 GB
-``2_4_floorplan_pdn``       12 s      1.7 GB
-``3_1_place_gp_skip_io``    26 s      2.1 GB
-``3_2_place_iop``           10 s      2.0 GB
-``3_3_place_gp``            493 s     10.1 GB
-``3_4_place_resized``       76 s      7.0 GB
-``3_5_place_dp``            109 s     7.4 GB
-``4_1_cts``                 stopped   9.0 GB
+``1_synth``                 8 s       1.6 GB
+``2_1_floorplan``           66 s      6.0 GB
+``2_2_floorplan_macro``     110 s     4.5 GB
+``2_3_floorplan_tapcell``   6 s       1.6 GB
+``2_4_floorplan_pdn``       23 s      2.5 GB
+``3_1_place_gp_skip_io``    26 s      4.3 GB
+``3_2_place_iop``           5 s       2.0 GB
+``3_3_place_gp``            329 s     11.1 GB
+``3_4_place_resized``       73 s      7.5 GB
+``3_5_place_dp``            72 s      7.5 GB
+``4_1_cts``                 1,916 s   16.0 GB
+``5_1_grt``                 ended     15.1 GB so far
 ==========================  ========  ===========
 
-After detailed placement the block has 1,300,020 standard cells at 41.2% utilization. With ideal
-clocks the worst setup slack is -339.9 ps and hold -27.0 ps, before any timing repair.
-
-The clock tree stage built a tree of 10,862 buffers over 188,330 sinks, with a latency of 964.8 to
-1,079.9 ps and 115.2 ps of skew, in 314 s. The kernel then ended the stage for lack of memory during
-the setup repair that follows the tree, at 9.0 GB, while other jobs held about 15 GB of the
-machine. This figure is a lower bound on what the stage needs. The routing stages have not run.
+After detailed placement the block has 411,970 um2 of cells at 42% utilization. The clock tree
+has 14,781 buffers, a latency of 1,217 to 1,333 ps at WC and 115.5 ps of skew. The repair after
+the tree took 28 minutes of the stage's 32, most of it on hold at BC (115,863 buffers), because
+with one mode the ports were timed against the wrong corner's tree. Setup after that repair
+missed by 678.6 ps at ``prdata_o[26]`` and hold by 520.5 ps at ``mem_req_flit_o[77]``, both
+port paths of the kind that a mode for each corner removes. Global routing routed all 1,366,277
+nets in 5 minutes with 27% of the tracks used and 12,885 tracks of overflow on 18 gcell edges,
+the tightest area at 139% of what detailed routing can fill. The whole block therefore fits the
+machine through global routing, at 16.0 GB at most, and the unit split is not needed.
 
 What misses
 -----------
 
-* No routed layout exists, so routed nets, the router's DRC count and the slacks at WC and BC
-  after routing are not known. ``make pnr`` reads them with ``syn/pnr_report.py`` once a run
-  finishes.
-* The clock tree stage did not finish, and its memory need is not known beyond 9.0 GB. A run
-  needs a machine with that much free, and more, for the whole of the stage.
-* The hook before the floorplan has only been tried on a seven-cell timing test, not on the
-  block. Kept unit ports may cost timing where a repair would have put a buffer across a port.
-* The mode for each corner has been tried on a small test design only, not on the block. The
-  flow's own two scenes stay loaded beside the two new ones, and what they add to the memory of
-  the clock tree and routing stages of the block is not known.
-* Synthesis of the reduced build misses setup by 83.1 ps over six endpoints inside the tag
-  pipeline (``make pnr``, ``synth_units.txt``), before any layout.
+* No detailed routing exists, so the router's DRC count and the routed slacks at WC and BC are not
+  known, and the routed block has not been proved equal to its RTL.
+* The mode for each corner has been tried on a small test design only, not on the block, and its
+  two extra scenes add memory to the clock tree and routing stages that is not measured.
+* The hold repair at the clock tree stage took 28 minutes with one mode. With a mode for each
+  corner it should add few buffers, as on the test design, but this is not measured on the block.
+* The hook before the floorplan keeps unit ports, and kept ports may cost timing where a repair
+  would have put a buffer across a port.
+* Synthesis of the reduced build of the present RTL misses setup by 45.4 ps over 23 endpoints, from
+  the memory request sender's credit flags through the read arbiter to the read slots' state
+  (``make pnr``, ``synth_units.txt``), before any layout. The full-size build meets 400 MHz.
 
 Equivalence
 -----------
