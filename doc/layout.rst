@@ -155,8 +155,8 @@ One run of ``make pnr`` was made, on the RTL of commit 9a11c5e, with ``NUM_CORES
 differs from the present one in the memory read arbiter, the allocation register of request
 ingress, the set arrays' write row and the link senders' hold of a flit when link-up falls, and
 the run had a single timing mode (the mode for each corner came after it). It was ended during
-the timing repair after global routing, so there is no detailed routing, DRC count or final
-slack. The stages it finished, from their logs:
+the timing repair after global routing, because detailed routing could not have finished in the
+time left for it, so there is no detailed routing, DRC count or final slack. The stages it finished, from their logs:
 
 ==========================  ========  ===========
 Stage                       Time      Peak memory
