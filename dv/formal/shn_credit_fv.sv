@@ -1,4 +1,5 @@
-// Credit conservation on one link: the node's sender and a receive buffer
+// Credit conservation on one link: the node's sender and a receive buffer. The sender resets
+// only with the whole harness, so the receiver never sees a partner reset alone.
 module shn_credit_fv
   import shn_pkg::*;
 (
@@ -53,6 +54,7 @@ module shn_credit_fv
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable_i),
+      .partner_down_i(1'b0),
       .lnkup_o       (lnkup),
       .flitpend_i    (flitpend),
       .flitv_i       (flitv),
