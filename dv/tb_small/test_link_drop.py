@@ -891,13 +891,38 @@ async def answers_in_buffer_are_used_first(dut):
     node 2's CompData has arrived when the memory side falls, so its read completes and the record
     counts node 5 alone."""
     env, memory, _, probe, txns = await two_lost_reads(dut)
+
+    # The partner resets in the cycle in which its last beat for node 2 leaves, so that the beat is
+    # still in the node's receive buffer when the side is counted
+    fell = []
+
+    def fall(cycle):
+        memory.lower(cycle)
+        memory.forget(cycle)
+        fell.append(cycle)
+
+    def fall_with_last_beat(callback):
+        def taken(cycle):
+            if callback:
+                callback(cycle)
+            if not fell:
+                env.at(cycle, fall)
+        return taken
+
+    memory.held = [(send, word, fall_with_last_beat(callback), node)
+                   if node == 2 and send == memory._dat_send and unpack("DAT", word)["data_id"] == 1
+                   else (send, word, callback, node)
+                   for send, word, callback, node in memory.held]
     memory.release(node=2)
     for _ in range(200):
-        if not any(request.node == 2 for request in memory.open.values()):
+        if fell:
             break
         await RisingEdge(env.clock)
-    expect(not any(request.node == 2 for request in memory.open.values()), "node 2's CompData was never taken")
-    fall_cycle, up_cycle = await fall_and_rise(env, [memory], down=3, forget=[memory])
+    expect(fell, "node 2's last CompData beat was never sent")
+    fall_cycle = fell[0]
+    await env.wait_cycles(3)
+    up_cycle, _ = await at_next_cycle(env, memory.lift)
+    await env.wait_cycles(2 * CREDIT_CYCLES)
 
     # The report is due 5 cycles after the node takes the last buffered flit, which is before the
     # buffers' link-ups rise again
