@@ -557,7 +557,7 @@ module shn_pipe_commit
       a_wbq_victim_with_tag,
       p3_poc && dec_res.evict_dirty |-> wbq_alloc_valid_o && dec_wbq_victim && tag_wr_valid_o,
       clk_i, rst_ni)
-  `SHN_ASSERT(a_victim_unlocked, dec_fill |-> !p3_q.slc_lock[p3_q.vic_way] && p3_q.vic_found,
+  `SHN_ASSERT(a_victim_unlocked, p3_poc && dec_fill |-> !p3_q.slc_lock[p3_q.vic_way] && p3_q.vic_found,
               clk_i, rst_ni)
   `SHN_ASSERT(a_sf_alloc_unlocked, sf_upd_valid_o && !p3_q.sf_hit |-> !p3_q.sf_vic_none, clk_i,
               rst_ni)

@@ -486,8 +486,10 @@ module shn_power_ctrl
   `SHN_ASSERT(a_q_exit_on_req, $rose(qacceptn_o) |-> $past(qreqn), clk_i, rst_ni)
   `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn && init_done_i), clk_i, rst_ni)
   `SHN_ASSERT(a_q_deny_release, $fell(qdeny_o) |-> $past(qreqn), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> $past(qacceptn_o && !qdeny_o), clk_i, rst_ni)
-  `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> $past(!qacceptn_o || qdeny_o), clk_i, rst_ni)
+  // The controller may change qreqn_i in the first cycle that shows the answer, so a change
+  // sampled at an edge is checked against the outputs of the cycle that this edge ends
+  `SHN_ASSERT(a_q_req_in_run, $fell(qreqn_i) |-> qacceptn_o && !qdeny_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_q_req_release, $rose(qreqn_i) |-> !qacceptn_o || qdeny_o, clk_i, rst_ni)
   `SHN_ASSERT(a_q_active_held, init_done_i && ((rx_empty_i != '1) || (trk_free_i != '1)) |=> qactive_o,
               clk_i, rst_ni)
 

@@ -901,3 +901,49 @@ async def q_active_for_kept_flit(dut):
     state = await bench.sample()
     assert not state["qactive"]
     bench.finish()
+
+
+@cocotb.test()
+async def q_release_in_first_answer_cycle(dut):
+    """The controller raises qreqn_i in the first cycle that shows the accept or the deny, and lowers
+    it again in the first cycle of run. Both handshakes complete and no assertion fires."""
+    random.seed(32)
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.cycles(IDLE_LIMIT)
+    bench.qreqn_by_hand = True
+
+    async def change_when(value, done):
+        """Wait for the first edge after which done() holds, then set qreqn_i within that cycle."""
+        for _ in range(10):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if done():
+                await Timer(1, unit="ns")
+                dut.qreqn_i.value = value
+                return
+        raise AssertionError(f"no answer within 10 cycles before qreqn_i = {value}")
+
+    for busy in (0, 1 << P["U_SNOOP"]):
+        bench.busy = busy
+        await bench.cycles(2)
+        await RisingEdge(dut.clk_i)
+        await Timer(1, unit="ns")
+        dut.qreqn_i.value = 0
+        if busy:
+            await change_when(1, lambda: int(dut.qdeny_o.value) == 1)
+            await change_when(0, lambda: int(dut.qdeny_o.value) == 0)
+            await change_when(1, lambda: int(dut.qdeny_o.value) == 1)
+            await change_when(1, lambda: int(dut.qdeny_o.value) == 0)
+        else:
+            await change_when(1, lambda: int(dut.qacceptn_o.value) == 0)
+            await change_when(0, lambda: int(dut.qacceptn_o.value) == 1)
+            await change_when(1, lambda: int(dut.qacceptn_o.value) == 0)
+            await change_when(1, lambda: int(dut.qacceptn_o.value) == 1)
+        await bench.cycles(4)
+        state = await bench.sample()
+        assert state["qacceptn"] == 1 and state["qdeny"] == 0, state
+    bench.busy = 0
+    bench.qreqn_by_hand = False
+    bench.qreqn = 1
+    await bench.cycles(IDLE_LIMIT)
