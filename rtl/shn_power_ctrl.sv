@@ -404,29 +404,44 @@ module shn_power_ctrl
                && init_done_i && !walk_q && !scrub_active_i && (grp_busy == '0)
                && (unit_busy_i == '0) && (unit_wake_i == '0);
 
+  q_state_e q_state_d;
+  logic     qacceptn_q;
+  logic     qdeny_q;
+
+  always_comb begin
+    q_state_d = q_state_q;
+    unique case (q_state_q)
+      // A request seen during initialization is answered once it is done
+      Q_RUN: begin
+        if (!qreqn && init_done_i) begin
+          q_state_d = quiet ? Q_STOPPED : Q_DENIED;
+        end
+      end
+      Q_STOPPED, Q_DENIED: begin
+        if (qreqn) begin
+          q_state_d = Q_RUN;
+        end
+      end
+      default: q_state_d = Q_RUN;
+    endcase
+  end
+
+  // The answer has flops of its own, loaded with the state, so that a re-encoded state cannot
+  // glitch the outputs that the system controller samples on its own clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      q_state_q <= Q_RUN;
+      q_state_q  <= Q_RUN;
+      qacceptn_q <= 1'b1;
+      qdeny_q    <= 1'b0;
     end else begin
-      unique case (q_state_q)
-        // A request seen during initialization is answered once it is done
-        Q_RUN: begin
-          if (!qreqn && init_done_i) begin
-            q_state_q <= quiet ? Q_STOPPED : Q_DENIED;
-          end
-        end
-        Q_STOPPED, Q_DENIED: begin
-          if (qreqn) begin
-            q_state_q <= Q_RUN;
-          end
-        end
-        default: q_state_q <= Q_RUN;
-      endcase
+      q_state_q  <= q_state_d;
+      qacceptn_q <= (q_state_d != Q_STOPPED);
+      qdeny_q    <= (q_state_d == Q_DENIED);
     end
   end
 
-  assign qacceptn_o = !stopped;
-  assign qdeny_o = (q_state_q == Q_DENIED);
+  assign qacceptn_o = qacceptn_q;
+  assign qdeny_o = qdeny_q;
   // A flit that was sent to a stopped node anyway sits in its receive buffer and asks to run too.
   // The top ORs the flit-pending inputs in after this register, so that a node whose clock the
   // controller has stopped still raises qactive_o for a sender.
@@ -482,6 +497,8 @@ module shn_power_ctrl
 
   // Q-channel protocol, both sides
   `SHN_ASSERT_NEVER(a_q_accept_and_deny, !qacceptn_o && qdeny_o, clk_i, rst_ni)
+  `SHN_ASSERT(a_q_outputs_match_state,
+              (qacceptn_o == !stopped) && (qdeny_o == (q_state_q == Q_DENIED)), clk_i, rst_ni)
   `SHN_ASSERT(a_q_accept_on_req, $fell(qacceptn_o) |-> $past(!qreqn && quiet), clk_i, rst_ni)
   `SHN_ASSERT(a_q_exit_on_req, $rose(qacceptn_o) |-> $past(qreqn), clk_i, rst_ni)
   `SHN_ASSERT(a_q_deny_on_req, $rose(qdeny_o) |-> $past(!qreqn && init_done_i), clk_i, rst_ni)
