@@ -43,7 +43,8 @@ module shn_cfg_regs
     // Interrupts
     output logic                          irq_err_o,
     output logic                          irq_evt_o,
-    output logic                          busy_o
+    output logic                          busy_o,
+    output logic                          keep_clock_o
 );
 
   `include "shn_assert.svh"
@@ -592,9 +593,10 @@ module shn_cfg_regs
     cfg_o.mem_map        = mem_map_q;
   end
 
-  // A counter on the cycle event keeps the clock running
-  assign busy_o = psel_i || (|err_valid_q) || (|(evt_q & ~(N_EVT'(1) << EVT_CYCLES)))
-      || (|cycles_selected);
+  // A counter on the cycle event keeps the clock running but leaves the unit idle, so that it
+  // does not deny a quiescence request
+  assign busy_o = psel_i || (|err_valid_q) || (|(evt_q & ~(N_EVT'(1) << EVT_CYCLES)));
+  assign keep_clock_o = |cycles_selected;
 
   // Checks
   `SHN_ASSERT(a_cfg_penable_after_psel, penable_i |-> psel_i, clk_i, rst_ni)

@@ -1111,6 +1111,7 @@ module shn_hnf_top
   // whose access may write the partition table or record nothing but needs the clock
   logic [N_UNIT-1:0] unit_early;
   logic              flit_arriving;
+  logic              cfg_keep_clock;
 
   assign flit_arriving = req_flitv_i | rsp_in_flitv_i | dat_in_flitv_i | mem_rsp_in_flitv_i
                        | mem_dat_in_flitv_i;
@@ -1121,7 +1122,8 @@ module shn_hnf_top
     unit_early[U_DBUF] = rsp_in_flitv_i | dat_in_flitv_i;
     unit_early[U_MEM] = mem_rsp_in_flitv_i | mem_dat_in_flitv_i;
     unit_early[U_PART] = psel_i;
-    unit_early[U_CFG] = psel_i | flit_arriving | overflow_q | link_wake;
+    // A counter on the cycle event opens the clock here, where it is no deny condition
+    unit_early[U_CFG] = psel_i | flit_arriving | overflow_q | link_wake | cfg_keep_clock;
   end
 
   // Which units drive valids or events into which, from the connections above. The
@@ -1260,7 +1262,8 @@ module shn_hnf_top
       .evt_i              (evt),
       .irq_err_o          (irq_err_o),
       .irq_evt_o          (irq_evt_o),
-      .busy_o             (unit_busy[U_CFG])
+      .busy_o             (unit_busy[U_CFG]),
+      .keep_clock_o       (cfg_keep_clock)
   );
 
   `SHN_ASSERT(a_top_no_credit_in_reset, !init_done |-> !req_lcrdv_o, clk_i, rst_n)

@@ -548,7 +548,9 @@ async def test_event_counters(dut):
     cycles_end = await apb.read(evt_cnt(7))
     # From one access phase to the next: its end, ten cycles, the next setup
     assert cycles_end - cycles_start == 12, (cycles_start, cycles_end)
-    assert int(dut.busy_o.value) == 1, "a cycle counter must keep the clock running"
+    assert int(dut.keep_clock_o.value) == 1, "a cycle counter must keep the clock running"
+    await settle(dut, 3)
+    assert int(dut.busy_o.value) == 0, "a cycle counter alone makes the unit busy, so the node would deny"
 
     # Overflow of counter 2
     await apb.write(evt_cnt(2), 0xFFFFFFFE)
