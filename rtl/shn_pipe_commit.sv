@@ -497,7 +497,9 @@ module shn_pipe_commit
   logic p3_read;
 
   assign p3_read = p3_q.pass.cls inside {CLS_READ, CLS_READ_ONCE, CLS_READ_NOSNP, CLS_READ_UNIQUE};
-  assign p3_lookup = p3_poc && (dec_res.replay == RPL_NONE) && (p3_q.pass.kind != PASS_COMPLETE);
+  // Flush and back-invalidation trackers are decided from allocation, so only requests count
+  assign p3_lookup = p3_poc && (dec_res.replay == RPL_NONE) && (p3_q.pass.kind != PASS_COMPLETE)
+                   && !(p3_q.pass.cls inside {CLS_FLUSH, CLS_BACK_INV});
 
   always_comb begin
     evt_d.hit       = p3_lookup && p3_q.hit;
