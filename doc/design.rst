@@ -933,7 +933,7 @@ units it feeds for cycle 1, when the request leaves the buffer, so the hit laten
 with a combinational enable. The tag pipeline passes a lookup to the snoop filter in its first
 stage, so the snoop filter also counts the pipeline's own sources as its feeders. The
 configuration unit is fed by every unit (events and error records), but it feeds no one in this
-sense, since an event counter on ``EVT_CYCLES`` keeps it busy for good.
+sense, since an event counter on ``EVT_CYCLES`` keeps its clock open for good.
 
 While the node is stopped, the configuration unit and the partition unit run in the access cycle of
 an APB transfer and the cycle after it, and never otherwise, so the stopped node does
