@@ -173,24 +173,36 @@ module shn_lb_pool
       wr_partial[b] = wr_any[b] && !wr_full[b] && (wr_mask[b] != '0);
     end
 
-    // Row merge for a partial write, one cycle after its read
+    // Row merge for a partial write, one cycle after its read. Bytes from a side that came as
+    // NDERR hold no data, so they are zeroed and their words poisoned. The row then carries DERR
+    // when the other side brought bytes, which keeps written bytes from being dropped as NDERR.
+    logic new_void;
+    logic old_void;
+
     always_comb begin
+      new_void = (rmw_q[b].err == ERR_NDERR);
+      old_void = (ram_rdata[b].err == ERR_NDERR);
       merged[b].be = rmw_q[b].be;
       for (int unsigned i = 0; i < BE_W; i++) begin
-        merged[b].data[i*8+:8] = rmw_q[b].mask[i] ? rmw_q[b].data[i*8+:8]
-                                                  : ram_rdata[b].data[i*8+:8];
+        if (rmw_q[b].mask[i]) begin
+          merged[b].data[i*8+:8] = new_void ? 8'h00 : rmw_q[b].data[i*8+:8];
+        end else begin
+          merged[b].data[i*8+:8] = old_void ? 8'h00 : ram_rdata[b].data[i*8+:8];
+        end
       end
       for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
         // Old poison survives only with old valid bytes in the word
-        merged[b].poison[w] = ((rmw_q[b].mask[w*8+:8] != '0) && rmw_q[b].poison[w])
-                            || ((rmw_q[b].keep[w*8+:8] != '0) && ram_rdata[b].poison[w]);
+        merged[b].poison[w] = ((rmw_q[b].mask[w*8+:8] != '0) && (rmw_q[b].poison[w] || new_void))
+                            || ((rmw_q[b].keep[w*8+:8] != '0) && (ram_rdata[b].poison[w] || old_void));
       end
-      // The new bytes' error, else the kept bytes' own
-      merged[b].err = ERR_OK;
-      if (rmw_q[b].err != ERR_OK) begin
-        merged[b].err = rmw_q[b].err;
-      end else if (rmw_q[b].keep != '0) begin
-        merged[b].err = ram_rdata[b].err;
+      // Both sides hold bytes here, so either side's error marks the row
+      if (new_void && old_void) begin
+        merged[b].err = ERR_NDERR;
+      end else if (new_void || old_void || (rmw_q[b].err == ERR_DERR)
+                   || (ram_rdata[b].err == ERR_DERR)) begin
+        merged[b].err = ERR_DERR;
+      end else begin
+        merged[b].err = ERR_OK;
       end
     end
 

@@ -2,7 +2,7 @@
 atomics and stashing writes, as the protocol tables give them."""
 
 import hnf_atomics
-from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_PROTOCOL, ERRK_UNMAPPED, LINE_ENABLES, N_CLUSTER,
+from hnf_model import (ERR_DERR, ERR_EXOK, ERR_NDERR, ERR_OK, ERRK_MEM_ERR, ERRK_PROTOCOL, ERRK_UNMAPPED, LINE_ENABLES, N_CLUSTER,
                        REQ_CODES, ST_I, ST_SC, ST_UC, ST_UD, HomeModel, ModelError, PassReplays, Plan,
                        BackInvalidation, merge_poison)
 
@@ -560,6 +560,9 @@ class ProtocolModel(HomeModel):
             old, old_poison = self.slc.data[(slc_set, way)], self.slc_poison.get((slc_set, way), 0)
         else:
             old, old_poison = self.mem_read(line)
+            errors = getattr(self, "memory_read_errors", {}).get(line)
+            if errors and any(errors):
+                old, old_poison = self._stash_old_with_errors(plan, old, old_poison, byte_enables, errors)
         if plan.partial:
             plan.stash_line = merge(old, data, byte_enables)
             plan.stash_poison = merge_poison(old_poison, poison, byte_enables)
@@ -570,6 +573,26 @@ class ProtocolModel(HomeModel):
             self.slc.invalidate(slc_set, way)
         plan.snoop_stash = True
         return plan.stash_line
+
+    def _stash_old_with_errors(self, plan, old, old_poison, byte_enables, errors):
+        """The memory line under a partial stash, read with errors. A beat that holds written bytes
+        goes to the target with DERR, and the unwritten bytes of an NDERR beat are zero in poisoned
+        words. A beat with no written byte keeps the memory answer."""
+        self.record_error(ERRK_MEM_ERR, plan.request.line << 6, None)
+        plan.stash_beat_err = list(errors)
+        beat_mask = (1 << 256) - 1
+        for beat, err in enumerate(errors):
+            written = (byte_enables >> (32 * beat)) & 0xFFFF_FFFF
+            if err == ERR_OK or not written:
+                continue
+            plan.stash_beat_err[beat] = ERR_DERR
+            if err != ERR_NDERR:
+                continue
+            old &= ~(beat_mask << (256 * beat))
+            for word in range(4 * beat, 4 * beat + 4):
+                if (~byte_enables >> (8 * word)) & 0xFF:
+                    old_poison |= 1 << word
+        return old, old_poison
 
     def stash_answer(self, plan, accepted, slc_locked=0, observed_victim=None):
         return hnf_atomics.stash_answer(self, plan, accepted, slc_locked, observed_victim)

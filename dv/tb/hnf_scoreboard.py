@@ -1197,6 +1197,10 @@ class Scoreboard:
                 data = beat_data_join_flits(beats)
                 poison = sum(flit["poison"] << (P["WORDS_PER_BEAT"] * beat) for beat, flit in beats.items())
                 want_poison = getattr(plan, "stash_poison", 0)
+                want_err = getattr(plan, "stash_beat_err", [ERR_OK, ERR_OK])
+                got_err = [beats[beat]["resp_err"] for beat in range(2)]
+                if got_err != want_err:
+                    self.fail(f"stash data to cluster {agent.nid}: resp_err {got_err}, expected {want_err}")
                 if poison != want_poison or not hnf_atomics.masked_equal(data, plan.stash_line, want_poison):
                     self.fail(f"stash data to cluster {agent.nid}: {data:#x} poison {poison:#x}, expected "
                               f"{plan.stash_line:#x} poison {want_poison:#x}")

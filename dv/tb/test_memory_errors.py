@@ -198,3 +198,39 @@ async def atomic_store_read_nderr_then_derr(dut):
     txn, _ = await atomic_with_read_errors(env, "AtomicStore", 3, (ERR_NDERR, ERR_DERR))
     expect_comp(txn, ERR_DERR)
     await finish(env)
+
+
+@cocotb.test()
+async def partial_stash_read_nderr_on_beat_1(dut):
+    """A partial stash to a line only memory holds, read back OK then NDERR, is accepted. Both beats
+    hold written bytes, so the target gets them: beat 1 carries DERR, its unwritten bytes are zero
+    and their words poisoned, and the requester gets Comp OK."""
+    env = await start(dut)
+    addr = line_addr(940)
+    line = addr >> 6
+    target = env.requesters[9]
+    node = env.memory[env.model.cfg.mem_node(addr)]
+    errors = (ERR_OK, ERR_NDERR)
+    node.read_errors[line] = errors
+    env.model.memory_read_errors = {line: errors}
+    data = env.rng.getrandbits(512)
+    be = ((1 << 16) - 1) | (((1 << 16) - 1) << 32)
+    txn = env.requesters[REQUESTER].request("WriteUniquePtlStash", addr, data=data, be=be, stash_nid=target.nid)
+    await env.wait_done([txn], limit=5_000)
+    await env.drain()
+    del node.read_errors[line]
+    env.model.memory_read_errors = {}
+
+    expect(getattr(txn.plan, "stash_accepted", False), f"{txn}: the target did not take the stash")
+    expect_comp(txn, ERR_OK)
+    held = target.lines[line][1]
+    for byte in range(64):
+        if (be >> byte) & 1:
+            got = (held >> (8 * byte)) & 0xFF
+            want = (data >> (8 * byte)) & 0xFF
+            expect(got == want, f"{txn}: target byte {byte} is {got:#x}, written {want:#x}")
+    want_poison = 0b1100 << 4
+    got_poison = target.poison[line]
+    expect(got_poison == want_poison, f"{txn}: target poison {got_poison:#x}, expected {want_poison:#x}")
+    expect(txn.plan.stash_beat_err == [ERR_OK, ERR_DERR], f"{txn}: the model gives beats {txn.plan.stash_beat_err}")
+    await finish(env)
