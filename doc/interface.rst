@@ -1532,8 +1532,9 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
 4. T answers SnpResp with ``resp`` state UD to accept or I to decline (see Snoop answers). Any
    other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
    and the node goes on waiting for T's answer.
-5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker, ``resp_err`` OK) to T,
-   which answers CompAck with ``txn_id`` = tracker. The SLC line, if any, is then discarded.
+5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
+   CompAck with ``txn_id`` = tracker. Each beat carries ``resp_err`` OK unless its old line came
+   with an error (see Errors). The SLC line, if any, is then discarded.
    Decline: the node keeps the new line (keep dirty). It is written into the SLC line on a hit
    (dirty set, RRIP unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
 6. The node sends Comp to R after T's answer, and after a decline once the line is placed.
@@ -2222,6 +2223,14 @@ after an error it leaves the set as it was, with no victim taken, and the next r
 goes to memory again. One memory-error record (case 0) is made for the read. The node does not see
 DMT data, so errors in it are the requester's. A partial stash whose old line comes back NDERR on
 both beats is not offered and gets Comp NDERR, as for an unmapped line.
+
+A partial stash whose memory line comes back with an error on one beat only is offered, and R
+gets Comp OK, because the written bytes still reach T. A beat that holds written bytes goes to T
+with ``resp_err`` DERR. Under the written bytes it carries the memory data and its poison after a
+DERR answer, and zero bytes in poisoned words after an NDERR answer. A beat without written bytes
+goes as memory answered it. For example, byte enables on bytes 0 to 15 and 32 to 47 with memory
+answering OK on beat 0 and NDERR on beat 1 give T the merged beat 0 with OK, and beat 1 with DERR,
+the written bytes 32 to 47, and bytes 48 to 63 zero in poisoned words 6 and 7.
 
 A CleanShared or CleanInvalid waits for memory's Comp of each write it causes, and its own Comp
 carries DERR if any of those Comps carried DERR, else NDERR if any carried NDERR. Other writes get
