@@ -100,7 +100,7 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``<ch>_txact_o``
      - out
      - 1
-     - Sender active. Low while the node is in reset, high from the first cycle after it. The
+     - Sender active. Low while the node is in reset and in the first cycle after it. The
        receiver keeps its link-up low while this is low.
    * - ``<ch>_lnkup_i``
      - in
@@ -154,7 +154,8 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``pready_o``
      - out
      - 1
-     - Low in reset. High in every access cycle after reset, so transfers have no wait states.
+     - Low while the node is in reset and in the first cycle after it. High in every access
+       cycle after that, so transfers have no wait states.
    * - ``prdata_o``
      - out
      - 32
@@ -306,11 +307,11 @@ dropped, also after ``mem_dat_out`` is up again. A flit waits for a mesh channel
 ``flitpend_o`` is high in cycle *f* + 1. A credit that arrives on a mesh channel in cycle *f*
 does not count.
 
-A tracker is live from the cycle after its request leaves the REQ buffer until it retires, and it
-retires within 16 cycles after its last message at the ports (the last flit that it receives or
-sends). A model sees neither point exactly. For a fall of the mesh side within 16 cycles after a
-request's arrival or a transaction's last message, it must accept a record for that work or none,
-and likewise for a DMT read on the memory side.
+A tracker is live from the cycle after its request leaves the REQ buffer until it retires, and the
+node gives no bound on its retirement after its last message at the ports (see Locks). A model
+sees neither point exactly. For a fall of the mesh side after a request's arrival or a
+transaction's last message, while ``qactive_o`` still shows a busy tracker, it must accept a record for that work or none, and
+likewise for a DMT read on the memory side.
 
 The lost requests get no answer, so their trackers, write-back queue entries and line buffers stay
 busy for ever, and later requests for their lines wait behind them. The rest of the node goes on
@@ -1991,7 +1992,9 @@ page of the region. The lowest-numbered matching region is used. In that region 
 
 so consecutive granules of 2^(8 + ``GRANULE``) bytes (256 B to 4 KiB) go round the
 2^``NODE_CNT`` nodes (1, 2, 4 or 8). An address that matches no region is unmapped (see Errors).
-After reset region 0 maps every address to memory node 0.
+After reset region 0 maps every address to memory node 0, with ``MMAP_BASE_LO`` and
+``MMAP_BASE_HI`` 0, ``MMAP_LIMIT_LO`` 0xFFFFF000, ``MMAP_LIMIT_HI`` 0xFFFF and ``MMAP_CTRL`` 0x1.
+Every register of regions 1 to 7 resets to 0.
 
 .. list-table:: Requests the node sends on ``mem_req``
    :header-rows: 1
@@ -2317,9 +2320,9 @@ Reset
 -----
 
 ``rst_ni`` resets the whole node, which has one clock domain. While it is low, and while the node
-initializes its arrays afterwards, no port accepts a transfer: every ``*_lnkup_o`` is low, no
-credit is returned, no flit is sent, ``pready_o`` is low, ``qacceptn_o`` is high and ``qdeny_o``
-and ``qactive_o`` are low. Link-up drops asynchronously with ``rst_ni``.
+initializes its arrays afterwards, the link-ups stay low and no credit is returned: every
+``*_lnkup_o`` is low, no flit is sent, ``qacceptn_o`` is high and ``qdeny_o`` and ``qactive_o``
+are low. ``pready_o`` is low only while the node is in reset and in the first cycle after it. Link-up drops asynchronously with ``rst_ni``.
 
 After ``rst_ni`` rises the node writes every SLC tag and SF row to invalid, one row per bank a
 cycle, which takes 256 cycles at full size and 8 at the reduced size. Then ``STATUS.INIT_DONE``
@@ -2523,7 +2526,7 @@ value (and a W1C lane clears nothing).
    * - 0x0100 + 0x20 r
      - ``MMAP_BASE_LO`` r
      - RW
-     - [31:12] base PA[31:12] of region r (0 to 7)
+     - [31:12] base PA[31:12] of region r (0 to 7). Reset values are given in Memory port.
    * - 0x0104 + 0x20 r
      - ``MMAP_BASE_HI`` r
      - RW
@@ -2652,7 +2655,7 @@ fall when software clears the status bits.
 
 **Event counters.** Counter c adds one in each cycle in which its selected event occurs, a few
 cycles after the event (two cycles after it reaches the configuration unit). A count that wraps from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
-A select value of 0 or of 24 and above counts nothing. Software may write a count, for example
+A select value of 0 or of 25 and above counts nothing. Software may write a count, for example
 0xFFFFFFF0 to see an overflow soon.
 
 .. list-table:: Events, ``shn_evt_e``
@@ -2712,7 +2715,8 @@ A select value of 0 or of 24 and above counts nothing. Software may write a coun
      - uncorrected-error report
    * - 16
      - ``EVT_TRK_ALLOC``
-     - tracker allocated, to a request or a back-invalidation
+     - tracker allocated, to a request (a resent request when it takes its held tracker), a
+       back-invalidation or a flush tracker
    * - 17
      - ``EVT_TRK_OCCUPANCY``
      - cycle in which at least one tracker is busy
