@@ -1,0 +1,62 @@
+"""Atomics and stashing writes to lines that miss, enough of them to hold every line buffer."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from hnf_atomics import operand_enables
+from hnf_common import expect, finish, start
+
+IO = 32
+N_IO = 4
+
+
+def line_addr(index):
+    return (0x5C_0000 + index * 0x83) << 6
+
+
+async def burst(env, requests, limit=5_000):
+    """Issue one request a cycle, then wait for every one to complete."""
+    sent = []
+    for requester, opcode, addr, fields in requests:
+        sent.append(env.requesters[requester].request(opcode, addr, **fields))
+        await RisingEdge(env.clock)
+    done = 0
+    try:
+        await env.wait_done(sent, limit=limit)
+    finally:
+        done = sum(txn.done.is_set() for txn in sent)
+        env.log.info(f"{done} of {len(sent)} requests complete")
+    expect(done == len(sent), f"only {done} of {len(sent)} requests complete")
+
+
+def atomic(opcode, index, size, env):
+    addr = line_addr(index)
+    be = operand_enables(opcode, size, addr)
+    data = env.rng.getrandbits(512)
+    return (IO + index % N_IO, opcode, addr,
+            dict(data=data, be=be, size=size, atomic_op=0 if opcode == "AtomicCompare" else 1, qos=8))
+
+
+@cocotb.test()
+async def forty_atomic_stores_that_miss(dut):
+    """Forty AtomicStores from the I/O requesters, each to its own line held nowhere."""
+    env = await start(dut)
+    for memory in env.memory:
+        memory.latency = (4, 30)
+    await burst(env, [atomic("AtomicStore", index, 3, env) for index in range(40)])
+    await finish(env)
+
+
+@cocotb.test()
+async def atomic_compares_and_stashes_that_miss(dut):
+    """Forty AtomicCompares beside sixteen partial stashing writes, every line a miss."""
+    env = await start(dut)
+    for memory in env.memory:
+        memory.latency = (4, 30)
+    requests = [atomic("AtomicCompare", index, 4, env) for index in range(40)]
+    for index in range(16):
+        addr = line_addr(100 + index)
+        requests.append((IO + index % N_IO, "WriteUniquePtlStash", addr,
+                         dict(data=env.rng.getrandbits(512), be=0xFF, stash_nid=index)))
+    await burst(env, requests)
+    await finish(env)
