@@ -227,9 +227,13 @@ eq:
 
 # The reduced build's netlist in simulation, with our RAM macro models: one top-level test, and
 # reset from unknown state. The netlist is the one make pnr lays out, synthesized here if missing.
+# Each check also compares the netlist's stamp of sources with the present tree and fails on a
+# stale one, because a fresh clone gives every file one time.
 gate_netlist := $(BUILD_DIR)/pnr/synth/netlist.v
+netlist_sources := $(FILELIST) $(wildcard rtl/*.sv rtl/*.svh tools/synth*) syn/config.mk syn/shn_hnf.sdc \
+  syn/units.py syn/source_stamp.sh
 
-$(gate_netlist):
+$(gate_netlist): $(netlist_sources)
 	$(call synth_small_run,$(BUILD_DIR)/pnr/synth)
 
 gate-test: check-filelist $(gate_netlist)

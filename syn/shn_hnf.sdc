@@ -26,6 +26,14 @@ set_output_delay -max $output_max -clock clk_ports [all_outputs]
 set_input_delay -min $input_min -clock clk_ports [all_inputs -no_clocks]
 set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
+# Port load and drive
+# Each output drives a short wire to a register of the mesh stop or memory partner, about 20 um
+# of wire and one flop input, so we load it with 5 fF. Each input comes from a partner's
+# register through a four-times buffer, so its edge is as slow as the mesh would drive it.
+set port_load 5.0
+set_load $port_load [all_outputs]
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+
 # rst_ni only clears the reset synchronizer, whose release is synchronous
 set_false_path -from [get_ports rst_ni]
 
