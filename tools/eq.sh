@@ -24,6 +24,8 @@ missing() {
 for file in "$synth/netlist.v" "$synth/ref.v" "$synth/ref.v.boxes" "$synth/ref.v.found"; do
   [[ -f $file ]] || missing "$file does not exist"
 done
+"$root/syn/check_stamp.sh" "$synth" "${EQ_FILELIST:-$root/rtl/shn_hnf.f}" | tee -a "$out/summary.txt" ||
+  missing "the netlist of $synth is not of the present sources"
 vars=$(find "$synth/objects" -name vars.sh 2> /dev/null)
 [[ $(wc -l <<< "$vars") == 1 && -f $vars ]] || missing "no single vars.sh below $synth/objects"
 set +u

@@ -7,6 +7,10 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
+# The netlist must be of the present sources
+mkdir -p "$out"
+"$root/syn/check_stamp.sh" "$(dirname "$netlist")" "$root/rtl/shn_hnf.f" | tee "$out/stamp.txt"
+
 mkdir -p "$out"
 {
   echo "$root/rtl/shn_pkg.sv"

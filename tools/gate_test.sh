@@ -8,6 +8,10 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
+# The netlist must be of the present sources
+mkdir -p "$out"
+"$root/syn/check_stamp.sh" "$(dirname "$netlist")" "$root/rtl/shn_hnf.f" | tee "$out/stamp.txt"
+
 # The testbench's shell and package read the reduced sizes, as the netlist has them
 mkdir -p "$out"
 {

@@ -12,17 +12,16 @@ results=$flow/results/asap7/shn_hnf/base
 
 # Synthesis, again only where a source or a setting that it reads is newer than the netlist, or
 # where the modules that it keeps have changed
-sources=("$root/rtl" "$filelist" "$root/syn/config.mk" "$root/syn/units.py" "$root/tools/synth.sh" "$root/tools/synth_ports.tcl")
 keep=$(python3 "$root/syn/units.py" --keep "$root/rtl/shn_hnf_top.sv")
 if [[ ! -f $netlist ]] || [[ "$(cat "$out/synth/keep.txt" 2> /dev/null)" != "$keep" ]] ||
-  [[ -n $(find "${sources[@]}" -newer "$netlist" -type f | head -n 1) ]]; then
+  ! "$root/syn/check_stamp.sh" "$out/synth" "$filelist"; then
   SYNTH_KEEP_PORTS=1 NUM_CORES=$cores "$root/tools/synth.sh" "$out/synth" small "$filelist"
   echo "$keep" > "$out/synth/keep.txt"
 fi
 
 # A run on this netlist with these settings goes on from its last finished stage. make would
 # otherwise redo every stage, because it takes the copied netlist as newer than the stages.
-settings=("$netlist" "$root/syn/config.mk" "$root/syn/shn_hnf.sdc" "$root/syn/time_resets.tcl" "$root/syn/corner_modes.tcl"
+settings=("$netlist" "$out/synth/stamp.txt" "$root/syn/config.mk" "$root/syn/shn_hnf.sdc" "$root/syn/time_resets.tcl" "$root/syn/corner_modes.tcl"
   "$root/syn/final_figures.tcl" "$root/tools/pnr_options.tcl")
 resume=()
 if [[ -f $results/1_2_yosys.v && -z $(find "${settings[@]}" -newer "$results/1_2_yosys.v" | head -n 1) ]]; then
@@ -51,6 +50,9 @@ if [[ $rc != 0 ]]; then
 fi
 
 status=0
-python3 "$root/syn/pnr_report.py" "$flow" --paths "$out/failing_paths.txt" | tee "$out/report.txt" || status=$?
+{
+  echo "layout of the netlist of $(head -n 1 "$out/synth/stamp.txt")"
+  python3 "$root/syn/pnr_report.py" "$flow" --paths "$out/failing_paths.txt"
+} | tee "$out/report.txt" || status=$?
 [[ $rc == 0 ]] || exit 2
 exit $status

@@ -7,9 +7,11 @@ filelist=$(realpath "$3")
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?must name the flow folder of OpenROAD-flow-scripts}"
 
-# The flow's own variables for this config, as a shell script
+# The flow's own variables for this config, as a shell script. The stamp is taken before
+# synthesis reads the sources and kept only once the netlist is done.
 rm -rf "$out"
 mkdir -p "$out"
+stamp=$("$root/syn/source_stamp.sh" "$filelist")
 make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" \
   SHN_SIZE="$size" SHN_FILELIST="$filelist" vars > "$out/vars.log"
 set +u
@@ -38,4 +40,5 @@ head -40 "$REPORTS_DIR/synth_units.txt"
 
 # Reference of the same sources and settings, for the equivalence check
 gatesyn --orfs -ref "$out/ref.v" > "$LOG_DIR/ref.log" 2>&1 || { cat "$LOG_DIR/ref.log"; exit 1; }
-echo "netlist: $out/netlist.v, reference: $out/ref.v, reports: $REPORTS_DIR (synth_units.txt by unit)"
+echo "$stamp" > "$out/stamp.txt"
+echo "netlist: $out/netlist.v ($(head -n 1 "$out/stamp.txt")), reference: $out/ref.v, reports: $REPORTS_DIR (synth_units.txt by unit)"
