@@ -74,7 +74,9 @@ Constraints
 
 ``syn/shn_hnf.sdc`` sets the 2,500 ps clock on ``clk_i`` with 25 ps of uncertainty. The ports
 leave 500 ps to the outside on each side. Inputs change 50 ps after the clock at the earliest,
-and outputs may change right after it.
+and outputs may change right after it. Every output is loaded with 5 fF, about 20 um of wire and
+the input of a partner's register, and every input but the clock is driven by a four-times
+buffer (``BUFx4_ASAP7_75t_R``), as a partner's register drives it across the mesh stop.
 
 The port delays count from a virtual clock of the same period (``clk_ports``), and the layout
 gives that clock the latency of our own tree at every step. This times the ports as they will be
