@@ -2334,8 +2334,10 @@ initializes its arrays afterwards, the link-ups stay low and no credit is return
 are low. ``pready_o`` is low only while the node is in reset and in the first cycle after it. Link-up drops asynchronously with ``rst_ni``.
 
 After ``rst_ni`` rises the node writes every SLC tag and SF row to invalid, one row per bank a
-cycle, which takes 256 cycles at full size and 8 at the reduced size. Then ``STATUS.INIT_DONE``
-and every inbound link-up rise, and each inbound channel returns its 8 credits, one per cycle.
+cycle, which takes 256 cycles at full size and 8 at the reduced size. With the first cycle after
+reset (see below) as cycle 0, ``STATUS.INIT_DONE`` reads 1 from cycle 256 (8 at the reduced size),
+and ``qactive_o`` follows ``flitpend_i`` from the same cycle. Every inbound link-up is first high
+in cycle 257 (9), and each inbound channel returns its 8 credits, one per cycle, from that cycle.
 The first request can therefore arrive a few cycles after link-up rises. Data-array and
 line-buffer contents are not initialized and are never read before they are written.
 
