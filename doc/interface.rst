@@ -233,7 +233,7 @@ dropped and recorded as a protocol error (code 5).
 The memory request channel has one credit counter per memory node, indexed by ``tgt_id``. A write
 request's credit also covers its two data beats on ``mem_dat_out``. The memory node reserves room
 for the beats when it returns the credit, so ``mem_dat_out`` has no credits. The node sends the
-two beats after the request, in order, and never interleaves beats of different writes.
+two beats after the request, beat 0 first, and never interleaves beats of different writes.
 
 Flit-pending is a promise to the power controller. A sender raises ``flitpend_i`` at least one
 cycle before it asserts ``flitv_i``, and keeps it high for as long as it holds a flit that it may
@@ -960,12 +960,12 @@ transaction of the node uses. Trackers 60 to 63 are the reserved ones.
      - ``return_nid``
      - ``return_txn_id``
      - read ``txn_id``
-     - ``home_nid`` = node
+     - ``home_nid`` = node. ``src_id`` is ignored.
    * - Memory to node: Comp, ReadReceipt
      - node
      - request ``txn_id``
      -
-     -
+     - ``src_id`` is ignored.
 
 A mesh flit that the node receives with a ``txn_id`` that no live tracker expects is dropped and
 recorded as a protocol error (code 3). A flit whose opcode or state the tracker does not expect at
@@ -1037,6 +1037,9 @@ waiters whose type can use the free tracker (reserved trackers serve copy-back w
 2. Otherwise the highest QoS class with a waiter.
 3. Within that class, the waiter entry that was counted or granted longest ago, so requesters of
    one class take turns.
+
+An entry's place in this order and its starvation wait run from its first count or its last grant,
+and a further count changes neither.
 
 A waiter can be granted from the cycle after the one in which it is counted, and its starvation
 wait counts from that cycle too. Each grant is chosen with the effect of every earlier grant
@@ -1268,7 +1271,8 @@ forwarded data cannot carry EXOK. R acknowledges forwarded CompData to the node 
 
 Exclusive ReadShared and ReadClean (``excl`` = 1 from a cluster) behave as above with the plain
 SnpShared, set R's exclusive monitor to the line, and carry ``resp_err`` = EXOK on both beats of
-CompData, also when the data comes from memory by DMT.
+CompData, also when the data comes from memory by DMT. After a memory error on one beat of data
+read into the node, that beat carries the error and the other OK, and R's monitor is set as usual.
 
 ReadOnce and ReadNoSnp
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1534,7 +1538,9 @@ WriteUniqueFullStash and WriteUniquePtlStash from an I/O requester R with ``stas
    other answer (data, SnpRespFwded, or state SC or UC) is dropped as a protocol error (code 2),
    and the node goes on waiting for T's answer.
 5. Accept: the node sends CompData UD (``txn_id`` = ``dbid`` = tracker) to T, which answers
-   CompAck with ``txn_id`` = tracker. Each beat carries ``resp_err`` OK unless its old line came
+   CompAck with ``txn_id`` = tracker. T tells this CompData from that of its own requests by
+   ``home_nid`` and ``dbid``, which name the node and tracker of the SnpStash.
+   Each beat carries ``resp_err`` OK unless its old line came
    with an error (see Errors). The SLC line, if any, is then discarded.
    Decline: the node keeps the new line (keep dirty). It is written into the SLC line on a hit
    (dirty set, RRIP unchanged), else allocated as a dirty line with RRIP 2, else written to memory.
@@ -1547,7 +1553,8 @@ without data for a line T no longer holds (``dv/tests/cases/murphi_stash_decline
 A declined stash never loses data.
 
 A WriteUniquePtlStash whose data is WriteDataCancel is not offered. Dirty snoop data is kept (keep
-dirty), T's presence bit is cleared as after a decline, and R gets Comp. A WriteUniquePtlStash
+dirty), T's presence bit is cleared as after a decline, and R gets Comp. If its old-line read
+returns NDERR on both beats or is unmapped, R gets Comp NDERR. A WriteUniquePtlStash
 whose old line must come from an unmapped address is not offered either (see Errors).
 
 Cache maintenance
@@ -2024,7 +2031,11 @@ Every register of regions 1 to 7 resets to 0.
      - Comp once the enabled bytes are written
 
 Every memory request has ``addr`` = the line address with PA[5:0] = 0, ``size`` = 6, and the
-request's ``qos`` and ``part_id``. Reads also carry ``return_nid`` and ``return_txn_id`` (see
+request's ``qos`` and ``part_id``. A write carries the ``qos`` of the tracker whose pass queued it
+(the evicting request for a victim, 15 for a back-invalidation or a flush tracker). A write of a
+victim carries the ``part_id`` of the victim's SLC entry, and any other write queued by a pass that
+finds its line in the SLC carries the ``part_id`` of that entry. A back-invalidation's write that
+misses the SLC carries ``part_id`` 0. Reads also carry ``return_nid`` and ``return_txn_id`` (see
 Identifiers), every other field is 0, and memory nodes never answer RetryAck. A DMT read for an
 exclusive request has ``excl`` = 1, and the memory node then answers with ``resp_err`` = EXOK.
 Memory read data carries its poison bits, and a memory node reports an error in ``resp_err``
@@ -2089,7 +2100,8 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
    * - Last free write-back queue entry
      - A back-invalidation whose completing pass finds no entry it may take sleeps and waits for
        a turn. While any back-invalidation waits, the last free entry goes only to the one whose
-       turn it is. The turn passes to the waiting tracker with the next higher number after the
+       turn it is. A back-invalidation that starts to wait while none waits holds the turn at once.
+       The turn passes to the waiting tracker with the next higher number after the
        holder, wrapping round to the lowest. It ends in the cycle after the holder takes an entry,
        in turn or, while two or more entries are free, out of turn. At most 63 turns therefore
        come before a waiting back-invalidation's own.
@@ -2161,7 +2173,8 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
    * - Error record or status clear and a new report in one cycle
      - The report wins: the record is captured, and the status bit stays set.
    * - Counter write and an event in one cycle
-     - The write wins, and the event is not counted.
+     - The write wins, and the event is not counted. Likewise a write to ``ERR_COUNT`` in the
+       cycle in which a report reaches the record clears it, and that report is not counted.
 
 Errors
 ------
