@@ -1762,6 +1762,22 @@ MakeInvalid) does not lock that way, while one that drops it after reading or sn
 way locked even though the way is now invalid. In the table, the hit way is the way in which the
 pass finds its line, and the SF entry is the way of the line's entry, found or allocated.
 
+These requests take one completing pass each, which ``EVT_PIPE_COMPLETE`` counts:
+
+* ReadShared and ReadClean from a cluster that find a unique holder, and an instruction fill whose
+  memory data came back without an error,
+* ReadUnique that snoops while the SLC line is dirty, and ReadUnique whose snoop returns dirty data,
+* CleanUnique granted UC while the SLC line is dirty, whether or not it snoops,
+* a full copy-back in the last three cases of Copy-backs, and every WriteBackPtl,
+* every stashing write, and every partial write answered with WriteDataCancel,
+* CleanInvalid with present clusters and a dirty SLC line, and CleanShared or CleanInvalid that
+  gets dirty snoop data,
+* every legal atomic, except one whose memory read of the old line returns an error or is
+  unmapped.
+
+Other requests take none. A back-invalidation that gets dirty data takes one pass, which counts
+as a completing pass, and one without dirty data takes no pass.
+
 .. list-table:: Ways locked by each pass
    :header-rows: 1
    :widths: 22 22 14 10 10 22
@@ -2764,4 +2780,5 @@ A select value of 0 or of 25 and above counts nothing. Software may write a coun
      - cycle
    * - 24
      - ``EVT_PIPE_COMPLETE``
-     - completing pass of a tracker that has already had its deciding pass, replays excluded
+     - completing pass of a tracker that has already had its deciding pass, replays excluded (see
+       Locks)
