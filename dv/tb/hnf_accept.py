@@ -12,7 +12,8 @@ UNIT_NAMES = ["ingress", "poc", "pipe", "sf", "data", "snoop", "mem", "dbuf", "a
 
 
 def made_by(test):
-    return f"measured by make test, dv/tb/{test}"
+    """Where a figure comes from; test is a module of dv/tb, or names its suite (tb_small/...)."""
+    return f"measured by make test, dv/{test if '/' in test.split('::')[0] else 'tb/' + test}"
 
 
 # Clock enables

@@ -8,7 +8,7 @@ import collections
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from hnf_accept import RequestLog, made_by
+from hnf_accept import FlitLog, RequestLog, made_by
 from hnf_common import expect, finish, start
 from hnf_flits import PKG, REQ, REQ_OP, P
 from hnf_links import value_of
@@ -308,21 +308,24 @@ async def pass_counts(env):
     return {name: await env.apb.read(env.regs.SHN_EVT_CNT(counter)) for counter, name in enumerate(PASS_EVENTS)}
 
 
-async def rate(env, mix, requests, label, check_passes, probe=False, module="test_throughput.py"):
-    """Issue the mix as fast as the node takes it; returns the problems found, with the figures logged.
-    The per-cycle limiter probe costs simulation time, so only the mix run takes it."""
+async def rate(env, mix, requests, label, check_passes, probe=False, module="test_throughput.py", warm=1024,
+               latency=(100, 100), cap=56, source=MixSource, hits="read", target=RATE_TARGET, figures=None):
+    """Issue the mix as fast as the node takes it; returns the problems found, with the figures logged
+    and, where a dict is given, stored in figures. hits="all" takes the hit ratio over every deciding
+    pass instead of over reads. The per-cycle limiter probe costs simulation time, so only the mix
+    run takes it."""
     for node in env.memory:
-        node.latency = (100, 100)
-    hot = spread_lines(env, 1024, 2)
+        node.latency = latency
+    hot = spread_lines(env, warm, 2)
     await fill_slc(env, hot)
     for counter, name in enumerate(PASS_EVENTS):
         await env.apb.write(env.regs.SHN_EVT_SEL(counter), env.regs[f"SHN_EVT_{name}"])
         await env.apb.write(env.regs.SHN_EVT_CNT(counter), 0)
-    source = MixSource(env, mix, hot)
+    source = source(env, mix, hot)
     log = RequestLog(env)
+    dat_out = FlitLog(env.dat_out)
     events = dict(env.model.events)
     limiters = Limiters(env, window=PROBE_WINDOW)
-    cap = 56
     issued = 0
     while issued < requests:
         if probe and issued >= PROBE_START and not limiters.running:
@@ -344,22 +347,30 @@ async def rate(env, mix, requests, label, check_passes, probe=False, module="tes
                f"{log.retried} retries entered the node {SEND_LIMIT} cycles after the last was queued")
         await RisingEdge(env.clock)
     limiters.stop()
-    passes = await pass_counts(env)
 
+    # Taken before the counters are read, because a RetryAck that comes in meanwhile is not yet
+    # matched by its request sent again
     first, last = log.sent[0], log.sent[-1]
     window = last - first + 1
     accepted = len(log.sent) - log.retried
+    retries = log.retried
     request_rate = accepted / window
-    hits = env.model.events["SLC_READ_HIT"] - events.get("SLC_READ_HIT", 0)
-    misses = env.model.events["SLC_READ_MISS"] - events.get("SLC_READ_MISS", 0)
-    hit_ratio = hits / max(1, hits + misses)
+    passes = await pass_counts(env)
+    hit_event, miss_event = ("SLC_READ_HIT", "SLC_READ_MISS") if hits == "read" else ("SLC_HIT", "SLC_MISS")
+    hit_count = env.model.events[hit_event] - events.get(hit_event, 0)
+    miss_count = env.model.events[miss_event] - events.get(miss_event, 0)
+    hit_ratio = hit_count / max(1, hit_count + miss_count)
+    beats, busy = dat_out.busy_fraction(first, last)
+    if figures is not None:
+        figures.update(rate=request_rate, hit_ratio=hit_ratio, retries=retries, window=window,
+                       dat_out_busy=busy, dat_out_beats=beats)
     # The counters ran from before the first request to just after the last one entered the node
     pass_rate = passes["PIPE_PASS"] / window
     deciding = passes["PIPE_PASS"] - passes["PIPE_REPLAY"] - passes["PIPE_COMPLETE"]
     env.log.info(f"{label}: mix run {source.described()}")
     env.log.info(f"{label}: {accepted} requests accepted in {window} cycles = {request_rate:.3f} a cycle "
-                 f"({log.retried} retries), SLC read hit ratio {hit_ratio:.3f}, target {RATE_TARGET} a cycle; "
-                 f"{made_by(module + '::' + label)}")
+                 f"({retries} retries), SLC {'read ' if hits == 'read' else ''}hit ratio {hit_ratio:.3f}, "
+                 f"DAT-out busy {busy:.3f} of cycles, target {target:.3f} a cycle; {made_by(module + '::' + label)}")
     env.log.info(f"{label}: pipeline passes {passes['PIPE_PASS']} = {pass_rate:.3f} a cycle "
                  f"({passes['PIPE_PASS'] / accepted:.3f} a request): {deciding} deciding or other, "
                  f"{passes['PIPE_COMPLETE']} completing, {passes['PIPE_REPLAY']} replays; budget {PASS_BUDGET} "
@@ -369,8 +380,8 @@ async def rate(env, mix, requests, label, check_passes, probe=False, module="tes
     expect(abs(hit_ratio - HIT_TARGET) <= 0.05, f"the stimulus missed the 80% hit ratio ({hit_ratio:.3f}), so the "
            f"figure is not at the requirement's conditions")
     problems = []
-    if request_rate < RATE_TARGET:
-        problems.append(f"{request_rate:.3f} requests accepted a cycle, target {RATE_TARGET}")
+    if request_rate < target:
+        problems.append(f"{request_rate:.3f} requests accepted a cycle, target {target:.3f}")
     if check_passes:
         expect(passes["PIPE_PASS"] >= accepted, f"{passes['PIPE_PASS']} passes counted for {accepted} requests, "
                f"so the pass counter does not count every deciding pass")

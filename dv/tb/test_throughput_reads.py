@@ -6,14 +6,25 @@
 import cocotb
 
 from hnf_common import expect, start
-from test_acceptance import RATE_TARGET, READ_MIX
+from test_acceptance import DAT_OUT_BUSY_TARGET, HIT_TARGET, READ_MIX
 from test_throughput import rate
+
+# DAT-out carries two beats for every hit and none for a miss by direct transfer
+DAT_OUT_BOUND = 1 / (2 * HIT_TARGET)
 
 
 @cocotb.test()
 async def random_read_rate(dut):
-    """The budgets' reads alone, which DAT-out bounds at 0.625 a cycle; a measurement only."""
+    """The budgets' reads alone, which DAT-out bounds at 0.625 a cycle. The rate must reach the
+    streaming target's share of that bound, and DAT-out must be as busy as under streaming hits."""
     env = await start(dut, watchdog=2_000_000)
+    figures = {}
+    target = DAT_OUT_BUSY_TARGET * DAT_OUT_BOUND
     problems = await rate(env, READ_MIX, 20_000, "random_read_rate", check_passes=False,
-                           module="test_throughput_reads.py")
-    expect(not [p for p in problems if not p.endswith(f"target {RATE_TARGET}")], "; ".join(problems))
+                          module="test_throughput_reads.py", target=target, figures=figures)
+    env.log.info(f"random_read_rate: {figures['rate']:.3f} reads a cycle against a DAT-out bound of "
+                 f"{DAT_OUT_BOUND:.3f}, DAT-out busy {figures['dat_out_busy']:.3f} of cycles "
+                 f"({figures['dat_out_beats']} beats in {figures['window']} cycles), target {DAT_OUT_BUSY_TARGET}")
+    if figures["dat_out_busy"] < DAT_OUT_BUSY_TARGET:
+        problems.append(f"DAT-out busy {figures['dat_out_busy']:.3f} of cycles, target {DAT_OUT_BUSY_TARGET}")
+    expect(not problems, "; ".join(problems))
