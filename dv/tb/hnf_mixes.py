@@ -32,6 +32,7 @@ class GeneralMix(MixSource):
         self.clusters = [env.requesters[nid] for nid in range(32)]
         self.io = [env.requesters[nid] for nid in IO_REQUESTERS]
         self.counts = collections.Counter()
+        self.reads = {"ReadOnce hit": [], "miss": []}
 
     def claimed(self):
         lines = set()
@@ -54,7 +55,16 @@ class GeneralMix(MixSource):
         txn = self._issue_kind(kind)
         if txn is not None:
             self.counts[(kind, txn.opcode)] += 1
+            if txn.opcode == "ReadOnce":
+                self.reads[kind].append(txn)
         return txn
+
+    def read_latencies(self):
+        parts = []
+        for kind, txns in self.reads.items():
+            waits = [txn.first_beat_cycle - txn.sent_cycle for txn in txns if txn.first_beat_cycle is not None]
+            parts.append(f"{kind} {sum(waits) / max(1, len(waits)):.1f} cycles over {len(waits)}")
+        return "ReadOnce from acceptance to the first data beat, on average: " + ", ".join(parts)
 
     def _issue_kind(self, kind):
         rng = self.rng
@@ -154,9 +164,16 @@ async def mix_rate(dut, mix, label, module, warm):
     add_io_requesters(env)
     waits = WriteWaits(env)
     figures = {}
+    sources = []
+
+    def source(env, mix, hot):
+        sources.append(GeneralMix(env, mix, hot))
+        return sources[0]
+
     problems = await rate(env, mix, REQUESTS, label, check_passes=False, module=module, warm=warm,
-                          latency=LATENCY, cap=OUTSTANDING, source=GeneralMix, hits="all", figures=figures)
+                          latency=LATENCY, cap=OUTSTANDING, source=source, hits="all", figures=figures)
     env.log.info(f"{label}: {waits.described()}")
+    env.log.info(f"{label}: {sources[0].read_latencies()}")
     # DAT-out beats in the window over the requests accepted in it
     beats = figures["dat_out_beats"] / (figures["rate"] * figures["window"])
     env.log.info(f"{label}: {figures['rate']:.3f} requests a cycle at {figures['hit_ratio']:.3f} SLC hits, "
