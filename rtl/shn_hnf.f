@@ -13,6 +13,7 @@ rtl/shn_data_buf.sv
 rtl/shn_fifo.sv
 rtl/shn_hazard_cam.sv
 rtl/shn_lb_pool.sv
+rtl/shn_link_catch.sv
 rtl/shn_link_rx.sv
 rtl/shn_link_tx.sv
 rtl/shn_link_watch.sv

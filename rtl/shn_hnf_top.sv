@@ -105,6 +105,7 @@ module shn_hnf_top
 
   // Reset and clocks
   logic              rst_n;
+  logic              run;
   logic [N_UNIT-1:0] unit_clk;
   logic [N_UNIT-1:0] cg_en;
   logic [N_UNIT-1:0] unit_busy;
@@ -113,8 +114,29 @@ module shn_hnf_top
   shn_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .rst_no(rst_n),
+      .run_o (run)
   );
+
+  // Link outputs
+  // Each is masked with the reset's own register, because the clear arcs of the reset pins are
+  // not timed. The mask makes the fall at a reset a timed path from a clock edge.
+  logic [4:0] in_lnkup;
+  logic [4:0] in_lcrdv;
+  logic [4:0] out_txact;
+  logic [4:0] out_flitpend;
+  logic [4:0] out_flitv;
+
+  assign {mem_dat_in_lnkup_o, mem_rsp_in_lnkup_o, dat_in_lnkup_o, rsp_in_lnkup_o, req_lnkup_o} =
+      in_lnkup & {5{run}};
+  assign {mem_dat_in_lcrdv_o, mem_rsp_in_lcrdv_o, dat_in_lcrdv_o, rsp_in_lcrdv_o, req_lcrdv_o} =
+      in_lcrdv & {5{run}};
+  assign {mem_dat_out_txact_o, mem_req_txact_o, dat_out_txact_o, snp_out_txact_o, rsp_out_txact_o} =
+      out_txact & {5{run}};
+  assign {mem_dat_out_flitpend_o, mem_req_flitpend_o, dat_out_flitpend_o, snp_out_flitpend_o,
+          rsp_out_flitpend_o} = out_flitpend & {5{run}};
+  assign {mem_dat_out_flitv_o, mem_req_flitv_o, dat_out_flitv_o, snp_out_flitv_o, rsp_out_flitv_o} =
+      out_flitv & {5{run}};
 
   for (genvar u = 0; u < N_UNIT; u++) begin : g_cg
     shn_clk_gate u_cg (
@@ -178,11 +200,11 @@ module shn_hnf_top
       .rst_ni        (rst_n),
       .enable_i      (init_done),
       .partner_down_i(mesh_down),
-      .lnkup_o       (req_lnkup_o),
+      .lnkup_o       (in_lnkup[0]),
       .flitpend_i    (req_flitpend_i),
       .flitv_i       (req_flitv_i),
       .flit_i        (req_flit_i),
-      .lcrdv_o       (req_lcrdv_o),
+      .lcrdv_o       (in_lcrdv[0]),
       .out_valid_o   (req_valid),
       .out_flit_o    (req_flit),
       .out_ready_i   (req_ready),
@@ -199,11 +221,11 @@ module shn_hnf_top
       .rst_ni        (rst_n),
       .enable_i      (init_done),
       .partner_down_i(mesh_down),
-      .lnkup_o       (rsp_in_lnkup_o),
+      .lnkup_o       (in_lnkup[1]),
       .flitpend_i    (rsp_in_flitpend_i),
       .flitv_i       (rsp_in_flitv_i),
       .flit_i        (rsp_in_flit_i),
-      .lcrdv_o       (rsp_in_lcrdv_o),
+      .lcrdv_o       (in_lcrdv[1]),
       .out_valid_o   (rsp_in_valid),
       .out_flit_o    (rsp_in_flit),
       .out_ready_i   (rsp_in_ready),
@@ -220,11 +242,11 @@ module shn_hnf_top
       .rst_ni        (rst_n),
       .enable_i      (init_done),
       .partner_down_i(mesh_down),
-      .lnkup_o       (dat_in_lnkup_o),
+      .lnkup_o       (in_lnkup[2]),
       .flitpend_i    (dat_in_flitpend_i),
       .flitv_i       (dat_in_flitv_i),
       .flit_i        (dat_in_flit_i),
-      .lcrdv_o       (dat_in_lcrdv_o),
+      .lcrdv_o       (in_lcrdv[2]),
       .out_valid_o   (dat_in_valid),
       .out_flit_o    (dat_in_flit),
       .out_ready_i   (dat_in_ready),
@@ -241,11 +263,11 @@ module shn_hnf_top
       .rst_ni        (rst_n),
       .enable_i      (init_done),
       .partner_down_i(mem_down),
-      .lnkup_o       (mem_rsp_in_lnkup_o),
+      .lnkup_o       (in_lnkup[3]),
       .flitpend_i    (mem_rsp_in_flitpend_i),
       .flitv_i       (mem_rsp_in_flitv_i),
       .flit_i        (mem_rsp_in_flit_i),
-      .lcrdv_o       (mem_rsp_in_lcrdv_o),
+      .lcrdv_o       (in_lcrdv[3]),
       .out_valid_o   (mem_rsp_valid),
       .out_flit_o    (mem_rsp_flit),
       .out_ready_i   (mem_rsp_ready),
@@ -262,11 +284,11 @@ module shn_hnf_top
       .rst_ni        (rst_n),
       .enable_i      (init_done),
       .partner_down_i(mem_down),
-      .lnkup_o       (mem_dat_in_lnkup_o),
+      .lnkup_o       (in_lnkup[4]),
       .flitpend_i    (mem_dat_in_flitpend_i),
       .flitv_i       (mem_dat_in_flitv_i),
       .flit_i        (mem_dat_in_flit_i),
-      .lcrdv_o       (mem_dat_in_lcrdv_o),
+      .lcrdv_o       (in_lcrdv[4]),
       .out_valid_o   (mem_dat_valid),
       .out_flit_o    (mem_dat_flit),
       .out_ready_i   (mem_dat_ready),
@@ -324,6 +346,23 @@ module shn_hnf_top
   logic                      mem_wdat_send;
   logic                      mem_wdat_tx_ready;
 
+  // Outbound link-ups as the node sees them: rsp_out, snp_out, dat_out, mem_req, mem_dat_out
+  logic          [      4:0] port_lnkup;
+  logic          [      4:0] out_lnkup;
+
+  assign port_lnkup = {
+    mem_dat_out_lnkup_i, mem_req_lnkup_i, dat_out_lnkup_i, snp_out_lnkup_i, rsp_out_lnkup_i
+  };
+
+  for (genvar c = 0; c < 5; c++) begin : g_catch
+    shn_link_catch u_catch (
+        .clk_i  (clk_i),
+        .rst_ni (rst_n),
+        .lnkup_i(port_lnkup[c]),
+        .lnkup_o(out_lnkup[c])
+    );
+  end
+
   shn_link_tx #(
       .T       (shn_rsp_flit_t),
       .CRD_MAX (LCRD_MAX),
@@ -336,11 +375,11 @@ module shn_hnf_top
       .in_ready_o(rsp_out_ready),
       .idle_o    (tx_idle[0]),
       .owed_o    (tx_owed[0]),
-      .txact_o   (rsp_out_txact_o),
-      .lnkup_i   (rsp_out_lnkup_i),
+      .txact_o   (out_txact[0]),
+      .lnkup_i   (out_lnkup[0]),
       .lcrdv_i   (rsp_out_lcrdv_i),
-      .flitpend_o(rsp_out_flitpend_o),
-      .flitv_o   (rsp_out_flitv_o),
+      .flitpend_o(out_flitpend[0]),
+      .flitv_o   (out_flitv[0]),
       .flit_o    (rsp_out_flit_o)
   );
 
@@ -356,11 +395,11 @@ module shn_hnf_top
       .in_ready_o(snp_out_ready),
       .idle_o    (tx_idle[1]),
       .owed_o    (tx_owed[1]),
-      .txact_o   (snp_out_txact_o),
-      .lnkup_i   (snp_out_lnkup_i),
+      .txact_o   (out_txact[1]),
+      .lnkup_i   (out_lnkup[1]),
       .lcrdv_i   (snp_out_lcrdv_i),
-      .flitpend_o(snp_out_flitpend_o),
-      .flitv_o   (snp_out_flitv_o),
+      .flitpend_o(out_flitpend[1]),
+      .flitv_o   (out_flitv[1]),
       .flit_o    (snp_out_flit_o)
   );
 
@@ -376,11 +415,11 @@ module shn_hnf_top
       .in_ready_o(dat_out_ready),
       .idle_o    (tx_idle[2]),
       .owed_o    (tx_owed[2]),
-      .txact_o   (dat_out_txact_o),
-      .lnkup_i   (dat_out_lnkup_i),
+      .txact_o   (out_txact[2]),
+      .lnkup_i   (out_lnkup[2]),
       .lcrdv_i   (dat_out_lcrdv_i),
-      .flitpend_o(dat_out_flitpend_o),
-      .flitv_o   (dat_out_flitv_o),
+      .flitpend_o(out_flitpend[2]),
+      .flitv_o   (out_flitv[2]),
       .flit_o    (dat_out_flit_o)
   );
 
@@ -395,11 +434,11 @@ module shn_hnf_top
       .in_valid_i (mem_req_valid),
       .crd_avail_o(mem_crd_avail),
       .idle_o     (tx_idle[3]),
-      .txact_o    (mem_req_txact_o),
-      .lnkup_i    (mem_req_lnkup_i),
+      .txact_o    (out_txact[3]),
+      .lnkup_i    (out_lnkup[3]),
       .lcrdv_i    (mem_req_lcrdv_i),
-      .flitpend_o (mem_req_flitpend_o),
-      .flitv_o    (mem_req_flitv_o)
+      .flitpend_o (out_flitpend[3]),
+      .flitv_o    (out_flitv[3])
   );
 
   assign mem_req_flit_o = mem_req_flit;
@@ -421,11 +460,11 @@ module shn_hnf_top
       .in_ready_o(mem_wdat_tx_ready),
       .idle_o    (tx_idle[4]),
       .owed_o    (),
-      .txact_o   (mem_dat_out_txact_o),
-      .lnkup_i   (mem_dat_out_lnkup_i),
+      .txact_o   (out_txact[4]),
+      .lnkup_i   (out_lnkup[4]),
       .lcrdv_i   (1'b0),
-      .flitpend_o(mem_dat_out_flitpend_o),
-      .flitv_o   (mem_dat_out_flitv_o),
+      .flitpend_o(out_flitpend[4]),
+      .flitv_o   (out_flitv[4]),
       .flit_o    (mem_dat_out_flit_o)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -941,9 +980,7 @@ module shn_hnf_top
   shn_link_watch u_link_watch (
       .clk_i(clk_i),
       .rst_ni(rst_n),
-      .lnkup_i({
-        mem_dat_out_lnkup_i, mem_req_lnkup_i, dat_out_lnkup_i, snp_out_lnkup_i, rsp_out_lnkup_i
-      }),
+      .lnkup_i(out_lnkup),
       .mesh_down_o(mesh_down),
       .mem_down_o(mem_down),
       .trk_free_i(trk_free),

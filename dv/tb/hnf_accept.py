@@ -232,6 +232,9 @@ async def reset_node(env, cycles=6):
         await RisingEdge(env.clock)
     await FallingEdge(env.clock)
     dut.rst_ni.value = 1
+    # Reset ends at the third rising edge after rst_ni rises (Reset), so the caller's next edge
+    # starts the first cycle after it
+    await RisingEdge(env.clock)
     await RisingEdge(env.clock)
     env.in_reset = False
     for link in env.outbound:

@@ -92,18 +92,21 @@ module shn_hnf_tb
   logic node_clk;
   logic node_rst_n;
 
-  // The reset synchronizer's output is forced high until the power-on edge. One that starts at
-  // zero would give no falling edge, so the flops behind it would keep their random values until
-  // the first clock edge and meet the RAM models' power check there. Silicon holds them in reset
-  // by level.
+  // The reset synchronizer's output is forced high until the power-on edge and low from there
+  // until its own stages have taken the reset, two clock edges later. Its stages start from
+  // random values, and the flops behind it would keep theirs through those edges and meet the
+  // RAM models' power check there. The specification leaves the outputs unknown in that window.
   initial begin
     force u_dut.u_rst_sync.rst_no = 1'b1;
     #1ps power_on_done = 1'b1;
-    release u_dut.u_rst_sync.rst_no;
+    force u_dut.u_rst_sync.rst_no = 1'b0;
     wait (rst_ni === 1'b0);
     reset_driven = 1'b1;
     @(negedge clk_i);
     clock_on = 1'b1;
+    repeat (2) @(posedge node_clk);
+    @(negedge node_clk);
+    release u_dut.u_rst_sync.rst_no;
   end
 
   assign node_clk   = clk_i && clock_on;

@@ -36,9 +36,9 @@ async def apb_first_cycle(env, seen):
         await dut.rst_ni.value_change
         if int(dut.rst_ni.value) == 1:
             break
-    # Reset ends at the second rising edge after rst_ni rises (Reset)
-    await RisingEdge(dut.clk_i)
-    await RisingEdge(dut.clk_i)
+    # Reset ends at the third rising edge after rst_ni rises (Reset)
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
     dut.psel_i.value = 1
     dut.penable_i.value = 0
     dut.pwrite_i.value = 0
@@ -59,9 +59,9 @@ async def refused_flits(env, sent):
         await dut.rst_ni.value_change
         if int(dut.rst_ni.value) == 1:
             break
-    # The first cycle after reset starts at the second rising edge after rst_ni rises (Reset)
-    await RisingEdge(dut.clk_i)
-    await RisingEdge(dut.clk_i)
+    # The first cycle after reset starts at the third rising edge after rst_ni rises (Reset)
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
     expect(int(dut.req_lnkup_o.value) == 0 and int(dut.rsp_in_lnkup_o.value) == 0,
            "link-up already high in the first cycle after reset")
@@ -95,17 +95,20 @@ async def reset_alone_in_mid_traffic(dut):
     await mid_traffic(env)
     expect(any(agent.outstanding for agent in env.requesters.values()), "no request in flight at the reset")
 
-    # Link-up falls with rst_ni, before any clock edge
+    # Link-up and sender-active fall at the second rising edge after rst_ni falls, and no flit
+    # leaves from then on (Reset)
     dut.rst_ni.value = 0
+    await RisingEdge(dut.clk_i)
+    await RisingEdge(dut.clk_i)
     await ReadOnly()
     for name in INBOUND:
         value = getattr(dut, f"{name}_lnkup_o").value
-        expect(value.is_resolvable and int(value) == 0, f"{name}_lnkup_o not low as reset is asserted")
+        expect(value.is_resolvable and int(value) == 0, f"{name}_lnkup_o not low at the reset edge")
     for name in OUTBOUND:
         value = getattr(dut, f"{name}_flitv_o").value
         expect(value.is_resolvable and int(value) == 0, f"{name}_flitv_o high during reset")
         value = getattr(dut.u_dut, f"{name}_txact_o").value
-        expect(value.is_resolvable and int(value) == 0, f"{name}_txact_o not low as reset is asserted")
+        expect(value.is_resolvable and int(value) == 0, f"{name}_txact_o not low at the reset edge")
     await RisingEdge(dut.clk_i)
 
     seen = {}

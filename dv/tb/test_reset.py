@@ -2,12 +2,23 @@
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from hnf_accept import ram_states, reset_node
 from hnf_common import expect, finish, read, start
+from hnf_env import CLOCK_PS
 from hnf_flits import BE_ALL, DAT, DAT_OP, P, REQ, REQ_OP, RSP, RSP_OP
 
+INBOUND = ("req", "rsp_in", "dat_in", "mem_rsp_in", "mem_dat_in")
 OUTBOUND = ("rsp_out", "snp_out", "dat_out", "mem_req", "mem_dat_out")
+LINK_OUTPUTS = ([f"{name}_{signal}" for name in INBOUND for signal in ("lnkup_o", "lcrdv_o")]
+                + [f"{name}_{signal}" for name in OUTBOUND
+                   for signal in ("txact_o", "flitpend_o", "flitv_o", "flit_o")])
+
+# Reset is taken at the second rising edge after rst_ni falls and ends at the third after it
+# rises, for changes well clear of an edge (Reset)
+ASSERT_EDGES = 2
+RELEASE_EDGES = 3
 
 
 @cocotb.test()
@@ -23,12 +34,13 @@ async def reset_in_mid_traffic(dut):
             agent.read("ReadShared", rng.getrandbits(30) << 6)
         await env.wait_cycles(1)
 
-    # Reset while requests, snoops and memory reads are in flight
+    # Reset while requests, snoops and memory reads are in flight. Link-up stays high until the
+    # second rising edge after rst_ni falls (Reset).
     dut.rst_ni.value = 0
     await ReadOnly()
-    for name in ("req", "rsp_in", "dat_in", "mem_rsp_in", "mem_dat_in"):
+    for name in INBOUND:
         value = getattr(dut, f"{name}_lnkup_o").value
-        expect(value.is_resolvable and int(value) == 0, f"{name}_lnkup_o not low as reset is asserted")
+        expect(value.is_resolvable and int(value) == 1, f"{name}_lnkup_o not high as reset is asserted")
     await RisingEdge(dut.clk_i)
     await env.reset(cycles=5)
     cycles = await env.wait_link_up()
@@ -48,12 +60,12 @@ async def apb_in_first_cycle_after_reset(dut):
     dut.rst_ni.value = 0
     env.in_reset = True
     await env.wait_cycles(4)
-    # Release between edges; reset ends at the second rising edge after it (Reset), and the
+    # Release between edges; reset ends at the third rising edge after it (Reset), and the
     # setup cycle is the cycle that starts there
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
-    await RisingEdge(dut.clk_i)
-    await RisingEdge(dut.clk_i)
+    for _ in range(RELEASE_EDGES):
+        await RisingEdge(dut.clk_i)
     dut.psel_i.value = 1
     dut.penable_i.value = 0
     dut.pwrite_i.value = 0
@@ -212,4 +224,186 @@ async def reset_during_register_write(dut):
     await env.wait_link_up()
     await env.configure()
     await read(env, 4, "ReadShared", 0xD000)
+    await finish(env)
+
+
+async def record_edges(clock, times):
+    while True:
+        await RisingEdge(clock)
+        times.add(get_sim_time("ps"))
+
+
+async def record_changes(signal, name, changes):
+    while True:
+        await signal.value_change
+        changes.append((get_sim_time("ps"), name))
+
+
+def watch_link_outputs(dut):
+    """Every value change of the node's link outputs, with the times of the rising clock edges."""
+    edges = set()
+    changes = []
+    tasks = [cocotb.start_soon(record_edges(dut.clk_i, edges))]
+    for name in LINK_OUTPUTS:
+        tasks.append(cocotb.start_soon(record_changes(getattr(dut.u_dut, name), name, changes)))
+    return edges, changes, tasks
+
+
+def off_edge(edges, changes):
+    return [f"{name} at {time} ps" for time, name in changes if time not in edges]
+
+
+async def txact_at_edges(dut, count):
+    """The sender-active outputs after each of the next count rising edges."""
+    seen = []
+    for _ in range(count):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        seen.append([int(getattr(dut.u_dut, f"{name}_txact_o").value) for name in OUTBOUND])
+    return seen
+
+
+def partner_resets(links_out, links_in, up):
+    """A link partner lowers or raises its link-ups by hand, between clock edges."""
+    for link in links_out:
+        link.set_up(up)
+        link.lnkup.value = int(up)
+        link.up_q = up
+    if not up:
+        for link in links_in:
+            link.queue.clear()
+            link.credits = 0
+
+
+@cocotb.test()
+async def link_outputs_move_only_at_edges(dut):
+    """rst_ni falls between edges in mid-traffic. Every link output keeps its value until a rising
+    edge, and the node takes the reset at the second edge after the fall."""
+    env = await start(dut, dmt=True, dct=True)
+    env.set_backpressure(withhold=0.2, gap=0.1)
+    rng = env.rng
+    for node in env.memory:
+        node.latency = (10, 60)
+    for _ in range(120):
+        agent = env.requesters[rng.randrange(32)]
+        if len(agent.outstanding) < 4:
+            agent.read("ReadShared", rng.getrandbits(30) << 6)
+        await env.wait_cycles(1)
+    expect(any(agent.outstanding for agent in env.requesters.values()), "no request in flight at the reset")
+
+    # The watch starts at a rising edge, whose changes count as at an edge
+    await RisingEdge(dut.clk_i)
+    edges, changes, tasks = watch_link_outputs(dut)
+    edges.add(get_sim_time("ps"))
+    await RisingEdge(dut.clk_i)
+    await Timer(CLOCK_PS * 2 // 5, unit="ps")
+    dut.rst_ni.value = 0
+    txact = await txact_at_edges(dut, ASSERT_EDGES + 2)
+    after = {name: getattr(dut.u_dut, name).value for name in LINK_OUTPUTS if not name.endswith("flit_o")}
+    for task in tasks:
+        task.cancel()
+
+    problems = []
+    moved = off_edge(edges, changes)
+    if moved:
+        problems.append(f"link outputs changed between edges: {moved[:6]}")
+    if any(value != 1 for value in txact[ASSERT_EDGES - 2]):
+        problems.append(f"sender-active {txact[ASSERT_EDGES - 2]} before the reset edge")
+    if any(value != 0 for value in txact[ASSERT_EDGES - 1]):
+        problems.append(f"sender-active {txact[ASSERT_EDGES - 1]} after the second edge after rst_ni fell")
+    high = [name for name, value in after.items() if not (value.is_resolvable and int(value) == 0)]
+    if high:
+        problems.append(f"{high} not low in reset")
+    expect(not problems, "; ".join(problems))
+
+    await RisingEdge(dut.clk_i)
+    await env.reset(cycles=5)
+    await env.wait_link_up()
+    env.store.lines.clear()
+    env.model.memory.clear()
+    env.set_backpressure()
+    for index in range(16):
+        await read(env, index % 32, "ReadShared", (0x56_0000 + index) << 6)
+    await finish(env)
+
+
+@cocotb.test()
+async def reset_pulse_while_clock_stopped(dut):
+    """A short rst_ni pulse while the controller has stopped clk_i. No output moves while the
+    clock is stopped, and the node takes the reset at the second edge after the clock restarts."""
+    env = await start(dut)
+    await read(env, 1, "ReadShared", 0xC000)
+    await env.drain()
+    answer = await env.qch.request_stop()
+    expect(answer == "accept", f"an idle node answered {answer}")
+    await FallingEdge(dut.clk_i)
+    env.clock_driver.stop()
+
+    edges, changes, tasks = watch_link_outputs(dut)
+    await Timer(4 * CLOCK_PS, unit="ps")
+    dut.rst_ni.value = 0
+    await Timer(CLOCK_PS // 5, unit="ps")
+    dut.rst_ni.value = 1
+    await Timer(4 * CLOCK_PS, unit="ps")
+    for task in tasks:
+        task.cancel()
+    moved = [f"{name} at {time} ps" for time, name in changes]
+    expect(not moved, f"link outputs changed while clk_i was stopped: {moved[:6]}")
+
+    dut.qreqn_i.value = 1
+    env.clock_driver.start()
+    txact = await txact_at_edges(dut, ASSERT_EDGES + 1)
+    expect(all(value == 1 for value in txact[ASSERT_EDGES - 2]),
+           f"sender-active {txact[ASSERT_EDGES - 2]} at the first edge after the clock restarted")
+    expect(all(value == 0 for value in txact[ASSERT_EDGES - 1]),
+           f"sender-active {txact[ASSERT_EDGES - 1]} at the second edge after the clock restarted: the "
+           f"reset pulse was lost")
+    lnkup = [int(getattr(dut.u_dut, f"{name}_lnkup_o").value) for name in INBOUND]
+    expect(not any(lnkup), f"link-ups {lnkup} high in the reset taken from the pulse")
+    await FallingEdge(dut.clk_i)
+
+    await reset_node(env)
+    await env.wait_link_up()
+    expect(all(state == P["PWR_ON"] for state in ram_states(dut)), f"RAM states {ram_states(dut)} after reset")
+    await env.configure()
+    await read(env, 2, "ReadShared", 0xC000)
+    await finish(env)
+
+
+@cocotb.test()
+async def link_drop_while_clock_stopped(dut):
+    """The memory partner lowers and raises its link-ups while clk_i is stopped. The node takes the
+    stopped stretch as the cycle of the fall: the memory inbound link-ups are low for the first
+    cycle after the clock restarts, and the channels start again with fresh credits."""
+    env = await start(dut)
+    await read(env, 1, "ReadShared", 0xC000)
+    await env.drain()
+    answer = await env.qch.request_stop()
+    expect(answer == "accept", f"an idle node answered {answer}")
+    await FallingEdge(dut.clk_i)
+    env.clock_driver.stop()
+
+    links_out = [env.mem_req, env.mem_dat_out]
+    links_in = [env.mem_rsp_link, env.mem_dat_link]
+    await Timer(2 * CLOCK_PS, unit="ps")
+    partner_resets(links_out, links_in, False)
+    await Timer(2 * CLOCK_PS, unit="ps")
+    partner_resets(links_out, links_in, True)
+    await Timer(2 * CLOCK_PS, unit="ps")
+
+    env.clock_driver.start()
+    seen = []
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        seen.append([int(getattr(dut.u_dut, f"{link.name}_lnkup_o").value) for link in links_in])
+    expect(seen == [[0, 0], [1, 1], [1, 1], [1, 1]],
+           f"memory inbound link-ups {seen} at the edges after the clock restarted, expected low for "
+           f"the first cycle only")
+    await FallingEdge(dut.clk_i)
+
+    await env.qch.exit()
+    await env.wait_link_up()
+    for index in range(4):
+        await read(env, index, "ReadShared", (0x57_0000 + index) << 6)
     await finish(env)
