@@ -42,7 +42,8 @@ The node has one clock and one active-low asynchronous reset. Every port below b
    * - ``rst_ni``
      - in
      - 1
-     - Active-low reset. Asserted asynchronously, released synchronously inside the node.
+     - Active-low reset. May fall and rise at any time. The node takes it and leaves it at
+       rising edges of ``clk_i`` (see Reset).
    * - ``test_en_i``
      - in
      - 1
@@ -68,9 +69,9 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
    * - ``<ch>_lnkup_o``
      - out
      - 1
-     - Link up. Low in reset (it drops asynchronously with ``rst_ni``) and until array
-       initialization is done, then high until the next reset, except while the channel starts
-       afresh after a link drop of its partner (see Links).
+     - Link up. Low in reset and until array initialization is done, then high until the next
+       reset, except while the channel starts afresh after a link drop of its partner (see
+       Links).
    * - ``<ch>_flitpend_i``
      - in
      - 1
@@ -107,7 +108,8 @@ channels (RSP, DAT). Each inbound channel ``<ch>`` has the signals below.
      - 1
      - Link up, driven by the receiver. While low the node sends nothing on the channel and its
        credit counter is held at zero. A flit that would leave in the cycle in which link-up
-       falls is held off the port and lost with the link.
+       falls is held off the port and lost with the link. A fall while ``clk_i`` is stopped is
+       kept (see Links).
    * - ``<ch>_lcrdv_i``
      - in
      - 1 (8 on ``mem_req``)
@@ -229,6 +231,27 @@ to the old link.
 
 A flit that arrives on an inbound channel while the node's link-up is low, or without a credit, is
 dropped and recorded as a protocol error (code 5).
+
+**Timing.** Every link signal, in both directions, changes only just after a rising edge of
+``clk_i``, also when either end resets. The receiver then samples a settled value at the next edge,
+which matters because each end decodes a signal such as ``flitv`` in several registers (a receive
+buffer's count and its write pointer, for example). The node keeps this rule on its outputs. They
+come from registers on ``clk_i``, or from logic of those registers and of the partner's link
+signals, and at a reset they fall at the edge at which the node takes it (see Reset). A partner
+must keep the same rule. A partner with an asynchronous reset must therefore pass the assertion
+of its reset through a synchronizer before it reaches the registers behind its link outputs, as
+the node does.
+
+The Q-channel controller may stop ``clk_i`` while the node is stopped. ``clk_i`` is then gated
+from the clock of the link partners, which keeps running, and it restarts at a rising edge of
+that clock. While ``clk_i`` is stopped the partners still change their signals only just after
+rising edges of that clock, and only their link-ups and ``flitpend_i`` may change, because a
+stopped node is owed no credit and is sent no flit. A link-up that falls while ``clk_i`` is
+stopped is kept by the node even if it rises again before the clock restarts, and the node takes
+the stretch in which ``clk_i`` was stopped as the cycle of the fall. For example, if the memory
+partner lowers and raises its link-ups while ``clk_i`` is stopped, ``mem_rsp_in_lnkup_o`` and
+``mem_dat_in_lnkup_o`` are low in the first cycle after ``clk_i`` restarts and high again from
+the second, and the memory channels start again with fresh credits.
 
 The memory request channel has one credit counter per memory node, indexed by ``tgt_id``. A write
 request's credit also covers its two data beats on ``mem_dat_out``. The memory node reserves room
@@ -2328,32 +2351,69 @@ kind's record, later ones count and set its overflow flag (see Registers).
 Reset
 -----
 
-``rst_ni`` resets the whole node, which has one clock domain. While it is low, and while the node
-initializes its arrays afterwards, the link-ups stay low and no credit is returned: every
-``*_lnkup_o`` is low, no flit is sent, ``qacceptn_o`` is high and ``qdeny_o`` and ``qactive_o``
-are low. ``pready_o`` is low only while the node is in reset and in the first cycle after it. Link-up drops asynchronously with ``rst_ni``.
+``rst_ni`` resets the whole node, which has one clock domain. The node takes the reset and leaves
+it at rising edges of ``clk_i``, so that a reset moves no output between edges. While the node is in
+reset, and while it initializes its arrays afterwards, the link-ups stay low and no credit is
+returned: every ``*_lnkup_o`` is low, no flit is sent, ``qacceptn_o`` is high and ``qdeny_o`` and
+``qactive_o`` are low. ``pready_o`` is low only while the node is in reset and in the first cycle
+after it.
 
-After ``rst_ni`` rises the node writes every SLC tag and SF row to invalid, one row per bank a
+After the reset ends the node writes every SLC tag and SF row to invalid, one row per bank a
 cycle, which takes 256 cycles at full size and 8 at the reduced size. Then ``STATUS.INIT_DONE``
 and every inbound link-up rise, and each inbound channel returns its 8 credits, one per cycle.
 The first request can therefore arrive a few cycles after link-up rises. Data-array and
 line-buffer contents are not initialized and are never read before they are written.
 
-Inside the node ``rst_ni`` passes through a two-stage synchronizer, so reset ends at the second
-rising edge of ``clk_i`` after ``rst_ni`` rises, and the first cycle after reset is the cycle that
-starts at that edge. The APB port works from that cycle: a transfer whose setup cycle is the first
+Inside the node ``rst_ni`` clears a capture register, and two register stages pass the capture
+on. The timing is as follows.
+
+.. list-table:: Reset timing
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Rising edge of ``clk_i`` at which the node acts on it
+   * - ``rst_ni`` falls
+     - The second edge after the fall, or the third if ``rst_ni`` falls within the setup window
+       of the first. The node takes the reset there.
+   * - ``rst_ni`` rises
+     - The third edge after the rise, or the fourth if ``rst_ni`` rises within the recovery
+       window of the first, but never before the second edge after the one at which the node took
+       the reset. The reset ends there, and the first cycle after reset is the cycle that starts
+       at that edge.
+   * - ``rst_ni`` pulses low while ``clk_i`` is stopped
+     - The node takes the reset at the second edge after ``clk_i`` restarts, and the reset ends
+       at the fourth.
+
+The reset lasts at least two cycles, however short the pulse. A pulse must still be as wide as
+the minimum pulse width of the capture register's clear pin in the cell library. Until the edge at
+which the node takes the reset it runs as usual, and a flit or credit that it launched at an
+earlier edge is sent and counts as usual. At that edge every output takes its reset value, so the
+partners see the link-ups and sender-active outputs fall there.
+
+At power-on every output of the node is unknown until it has taken its first reset, at the
+second rising edge of ``clk_i`` after ``rst_ni`` was first low. ``rst_ni`` must therefore be low
+or pulse low after power comes up, and the partners and the Q-channel controller must not act on
+the node's outputs before that edge.
+
+The APB port works from the first cycle after reset: a transfer whose setup cycle is the first
 cycle after reset completes in its access cycle without wait states, with the register's reset
 value for a read. An inbound flit sent in the first cycle after reset is dropped, because link-up
 is still low, and recorded (code 5). Every ``<ch>_txact_o`` rises at the edge that ends the first
 cycle after reset. On an outbound channel the node sends nothing until the receiver's link-up is
 high and it has credits.
 
+The Q-channel controller is reset with the node and raises ``qreqn_i`` while the node is in reset.
+A handshake under way when ``rst_ni`` falls may still be answered before the reset edge, and at that
+edge ``qacceptn_o`` returns high and ``qdeny_o`` low, with every unit clock running again.
+A controller that had stopped the node must take it as running from then on.
+
 A reset in mid-traffic loses every transaction, the SLC contents (dirty lines included), the SF,
 the monitors and the records. The link partners see link-up fall, forget their credits and
 in-flight flits, and must not expect answers to requests sent before. Memory keeps what it had.
 
 A reset is also the only way out of a link drop with work outstanding (see Links). The lost
-requests hold their trackers and write-back queue entries until ``rst_ni`` falls, and the reset
+requests hold their trackers and write-back queue entries until the node takes a reset, and the reset
 clears them with everything else, the link-drop record included, so software should read the
 record first. After the reset the node runs as after any other reset. It sends on a channel again
 once the receiver's link-up is high and its credits have come. A side that is still down when
