@@ -407,3 +407,83 @@ async def link_drop_while_clock_stopped(dut):
     for index in range(4):
         await read(env, index, "ReadShared", (0x57_0000 + index) << 6)
     await finish(env)
+
+
+@cocotb.test()
+async def apb_read_started_at_each_edge_after_release(dut):
+    """An APB read whose setup cycle starts at the first to fourth edge after rst_ni rises. pready_o
+    is low while the node is in reset and in the first cycle after it, and every read completes
+    with the register's reset value."""
+    env = await start(dut)
+    regs = env.regs
+    problems = []
+    for start_edge in range(1, 5):
+        dut.rst_ni.value = 0
+        env.in_reset = True
+        await env.wait_cycles(4)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        for _ in range(start_edge):
+            await RisingEdge(dut.clk_i)
+        dut.psel_i.value = 1
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = 0
+        dut.paddr_i.value = regs.SHN_ID
+        await RisingEdge(dut.clk_i)
+        dut.penable_i.value = 1
+        waits = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            ready = dut.pready_o.value
+            expect(ready.is_resolvable, f"pready_o unknown in an access cycle started at edge {start_edge}")
+            if int(ready) == 1:
+                break
+            waits += 1
+            expect(waits < 8, f"no pready for a read started at edge {start_edge}")
+        data = dut.prdata_o.value
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        # The access cycle that ends with pready is the first one after the first cycle after reset
+        done_edge = start_edge + 2 + waits
+        if done_edge != max(start_edge + 2, RELEASE_EDGES + 2):
+            problems.append(f"read set up at edge {start_edge} completed at edge {done_edge}")
+        if not (data.is_resolvable and int(data) == regs.SHN_ID_VALUE):
+            problems.append(f"read set up at edge {start_edge} returned {data}")
+    expect(not problems, "; ".join(problems))
+    await env.reset(cycles=2)
+    await env.wait_link_up()
+    await env.configure()
+    await read(env, 1, "ReadShared", 0x9040)
+    await finish(env)
+
+
+@cocotb.test()
+async def reset_during_quiescence_request(dut):
+    """rst_ni falls a cycle after qreqn_i, before the node answers, and the controller, reset with
+    the node, raises qreqn_i again. After the reset edge the node is running, with qacceptn_o high
+    and qdeny_o low, and it serves requests."""
+    env = await start(dut)
+    await read(env, 1, "ReadShared", 0xE000)
+    await env.drain()
+    await RisingEdge(dut.clk_i)
+    dut.qreqn_i.value = 0
+    await RisingEdge(dut.clk_i)
+    await Timer(CLOCK_PS // 2, unit="ps")
+    dut.rst_ni.value = 0
+    env.in_reset = True
+    await RisingEdge(dut.clk_i)
+    dut.qreqn_i.value = 1
+    for _ in range(ASSERT_EDGES + 1):
+        await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    qacceptn, qdeny = dut.qacceptn_o.value, dut.qdeny_o.value
+    expect(qacceptn.is_resolvable and int(qacceptn) == 1 and qdeny.is_resolvable and int(qdeny) == 0,
+           f"qacceptn_o {qacceptn} qdeny_o {qdeny} in reset")
+    await RisingEdge(dut.clk_i)
+    await reset_node(env)
+    await env.wait_link_up()
+    expect(int(dut.qacceptn_o.value) == 1, "qacceptn_o low after reset")
+    await env.configure()
+    await read(env, 2, "ReadShared", 0xE000)
+    await read(env, 3, "ReadShared", 0xE040)
+    await finish(env)
