@@ -40,7 +40,8 @@ Units
      - Module
      - Job
    * - Link ends
-     - ``shn_link_rx``, ``shn_link_tx``, ``shn_mem_req_tx``, ``shn_link_watch``
+     - ``shn_link_rx``, ``shn_link_tx``, ``shn_mem_req_tx``, ``shn_link_watch``,
+       ``shn_link_catch``
      - Receive buffers with credit return and link-up, outbound credit counters, and the watch
        for a partner's reset. They sit on the free-running clock so that nothing is lost while
        units are gated.
@@ -1008,6 +1009,39 @@ The buffer and tracker terms come from a register in the power controller and sh
 later. The top-level paths from the flit-pending inputs to ``qactive_o`` are not one-cycle paths,
 because the controller synchronizes ``qactive_o``, so the constraints hold them to two clock
 periods with a max-delay exception.
+
+Reset
+-----
+
+The node's reset comes from ``shn_rst_sync``. ``rst_ni`` clears a capture flop at once, and two
+plain flops pass the capture on, so the reset net is asserted and released at rising edges of
+``clk_i``. Until that edge the node runs as usual. We need this because a partner built like the
+node decodes ``flitv`` and the link-ups in several registers. An output that fell with ``rst_ni``
+could land inside their setup window and leave, for example, a receive buffer's count and write
+pointer disagreeing, after which the partner serves stale entries as if they were new.
+
+The capture flop stays clear until the first plain stage has taken it. A pulse of any width is
+therefore kept, also while ``clk_i`` is stopped, and the reset lasts at least two cycles. Every
+register keeps its asynchronous reset pin, now driven from a net that changes only after a clock
+edge, so a unit whose clock is gated is reset without an edge of its own. The plain stages have no
+reset, so at power-on the node's reset is unknown until the second edge with ``rst_ni`` low. The
+testbench holds the synchronizer's output low across those edges, because the RAM models would
+otherwise flag the random accesses of that window.
+
+The link outputs are ANDed at the top with a register copy of the reset (``run_o`` of the
+synchronizer), because the timing analysis of the layout does not time the clear arcs of the
+reset pins. With the AND, the fall of a link output at a reset is a timed path from the reset
+edge. Any other register that clears late through an untimed arc can at most cause a stray RAM
+access in the cycle after the reset edge, and every RAM is either written by array
+initialization or never read before it is written.
+
+A partner may lower and raise its link-ups while ``clk_i`` is stopped, and no edge of ``clk_i``
+would see the fall. So each outbound link-up passes through ``shn_link_catch``, a flop that the
+low level sets and that clears at the next edge while link-up is high. While the link-up was high
+at the last edge and the flop is set, the node sees the link-up as low. While ``clk_i`` runs that
+happens only in a cycle in which the link-up is low anyway, so the catch adds no cycle. After
+a stop it makes the stretch in which the clock was stopped the cycle of the fall for the senders'
+credit counters, the flit masks and the link watch, which all read the caught link-ups.
 
 Testbench
 ---------

@@ -167,7 +167,7 @@ passing test says so.
      - A reset of the node in mid-traffic leaves the two ends of a link with different credit
        counts.
      - deadlock or lost message
-     - A link-up signal per channel that drops asynchronously with reset. While it is low the
+     - A link-up signal per channel that drops with reset. While it is low the
        sender sends nothing and both ends discard their credits. The receiver issues a full set
        after it rises.
      - ``make formal`` (``dv/formal/shn_credit.sby``: credit conservation across resets),

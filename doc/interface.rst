@@ -2352,11 +2352,10 @@ Reset
 -----
 
 ``rst_ni`` resets the whole node, which has one clock domain. The node takes the reset and leaves
-it at rising edges of ``clk_i``, so that a reset moves no output between edges. While the node is in
-reset, and while it initializes its arrays afterwards, the link-ups stay low and no credit is
-returned: every ``*_lnkup_o`` is low, no flit is sent, ``qacceptn_o`` is high and ``qdeny_o`` and
-``qactive_o`` are low. ``pready_o`` is low only while the node is in reset and in the first cycle
-after it.
+it at rising edges of ``clk_i``. While the node is in reset, and while it initializes its arrays
+afterwards, the link-ups stay low and no credit is returned: every ``*_lnkup_o`` is low, no flit is
+sent, ``qacceptn_o`` is high and ``qdeny_o`` and ``qactive_o`` are low. ``pready_o`` is low only
+while the node is in reset and in the first cycle after it.
 
 After the reset ends the node writes every SLC tag and SF row to invalid, one row per bank a
 cycle, which takes 256 cycles at full size and 8 at the reduced size. Then ``STATUS.INIT_DONE``
