@@ -1201,3 +1201,66 @@ file is given.
        as owed, so the record names it.
      - ``no_flit_in_the_cycle_of_the_fall``, and ``mesh_partner_reset_in_mid_traffic`` at seed 2,
        which failed before the fix.
+
+Review of the reset and link timing change
+------------------------------------------
+
+The node's reset is now asserted and released at clock edges, the link outputs are masked with a
+register copy of it, and each outbound link-up passes through a catch flop. A reviewer who had no
+part in the change read the requirements and its plan, and rows 80 to 84 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 80
+     - The memory partner's link-up falls and rises while ``clk_i`` is stopped, and the rise lands
+       just before the edge at which the clock restarts. The catch flop's release and the flop
+       that samples the link-up can settle differently, so the link watch and a sender's credit
+       counter can disagree about the drop. ``flitpend_i`` has the same window.
+     - data loss
+     - The specification makes ``clk_i`` a gated copy of the partners' clock that restarts at one
+       of its rising edges, and partners change their link-ups and flit-pending only just after
+       those edges, also while ``clk_i`` is stopped. No change then lands in a setup window.
+     - ``test_reset.py::link_drop_while_clock_stopped``. RTL simulation cannot reach the window
+       itself.
+   * - 81
+     - The layout's timing analysis does not time the clear arcs of reset pins. A slow reset net
+       would move the link outputs' fall at a reset into the partner's setup window, unreported.
+     - timing
+     - Every link output is ANDed with a register copy of the reset, so its fall is a timed path
+       from the reset edge. Other registers that clear late can only cause a stray RAM access in
+       that cycle, and every RAM is initialized or written before it is read. The non-link
+       outputs still fall through the clear arcs.
+     - ``test_reset.py::link_outputs_move_only_at_edges`` checks the logic. The timing of the
+       mask is the layout's, and this change was not laid out.
+   * - 82
+     - A reset of the node alone while it is stopped, or during a quiescence request, returns
+       ``qacceptn_o`` high while ``qreqn_i`` is low.
+     - protocol violation
+     - The specification has the Q-channel controller reset with the node. It raises
+       ``qreqn_i`` while the node is in reset, and a handshake under way may still be answered
+       before the reset edge.
+     - ``test_reset.py::reset_while_stopped`` and ``reset_during_quiescence_request``
+   * - 83
+     - The later edge of each range (setup window at the fall, recovery window at the rise) never
+       occurs in RTL simulation, and what ``pready_o`` does in reset was unclear.
+     - protocol violation
+     - The specification gives both ranges, and ``pready_o`` is low in reset and in the first
+       cycle after it. No simulation model adds the extra cycle at random.
+     - ``test_reset.py::apb_read_started_at_each_edge_after_release``, with a read set up at
+       each of the first four edges after ``rst_ni`` rises
+   * - 84
+     - The rule that link signals change only at edges contradicted the link-up changes allowed
+       while ``clk_i`` is stopped. The power-on window had no bound, and "any pulse" had no
+       minimum width.
+     - wording
+     - Reworded as the fixes of rows 80 and 81 need. Outputs are unknown after power-on until
+       the second edge after ``rst_ni`` was first low, and a pulse must meet the capture
+       register's minimum pulse width in the cell library.
+     - None, wording only.
