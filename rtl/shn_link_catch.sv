@@ -36,6 +36,8 @@ module shn_link_catch (
 
   assign lnkup_o = lnkup_i && !(low_q && up_q);
 
-  `SHN_ASSERT_NEVER(a_catch_up_alone, lnkup_o && !lnkup_i, clk_i, rst_ni)
+  // A caught fall holds the link-up low for one cycle only
+  `SHN_ASSERT(a_catch_one_cycle, lnkup_i && !lnkup_o |=> lnkup_o == lnkup_i, clk_i, rst_ni)
+  `SHN_COVER(c_catch_held, lnkup_i && !lnkup_o, clk_i, rst_ni)
 
 endmodule
