@@ -2390,10 +2390,10 @@ which the node takes the reset it runs as usual, and a flit or credit that it la
 earlier edge is sent and counts as usual. At that edge every output takes its reset value, so the
 partners see the link-ups and sender-active outputs fall there.
 
-At power-on every output of the node is unknown until it has taken its first reset, at the
-second rising edge of ``clk_i`` after ``rst_ni`` was first low. ``rst_ni`` must therefore be low
-or pulse low after power comes up, and the partners and the Q-channel controller must not act on
-the node's outputs before that edge.
+At power-on every output of the node is unknown until it has taken its first reset, at the edge
+that the table gives for the first fall of ``rst_ni``. ``rst_ni`` must therefore be low or pulse
+low after power comes up, and the partners and the Q-channel controller must not act on the
+node's outputs before that edge.
 
 The APB port works from the first cycle after reset: a transfer whose setup cycle is the first
 cycle after reset completes in its access cycle without wait states, with the register's reset
@@ -2403,9 +2403,10 @@ cycle after reset. On an outbound channel the node sends nothing until the recei
 high and it has credits.
 
 The Q-channel controller is reset with the node and raises ``qreqn_i`` while the node is in reset.
-A handshake under way when ``rst_ni`` falls may still be answered before the reset edge, and at that
-edge ``qacceptn_o`` returns high and ``qdeny_o`` low, with every unit clock running again.
-A controller that had stopped the node must take it as running from then on.
+A handshake under way when ``rst_ni`` falls may still be answered before the reset edge. At that
+edge ``qacceptn_o`` returns high and ``qdeny_o`` low, every unit clock enable opens and the RAM
+groups return to ON, so a controller that had stopped the node must take it as running from then
+on.
 
 A reset in mid-traffic loses every transaction, the SLC contents (dirty lines included), the SF,
 the monitors and the records. The link partners see link-up fall, forget their credits and
