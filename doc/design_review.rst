@@ -1261,6 +1261,6 @@ part in the change read the requirements and its plan, and rows 80 to 84 are the
        minimum width.
      - wording
      - Reworded as the fixes of rows 80 and 81 need. Outputs are unknown after power-on until
-       the second edge after ``rst_ni`` was first low, and a pulse must meet the capture
-       register's minimum pulse width in the cell library.
+       the node takes its first reset, at the edge that the reset table gives, and a pulse must
+       meet the capture register's minimum pulse width in the cell library.
      - None, wording only.
