@@ -1,6 +1,7 @@
 """Node reset and the first cycle after it."""
 
 import cocotb
+from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
@@ -409,19 +410,32 @@ async def link_drop_while_clock_stopped(dut):
     await finish(env)
 
 
+async def release_after_first_edge(dut, held):
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    held.value = Release()
+
+
 @cocotb.test()
 async def apb_read_started_at_each_edge_after_release(dut):
     """An APB read whose setup cycle starts at the first to fourth edge after rst_ni rises. pready_o
     is low while the node is in reset and in the first cycle after it, and every read completes
-    with the register's reset value."""
+    with the register's reset value. Each case runs again with a late release, in which the
+    capture register is held clear through the first edge, as when rst_ni rises within its
+    recovery window."""
     env = await start(dut)
     regs = env.regs
+    held = dut.u_dut.u_rst_sync.held_q
     problems = []
-    for start_edge in range(1, 5):
+    for late, start_edge in [(late, edge) for late in (0, 1) for edge in range(1, 5)]:
+        case = f"read set up at edge {start_edge}{' after a late release' if late else ''}"
         dut.rst_ni.value = 0
         env.in_reset = True
         await env.wait_cycles(4)
         await FallingEdge(dut.clk_i)
+        if late:
+            held.value = Force(0)
+            cocotb.start_soon(release_after_first_edge(dut, held))
         dut.rst_ni.value = 1
         for _ in range(start_edge):
             await RisingEdge(dut.clk_i)
@@ -445,10 +459,10 @@ async def apb_read_started_at_each_edge_after_release(dut):
         dut.penable_i.value = 0
         # The access cycle that ends with pready is the first one after the first cycle after reset
         done_edge = start_edge + 2 + waits
-        if done_edge != max(start_edge + 2, RELEASE_EDGES + 2):
-            problems.append(f"read set up at edge {start_edge} completed at edge {done_edge}")
+        if done_edge != max(start_edge + 2, RELEASE_EDGES + late + 2):
+            problems.append(f"{case} completed at edge {done_edge}")
         if not (data.is_resolvable and int(data) == regs.SHN_ID_VALUE):
-            problems.append(f"read set up at edge {start_edge} returned {data}")
+            problems.append(f"{case} returned {data}")
     expect(not problems, "; ".join(problems))
     await env.reset(cycles=2)
     await env.wait_link_up()
