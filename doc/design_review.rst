@@ -1252,9 +1252,11 @@ part in the change read the requirements and its plan, and rows 80 to 84 are the
        occurs in RTL simulation, and what ``pready_o`` does in reset was unclear.
      - protocol violation
      - The specification gives both ranges, and ``pready_o`` is low in reset and in the first
-       cycle after it. No simulation model adds the extra cycle at random.
+       cycle after it.
      - ``test_reset.py::apb_read_started_at_each_edge_after_release``, with a read set up at
-       each of the first four edges after ``rst_ni`` rises
+       each of the first four edges after ``rst_ni`` rises, once with the capture register
+       forced clear through the first edge (the later release). The later edge at the fall is
+       not tested.
    * - 84
      - The rule that link signals change only at edges contradicted the link-up changes allowed
        while ``clk_i`` is stopped. The power-on window had no bound, and "any pulse" had no
