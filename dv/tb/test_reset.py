@@ -276,10 +276,17 @@ def partner_resets(links_out, links_in, up):
             link.credits = 0
 
 
-@cocotb.test()
-async def link_outputs_move_only_at_edges(dut):
-    """rst_ni falls between edges in mid-traffic. Every link output keeps its value until a rising
-    edge, and the node takes the reset at the second edge after the fall."""
+async def release_after_first_edge(dut, signal):
+    """Releases a forced register in the middle of the cycle after the next edge."""
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    signal.value = Release()
+
+
+async def reset_between_edges(dut, late):
+    """rst_ni falls between edges in mid-traffic, and the link outputs are watched until the node
+    has taken the reset. With late set, the first synchronizer stage is held through the first
+    edge, as when rst_ni falls within its setup window, and the reset edge is one later."""
     env = await start(dut, dmt=True, dct=True)
     env.set_backpressure(withhold=0.2, gap=0.1)
     rng = env.rng
@@ -299,7 +306,12 @@ async def link_outputs_move_only_at_edges(dut):
     await RisingEdge(dut.clk_i)
     await Timer(CLOCK_PS * 2 // 5, unit="ps")
     dut.rst_ni.value = 0
-    txact = await txact_at_edges(dut, ASSERT_EDGES + 2)
+    stages = dut.u_dut.u_rst_sync.sync_q
+    if late:
+        stages.value = Force(3)
+        cocotb.start_soon(release_after_first_edge(dut, stages))
+    reset_edge = ASSERT_EDGES + late
+    txact = await txact_at_edges(dut, reset_edge + 2)
     after = {name: getattr(dut.u_dut, name).value for name in LINK_OUTPUTS if not name.endswith("flit_o")}
     for task in tasks:
         task.cancel()
@@ -308,10 +320,10 @@ async def link_outputs_move_only_at_edges(dut):
     moved = off_edge(edges, changes)
     if moved:
         problems.append(f"link outputs changed between edges: {moved[:6]}")
-    if any(value != 1 for value in txact[ASSERT_EDGES - 2]):
-        problems.append(f"sender-active {txact[ASSERT_EDGES - 2]} before the reset edge")
-    if any(value != 0 for value in txact[ASSERT_EDGES - 1]):
-        problems.append(f"sender-active {txact[ASSERT_EDGES - 1]} after the second edge after rst_ni fell")
+    if any(value != 1 for value in txact[reset_edge - 2]):
+        problems.append(f"sender-active {txact[reset_edge - 2]} before the reset edge")
+    if any(value != 0 for value in txact[reset_edge - 1]):
+        problems.append(f"sender-active {txact[reset_edge - 1]} after edge {reset_edge} after rst_ni fell")
     high = [name for name, value in after.items() if not (value.is_resolvable and int(value) == 0)]
     if high:
         problems.append(f"{high} not low in reset")
@@ -326,6 +338,20 @@ async def link_outputs_move_only_at_edges(dut):
     for index in range(16):
         await read(env, index % 32, "ReadShared", (0x56_0000 + index) << 6)
     await finish(env)
+
+
+@cocotb.test()
+async def link_outputs_move_only_at_edges(dut):
+    """rst_ni falls between edges in mid-traffic. Every link output keeps its value until a rising
+    edge, and the node takes the reset at the second edge after the fall."""
+    await reset_between_edges(dut, late=0)
+
+
+@cocotb.test()
+async def link_outputs_move_only_at_edges_with_the_later_reset_edge(dut):
+    """As above, with the first synchronizer stage held through the first edge, so the node takes
+    the reset at the third edge after the fall."""
+    await reset_between_edges(dut, late=1)
 
 
 @cocotb.test()
@@ -408,12 +434,6 @@ async def link_drop_while_clock_stopped(dut):
     for index in range(4):
         await read(env, index, "ReadShared", (0x57_0000 + index) << 6)
     await finish(env)
-
-
-async def release_after_first_edge(dut, held):
-    await RisingEdge(dut.clk_i)
-    await FallingEdge(dut.clk_i)
-    held.value = Release()
 
 
 @cocotb.test()
