@@ -1255,8 +1255,9 @@ part in the change read the requirements and its plan, and rows 80 to 84 are the
        cycle after it.
      - ``test_reset.py::apb_read_started_at_each_edge_after_release``, with a read set up at
        each of the first four edges after ``rst_ni`` rises, once with the capture register
-       forced clear through the first edge (the later release). The later edge at the fall is
-       not tested.
+       forced clear through the first edge (the later release), and
+       ``link_outputs_move_only_at_edges_with_the_later_reset_edge``, with the first stage held
+       through the first edge (the later reset edge).
    * - 84
      - The rule that link signals change only at edges contradicted the link-up changes allowed
        while ``clk_i`` is stopped. The power-on window had no bound, and "any pulse" had no
