@@ -666,7 +666,9 @@ other beat had an error, whatever order the beats arrive in. A tracker answers N
 on both beats, and DERR from the buffer, whose beats keep their own errors. For example, a read
 answered OK on beat 0 and NDERR on beat 1 is done with DERR, and its buffer holds beat 0 with OK
 and beat 1 with NDERR, which the data buffer sends with zero data. An AtomicStore's Comp takes the
-done's code.
+done's code. An NDERR beat that is placed (the unwritten beat of a declined partial stash) goes into
+the SLC or to memory as zero data in poisoned words. The SLC fill and the memory write data each
+make this change as they read the beat, so the buffer itself keeps the NDERR for CompData.
 
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.

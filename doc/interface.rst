@@ -2228,12 +2228,20 @@ DMT data, so errors in it are the requester's. A partial stash whose old line co
 both beats is not offered and gets Comp NDERR, as for an unmapped line.
 
 A partial stash whose memory line comes back with an error on one beat only is offered, and R
-gets Comp OK, because the written bytes still reach T. A beat that holds written bytes goes to T
-with ``resp_err`` DERR. Under the written bytes it carries the memory data and its poison after a
-DERR answer, and zero bytes in poisoned words after an NDERR answer. A beat without written bytes
-goes as memory answered it. For example, byte enables on bytes 0 to 15 and 32 to 47 with memory
-answering OK on beat 0 and NDERR on beat 1 give T the merged beat 0 with OK, and beat 1 with DERR,
-the written bytes 32 to 47, and bytes 48 to 63 zero in poisoned words 6 and 7.
+gets Comp OK, because the written bytes still reach T. If the beat whose memory data came with an
+error holds written bytes, it goes to T with ``resp_err`` DERR. Its unwritten bytes carry the
+memory data and its poison after a DERR answer, and zero bytes in poisoned words after an NDERR
+answer. A beat without written bytes goes to T as memory answered it. For example, byte enables on
+bytes 0 to 15 and 32 to 47 with memory answering OK on beat 0 and NDERR on beat 1 give T the
+merged beat 0 with OK, and beat 1 with DERR, the written bytes 32 to 47, and bytes 48 to 63 zero in
+poisoned words 6 and 7.
+
+When T declines such a stash, the kept line holds what T would have got, except that a beat
+without written bytes that memory answered NDERR is held as zero data in poisoned words. The
+missing data is therefore never placed in the SLC or written to memory as good data. For example,
+byte enables on bytes 0 to 15 only, with the same memory answers and a decline, leave beat 1 of the
+kept line zero in poisoned words 4 to 7, and a later ReadOnce gets that beat with all four poison
+bits set and ``resp_err`` OK.
 
 A CleanShared or CleanInvalid waits for memory's Comp of each write it causes, and its own Comp
 carries DERR if any of those Comps carried DERR, else NDERR if any carried NDERR. Other writes get

@@ -18,10 +18,7 @@ module shn_mem_wdat
     output logic                                 lb_rd_valid_o,
     output shn_lb_rd_t                           lb_rd_o,
     input  logic                                 lb_rd_ready_i,
-    // A beat's read error means nothing to a write
-    /* verilator lint_off UNUSEDSIGNAL */
     input  shn_lb_data_t                         lb_rd_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                 wdat_valid_o,
     output shn_dat_flit_t                        wdat_flit_o,
     input  logic                                 wdat_ready_i,
@@ -89,7 +86,8 @@ module shn_mem_wdat
     end
   end
 
-  // A partial write sends the buffer's byte enables as they are, a full write every byte
+  // A partial write sends the buffer's byte enables as they are, a full write every byte. A beat
+  // that memory answered NDERR holds no data, so it is written as zero in poisoned words.
   always_comb begin
     out_flit = '0;
     out_flit.qos = wbq_qos_i[inflight_idx_q];
@@ -101,6 +99,10 @@ module shn_mem_wdat
     out_flit.be = wbq_ptl_i[inflight_idx_q] ? lb_rd_data_i.be : '1;
     out_flit.data = lb_rd_data_i.data;
     out_flit.poison = lb_rd_data_i.poison;
+    if (lb_rd_data_i.err == ERR_NDERR) begin
+      out_flit.data = '0;
+      out_flit.poison = '1;
+    end
   end
 
   // Output queue

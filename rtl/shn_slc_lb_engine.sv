@@ -57,7 +57,7 @@ module shn_slc_lb_engine
     output logic                                lb_rd_valid_o,
     output shn_lb_rd_t                          lb_rd_o,
     input  logic                                lb_rd_ready_i,
-    // A beat's read error means nothing to a fill
+    // Byte enables only feed a check
     /* verilator lint_off UNUSEDSIGNAL */
     input  shn_lb_data_t                        lb_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -565,8 +565,13 @@ module shn_slc_lb_engine
     end
   end
 
+  // A beat that memory answered NDERR never got data. It goes in as zero in poisoned words, so that
+  // the line never passes it on as good data.
   always_ff @(posedge clk_i) begin
-    if (lbrd_q.valid) begin
+    if (lbrd_q.valid && (lb_rd_data_i.err == ERR_NDERR)) begin
+      ws_data_q   <= '0;
+      ws_poison_q <= '1;
+    end else if (lbrd_q.valid) begin
       ws_data_q   <= lb_rd_data_i.data;
       ws_poison_q <= lb_rd_data_i.poison;
     end

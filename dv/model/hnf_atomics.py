@@ -224,7 +224,8 @@ def masked_equal(got, want, poison):
 def stash_answer(model, plan, accepted, slc_locked=0, observed_victim=None):
     """T's answer to SnpStash. A decline keeps the new line dirty and takes T out of the SF entry."""
     if not accepted:
-        model.keep_dirty(plan, plan.stash_line, getattr(plan, "stash_poison", 0), slc_locked, observed_victim)
+        poison = getattr(plan, "stash_poison", 0) | getattr(plan, "stash_void_poison", 0)
+        model.keep_dirty(plan, plan.stash_line, poison, slc_locked, observed_victim)
         stash_drop_target(model, plan)
     plan.done = True
 

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from hnf_common import ST_UC, expect, finish, own_line, put_in_slc, start, step
+from hnf_common import ST_UC, expect, finish, own_line, put_in_slc, set_way_mask, start, step
 from hnf_model import ERR_DERR, ERR_NDERR, ERR_OK, ERRK_MEM_ERR
 from test_atomics import atomic, line_addr, operand
 
@@ -233,4 +233,84 @@ async def partial_stash_read_nderr_on_beat_1(dut):
     got_poison = target.poison[line]
     expect(got_poison == want_poison, f"{txn}: target poison {got_poison:#x}, expected {want_poison:#x}")
     expect(txn.plan.stash_beat_err == [ERR_OK, ERR_DERR], f"{txn}: the model gives beats {txn.plan.stash_beat_err}")
+    await finish(env)
+
+
+async def partial_stash_nderr_beat_without_bytes(env, index, accept, part_id=0):
+    """A partial stash with bytes 0 to 15 written, whose memory line is read OK then NDERR, so beat 1
+    has no written byte and no data. The target accepts or declines, and a ReadOnce follows."""
+    addr = line_addr(960 + index)
+    line = addr >> 6
+    target = env.requesters[9]
+    target.stash_accept = 1.0 if accept else 0.0
+    node = env.memory[env.model.cfg.mem_node(addr)]
+    errors = (ERR_OK, ERR_NDERR)
+    node.read_errors[line] = errors
+    env.model.memory_read_errors = {line: errors}
+    data = env.rng.getrandbits(512)
+    be = (1 << 16) - 1
+    txn = env.requesters[REQUESTER].request("WriteUniquePtlStash", addr, data=data, be=be, stash_nid=target.nid,
+                                            part_id=part_id)
+    await env.wait_done([txn], limit=5_000)
+    await env.drain()
+    del node.read_errors[line]
+    env.model.memory_read_errors = {}
+    target.stash_accept = 1.0
+
+    expect(getattr(txn.plan, "stash_answered", False), f"{txn}: no SnpStash was answered")
+    expect(getattr(txn.plan, "stash_accepted", False) == accept, f"{txn}: the target's answer was not the one asked for")
+    expect_comp(txn, ERR_OK)
+    again = await step(env, REQUESTER + 1, "ReadOnce", addr)
+    return txn, again, data
+
+
+def expect_void_beat_kept(txn, again, data):
+    """Beat 0 holds the written bytes over memory's beat, beat 1 is zero in poisoned words."""
+    beat0 = again.beats[0]
+    for byte in range(16):
+        got = (beat0["data"] >> (8 * byte)) & 0xFF
+        want = (data >> (8 * byte)) & 0xFF
+        expect(got == want, f"{again}: byte {byte} is {got:#x}, written {want:#x}")
+    beat1 = again.beats[1]
+    expect(beat1["poison"] == 0xF, f"{again}: beat 1 poison {beat1['poison']:#x}, expected 0xf")
+    expect(beat1["data"] == 0, f"{again}: beat 1 data {beat1['data']:#x}, expected zero")
+    expect(beat0["resp_err"] == ERR_OK and beat1["resp_err"] == ERR_OK,
+           f"{again}: resp_err {beat0['resp_err']} {beat1['resp_err']}, expected OK on both beats")
+
+
+@cocotb.test()
+async def partial_stash_nderr_beat_without_bytes_accepted(dut):
+    """The target takes beat 1, which has no written byte, as memory answered it: zero data with NDERR."""
+    env = await start(dut)
+    txn, _, _ = await partial_stash_nderr_beat_without_bytes(env, 0, accept=True)
+    expect(txn.plan.stash_beat_err == [ERR_OK, ERR_NDERR], f"{txn}: the model gives beats {txn.plan.stash_beat_err}")
+    held = env.requesters[9].lines[txn.line][1]
+    expect(held >> 256 == 0, f"{txn}: the target holds beat 1 as {held >> 256:#x}, expected zero")
+    await finish(env)
+
+
+@cocotb.test()
+async def partial_stash_nderr_beat_without_bytes_declined(dut):
+    """After a decline the kept line goes into the SLC with beat 1 zero in poisoned words, and a ReadOnce
+    gets the poison bits, never memory's NDERR beat as good data."""
+    env = await start(dut)
+    txn, again, data = await partial_stash_nderr_beat_without_bytes(env, 1, accept=False)
+    expect(again.data_origin == "node", f"{again}: data came from {again.data_origin}, expected the node")
+    expect_void_beat_kept(txn, again, data)
+    await finish(env)
+
+
+@cocotb.test()
+async def partial_stash_nderr_beat_without_bytes_declined_to_memory(dut):
+    """The same decline in a partition without SLC ways, so the kept line is written to memory, which
+    then holds beat 1 zero in poisoned words."""
+    env = await start(dut)
+    part_id = 5
+    await set_way_mask(env, part_id, 0)
+    txn, again, data = await partial_stash_nderr_beat_without_bytes(env, 2, accept=False, part_id=part_id)
+    expect(txn.plan.fill[0] == "memory", f"{txn}: the model placed the kept line as {txn.plan.fill[0]}")
+    held, poison = env.store.read(txn.line)
+    expect(held >> 256 == 0 and poison == 0xF0,
+           f"{txn}: memory holds beat 1 as {held >> 256:#x} with poison {poison:#x}, expected zero and 0xf0")
+    expect_void_beat_kept(txn, again, data)
     await finish(env)
