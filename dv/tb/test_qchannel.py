@@ -461,3 +461,28 @@ async def deny_during_way_group_transition(dut):
     monitor.verdict()
     await read(env, 4, "ReadShared", 0x3B_0000 << 6)
     await finish(env)
+
+
+async def count_cycles_on_counter_0(env):
+    regs = env.regs
+    await env.drain()
+    await env.apb.write(regs.SHN_EVT_SEL(0), regs.SHN_EVT_CYCLES)
+
+
+@cocotb.test()
+async def idle_node_with_cycle_counter_accepts(dut):
+    """A counter on EVT_CYCLES keeps no unit busy, so an idle node accepts after any idle gap."""
+    env = await start(dut)
+    monitor = QMonitor(env)
+    await count_cycles_on_counter_0(env)
+    for gap in (40, 53, 67, 80):
+        await env.wait_cycles(gap)
+        answer = await env.qch.request_stop()
+        expect(answer == "accept", f"an idle node with a cycle counter answered {answer} after {gap} idle cycles")
+        await env.wait_cycles(5)
+        await env.qch.exit()
+    expect(monitor.accepts == 4 and monitor.denies == 0,
+           f"{monitor.accepts} accepts and {monitor.denies} denies, expected 4 and 0")
+    monitor.verdict()
+    await finish(env)
+
