@@ -941,7 +941,9 @@ While the node is stopped, the configuration unit and the partition unit run in 
 an APB transfer and the cycle after it, and never otherwise, so the stopped node does
 not count ``EVT_CYCLES`` or hold a clock open for a flit that was sent anyway. A partition-table
 write is a pulse from the configuration unit into the partition unit, which is why that unit runs
-too.
+too. The counters take every other event through a register, but ``EVT_CYCLES`` straight from
+``qacceptn_o``. The configuration unit's clock closes at the edge that stops the node, so the last
+running cycle must count at that edge and not at the next APB access.
 
 A receive buffer hands a flit to its unit only in a cycle in which the unit's clock runs (the
 valid and ready are both ANDed with the enable). A flit that lands while its unit sleeps, for

@@ -446,9 +446,15 @@ module shn_cfg_regs
 
   assign evt_wr = wr_en && (page == PAGE_EVT) && (addr[7:6] == 2'd0);
 
+  // The cycle event counts unregistered. The unit's clock closes at the edge that stops the node,
+  // so a registered copy of the last running cycle would only count at the next APB access.
+  localparam logic [N_EVT-1:0] CYCLES_BIT = N_EVT'(1) << EVT_CYCLES;
+  logic [N_EVT-1:0] evt_count;
+  assign evt_count = (evt_q & ~CYCLES_BIT) | (evt_i & CYCLES_BIT);
+
   // Select codes past the last event count nothing
   logic [2**EVT_SEL_W-1:0] evt_ext;
-  assign evt_ext = {{(2 ** EVT_SEL_W - N_EVT) {1'b0}}, evt_q};
+  assign evt_ext = {{(2 ** EVT_SEL_W - N_EVT) {1'b0}}, evt_count};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -595,7 +601,7 @@ module shn_cfg_regs
 
   // A counter on the cycle event keeps the clock running but leaves the unit idle, so that it
   // does not deny a quiescence request
-  assign busy_o = psel_i || (|err_valid_q) || (|(evt_q & ~(N_EVT'(1) << EVT_CYCLES)));
+  assign busy_o = psel_i || (|err_valid_q) || (|(evt_q & ~CYCLES_BIT));
   assign keep_clock_o = |cycles_selected;
 
   // Checks

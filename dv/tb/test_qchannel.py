@@ -486,3 +486,29 @@ async def idle_node_with_cycle_counter_accepts(dut):
     monitor.verdict()
     await finish(env)
 
+
+@cocotb.test()
+async def cycle_counter_holds_while_stopped(dut):
+    """A counter on EVT_CYCLES reads the same at every APB read while the node is stopped, and counts
+    every cycle again after the exit."""
+    env = await start(dut)
+    regs = env.regs
+    await count_cycles_on_counter_0(env)
+    await env.wait_cycles(10)
+    answer = await env.qch.request_stop()
+    expect(answer == "accept", f"an idle node answered {answer}")
+    stopped = env.cycle
+    values = []
+    for offset in (20, 43, 66, 89):
+        await env.wait_cycles(stopped + offset - env.cycle)
+        values.append(await env.apb.read(regs.SHN_EVT_CNT(0)))
+    expect(len(set(values)) == 1, f"EVT_CNT0 read {values} while the node was stopped")
+
+    await env.qch.exit()
+    resumed = env.cycle
+    await env.wait_cycles(100)
+    after = await env.apb.read(regs.SHN_EVT_CNT(0))
+    running = env.cycle - resumed
+    expect(running - 4 <= after - values[-1] <= running,
+           f"EVT_CNT0 went from {values[-1]} to {after} over {running} cycles after the exit")
+    await finish(env)

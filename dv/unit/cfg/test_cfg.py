@@ -188,8 +188,27 @@ class PartitionTable:
                     self.bw_limit[idx] = data
 
 
-async def start(dut, node_id=0x2A):
-    cocotb.start_soon(Clock(dut.clk_i, CLK_NS, unit="ns").start())
+class GatedClock:
+    """The unit's clock behind its gate: it stays low while the gate is closed."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.open = True
+
+    async def run(self):
+        while True:
+            self.dut.clk_i.value = 0
+            await Timer(CLK_NS / 2, unit="ns")
+            if self.open:
+                self.dut.clk_i.value = 1
+            await Timer(CLK_NS / 2, unit="ns")
+
+
+async def start(dut, node_id=0x2A, clock=None):
+    if clock is None:
+        cocotb.start_soon(Clock(dut.clk_i, CLK_NS, unit="ns").start())
+    else:
+        cocotb.start_soon(clock.run())
     apb = Apb(dut)
     apb.idle()
     dut.node_id_i.value = node_id
@@ -570,6 +589,52 @@ async def test_event_counters(dut):
     await apb.write(0x0400, 1 << 10)
     await settle(dut, 1)
     assert int(dut.irq_evt_o.value) == 0
+
+
+async def peek(dut, addr):
+    """A register's value from the combinational read path, with no clock edge in between."""
+    dut.psel_i.value = 1
+    dut.penable_i.value = 1
+    dut.pwrite_i.value = 0
+    dut.paddr_i.value = addr
+    await Timer(1, unit="ns")
+    value = int(dut.prdata_o.value)
+    Apb(dut).idle()
+    await Timer(1, unit="ns")
+    return value
+
+
+@cocotb.test()
+async def test_cycle_count_before_stop(dut):
+    """The node's stop lowers the cycle event at the edge that closes the unit's clock. The last
+    running cycle has counted by then, so the APB accesses while stopped, which open the clock,
+    change nothing, and counting goes on after the exit."""
+    clock = GatedClock(dut)
+    apb = await start(dut, clock=clock)
+    dut.evt_i.value = 1 << EVT_CYCLES
+    await apb.write(evt_sel(0), EVT_CYCLES)
+    await settle(dut, 10)
+
+    # Stop, then an APB access while stopped
+    await RisingEdge(dut.clk_i)
+    dut.evt_i.value = 0
+    clock.open = False
+    await Timer(2 * CLK_NS, unit="ns")
+    at_stop = await peek(dut, evt_cnt(0))
+    clock.open = True
+    assert await apb.read(0x0000) == ID_VALUE
+    clock.open = False
+    await Timer(2 * CLK_NS, unit="ns")
+    after_access = await peek(dut, evt_cnt(0))
+    assert after_access == at_stop, f"EVT_CNT0 went from {at_stop} to {after_access} over an APB access while stopped"
+
+    # Exit
+    clock.open = True
+    await RisingEdge(dut.clk_i)
+    dut.evt_i.value = 1 << EVT_CYCLES
+    await settle(dut, 20)
+    after = await apb.read(evt_cnt(0))
+    assert 20 <= after - at_stop <= 24, f"EVT_CNT0 went from {at_stop} to {after} over 20 running cycles"
 
 
 @cocotb.test()
