@@ -124,3 +124,44 @@ async def flush_pass_events_match_placed_lines(dut):
         valid = [way for way in group_ways(GROUP) if row[way][0]]
         expect(not valid, f"SLC set {slc_set:#x}: ways {valid} of OFF group {GROUP} still valid")
     await finish(env)
+
+
+PASS_EVENTS = ["SLC_HIT", "SLC_MISS", "SLC_READ_HIT", "SLC_READ_MISS"]
+
+
+@cocotb.test()
+async def flush_passes_count_no_hit_or_miss(dut):
+    """SLC hit and miss events, and their read variants, count the deciding passes of requests. Ten
+    ReadOnce hits and three misses come before a power-down of group 2 whose walk drops clean lines and
+    hands dirty ones to flush trackers, and the counters must give the requests' numbers alone."""
+    env = await start(dut, watchdog=120_000)
+    regs = env.regs
+    hit_lines = []
+    for slc_set, group_dirty in ((0x061, [True, False, True, True]), (0x4B7, [True, True, False, True])):
+        await place_set(env, slc_set, group_dirty)
+        hit_lines += slc_set_lines(env, slc_set, 5, tag_base=0x6100)
+    miss_lines = slc_set_lines(env, 0x2D4, 3, tag_base=0x7200)
+
+    for counter, name in enumerate(PASS_EVENTS):
+        await env.apb.write(regs.SHN_EVT_SEL(counter), regs[f"SHN_EVT_{name}"])
+        await env.apb.write(regs.SHN_EVT_CNT(counter), 0)
+    env.scoreboard.apply_pending()
+    before = {name: env.model.events[name] for name in PASS_EVENTS}
+    for index, addr in enumerate(hit_lines + miss_lines):
+        await read(env, 32 + index % 4, "ReadOnce", addr)
+    await env.drain()
+
+    await set_off_req(env, 1 << GROUP)
+    await wait_group_state(env, GROUP, off=1, limit=60_000)
+    await env.drain()
+    env.scoreboard.apply_pending()
+
+    want = {"SLC_HIT": len(hit_lines), "SLC_MISS": len(miss_lines),
+            "SLC_READ_HIT": len(hit_lines), "SLC_READ_MISS": len(miss_lines)}
+    for counter, name in enumerate(PASS_EVENTS):
+        got = await env.apb.read(regs.SHN_EVT_CNT(counter))
+        model = env.model.events[name] - before[name]
+        expect(got == want[name], f"EVT_{name} counted {got} over {len(hit_lines)} hits and {len(miss_lines)} misses "
+               f"of requests, expected {want[name]}")
+        expect(model == want[name], f"the model counted {model} EVT_{name}, expected {want[name]}")
+    await finish(env)
