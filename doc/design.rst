@@ -667,7 +667,9 @@ other beat had an error, whatever order the beats arrive in. A tracker answers N
 on both beats, and DERR from the buffer, whose beats keep their own errors. For example, a read
 answered OK on beat 0 and NDERR on beat 1 is done with DERR, and its buffer holds beat 0 with OK
 and beat 1 with NDERR, which the data buffer sends with zero data. An AtomicStore's Comp takes the
-done's code.
+done's code. An NDERR beat that is placed (the unwritten beat of a declined partial stash) goes into
+the SLC or to memory as zero data in poisoned words. The SLC fill and the memory write data each
+make this change as they read the beat, so the buffer itself keeps the NDERR for CompData.
 
 The over-limit flags of the partitions are sampled into each slot and entry a cycle before the
 pick. A partition can therefore send a request or two past its limit near the end of a window.
@@ -940,7 +942,9 @@ While the node is stopped, the configuration unit and the partition unit run in 
 an APB transfer and the cycle after it, and never otherwise, so the stopped node does
 not count ``EVT_CYCLES`` or hold a clock open for a flit that was sent anyway. A partition-table
 write is a pulse from the configuration unit into the partition unit, which is why that unit runs
-too.
+too. The counters take every other event through a register, but ``EVT_CYCLES`` straight from
+``qacceptn_o``. The configuration unit's clock closes at the edge that stops the node, so the last
+running cycle must count at that edge and not at the next APB access.
 
 A receive buffer hands a flit to its unit only in a cycle in which the unit's clock runs (the
 valid and ready are both ANDed with the enable). A flit that lands while its unit sleeps, for
