@@ -20,7 +20,9 @@ module shn_rst_sync #(
 
   logic              held_q;
   logic [STAGES-1:0] sync_q;
-  logic              run_q;
+  // run_q loads what the last stage loads, and synthesis would join the two. It must stay apart,
+  // so that the link outputs that it gates see one flop and not the whole reset tree.
+  (* keep *) logic   run_q;
 
   // Capture, held until the first stage has it
   always_ff @(posedge clk_i or negedge rst_ni) begin
