@@ -225,20 +225,22 @@ class HomeModel:
         self.slc_poison = {}
         self.corrupt = {}
         self.on_mem_write = None
-        # Set by a scoreboard that runs tag changes of completing steps at the node's completing pass
+        # Set by a scoreboard that runs tag changes of completing steps at the node's completing pass,
+        # and, while such a pass runs, to the test of a victim line that a live tracker holds
         self.defer_arrays = None
+        self.held_victim = None
         self.occupancy = collections.Counter()
         self.write_enables = LINE_ENABLES
 
     def snapshot(self):
         """A copy of the whole state."""
         state = copy.deepcopy({k: v for k, v in self.__dict__.items()
-                               if k not in ("cfg", "geo", "on_mem_write", "defer_arrays")})
+                               if k not in ("cfg", "geo", "on_mem_write", "defer_arrays", "held_victim")})
         return state
 
     def restore(self, state):
         self.__dict__.update(copy.deepcopy({k: v for k, v in state.items()
-                                            if k not in ("on_mem_write", "defer_arrays")}))
+                                            if k not in ("on_mem_write", "defer_arrays", "held_victim")}))
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
@@ -528,6 +530,11 @@ class HomeModel:
         way = self.slc.choose_victim(slc_set, candidates)
         if observed_victim is not None and observed_victim != way:
             raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x}, the rule gives way {way}")
+        # A completing pass whose victim is a held line allocates nothing, as if no way were a
+        # candidate
+        if (way is not None and self.held_victim is not None and self.slc.row(slc_set)[way].valid
+                and self.held_victim(self.slc.line_of(slc_set, way))):
+            way = None
         if way is None:
             # A copy-back's deciding pass only places the line; its data comes later
             if dirty and data is not None:
