@@ -12,8 +12,11 @@ module shn_data_buf
     input  logic          [NID_W-1:0]           node_id_i,
     input  shn_pwr_e                            lb_pwr_i,
     input  logic                                alloc_req_i,
+    input  logic                                alloc_pair_i,
     output logic                                alloc_ready_o,
+    output logic                                alloc_pair_ready_o,
     output logic          [ LB_W-1:0]           alloc_idx_o,
+    output logic          [ LB_W-1:0]           alloc_pair_idx_o,
     input  logic          [      1:0]           free_valid_i,
     input  logic          [      1:0][LB_W-1:0] free_idx_i,
     input  logic          [      2:0]           wr_valid_i,
@@ -24,6 +27,7 @@ module shn_data_buf
     output logic          [      2:0]           rd_ready_o,
     output shn_lb_data_t  [      2:0]           rd_data_o,
     input  logic          [N_TRK-1:0][LB_W-1:0] trk_lb_i,
+    input  logic          [N_TRK-1:0][LB_W-1:0] trk_wdata_lb_i,
     input  logic          [ N_LB-1:0]           lb_fill_i,
     input  logic                                rsp_in_valid_i,
     input  shn_rsp_flit_t                       rsp_in_flit_i,
@@ -98,8 +102,11 @@ module shn_data_buf
       .rst_ni       (rst_ni),
       .pwr_i        (lb_pwr_i),
       .alloc_req_i  (alloc_req_i),
+      .alloc_pair_i (alloc_pair_i),
       .alloc_ready_o(alloc_ready_o),
+      .alloc_pair_ready_o(alloc_pair_ready_o),
       .alloc_idx_o  (alloc_idx_o),
+      .alloc_pair_idx_o(alloc_pair_idx_o),
       .free_valid_i (free_valid_i),
       .free_idx_i   (free_idx_i),
       .fill_lb_i    (lb_fill_i),
@@ -146,7 +153,8 @@ module shn_data_buf
   assign dat_lost = (dat_in_flit_i.opcode == DAT_COPY_BACK_WR) && (dat_in_flit_i.resp.state == ST_I);
   assign own_wr_take = own_wr_valid && !dat_lost;
   always_comb begin
-    own_wr.lb     = trk_lb_i[dat_trk];
+    // An atomic's operand has a buffer of its own beside the old line's
+    own_wr.lb     = dat_is_snp ? trk_lb_i[dat_trk] : trk_wdata_lb_i[dat_trk];
     own_wr.beat   = dat_in_flit_i.data_id;
     // Snoop data fills in around write data that landed first
     own_wr.merge  = dat_is_snp;

@@ -456,6 +456,7 @@ module shn_hnf_top
   logic                                       vcam_pass;
   logic           [    TRK_W-1:0]             vcam_next_trk;
   logic           [    N_TRK-1:0][  LB_W-1:0] trk_lb;
+  logic           [    N_TRK-1:0][  LB_W-1:0] trk_wdata_lb;
   logic                                       pipe_side_wake;
   logic           [     N_LB-1:0]             lb_fill;
 
@@ -488,8 +489,11 @@ module shn_hnf_top
   logic                                       atom_done_valid;
   shn_atom_done_t                             atom_done;
   logic                                       lb_alloc_req;
+  logic                                       lb_alloc_pair;
   logic                                       lb_alloc_ready;
+  logic                                       lb_alloc_pair_ready;
   logic           [     LB_W-1:0]             lb_alloc_idx;
+  logic           [     LB_W-1:0]             lb_alloc_pair_idx;
   logic           [          1:0]             lb_free_valid;
   logic           [          1:0][  LB_W-1:0] lb_free_idx;
   logic                                       wbq_release;
@@ -646,6 +650,7 @@ module shn_hnf_top
       .vcam_hit_o       (vcam_hit),
       .pass_demoted_o   (pass_demoted),
       .trk_lb_o         (trk_lb),
+      .trk_wdata_lb_o   (trk_wdata_lb),
       .lb_fill_o        (lb_fill),
       .snp_cmd_valid_o  (snp_cmd_valid),
       .snp_cmd_o        (snp_cmd),
@@ -676,8 +681,11 @@ module shn_hnf_top
       .atom_done_trk_i  (atom_done.trk),
       .atom_illegal_i   (atom_done.illegal),
       .lb_alloc_req_o   (lb_alloc_req),
+      .lb_alloc_pair_o  (lb_alloc_pair),
       .lb_alloc_ready_i (lb_alloc_ready),
+      .lb_alloc_pair_ready_i(lb_alloc_pair_ready),
       .lb_alloc_idx_i   (lb_alloc_idx),
+      .lb_alloc_pair_idx_i(lb_alloc_pair_idx),
       .lb_free_valid_o  (lb_free_valid[0]),
       .lb_free_idx_o    (lb_free_idx[0]),
       .wbq_release_i    (wbq_release),
@@ -979,8 +987,11 @@ module shn_hnf_top
       .node_id_i      (node_id_i),
       .lb_pwr_i       (ram_pwr[RG_LB]),
       .alloc_req_i    (lb_alloc_req),
+      .alloc_pair_i   (lb_alloc_pair),
       .alloc_ready_o  (lb_alloc_ready),
+      .alloc_pair_ready_o(lb_alloc_pair_ready),
       .alloc_idx_o    (lb_alloc_idx),
+      .alloc_pair_idx_o(lb_alloc_pair_idx),
       .free_valid_i   (lb_free_valid),
       .free_idx_i     (lb_free_idx),
       .wr_valid_i     (lb_wr_valid),
@@ -991,6 +1002,7 @@ module shn_hnf_top
       .rd_ready_o     (lb_rd_ready),
       .rd_data_o      (lb_rd_data),
       .trk_lb_i       (trk_lb),
+      .trk_wdata_lb_i (trk_wdata_lb),
       .lb_fill_i      (lb_fill),
       .rsp_in_valid_i (rsp_in_valid_run),
       .rsp_in_flit_i  (rsp_in_flit),

@@ -18,8 +18,11 @@ module shn_lb_pool
     input  logic                              rst_ni,
     input  shn_pwr_e                          pwr_i,
     input  logic                              alloc_req_i,
+    input  logic                              alloc_pair_i,
     output logic                              alloc_ready_o,
+    output logic                              alloc_pair_ready_o,
     output logic         [LB_W-1:0]           alloc_idx_o,
+    output logic         [LB_W-1:0]           alloc_pair_idx_o,
     input  logic         [     1:0]           free_valid_i,
     input  logic         [     1:0][LB_W-1:0] free_idx_i,
     input  logic         [N_LB-1:0]           fill_lb_i,
@@ -54,29 +57,47 @@ module shn_lb_pool
   logic [N_LB-1:0] free_q;
   logic [N_LB-1:0] free_d;
   logic [LB_W-1:0] pick;
+  logic [LB_W-1:0] pick_high;
 
+  // A pair takes the lowest and the highest free buffer, which differ whenever two are free
   always_comb begin
     pick = '0;
+    pick_high = '0;
     for (int i = N_LB - 1; i >= 0; i--) begin
       if (free_q[i]) begin
         pick = LB_W'(i);
+      end
+    end
+    for (int i = 0; i < N_LB; i++) begin
+      if (free_q[i]) begin
+        pick_high = LB_W'(i);
       end
     end
   end
 
   // The requester forms the grant from the request and a registered ready, so that no path runs
   // from the request port to a port of this unit.
+  // Both readies are registered from the next free set, so each one is exact for its cycle: a
+  // free only adds a buffer for the next cycle, and one grant a cycle is all that takes one.
   logic alloc_gnt;
+  logic alloc_pair_gnt;
   logic alloc_ready_q;
+  logic alloc_pair_ready_q;
 
-  assign alloc_gnt = alloc_req_i && alloc_ready_q;
+  assign alloc_gnt = alloc_req_i && (alloc_pair_i ? alloc_pair_ready_q : alloc_ready_q);
+  assign alloc_pair_gnt = alloc_gnt && alloc_pair_i;
   assign alloc_ready_o = alloc_ready_q;
+  assign alloc_pair_ready_o = alloc_pair_ready_q;
   assign alloc_idx_o = pick;
+  assign alloc_pair_idx_o = pick_high;
 
   always_comb begin
     free_d = free_q;
     if (alloc_gnt) begin
       free_d[pick] = 1'b0;
+    end
+    if (alloc_pair_gnt) begin
+      free_d[pick_high] = 1'b0;
     end
     for (int unsigned p = 0; p < 2; p++) begin
       if (free_valid_i[p]) begin
@@ -89,9 +110,11 @@ module shn_lb_pool
     if (!rst_ni) begin
       free_q <= '1;
       alloc_ready_q <= 1'b1;
+      alloc_pair_ready_q <= 1'b1;
     end else begin
       free_q <= free_d;
       alloc_ready_q <= (free_d != '0);
+      alloc_pair_ready_q <= (free_d & (free_d - N_LB'(1))) != '0;
     end
   end
 
@@ -286,6 +309,9 @@ module shn_lb_pool
         if (alloc_gnt) begin
           valid_q[b][pick] <= '0;
         end
+        if (alloc_pair_gnt) begin
+          valid_q[b][pick_high] <= '0;
+        end
       end
     end
 
@@ -345,6 +371,12 @@ module shn_lb_pool
                     rst_ni)
   `SHN_ASSERT(a_alloc_free, alloc_gnt |-> free_q[alloc_idx_o], clk_i, rst_ni)
   `SHN_ASSERT(a_alloc_ready, alloc_ready_o == (free_q != '0), clk_i, rst_ni)
+  `SHN_ASSERT(a_alloc_pair_ready, alloc_pair_ready_o == ($countones(free_q) >= 2), clk_i, rst_ni)
+  `SHN_ASSERT(a_alloc_pair_free,
+              alloc_pair_gnt |-> free_q[alloc_pair_idx_o] && (alloc_pair_idx_o != alloc_idx_o),
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_alloc_within_free,
+              alloc_gnt |-> $countones(free_q) >= (alloc_pair_i ? 2 : 1), clk_i, rst_ni)
   for (genvar i = 0; i < N_WR; i++) begin : g_wr_chk
     `SHN_ASSERT_HANDSHAKE(a_wr_stable, wr_valid_i[i], wr_ready_o[i], wr_i[i], clk_i, rst_ni)
   end

@@ -27,6 +27,7 @@ module shn_poc_queue
     output logic           [      1:0]             vcam_hit_o,
     output logic                                   pass_demoted_o,
     output logic           [N_TRK-1:0][  LB_W-1:0] trk_lb_o,
+    output logic           [N_TRK-1:0][  LB_W-1:0] trk_wdata_lb_o,
     output logic           [ N_LB-1:0]             lb_fill_o,
     output logic                                   snp_cmd_valid_o,
     output shn_snp_cmd_t                           snp_cmd_o,
@@ -57,8 +58,11 @@ module shn_poc_queue
     input  logic           [TRK_W-1:0]             atom_done_trk_i,
     input  logic                                   atom_illegal_i,
     output logic                                   lb_alloc_req_o,
+    output logic                                   lb_alloc_pair_o,
     input  logic                                   lb_alloc_ready_i,
+    input  logic                                   lb_alloc_pair_ready_i,
     input  logic           [ LB_W-1:0]             lb_alloc_idx_i,
+    input  logic           [ LB_W-1:0]             lb_alloc_pair_idx_i,
     output logic                                   lb_free_valid_o,
     output logic           [ LB_W-1:0]             lb_free_idx_o,
     input  logic                                   wbq_release_i,
@@ -85,6 +89,7 @@ module shn_poc_queue
   // Requests and grants
   logic          [N_TRK-1:0]             pass_req;
   logic          [N_TRK-1:0]             lb_req;
+  logic          [N_TRK-1:0]             lb_pair;
   logic          [N_TRK-1:0]             lb_free_req;
   logic          [N_TRK-1:0]             snp_req;
   logic          [N_TRK-1:0]             mem_req;
@@ -200,6 +205,7 @@ module shn_poc_queue
         .wbq_release_i   (wbq_release_i || turn_here),
         .lb_gnt_i        (lb_gnt[t] && lb_alloc_gnt),
         .lb_idx_i        (lb_alloc_idx_i),
+        .lb_pair_idx_i   (lb_alloc_pair_idx_i),
         .lb_free_gnt_i   (lb_free_gnt[t]),
         .alt_free_gnt_i  (alt_free_gnt[t] && !main_free_valid),
         .snp_gnt_i       (snp_gnt[t]),
@@ -223,10 +229,12 @@ module shn_poc_queue
         .lock_o          (trk_lock_o[t]),
         .lb_valid_o      (lb_valid[t]),
         .lb_o            (trk_lb_o[t]),
+        .wdata_lb_o      (trk_wdata_lb_o[t]),
         .lb_merge_o      (lb_merge[t]),
         .pass_req_o      (pass_req[t]),
         .pass_o          (pass_all[t]),
         .lb_req_o        (lb_req[t]),
+        .lb_pair_o       (lb_pair[t]),
         .lb_free_req_o   (lb_free_req[t]),
         .alt_free_req_o  (alt_free_req[t]),
         .alt_lb_o        (alt_lb[t]),
@@ -471,16 +479,39 @@ module shn_poc_queue
   // Line buffers: the allocation is granted in the cycle it is asked for. The winner is not held
   // while the pool is empty, because a head that a back-invalidation displaces withdraws its
   // request, and a held grant would hand it the next free buffer.
+  //
+  // A tracker that needs two buffers gets both in one grant. When such a pair wins while fewer
+  // than two are free, it reserves the pool: from then on only its request goes to the arbiter,
+  // so single requests cannot keep taking the one free buffer. The reservation ends when the
+  // pair is granted or its tracker stops asking.
   logic [TRK_W-1:0] lb_gnt_idx;
+  logic [N_TRK-1:0] lb_ask;
+  logic [N_TRK-1:0] lb_reserve_q;
+  logic             lb_reserved;
+  logic             lb_gnt_pair;
 
-  assign lb_alloc_gnt = lb_alloc_req_o && lb_alloc_ready_i;
+  assign lb_reserved = (lb_req & lb_reserve_q) != '0;
+  assign lb_ask = lb_reserved ? (lb_req & lb_reserve_q) : lb_req;
+  assign lb_gnt_pair = (lb_gnt & lb_pair) != '0;
+  assign lb_alloc_pair_o = lb_gnt_pair;
+  assign lb_alloc_gnt = lb_alloc_req_o && (lb_gnt_pair ? lb_alloc_pair_ready_i : lb_alloc_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_reserve_q <= '0;
+    end else if (lb_alloc_gnt || !lb_gnt_pair) begin
+      lb_reserve_q <= '0;
+    end else begin
+      lb_reserve_q <= lb_gnt;
+    end
+  end
 
   shn_rr_arb #(
       .N(N_TRK)
   ) u_lb_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (lb_req),
+      .req_i      (lb_ask),
       .advance_i  (lb_alloc_gnt),
       .gnt_o      (lb_gnt),
       .gnt_idx_o  (lb_gnt_idx),
@@ -582,6 +613,12 @@ module shn_poc_queue
                         rst_ni)
   `SHN_ASSERT(a_poc_alloc_free, alloc_take |-> trk_free_o[alloc_trk_i], clk_i, rst_ni)
 
+  // Buffers go only to the head of a line, and a held reservation is served before anyone else
+  `SHN_ASSERT(a_poc_lb_head, (lb_gnt & ~head) == '0, clk_i, rst_ni)
+  `SHN_ASSERT(a_poc_lb_reserved,
+              lb_alloc_gnt && (lb_req & lb_reserve_q) != '0 |-> lb_gnt == lb_reserve_q, clk_i,
+              rst_ni)
+
   // A command that moves data through a line buffer only goes out once it has one
   `SHN_ASSERT(
       a_poc_snp_has_lb,
@@ -597,7 +634,11 @@ module shn_poc_queue
       clk_i, rst_ni)
   `SHN_ASSERT(
       a_poc_rsp_has_lb,
-      rsp_cmd_valid_o && rsp_cmd_o.kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID} |-> lb_valid[rsp_cmd_o.trk] && trk_lb_o[rsp_cmd_o.trk] == rsp_cmd_o.lb,
+      rsp_cmd_valid_o && rsp_cmd_o.kind == RC_COMP_DATA_LB |-> lb_valid[rsp_cmd_o.trk] && trk_lb_o[rsp_cmd_o.trk] == rsp_cmd_o.lb,
+      clk_i, rst_ni)
+  `SHN_ASSERT(
+      a_poc_dbid_has_lb,
+      rsp_cmd_valid_o && rsp_cmd_o.kind inside {RC_COMP_DBID, RC_DBID} |-> lb_valid[rsp_cmd_o.trk] && trk_wdata_lb_o[rsp_cmd_o.trk] == rsp_cmd_o.lb,
       clk_i, rst_ni)
 
   // Locks live exactly as long as their tracker

@@ -99,7 +99,7 @@ module shn_trk_done
       end else if (kind_i.atomic) begin
         if (snp_done_i.data_rcvd) begin
           d.data_in_lb = 1'b1;
-          d.alt_need   = 1'b1;
+          d.atom_line  = 1'b1;
         end else begin
           step.atom_fetch     = 1'b1;
           step.atom_fetch_src = q.fallback;
@@ -138,7 +138,7 @@ module shn_trk_done
           end else if (kind_i.atomic) begin
             // An old line read with an error is not used. The buffer keeps each beat's error for
             // CompData, and the done carries the error that AtomicStore's Comp takes.
-            d.alt_need = 1'b1;
+            d.atom_line = 1'b1;
             if (mem_done_i.err inside {ERR_DERR, ERR_NDERR}) begin
               d.atom_skip = 1'b1;
               d.resp_err  = mem_done_i.err;
@@ -206,7 +206,7 @@ module shn_trk_done
             d.mem_kind = q.then_mem_kind;
           end else if (kind_i.atomic) begin
             d.data_in_lb = 1'b1;
-            d.alt_need   = 1'b1;
+            d.atom_line  = 1'b1;
           end
           d.then_write = 1'b0;
           d.then_mem   = 1'b0;
@@ -262,8 +262,7 @@ module shn_trk_done
         d.stash_data = 1'b1;
         d.cancel     = (wdata_ev_i.ev == EV_WDATA_CANCEL) || (q.resp_err == ERR_NDERR);
       end else if (kind_i.atomic) begin
-        step.atom_refuse = q.atom_skip;
-        d.atom_pend = !q.atom_skip;
+        d.atom_data = 1'b1;
       end else begin
         d.data_in_lb = wdata_ev_i.ev == EV_WDATA && wdata_ev_i.resp.state != ST_I;
         d.data_dirty = wdata_ev_i.ev == EV_WDATA

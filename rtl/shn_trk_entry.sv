@@ -26,6 +26,7 @@ module shn_trk_entry
     // Command grants
     input  logic                        lb_gnt_i,
     input  logic           [  LB_W-1:0] lb_idx_i,
+    input  logic           [  LB_W-1:0] lb_pair_idx_i,
     input  logic                        lb_free_gnt_i,
     input  logic                        alt_free_gnt_i,
     input  logic                        snp_gnt_i,
@@ -51,11 +52,13 @@ module shn_trk_entry
     output shn_trk_lock_t               lock_o,
     output logic                        lb_valid_o,
     output logic           [  LB_W-1:0] lb_o,
+    output logic           [  LB_W-1:0] wdata_lb_o,
     output logic                        lb_merge_o,
     // Requests
     output logic                        pass_req_o,
     output shn_pass_req_t               pass_o,
     output logic                        lb_req_o,
+    output logic                        lb_pair_o,
     output logic                        lb_free_req_o,
     output logic                        alt_free_req_o,
     output logic           [  LB_W-1:0] alt_lb_o,
@@ -87,12 +90,13 @@ module shn_trk_entry
   shn_trk_state_t d;
   logic           idle;
   logic           lb_return;
+  logic           alt_return;
 
   assign idle = !(q.pass_want || q.pass_fly || q.wbq_wait || q.lb_need || q.lb_valid || q.lb_free
       || q.snp_pend || q.mem_pend || q.da_pend || q.rsp_pend || q.snp_wait || q.mem_wait
       || q.da_wait || q.rsp_wait || q.ack_wait || q.wdata_wait || q.place_want
       || q.old_line_want || q.alt_need || q.alt_valid || q.atom_pend || q.atom_wait
-      || q.stash_build);
+      || q.atom_line || q.atom_data || q.stash_build);
 
   // Request kinds
   logic          is_req;
@@ -168,6 +172,7 @@ module shn_trk_entry
       .wbq_release_i (wbq_release_i),
       .lb_gnt_i      (lb_gnt_i),
       .lb_idx_i      (lb_idx_i),
+      .lb_pair_idx_i (lb_pair_idx_i),
       .lb_free_gnt_i (lb_free_gnt_i),
       .alt_free_gnt_i(alt_free_gnt_i),
       .snp_gnt_i     (snp_gnt_i),
@@ -224,10 +229,19 @@ module shn_trk_entry
     // new one once it heads the line again. It has decided nothing, so the buffer is empty, and
     // keeping it could leave none for the back-invalidations. A pass in the issue register or
     // the pipeline still names the buffer, so the buffer goes only after that pass has replayed.
-    lb_return = !head_i && !pass_held_i && !d.pass_fly && d.lb_valid;
+    // An atomic gives back both of its buffers. Either one may go first, and if the tracker heads
+    // the line again before the other has gone, that one goes too, so that the two are taken
+    // again as a pair.
     if (lb_free_gnt_i && (q.pass_want || q.wbq_wait)) begin
       d.lb_need = 1'b1;
     end
+    if (alt_free_gnt_i && q.alt_return) begin
+      d.alt_need = 1'b1;
+    end
+    lb_return = (!head_i || d.alt_need) && !pass_held_i && !d.pass_fly && d.lb_valid;
+    alt_return = (!head_i || d.lb_need) && !pass_held_i && !d.pass_fly && d.alt_valid
+        && (d.pass_want || d.wbq_wait) && d.pass_kind != PASS_COMPLETE;
+    d.alt_return = alt_return;
 
     // A line buffer that nothing will use again is freed. An instruction fill keeps its buffer
     // until its response is out, because only then does it write the data or just the victim.
@@ -235,8 +249,8 @@ module shn_trk_entry
         || d.snp_wait || ((d.mem_pend || d.mem_wait) && d.mem_kind != MEM_READ_DMT)
         || ((d.da_pend || d.da_wait) && d.da_op != DA_READ_OUT)
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
-        || d.wdata_wait || d.place_want || d.old_line_want || d.alt_need || d.atom_pend
-        || d.atom_wait || d.stash_build
+        || d.wdata_wait || d.place_want || d.old_line_want || d.atom_line || d.atom_data
+        || d.atom_pend || d.atom_wait || d.stash_build
         || (d.fill && (d.info.cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait))));
 
     // Retire, and allocation of the free tracker
@@ -258,6 +272,9 @@ module shn_trk_entry
         d.lb_need = alloc_data_i.kind == TRK_FLUSH || (alloc_data_i.kind == TRK_REQ
             && alloc_data_i.cls inside {CLS_COPY_BACK, CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP, CLS_CMO,
                                         CLS_ATOMIC});
+        d.alt_need = alloc_data_i.kind == TRK_REQ && alloc_data_i.cls == CLS_ATOMIC
+            && shn_atomic_legal(alloc_data_i.req.opcode, alloc_data_i.req.atomic_op,
+                                alloc_data_i.req.size, alloc_data_i.req.addr[LINE_OFS_W-1:0]);
       end
     end
   end
@@ -277,13 +294,18 @@ module shn_trk_entry
   assign lock_o = q.lock;
   assign lb_valid_o = q.lb_valid;
   assign lb_o = q.lb;
+  assign wdata_lb_o = q.alt_valid ? q.alt : q.lb;
   assign lb_merge_o = q.lb_valid && q.read_merge;
 
-  // A pass that will need a line buffer waits for it
-  assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need;
-  assign lb_req_o = q.busy && head_i && ((q.lb_need && !q.lb_valid) || q.alt_need);
+  // A pass that will need a line buffer waits for it. A legal atomic asks for its two buffers
+  // as one pair, and only while it holds neither. It also asks for no pass while it offers its
+  // operand's buffer back, because a grant of that offer would leave the pass without it.
+  assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need && !q.alt_need
+      && !q.alt_return;
+  assign lb_req_o = q.busy && head_i && q.lb_need && !q.lb_valid && !q.alt_valid;
+  assign lb_pair_o = q.alt_need;
   assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
-  assign alt_free_req_o = q.busy && q.alt_free && q.alt_valid;
+  assign alt_free_req_o = q.busy && (q.alt_free || q.alt_return) && q.alt_valid;
   assign alt_lb_o = q.alt;
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
   assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid);
@@ -381,8 +403,8 @@ module shn_trk_entry
         aop: q.info.req.atomic_op,
         size: q.info.req.size,
         offset: q.info.req.addr[LINE_OFS_W-1:0],
-        line_lb: q.alt,
-        operand_lb: q.lb
+        line_lb: q.lb,
+        operand_lb: q.alt
     };
 
     rsp_cmd_o = '0;
@@ -400,6 +422,9 @@ module shn_trk_entry
     end
     rsp_cmd_o.resp_err = q.rsp_err;
     rsp_cmd_o.lb = rsp_needs_lb ? q.lb : '0;
+    if (q.rsp_kind inside {RC_COMP_DBID, RC_DBID}) begin
+      rsp_cmd_o.lb = wdata_lb_o;
+    end
     if (q.stash_to_target) begin
       rsp_cmd_o.tgt_id = NID_W'(q.info.req.stash_nid);
       rsp_cmd_o.txn_id = TXN_W'(IDX);
@@ -428,10 +453,24 @@ module shn_trk_entry
   `SHN_ASSERT(a_trk_sleeper_undecided_state,
               q.busy && !head_i |-> q.pass_want || q.pass_fly || q.wbq_wait, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_sleeper_empty_lb,
-              q.busy && !head_i |-> !q.data_in_lb && !q.wdata_wait && !q.alt_valid, clk_i, rst_ni)
+              q.busy && !head_i |-> !q.data_in_lb && !q.wdata_wait, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_sleeper_returns_lb,
               q.busy && !head_i && q.lb_valid && !q.pass_fly && !pass_held_i
               |=> lb_free_req_o || !q.lb_valid, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_sleeper_returns_alt,
+              q.busy && !head_i && q.alt_valid && !q.pass_fly && !pass_held_i
+              |=> alt_free_req_o || !q.alt_valid, clk_i, rst_ni)
+  // No tracker holds one line buffer while it waits for another: one that needs a pair and
+  // still holds half of it is giving that half back
+  `SHN_ASSERT(a_trk_pair_lb_returned, q.busy && q.alt_need && q.lb_valid |-> q.lb_free, clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_trk_pair_alt_returned, q.busy && q.lb_need && q.alt_valid |-> q.alt_return,
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_pair_request, lb_req_o && lb_pair_o |-> is_atomic && !q.lb_valid
+              && !q.alt_valid, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_pair_before_pass,
+              pass_req_o && is_atomic && q.pass_kind != PASS_COMPLETE && pass_o.atomic_legal
+              |-> q.lb_valid && q.alt_valid, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_sleeper_quiet,
               q.busy && !head_i |-> !q.snp_wait && !q.mem_wait && !q.da_wait && !q.rsp_wait,
               clk_i, rst_ni)

@@ -65,11 +65,15 @@ package shn_trk_pkg;
     logic                 rsp_wait;
     logic                 ack_wait;
     logic                 wdata_wait;
-    // Atomics: the old line's buffer beside the operand's, and the ALU
+    // Atomics: the operand's buffer beside the old line's, taken with it as a pair, the old line
+    // and the operand each in, and the ALU
     logic                 alt_need;
     logic                 alt_valid;
     logic [LB_W-1:0]      alt;
     logic                 alt_free;
+    logic                 alt_return;
+    logic                 atom_line;
+    logic                 atom_data;
     logic                 atom_pend;
     logic                 atom_wait;
     logic                 atom_skip;

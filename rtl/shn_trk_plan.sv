@@ -14,6 +14,7 @@ module shn_trk_plan
     input  logic                       wbq_release_i,
     input  logic                       lb_gnt_i,
     input  logic           [ LB_W-1:0] lb_idx_i,
+    input  logic           [ LB_W-1:0] lb_pair_idx_i,
     input  logic                       lb_free_gnt_i,
     input  logic                       alt_free_gnt_i,
     input  logic                       snp_gnt_i,
@@ -56,6 +57,11 @@ module shn_trk_plan
       d.lb_valid = 1'b1;
       d.lb = lb_idx_i;
     end
+    if (lb_gnt_i && q.alt_need) begin
+      d.alt_need  = 1'b0;
+      d.alt_valid = 1'b1;
+      d.alt       = lb_pair_idx_i;
+    end
     if (alt_free_gnt_i) begin
       d.alt_free  = 1'b0;
       d.alt_valid = 1'b0;
@@ -65,13 +71,6 @@ module shn_trk_plan
       d.lb_valid = 1'b0;
     end
 
-    // An atomic's old line stays in its buffer, and the operand gets a new one
-    if (lb_gnt_i && q.alt_need) begin
-      d.alt_need     = 1'b0;
-      d.alt_valid    = 1'b1;
-      d.alt          = q.lb;
-      step.send_dbid = 1'b1;
-    end
     if (snp_gnt_i) begin
       d.snp_pend = 1'b0;
       d.snp_wait = 1'b1;
@@ -243,10 +242,12 @@ module shn_trk_plan
               d.mem_kind = MEM_READ_NODE;
             end
           end else if (kind_i.atomic) begin
-            // An illegal atomic only takes its data; the others fetch the old line first
+            // The operand comes into its own buffer while the old line is fetched into the
+            // other. An illegal atomic has no old line and only takes its data.
+            step.send_dbid = 1'b1;
             if (res_i.resp_err == ERR_NDERR) begin
-              d.atom_skip    = 1'b1;
-              step.send_dbid = 1'b1;
+              d.atom_skip = 1'b1;
+              d.atom_line = 1'b1;
             end else if (res_i.snp_valid) begin
               d.snp_pend = 1'b1;
             end else begin

@@ -106,7 +106,13 @@ module shn_trk_steps
       end
     end
 
-    // Atomics
+    // Atomics: the old line and the operand are both in, so the ALU runs, or the atomic is refused
+    if (kind_i.atomic && d.atom_line && d.atom_data) begin
+      d.atom_line      = 1'b0;
+      d.atom_data      = 1'b0;
+      d.atom_pend      = !d.atom_skip;
+      step.atom_refuse = d.atom_skip;
+    end
     if (alu_gnt_i) begin
       d.atom_pend = 1'b0;
       d.atom_wait = 1'b1;
@@ -121,8 +127,6 @@ module shn_trk_steps
         d.alt_free       = 1'b1;
         step.atom_refuse = 1'b1;
       end else begin
-        d.lb               = q.alt;
-        d.alt              = q.lb;
         d.alt_free         = kind_i.atomic_store;
         d.data_in_lb       = 1'b1;
         d.data_dirty       = 1'b1;
@@ -169,9 +173,7 @@ module shn_trk_steps
     if (step.atom_refuse && kind_i.atomic_store) begin
       step.send_comp = 1'b1;
       d.alt_free     = d.alt_valid;
-    end else if (step.atom_refuse && q.atom_skip && d.alt_valid) begin
-      d.lb       = q.alt;
-      d.alt      = q.lb;
+    end else if (step.atom_refuse && d.atom_skip && d.alt_valid) begin
       d.alt_free = 1'b1;
       d.rsp_pend = 1'b1;
       d.rsp_kind = RC_COMP_DATA_LB;

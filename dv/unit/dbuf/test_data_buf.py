@@ -113,7 +113,10 @@ class Bench:
         self.allocated = set()
         self.trk_lb = [random.randrange(N_LB) for _ in range(N_TRK)]
         self.alloc_req = False
+        self.alloc_pair = False
+        self.pool_free = set(range(N_LB))
         self.grants = []
+        self.pair_grants = []
         self.free_next = []
         self.wr_q = [[] for _ in range(3)]
         self.rd_q = [[] for _ in range(3)]
@@ -140,7 +143,7 @@ class Bench:
         dut.rst_ni.value = 0
         dut.node_id_i.value = NODE_ID
         dut.lb_pwr_i.value = 0
-        for name in ("alloc_req_i", "free_valid_i", "free_idx_i", "wr_valid_i", "wr_i",
+        for name in ("alloc_req_i", "alloc_pair_i", "free_valid_i", "free_idx_i", "wr_valid_i", "wr_i",
                      "rd_valid_i", "rd_i", "rsp_in_valid_i", "rsp_in_flit_i", "dat_in_valid_i",
                      "dat_in_flit_i", "rsp_cmd_valid_i", "rsp_cmd_i", "ing_rsp_valid_i",
                      "ing_rsp_flit_i", "da_dat_valid_i", "da_dat_flit_i", "rsp_out_ready_i",
@@ -158,6 +161,7 @@ class Bench:
         for trk, lb in enumerate(self.trk_lb):
             word |= lb << (trk * LB_W)
         self.dut.trk_lb_i.value = word
+        self.dut.trk_wdata_lb_i.value = word
 
     async def allocate(self, count):
         got = []
@@ -185,6 +189,7 @@ class Bench:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
             dut.alloc_req_i.value = int(self.alloc_req)
+            dut.alloc_pair_i.value = int(self.alloc_pair)
             frees = self.free_next[:2]
             self.free_next = self.free_next[2:]
             dut.free_valid_i.value = sum(1 << i for i in range(len(frees)))
@@ -227,16 +232,30 @@ class Bench:
                     self.rd_expect[port] = None
             for model in self.lb.values():
                 model.settle(self.cycle)
-            if int(dut.alloc_req_i.value) and int(dut.alloc_ready_o.value):
+            # The readies count the buffers free in this cycle; a free counts from the next
+            pair = int(dut.alloc_pair_i.value)
+            assert int(dut.alloc_ready_o.value) == (len(self.pool_free) >= 1)
+            assert int(dut.alloc_pair_ready_o.value) == (len(self.pool_free) >= 2)
+            ready = int(dut.alloc_pair_ready_o.value if pair else dut.alloc_ready_o.value)
+            if int(dut.alloc_req_i.value) and ready:
                 lb = int(dut.alloc_idx_o.value)
+                taken = [lb]
                 assert lb not in self.allocated, lb
-                assert lb == min(set(range(N_LB)) - self.allocated), lb
-                self.allocated.add(lb)
+                assert lb == min(self.pool_free), lb
+                if pair:
+                    other = int(dut.alloc_pair_idx_o.value)
+                    assert other == max(self.pool_free) and other != lb, (lb, other)
+                    taken.append(other)
+                    self.pair_grants.append((lb, other))
+                for index in taken:
+                    self.allocated.add(index)
+                    self.pool_free.discard(index)
+                    self.lb[(index, 0)] = BeatModel()
+                    self.lb[(index, 1)] = BeatModel()
                 self.grants.append(lb)
-                self.lb[(lb, 0)] = BeatModel()
-                self.lb[(lb, 1)] = BeatModel()
             else:
-                assert not self.alloc_req or len(self.allocated) == N_LB
+                assert not self.alloc_req or len(self.pool_free) < (2 if pair else 1)
+            self.pool_free |= set(frees)
             wr_ready = int(dut.wr_ready_o.value)
             for port in range(3):
                 if heads[port] is not None and (wr_ready >> port) & 1:
@@ -317,6 +336,42 @@ async def test_alloc_free(dut):
     await ClockCycles(dut.clk_i, 2)
     got = await bench.allocate(2)
     assert got == [7, 19]
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_pair_alloc(dut):
+    """A pair takes the lowest and the highest free buffer, and only while two are free in its
+    own cycle. The bench checks both readies against its count of free buffers every cycle, in
+    which a buffer freed in a cycle counts from the next one."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.allocate(N_LB - 2)
+
+    async def pairs(count, cycles=6):
+        bench.alloc_req = bench.alloc_pair = True
+        for _ in range(cycles):
+            await FallingEdge(dut.clk_i)
+            if len(bench.pair_grants) == count:
+                break
+        bench.alloc_req = bench.alloc_pair = False
+        return bench.pair_grants
+
+    # The last two go as one pair
+    assert await pairs(1) == [(N_LB - 2, N_LB - 1)]
+
+    # With one buffer free a pair waits, also through the cycle that frees a second one
+    bench.free_next = [5]
+    await ClockCycles(dut.clk_i, 2)
+    bench.alloc_req = bench.alloc_pair = True
+    await ClockCycles(dut.clk_i, 4)
+    assert len(bench.pair_grants) == 1, "a pair was granted with one buffer free"
+    bench.free_next = [9]
+    assert (await pairs(2))[1] == (5, 9)
+
+    # Two freed in the cycle of the request
+    bench.free_next = [3, 20]
+    assert (await pairs(3))[2] == (3, 20)
     await bench.drain()
 
 

@@ -47,7 +47,7 @@ class Request:
     """One request as the requester and the checks see it."""
 
     def __init__(self, trk, line, opcode=None, src_id=3, txn_id=0x21, qos=5, excl=0, instr=0,
-                 kind=None, presence=0, part_id=0):
+                 kind=None, presence=0, part_id=0, size=0):
         self.trk = trk
         self.line = line
         self.opcode = P["REQ_READ_SHARED"] if opcode is None else opcode
@@ -59,6 +59,7 @@ class Request:
         self.kind = P["TRK_REQ"] if kind is None else kind
         self.presence = presence
         self.part_id = part_id
+        self.size = size
         self.passes = []
         self.data_sent = []
         self.seen_busy = False
@@ -71,7 +72,7 @@ class Request:
     def alloc_word(self):
         req = REQ.pack(qos=self.qos, src_id=self.src_id, txn_id=self.txn_id, opcode=self.opcode,
                        addr=self.line << P["LINE_OFS_W"], allow_retry=1, excl=self.excl,
-                       instr=self.instr, part_id=self.part_id, exp_comp_ack=1)
+                       instr=self.instr, part_id=self.part_id, exp_comp_ack=1, size=self.size)
         if self.kind == P["TRK_BACK_INV"]:
             cls = P["CLS_BACK_INV"]
         elif self.kind == P["TRK_FLUSH"]:
@@ -163,6 +164,7 @@ class PocEnv:
                      "da_done_valid_i", "da_done_i",
                      "rsp_cmd_ready_i", "ev_valid_i", "ev_i", "atom_cmd_ready_i",
                      "atom_done_valid_i", "atom_done_trk_i", "lb_alloc_ready_i", "lb_alloc_idx_i",
+                     "lb_alloc_pair_ready_i", "lb_alloc_pair_idx_i",
                      "wbq_release_i", "turn_wake_valid_i", "turn_wake_trk_i", "cfg_i",
                      "node_id_i"):
             getattr(dut, name).value = 0
@@ -267,30 +269,34 @@ class PocEnv:
         ready["da_queues"] = da_ready
         dut.rsp_cmd_ready_i.value = ready["rsp"]
 
-        # Line buffers: granted in the cycle asked, when one is free
+        # Line buffers: granted in the cycle asked, when one is free, or two for a pair
         lb_gnt = 0
-        lb_idx = 0
+        lb_idx = self.lb_pool[0] if self.lb_pool else 0
+        pair_idx = self.lb_pool[-1] if self.lb_pool else 0
         await ReadOnly()
         lb_req = int(dut.lb_alloc_req_o.value)
-        if lb_req and self.lb_pool:
-            lb_gnt = 1
-            lb_idx = self.lb_pool[0]
+        lb_pair = int(dut.lb_alloc_pair_o.value)
+        if lb_req and len(self.lb_pool) >= (2 if lb_pair else 1):
+            lb_gnt = 2 if lb_pair else 1
         # The grant is an input of this same cycle, so it is driven once the request is seen
-        await self._drive_late(int(bool(self.lb_pool)), lb_idx)
+        await self._drive_late(int(bool(self.lb_pool)), lb_idx, int(len(self.lb_pool) >= 2),
+                               pair_idx)
 
-        self._sample(now, alloc, result, snp, mem, da, ev_valid, ev_word, ready, lb_gnt, lb_idx,
-                     release)
+        self._sample(now, alloc, result, snp, mem, da, ev_valid, ev_word, ready,
+                     [lb_idx, pair_idx][:lb_gnt], release)
         self.cycle_no += 1
 
-    async def _drive_late(self, ready, idx):
+    async def _drive_late(self, ready, idx, pair_ready, pair_idx):
         # Inputs cannot be written in the read-only phase, so step to a later time of the
         # same cycle. The request comes from flops, so it does not change with the ready.
         await Timer(1, unit="ns")
         self.dut.lb_alloc_ready_i.value = ready
         self.dut.lb_alloc_idx_i.value = idx
+        self.dut.lb_alloc_pair_ready_i.value = pair_ready
+        self.dut.lb_alloc_pair_idx_i.value = pair_idx
         await ReadOnly()
 
-    def _sample(self, now, alloc, result, snp, mem, da, ev_valid, ev_word, ready, lb_gnt, lb_idx,
+    def _sample(self, now, alloc, result, snp, mem, da, ev_valid, ev_word, ready, lb_taken,
                 release):
         dut = self.dut
         if alloc:
@@ -308,10 +314,10 @@ class PocEnv:
         if int(dut.proto_err_o.value):
             self.proto_errs += 1
 
-        if lb_gnt:
-            self.lb_pool.remove(lb_idx)
-            self.lb_owner[lb_idx] = "pending"
-            self.note("lb_alloc", lb=lb_idx)
+        for idx in lb_taken:
+            self.lb_pool.remove(idx)
+            self.lb_owner[idx] = "pending"
+            self.note("lb_alloc", lb=idx)
         if int(dut.lb_free_valid_o.value):
             idx = int(dut.lb_free_idx_o.value)
             owner = self.lb_owner.pop(idx, None)

@@ -42,7 +42,9 @@ async def atomic_with_read_error(dut, opcode, err):
     """One atomic whose memory read of the old line is done with `err`."""
     env = PocEnv(dut, atomic_miss_plan, mem_err=lambda request, cmd: err)
     await env.start()
-    request = env.add(Request(trk=11, line=LINE, opcode=opcode, src_id=17))
+    # A legal size, so that the tracker takes the operand's buffer beside the old line's
+    size = 3 if opcode == P["REQ_ATOMIC_COMPARE"] else 0
+    request = env.add(Request(trk=11, line=LINE, opcode=opcode, src_id=17, size=size))
     await run_without_alu(env)
     assert [i["kind"] for _, i in env.events_of("pass", 11)] == [P["PASS_FIRST"]]
     read_cycle, read = only(env.events_of("mem", 11), "memory command")
@@ -51,7 +53,9 @@ async def atomic_with_read_error(dut, opcode, err):
     responses = [(c, i["cmd"]) for c, i in env.events_of("rsp", 11)]
     assert len(responses) == 2, responses
     (dbid_cycle, dbid), (last_cycle, last) = responses
-    assert dbid["kind"] == P["RC_DBID"] and dbid_cycle > read_cycle
+    # DBIDResp follows the deciding pass and does not wait for the old line, which memory
+    # answers 6 cycles after the read
+    assert dbid["kind"] == P["RC_DBID"] and dbid_cycle < read_cycle + 6, (dbid_cycle, read_cycle)
     assert dbid["lb"] != read["cmd"]["lb"], "the operand would land on the old line"
     assert request.retired_at is not None, "tracker never retired"
     env.check_clean()
