@@ -285,6 +285,17 @@ The line-buffer arbiter does not keep its winner while the pool is empty. A head
 buffer withdraws its request when it is displaced, and a kept grant would hand it the next free
 buffer.
 
+An atomic asks for its two buffers as one pair (see Atomics and stashing writes). The pool grants
+a pair from a second ready, "two or more free", which it registers from its next free set as it
+does the first. Both readies are therefore exact in the cycle of a grant, because a buffer freed in
+that cycle only counts from the next one and the single grant of the cycle is all that takes
+buffers. A pair is the lowest and the highest free buffer. When a pair request wins the round
+robin while fewer than two buffers are free, the arbiter is reserved for it: it sees only that
+request until the pair is granted or its tracker stops asking. Without the reservation, single
+requests could keep taking the one free buffer and the pair would wait for ever. The pool checks
+in simulation that no grant takes more buffers than are free (``a_alloc_within_free``), and the
+queue that a reserved pair is served first (``a_poc_lb_reserved``).
+
 The same locks keep the scrubber and the flush walk away from ways in use.
 
 Retry table
@@ -455,10 +466,10 @@ after the pick, where the flat form waited for the pick across all 64 and then d
 select. This path, from a tracker's state through the pick into the data array's hit path, was
 the data array's worst at 400 MHz.
 
-Copy-backs, writes, CMOs and flush trackers take their line buffer before the deciding pass. That
-pass can then take a write-back queue entry for a dirty victim or for the line itself, and it
-never replays for want of a buffer. Other requests ask for one only when they snoop or read
-memory into the node.
+Copy-backs, writes, CMOs, atomics and flush trackers take their line buffer before the deciding
+pass (an atomic takes two). That pass can then take a write-back queue entry for a dirty victim or
+for the line itself, and it never replays for want of a buffer. Other requests ask for one only
+when they snoop or read memory into the node.
 
 Most requests of the throughput mix need one pass. The second, completing pass runs only where the
 outcome depends on data the deciding pass could not see:
@@ -532,23 +543,36 @@ Atomics and stashing writes
 ---------------------------
 
 An atomic needs its old line and its operand side by side, so its tracker holds two line buffers.
-The old line comes into the first one, from snoop data, else from the SLC, else from memory. Only
-then does the tracker take a second buffer and send DBIDResp, so the write data lands in a buffer
-of its own and never merges into the old line. The atomics unit reads the beat that holds the
-operand from both buffers, runs the four-stage ALU, writes the new beat over the old line and,
-except for AtomicStore, copies the old line into the operand's buffer. The tracker then swaps the
-two, places the new line through a completing pass (kept dirty, as for copy-backs) and answers
-from the other buffer once the line is placed. The second buffer is freed through its own arbiter
-in the POC queue, in cycles in which no other buffer is freed. An illegal atomic is decided from
-the request alone, so its deciding pass sends only DBIDResp and the tracker answers with NDERR
-once the data is in.
+A legal atomic asks for both as one pair when it heads its line, and it has its deciding pass only
+once it holds them. That pass sends DBIDResp together with the snoops or the read of the old line.
+The write data lands in the operand's buffer (``alt`` in the tracker), which the data buffers look
+up per tracker beside the buffer for snoop data, so it never merges into the old line. The old line
+comes into the other buffer from snoop data, else from the SLC, else from memory. Once both are in,
+the atomics unit reads the beat that holds the operand from both buffers, runs the four-stage ALU,
+writes the new beat over the old line and, except for AtomicStore, copies the old line into the
+operand's buffer. The tracker places the new line through a completing pass (kept dirty, as for
+copy-backs), then swaps the two buffers and answers from the old line's copy. The operand's buffer
+is freed through its own arbiter in the POC queue, in cycles in which no other buffer is freed. An
+illegal atomic is decided from the request alone. It takes one buffer, its deciding pass sends
+only DBIDResp, and the tracker answers with NDERR once the data is in.
 
-When the memory read of the old line is done with an error, the tracker still takes the second
-buffer for the operand, but it skips the ALU and the placement. AtomicStore gets Comp with the
-done's error. The others get CompData from the old line's buffer with DERR in the response
-command, which tells the data buffers that every beat carries its own error. A beat without one
-goes out with the memory data and OK, an NDERR beat with zero data, and a beat that never got any
-data (an unmapped line) with zero data and NDERR.
+No tracker holds a line buffer while it waits for another. An atomic that read its old line into
+one buffer and only then asked for a second could stop the node, because 32 atomics that miss would
+hold every buffer and none could take its second. A head displaced by a back-invalidation gives
+back both buffers as it gives back one (see Victims and locks). When it heads its line again after
+only one has gone, the other goes too, and it asks for a new pair. The tracker checks in simulation
+that one which needs a pair and still holds half of it is giving that half back.
+
+For example, an AtomicStore to a line held by no cluster and absent from the SLC takes buffers 4
+and 31, sends DBIDResp from its deciding pass and reads memory into buffer 4, while the write data
+comes into buffer 31. The ALU writes the new line into buffer 4, and buffer 31 is freed.
+
+When the memory read of the old line is done with an error, the tracker skips the ALU and the
+placement once the operand is in. AtomicStore gets Comp with the done's error. The others get
+CompData from the old line's buffer with DERR in the response command, which tells the data buffers
+that every beat carries its own error. A beat without one goes out with the memory data and OK, an
+NDERR beat with zero data, and a beat that never got any data (an unmapped line) with zero data and
+NDERR.
 
 A stashing write builds its new line in one buffer like a WriteUnique, but it places nothing at
 its deciding pass. When the write data, every snoop answer and any old line are in, the tracker

@@ -1590,15 +1590,16 @@ CMOs do not change the exclusive monitors.
 Atomics
 -------
 
-Atomics run at the node on a line buffer. The deciding pass sends DBIDResp and SnpUnique to all
-present clusters, invalidates the SF entry and clears every monitor on the line except R's. Once
-every snoop is answered and the operand data is in, the node takes the old line from the dirty or
-clean snoop data, else from the SLC, else from memory (a read to the node). It computes the new
-line, which is then written into the SLC line if hit (dirty set, RRIP unchanged), else allocated
-as a dirty line, else written to memory. AtomicStore gets Comp. The others get CompData with the
-whole old line (both beats, every byte enable set, state I, ``resp_err`` OK) and send CompAck.
-The response is sent once the new line is in the SLC or its memory write is queued, so an
-unmapped address shows as NDERR in it (see Errors).
+Atomics run at the node on two line buffers, one for the old line and one for the operand. A legal
+atomic takes both together before its deciding pass, and never holds one while it waits for the
+other. The deciding pass sends DBIDResp and SnpUnique to all present clusters, invalidates the SF
+entry and clears every monitor on the line except R's. Once every snoop is answered and the operand
+data is in, the node takes the old line from the dirty or clean snoop data, else from the SLC, else
+from memory (a read to the node). It computes the new line, which is then written into the SLC line
+if hit (dirty set, RRIP unchanged), else allocated as a dirty line, else written to memory.
+AtomicStore gets Comp. The others get CompData with the whole old line (both beats, every byte
+enable set, state I, ``resp_err`` OK) and send CompAck. The response is sent once the new line is
+in the SLC or its memory write is queued, so an unmapped address shows as NDERR in it (see Errors).
 
 .. list-table:: Atomic operands
    :header-rows: 1
@@ -1937,15 +1938,14 @@ replayed. A request that is still in the REQ buffer holds no tracker, so its lin
 the request then waits behind the back-invalidation. A request that arrived before the deciding
 one, and was not retried, already holds a tracker.
 
-This keeps the node moving. A tracker that has had its deciding pass waits only for messages,
-the data array and the write-back queue, and never for another tracker's line, because its
-completing pass takes no held victim. So it retires, and it frees its ways, its line and its line
-buffer. The oldest live tracker can replay on ways and lines held by such trackers and on
-resources that they hold (line buffers, write-back queue entries, free trackers for a
-back-invalidation), and each of these is freed as they retire. For example, an AtomicStore
-waiting for a line buffer while 32 instruction fills hold every buffer gets one once the fills
-complete, also when each fill's victim is the line that the atomic's tracker holds, because those
-fills then allocate nothing.
+This keeps the node moving. A tracker that has had its deciding pass waits only for messages, the
+data array and the write-back queue, and never for another tracker's line, because its completing
+pass takes no held victim. So it retires, and it frees its ways, its line and its line buffer. The
+oldest live tracker can replay on ways and lines held by such trackers and on resources that they
+hold (line buffers, write-back queue entries, free trackers for a back-invalidation), and each of
+these is freed as they retire. For example, an AtomicStore waiting for its two line buffers while
+32 instruction fills hold every buffer gets them once the fills complete, also when each fill's
+victim is the line that the atomic's tracker holds, because those fills then allocate nothing.
 
 Locks depend on timing, so a model predicts the victim by applying the rules above with some
 subset of the ways that other live trackers may lock left out, and accepts the node's choice if one
@@ -2080,7 +2080,9 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
        of their next replays.
    * - Line buffers (32)
      - A pass that needs a buffer when none is free replays. Replays run oldest tracker first, so
-       the order in which waiting trackers get buffers is their age order.
+       the order in which waiting trackers get buffers is their age order. An atomic that is
+       picked while fewer than two buffers are free keeps its turn, and no other tracker gets a
+       buffer until it has both or a back-invalidation displaces it.
    * - Write-back queue
      - A request whose line has an entry waits until memory has answered Comp for it, so no read
        or later write overtakes a write-back. A pass, a flush pass included, takes an entry only
