@@ -60,3 +60,29 @@ async def atomic_compares_and_stashes_that_miss(dut):
                          dict(data=env.rng.getrandbits(512), be=0xFF, stash_nid=index)))
     await burst(env, requests)
     await finish(env)
+
+
+@cocotb.test()
+async def atomic_chains_beside_partial_writes(dut):
+    """Four atomics on each of six lines beside thirty-two partial writes that miss, mixed in one
+    burst. Only the head of a line asks for its pair, and the writes, which take one buffer
+    each, cannot keep a waiting pair from its buffers."""
+    env = await start(dut)
+    for memory in env.memory:
+        memory.latency = (4, 30)
+    kinds = [("AtomicStore", 3), ("AtomicLoad", 2), ("AtomicSwap", 1), ("AtomicCompare", 4)]
+    atomics = []
+    for index in range(24):
+        opcode, size = kinds[index % len(kinds)]
+        _, opcode, addr, fields = atomic(opcode, 200 + index % 6, size, env)
+        atomics.append((IO + index % N_IO, opcode, addr, fields))
+    writes = [(IO + index % N_IO, "WriteUniquePtl", line_addr(300 + index),
+               dict(data=env.rng.getrandbits(512), be=0xFF << (8 * (index % 8))))
+              for index in range(32)]
+    requests = []
+    while atomics or writes:
+        for queue in (atomics, writes):
+            if queue:
+                requests.append(queue.pop(0))
+    await burst(env, requests)
+    await finish(env)
