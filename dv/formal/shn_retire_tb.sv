@@ -11,6 +11,7 @@ module shn_retire_tb;
   shn_trk_alloc_t alloc_data;
   logic [8:0]     gnt;
   logic [LB_W-1:0] lb_idx;
+  logic [LB_W-1:0] lb_pair_idx;
   logic [10:0]    done;
   shn_snp_done_t  snp_done;
   shn_resp_err_e  mem_err;
@@ -39,6 +40,7 @@ module shn_retire_tb;
       .pass_gnt_i      (gnt[0]),
       .lb_gnt_i        (gnt[1]),
       .lb_idx_i        (lb_idx),
+      .lb_pair_idx_i   (lb_pair_idx),
       .lb_free_gnt_i   (gnt[2]),
       .alt_free_gnt_i  (gnt[3]),
       .snp_gnt_i       (gnt[4]),
@@ -199,6 +201,7 @@ module shn_retire_tb;
       done[9] = 1'($urandom);
       done[10] = 1'b0;
       lb_idx = LB_W'($urandom);
+      lb_pair_idx = lb_idx + LB_W'($urandom_range(1, N_LB - 1));
       snp_done = shn_snp_done_t'({$urandom, $urandom});
       if (snp_done.data_dirty) begin
         snp_done.data_rcvd = 1'b1;
