@@ -2,15 +2,19 @@
 
 import cocotb
 
-from poc_env import P, PocEnv, Request, resp
+from poc_env import S, LineOrder, P, PocEnv, Request, resp
+
+ATOM_CMD = S["shn_atom_cmd_t"]
+MEM_CMD = S["shn_mem_cmd_t"]
 
 ST_I = 0
 LINE = 0x05_1234_5678
 
 
 def miss_plan(request, word):
-    """Misses with no holder: an atomic reads its old line from memory, a write queues its own."""
-    if request.opcode == P["REQ_WRITE_UNIQUE_FULL"]:
+    """Misses with no holder: an atomic reads its old line from memory, a write or a
+    back-invalidation queues its own."""
+    if request.opcode == P["REQ_WRITE_UNIQUE_FULL"] or request.kind == P["TRK_BACK_INV"]:
         return dict(mem_write=1, wbq_idx=2)
     return dict(sf_set=0x1C, sf_way=4, sf_lock=1, dsrc=P["DSRC_MEM_NODE"], grant=resp(ST_I))
 
@@ -82,4 +86,53 @@ async def illegal_atomic_takes_one_buffer(dut):
     await steps(env, 20)
     assert len(allocations(env)) == 1, allocations(env)
     assert env.events_of("pass", 3), "the atomic had no pass"
+    assert not env.errors, env.errors
+
+
+def slow_dirty_snoop(request, cmd):
+    return dict(data_rcvd=1, data_dirty=1, delay=20)
+
+
+@cocotb.test()
+async def displaced_atomic_returns_both_buffers(dut):
+    """An AtomicLoad holds its pair and its first pass waits in the issue register when a
+    back-invalidation is placed in front of it. Once that pass has replayed, the tracker gives
+    back both buffers, and after the back-invalidation retires it takes a new pair and has its
+    deciding pass. The write data and the old line then go to different buffers of that pair,
+    which the ALU command names."""
+    env = PocEnv(dut, None, snoop_reply=slow_dirty_snoop)
+    LineOrder(env, miss_plan)
+    gate_open = [False]
+    env.gate["pass"] = lambda cycle: gate_open[0]
+    await env.start()
+    atomic = env.add(Request(trk=9, line=LINE, opcode=P["REQ_ATOMIC_LOAD"], src_id=33))
+    await steps(env, 6)
+    first_pair = {lb for _, lb in allocations(env)}
+    assert len(first_pair) == 2, allocations(env)
+    bi = env.add(Request(trk=41, line=LINE, kind=P["TRK_BACK_INV"], presence=0x3, qos=15))
+    await steps(env, 2)
+    gate_open[0] = True
+
+    alu = None
+    for _ in range(600):
+        await env.step()
+        if int(dut.atom_cmd_valid_o.value):
+            alu = ATOM_CMD.unpack(dut.atom_cmd_o.value)
+            break
+    assert bi.retired_at is not None, "the back-invalidation never retired"
+    assert alu is not None and alu["trk"] == atomic.trk, "the atomic never asked the ALU"
+    freed = {info["lb"] for cycle, info in env.events_of("lb_free") if cycle < bi.retired_at}
+    assert first_pair <= freed, f"buffers {sorted(first_pair - freed)} kept while displaced"
+    later = [(cycle, lb) for cycle, lb in allocations(env) if cycle > bi.alloc_at]
+    pair_cycles = [cycle for cycle, _ in later if cycle >= bi.retired_at]
+    assert len(pair_cycles) >= 2 and pair_cycles[0] == pair_cycles[1], later
+    new_pair = {lb for cycle, lb in later if cycle == pair_cycles[0]}
+    deciding = [cycle for cycle, info in env.events_of("pass", atomic.trk)]
+    assert deciding[-1] > pair_cycles[0], "the deciding pass went before the new pair"
+    (_, read), = [(c, i["cmd"]) for c, i in env.events_of("mem", atomic.trk)]
+    dbid = [i["cmd"] for _, i in env.events_of("rsp", atomic.trk)
+            if i["cmd"]["kind"] == P["RC_DBID"]]
+    assert len(dbid) == 1, dbid
+    assert {read["lb"], dbid[0]["lb"]} == new_pair, (read["lb"], dbid[0]["lb"], new_pair)
+    assert (alu["line_lb"], alu["operand_lb"]) == (read["lb"], dbid[0]["lb"]), alu
     assert not env.errors, env.errors
