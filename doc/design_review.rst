@@ -12,7 +12,7 @@ snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM i
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
 from a review, rows 37 to 40 from the review of row 36's change, rows 41 and 42 from a reading of the RTL and a
 test, rows 43 to 45 from the review of the turns for the kept write-back queue entry, rows 46 to
-49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix, row 56 from the random mixes, rows 57 to 62 from the review of the locks table, row 63 from the test of the kept entry under replays and rows 64 to 69 from the review of a change for it that was not built, rows 70 to 78 from the review of the link-drop record and row 79 from its tests. No requirement was eased by any fix. A row that names no
+49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix, row 56 from the random mixes, rows 57 to 62 from the review of the locks table, row 63 from the test of the kept entry under replays and rows 64 to 69 from the review of a change for it that was not built, rows 70 to 78 from the review of the link-drop record and row 79 from its tests, rows 80 to 84 from the review of the reset and link timing change, rows 85 to 87 from the review of the atomics' line-buffer pair and row 88 from a reading of the RTL after it. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -1237,8 +1237,9 @@ part in the change read the requirements and its plan, and rows 80 to 84 are the
        from the reset edge. Other registers that clear late can only cause a stray RAM access in
        that cycle, and every RAM is initialized or written before it is read. The non-link
        outputs still fall through the clear arcs.
-     - ``test_reset.py::link_outputs_move_only_at_edges`` checks the logic. The timing of the
-       mask is the layout's, and this change was not laid out.
+     - ``test_reset.py::link_outputs_move_only_at_edges`` checks the logic. Synthesis joined
+       the register copy with the last stage, so the copy is kept apart, and the reduced netlist
+       of ``make pnr`` times the mask as a path from one register.
    * - 82
      - A reset of the node alone while it is stopped, or during a quiescence request, returns
        ``qacceptn_o`` high while ``qreqn_i`` is low.
@@ -1267,3 +1268,56 @@ part in the change read the requirements and its plan, and rows 80 to 84 are the
        the node takes its first reset, at the edge that the reset table gives, and a pulse must
        meet the capture register's minimum pulse width in the cell library.
      - None, wording only.
+
+Review of the atomics' line-buffer pair
+---------------------------------------
+
+An atomic to a line that misses took its first line buffer before its first pass and asked for
+the second, for the operand, only after its old line had come back, so 32 such atomics held every
+buffer while each waited for another and the node hung. The change has an atomic ask for both
+buffers as one pair before its deciding pass, which then sends DBIDResp. No tracker holds a buffer
+while it waits for another. One reviewer read the change with the requirements, and rows 85 to
+87 are the findings. Row 88 came from a reading of the RTL after the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 85
+     - A pair waits for two free buffers while single requests keep taking each buffer that
+       frees, so the atomic never gets its pair.
+     - starvation
+     - A waiting pair reserves the buffer arbiter until it is granted or withdraws, and singles
+       are not granted meanwhile.
+     - ``dv/unit/poc/test_poc_buffers.py::pair_reserves_pool_against_single_requests`` and the
+       assertion ``a_poc_lb_reserved``
+   * - 86
+     - A registered flag that two buffers are free grants a pair in a cycle in which a single
+       grant or a free in flight leaves only one.
+     - data loss
+     - The pair is granted on the pool's free count of that cycle. The assertion
+       ``a_alloc_within_free`` checks that no grant takes more buffers than are free.
+     - ``dv/unit/dbuf/test_data_buf.py::test_pair_alloc``, whose bench checks both readies
+       against its own count every cycle
+   * - 87
+     - A tracker that sleeps behind an older one for the same line asks for its pair, and holds
+       two buffers that it cannot use while the older one waits for one.
+     - hang
+     - Only the head of a line's chain asks, as for a single buffer.
+     - ``dv/unit/poc/test_poc_buffers.py::pair_asked_only_by_line_head`` and the assertion
+       ``a_poc_lb_head``. ``dv/tb_small/test_atomic_buffers.py`` (40 atomics that miss, and
+       AtomicCompare beside stashing writes) hung before the change and passes.
+   * - 88
+     - A request that takes its buffer before its deciding pass keeps it while that pass replays.
+       If 31 such requests (write-backs to one SLC set, say) replay because their victim is the
+       line of an older atomic that still waits for its pair, one buffer stays free and the atomic
+       never gets two.
+     - hang
+     - None yet. The same hold existed before the change, at 32 requests.
+     - None. Listed in the known issues.
+
