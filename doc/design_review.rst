@@ -1209,6 +1209,15 @@ The node's reset is now asserted and released at clock edges, the link outputs a
 register copy of it, and each outbound link-up passes through a catch flop. A reviewer who had no
 part in the change read the requirements and its plan, and rows 80 to 84 are the findings.
 
+An earlier form of the change, which only synchronized the assertion of reset, had a review of
+its own, whose five findings the present form answers: a pulse while ``clk_i`` is stopped was
+lost (the capture register keeps it, ``test_reset.py::reset_pulse_while_clock_stopped``), the
+synchronizer had no power-on state (the specification bounds the power-on window, and
+``make gate-reset`` starts the netlist from unknown values), the reset edge was one of two and not
+one (the reset table gives both, row 83), outputs could still change between edges
+(``link_outputs_move_only_at_edges``) and a link drop while the clock was stopped went unseen
+(the catch flop, ``link_drop_while_clock_stopped``).
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 12 28 22
