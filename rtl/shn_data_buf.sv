@@ -1,9 +1,12 @@
 // Line buffers and the mesh response paths
 //
-// Inbound RSP and DAT flits are always taken: CompAck and write data become tracker events, snoop
-// responses and snoop data go to the snoop engine, and every data beat is written into the line
-// buffer of the tracker its txn_id names. Outbound, one arbiter feeds RSP out and another feeds DAT
-// out with SLC hit beats and line-buffer CompData, keeping the two beats of a line together.
+// Inbound RSP and DAT flits are always taken, and each is checked against its tracker before it
+// goes anywhere. A flit for no live tracker is dropped as an idle-tracker error. CompAck and
+// write data become tracker events, and snoop answers go to the snoop engine. A DAT flit waits
+// one cycle in a stage register, where write data is checked against its tracker and snoop data
+// gets the snoop engine's verdict, and only an expected beat is written into the line buffer.
+// Outbound, one arbiter feeds RSP out and another feeds DAT out with SLC hit beats and
+// line-buffer CompData, keeping the two beats of a line together.
 module shn_data_buf
   import shn_pkg::*;
 (
@@ -25,6 +28,8 @@ module shn_data_buf
     output shn_lb_data_t  [      2:0]           rd_data_o,
     input  logic          [N_TRK-1:0][LB_W-1:0] trk_lb_i,
     input  logic          [ N_LB-1:0]           lb_fill_i,
+    input  logic          [N_TRK-1:0]           trk_busy_i,
+    input  logic          [N_TRK-1:0]           trk_wdata_i,
     input  logic                                rsp_in_valid_i,
     input  shn_rsp_flit_t                       rsp_in_flit_i,
     output logic                                rsp_in_ready_o,
@@ -52,7 +57,9 @@ module shn_data_buf
     output shn_rsp_flit_t                       snp_rsp_flit_o,
     output logic                                snp_dat_valid_o,
     output shn_dat_flit_t                       snp_dat_flit_o,
-    output logic                                proto_err_o,
+    input  logic                                snp_dat_ok_i,
+    output logic          [      1:0]           proto_err_o,
+    output logic          [      1:0]           proto_idle_o,
     output logic                                busy_o
 );
 
@@ -71,15 +78,14 @@ module shn_data_buf
   logic         [N_PORT-1:0] pool_rd_ready;
   shn_lb_data_t [N_PORT-1:0] pool_rd_data;
   logic                      pool_busy;
+  logic         [BEATS-1:0]  pool_fixed_ready;
 
   logic                      own_wr_valid;
-  logic                      own_wr_take;
-  logic                      dat_lost;
   shn_lb_wr_t                own_wr;
   logic                      own_rd_valid;
   shn_lb_rd_t                own_rd;
 
-  assign pool_wr_valid = {own_wr_take, wr_valid_i};
+  assign pool_wr_valid = {own_wr_valid, wr_valid_i};
   assign pool_wr       = {own_wr, wr_i};
   assign wr_ready_o    = pool_wr_ready[2:0];
   assign pool_rd_valid = {own_rd_valid, rd_valid_i};
@@ -110,109 +116,146 @@ module shn_data_buf
       .rd_i         (pool_rd),
       .rd_ready_o   (pool_rd_ready),
       .rd_data_o    (pool_rd_data),
+      .fixed_ready_o(pool_fixed_ready),
       .busy_o       (pool_busy)
   );
 
   // RSP in
-  logic rsp_is_ack;
-  logic rsp_is_snp;
-  logic rsp_bad;
+  logic [TRK_W-1:0] rsp_trk;
+  logic             rsp_live;
+  logic             rsp_is_ack;
+  logic             rsp_is_snp;
 
   assign rsp_in_ready_o = 1'b1;
-  assign rsp_is_ack = (rsp_in_flit_i.opcode == RSP_COMP_ACK) && (32'(rsp_in_flit_i.txn_id) < N_TRK);
+  assign rsp_trk = rsp_in_flit_i.txn_id[TRK_W-1:0];
+  assign rsp_live = (32'(rsp_in_flit_i.txn_id) < N_TRK) && trk_busy_i[rsp_trk];
+  assign rsp_is_ack = (rsp_in_flit_i.opcode == RSP_COMP_ACK);
   assign rsp_is_snp = rsp_in_flit_i.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED};
-  assign rsp_bad = rsp_in_valid_i && !rsp_is_ack && !rsp_is_snp;
 
-  // DAT in
+  // DAT in: the stage register
+  logic          dq_valid_q;
+  shn_dat_flit_t dq_q;
+  logic          dq_go;
+  logic          dat_take;
+
+  assign dq_go = dq_valid_q && pool_fixed_ready[dq_q.data_id];
+  assign dat_in_ready_o = !dq_valid_q || dq_go;
+  assign dat_take = dat_in_valid_i && dat_in_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dq_valid_q <= 1'b0;
+    end else if (dat_in_ready_o) begin
+      dq_valid_q <= dat_in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_take) begin
+      dq_q <= dat_in_flit_i;
+    end
+  end
+
+  // DAT checks, on the staged flit
+  logic                        dat_live;
   logic                        dat_is_wdata;
   logic                        dat_is_snp;
   logic                        dat_is_cancel;
+  logic                        dat_wd_expected;
+  logic                        dat_wd_ok;
+  logic                        dat_lost;
   logic                        dat_bad;
   logic [TRK_W-1:0]            dat_trk;
-  logic                        dat_take;
   logic [N_TRK-1:0][BEATS-1:0] wd_seen_q;
   logic [N_TRK-1:0]            wd_poison_q;
   logic                        wd_both;
+  logic        [1:0]           in_ev_valid_q;
+  shn_trk_ev_t [1:0]           in_ev_q;
 
-  assign dat_trk = dat_in_flit_i.txn_id[TRK_W-1:0];
-  assign dat_is_wdata = dat_in_flit_i.opcode inside {DAT_COPY_BACK_WR, DAT_NON_COPY_BACK_WR};
-  assign dat_is_snp = dat_in_flit_i.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED};
-  assign dat_is_cancel = (dat_in_flit_i.opcode == DAT_WRITE_DATA_CANCEL);
-  assign dat_bad = (32'(dat_in_flit_i.txn_id) >= N_TRK) || !(dat_is_wdata || dat_is_snp || dat_is_cancel);
+  assign dat_trk = dq_q.txn_id[TRK_W-1:0];
+  assign dat_live = (32'(dq_q.txn_id) < N_TRK) && trk_busy_i[dat_trk];
+  assign dat_is_wdata = dq_q.opcode inside {DAT_COPY_BACK_WR, DAT_NON_COPY_BACK_WR};
+  assign dat_is_snp = dq_q.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED};
+  assign dat_is_cancel = (dq_q.opcode == DAT_WRITE_DATA_CANCEL);
 
-  assign own_wr_valid = dat_in_valid_i && !dat_bad && (dat_is_wdata || dat_is_snp);
+  // The tracker still shows the expectation that the last beat's event, one cycle old, clears
+  assign dat_wd_expected = trk_wdata_i[dat_trk] && !wd_seen_q[dat_trk][dq_q.data_id]
+                         && !(in_ev_valid_q[1] && (in_ev_q[1].trk == dat_trk));
+  assign dat_wd_ok = dat_live && (dat_is_wdata || dat_is_cancel) && dat_wd_expected;
+  assign dat_bad = !dat_live || !(dat_wd_ok || dat_is_snp);
 
   // Copy-back data in state I is never used, and leaving the buffer empty keeps it out of memory
-  assign dat_lost = (dat_in_flit_i.opcode == DAT_COPY_BACK_WR) && (dat_in_flit_i.resp.state == ST_I);
-  assign own_wr_take = own_wr_valid && !dat_lost;
+  assign dat_lost = (dq_q.opcode == DAT_COPY_BACK_WR) && (dq_q.resp.state == ST_I);
+  assign own_wr_valid = dq_go && ((dat_wd_ok && dat_is_wdata && !dat_lost)
+                               || (dat_live && dat_is_snp && snp_dat_ok_i));
+
   always_comb begin
     own_wr.lb     = trk_lb_i[dat_trk];
-    own_wr.beat   = dat_in_flit_i.data_id;
+    own_wr.beat   = dq_q.data_id;
     // Snoop data fills in around write data that landed first
     own_wr.merge  = dat_is_snp;
-    own_wr.be     = dat_in_flit_i.be;
-    own_wr.data   = dat_in_flit_i.data;
-    own_wr.poison = dat_in_flit_i.poison;
+    own_wr.be     = dq_q.be;
+    own_wr.data   = dq_q.data;
+    own_wr.poison = dq_q.poison;
     own_wr.err    = ERR_OK;
   end
 
-  assign dat_in_ready_o = !own_wr_take || pool_wr_ready[P_OWN];
-  assign dat_take = dat_in_valid_i && dat_in_ready_o;
+  // The snoop engine judges a beat in the cycle it leaves the stage
+  assign snp_dat_valid_o = dq_go && dat_live && dat_is_snp;
+  assign snp_dat_flit_o  = dq_q;
+
   // Write data and WriteDataCancel both come as two beats; the event follows the second
-  assign wd_both = wd_seen_q[dat_trk][!dat_in_flit_i.data_id];
+  assign wd_both = wd_seen_q[dat_trk][!dq_q.data_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wd_seen_q   <= '0;
       wd_poison_q <= '0;
-    end else if (dat_take && !dat_bad) begin
-      if ((dat_is_wdata || dat_is_cancel) && !wd_both) begin
-        wd_seen_q[dat_trk][dat_in_flit_i.data_id] <= 1'b1;
-        wd_poison_q[dat_trk] <= (dat_in_flit_i.poison != '0);
-      end else if (dat_is_wdata || dat_is_cancel) begin
+    end else if (dq_go && dat_wd_ok) begin
+      if (!wd_both) begin
+        wd_seen_q[dat_trk][dq_q.data_id] <= 1'b1;
+        wd_poison_q[dat_trk] <= (dq_q.poison != '0);
+      end else begin
         wd_seen_q[dat_trk]   <= '0;
         wd_poison_q[dat_trk] <= 1'b0;
       end
     end
   end
 
-  // Inbound events and snoop traffic, one cycle after the flit
-  logic        [1:0] in_ev_valid_q;
-  shn_trk_ev_t [1:0] in_ev_q;
-
+  // Inbound events, snoop responses and drops, one cycle after the check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_ev_valid_q   <= '0;
       in_ev_q         <= '0;
       snp_rsp_valid_o <= 1'b0;
       snp_rsp_flit_o  <= '0;
-      snp_dat_valid_o <= 1'b0;
-      snp_dat_flit_o  <= '0;
-      proto_err_o     <= 1'b0;
+      proto_err_o     <= '0;
+      proto_idle_o    <= '0;
     end else begin
-      in_ev_valid_q[0] <= rsp_in_valid_i && rsp_is_ack;
+      in_ev_valid_q[0] <= rsp_in_valid_i && rsp_live && rsp_is_ack;
       in_ev_q[0] <= '{
-          trk: rsp_in_flit_i.txn_id[TRK_W-1:0],
+          trk: rsp_trk,
           ev: EV_COMP_ACK,
           resp: rsp_in_flit_i.resp,
           poison: 1'b0
       };
-      in_ev_valid_q[1] <= dat_take && !dat_bad && (dat_is_wdata || dat_is_cancel) && wd_both;
-      in_ev_q[1] <= '{
-          trk: dat_trk,
-          ev: dat_is_cancel ? EV_WDATA_CANCEL : EV_WDATA,
-          resp: dat_in_flit_i.resp,
-          poison: wd_poison_q[dat_trk] || (dat_in_flit_i.poison != '0)
-      };
-      snp_rsp_valid_o <= rsp_in_valid_i && rsp_is_snp;
-      if (rsp_in_valid_i && rsp_is_snp) begin
+      in_ev_valid_q[1] <= dq_go && dat_wd_ok && wd_both;
+      if (dq_go) begin
+        in_ev_q[1] <= '{
+            trk: dat_trk,
+            ev: dat_is_cancel ? EV_WDATA_CANCEL : EV_WDATA,
+            resp: dq_q.resp,
+            poison: wd_poison_q[dat_trk] || (dq_q.poison != '0)
+        };
+      end
+      snp_rsp_valid_o <= rsp_in_valid_i && rsp_live && rsp_is_snp;
+      if (rsp_in_valid_i && rsp_live && rsp_is_snp) begin
         snp_rsp_flit_o <= rsp_in_flit_i;
       end
-      snp_dat_valid_o <= dat_take && !dat_bad && dat_is_snp;
-      if (dat_take && !dat_bad && dat_is_snp) begin
-        snp_dat_flit_o <= dat_in_flit_i;
-      end
-      proto_err_o <= rsp_bad || (dat_in_valid_i && dat_bad);
+      proto_err_o[0]  <= rsp_in_valid_i && !(rsp_live && (rsp_is_ack || rsp_is_snp));
+      proto_idle_o[0] <= rsp_in_valid_i && !rsp_live;
+      proto_err_o[1]  <= dq_go && dat_bad;
+      proto_idle_o[1] <= dq_go && !dat_live;
     end
   end
 
@@ -485,14 +528,16 @@ module shn_data_buf
 
   assign busy_o = pool_busy || rsp_arb_busy || lbcd_valid_q || lbcd_rd_q || lbcd_head_valid
                || dout_valid_q || pend_rsp_q || pend_dat_q || (in_ev_valid_q != '0)
-               || snp_rsp_valid_o || snp_dat_valid_o || proto_err_o;
+               || snp_rsp_valid_o || dq_valid_q || (proto_err_o != '0);
 
   // Checks
   `SHN_ASSERT(a_lbcd_room, lbcd_push |-> lbcd_push_ready, clk_i, rst_ni)
   `SHN_ASSERT(a_lbcd_one_push, !(lbcd_rd_q && lbcd_valid_q && lbcd_cmd_q.kind == RC_COMP_DATA_ERR),
               clk_i, rst_ni)
-  // Inbound data waits only for a merging write to finish in its bank
+  // Inbound data waits only for a merging write to finish in its bank, and a staged beat that
+  // leaves is always written
   `SHN_ASSERT(a_dat_in_drained, dat_in_valid_i && !dat_in_ready_o |-> pool_busy, clk_i, rst_ni)
+  `SHN_ASSERT(a_dat_stage_written, own_wr_valid |-> pool_wr_ready[P_OWN], clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_rsp_pend_lost, rsp_sent_valid && pend_rsp_q, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_dat_pend_lost, dat_sent_valid && pend_dat_q, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_dat_out_stable, dat_out_valid_o, dat_out_ready_i, dat_out_flit_o, clk_i,

@@ -435,6 +435,7 @@ module shn_hnf_top
   logic           [    TRK_W-1:0]             alloc_trk;
   shn_trk_alloc_t                             alloc;
   logic           [    N_TRK-1:0]             trk_free;
+  logic           [    N_TRK-1:0]             trk_wdata;
   logic                                       bi_req_valid;
   shn_trk_alloc_t                             bi_req;
   logic                                       bi_avail;
@@ -496,11 +497,16 @@ module shn_hnf_top
   logic                                       turn_wake_valid;
   logic           [    TRK_W-1:0]             turn_wake_trk;
   logic                                       poc_proto_err;
-  logic                                       snoop_proto_err;
-  logic                                       dbuf_proto_err;
+  logic           [          1:0]             snoop_proto_err;
+  logic           [          1:0]             dbuf_proto_err;
+  logic           [          1:0]             dbuf_proto_idle;
+  logic                                       snp_dat_ok;
   logic                                       ing_proto_err;
   logic           [          3:0]             ing_proto_code;
   logic           [          3:0]             proto_code;
+  // Protocol reports waiting for the record, as wide as its count
+  localparam int unsigned PROTO_PEND_W = 16;
+  logic           [PROTO_PEND_W-1:0]          proto_pend_q;
   logic           [      TRK_W:0]             trk_occupancy;
 
   // Snoop filter port of the pipeline
@@ -633,6 +639,7 @@ module shn_hnf_top
       .alloc_trk_i      (alloc_trk),
       .alloc_i          (alloc),
       .trk_free_o       (trk_free),
+      .trk_wdata_o      (trk_wdata),
       .pass_valid_o     (pass_valid),
       .pass_o           (pass_req),
       .pass_ready_i     (pass_ready),
@@ -867,6 +874,7 @@ module shn_hnf_top
       .dat_flit_i  (snp_dat_flit),
       .evt_snp_o   (evt[EVT_SNP_SENT]),
       .evt_dct_o   (evt[EVT_DCT]),
+      .dat_ok_o    (snp_dat_ok),
       .proto_err_o (snoop_proto_err),
       .busy_o      (unit_busy[U_SNOOP])
   );
@@ -992,6 +1000,8 @@ module shn_hnf_top
       .rd_data_o      (lb_rd_data),
       .trk_lb_i       (trk_lb),
       .lb_fill_i      (lb_fill),
+      .trk_busy_i     (~trk_free),
+      .trk_wdata_i    (trk_wdata),
       .rsp_in_valid_i (rsp_in_valid_run),
       .rsp_in_flit_i  (rsp_in_flit),
       .rsp_in_ready_o (rsp_in_ready_run),
@@ -1019,7 +1029,9 @@ module shn_hnf_top
       .snp_rsp_flit_o (snp_rsp_flit),
       .snp_dat_valid_o(snp_dat_valid),
       .snp_dat_flit_o (snp_dat_flit),
+      .snp_dat_ok_i   (snp_dat_ok),
       .proto_err_o    (dbuf_proto_err),
+      .proto_idle_o   (dbuf_proto_idle),
       .busy_o         (unit_busy[U_DBUF])
   );
 
@@ -1123,7 +1135,8 @@ module shn_hnf_top
     unit_early[U_MEM] = mem_rsp_in_flitv_i | mem_dat_in_flitv_i;
     unit_early[U_PART] = psel_i;
     // A counter on the cycle event opens the clock here, where it is no deny condition
-    unit_early[U_CFG] = psel_i | flit_arriving | overflow_q | link_wake | cfg_keep_clock;
+    unit_early[U_CFG] = psel_i | flit_arriving | overflow_q | link_wake | cfg_keep_clock
+                      | (proto_pend_q != '0);
   end
 
   // Which units drive valids or events into which, from the connections above. The
@@ -1212,24 +1225,64 @@ module shn_hnf_top
   // Protocol error codes of the specification: 1 illegal opcode, 2 unexpected by its tracker,
   // 3 no live tracker, 4 a cluster-only request from an I/O requester, 5 a flit without a credit.
   // A dropped request also pulses the POC queue's error, so the ingress code wins over 2.
+  //
+  // Every dropped flit makes its own report, but the record takes one a cycle. We count the
+  // reports of a cycle beyond the first and send them one a cycle later on, with the code of the
+  // last of them. They only count, unless software cleared the record in between.
+  logic [5:0]           proto_src;
+  logic [5:0][3:0]      proto_src_code;
+  logic [2:0]           proto_now;
+  logic                 proto_any;
+  logic [3:0]           proto_first_code;
+  logic [3:0]           proto_last_code;
+  logic [3:0]           proto_pend_code_q;
+  logic                 proto_emit;
+  logic [PROTO_PEND_W+1:0] proto_pend_sum;
+
+  assign proto_src = {snoop_proto_err, dbuf_proto_err, ing_proto_err || poc_proto_err,
+                      overflow_report};
+  assign proto_src_code = {4'd2, 4'd2, dbuf_proto_idle[1] ? 4'd3 : 4'd2,
+                           dbuf_proto_idle[0] ? 4'd3 : 4'd2, ing_proto_err ? ing_proto_code : 4'd2,
+                           4'd5};
+
   always_comb begin
-    proto_code = 4'd0;
-    if (dbuf_proto_err) begin
-      proto_code = 4'd3;
+    proto_now = '0;
+    proto_first_code = 4'd0;
+    proto_last_code = 4'd0;
+    for (int s = 5; s >= 0; s--) begin
+      if (proto_src[s]) begin
+        proto_first_code = proto_src_code[s];
+      end
     end
-    if (poc_proto_err || snoop_proto_err) begin
-      proto_code = 4'd2;
-    end
-    if (ing_proto_err) begin
-      proto_code = ing_proto_code;
-    end
-    if (overflow_report) begin
-      proto_code = 4'd5;
+    for (int s = 0; s < 6; s++) begin
+      proto_now = proto_now + 3'(proto_src[s]);
+      if (proto_src[s]) begin
+        proto_last_code = proto_src_code[s];
+      end
     end
   end
 
-  assign err_valid[ERRK_PROTOCOL] = poc_proto_err | snoop_proto_err | dbuf_proto_err | ing_proto_err
-                                  | overflow_report;
+  assign proto_any = (proto_src != '0);
+  assign proto_emit = proto_any || ((proto_pend_q != '0) && cg_en[U_CFG]);
+  assign proto_code = proto_any ? proto_first_code : proto_pend_code_q;
+  assign proto_pend_sum = (PROTO_PEND_W + 2)'(proto_pend_q) + (PROTO_PEND_W + 2)'(proto_now)
+                        - (PROTO_PEND_W + 2)'(proto_emit);
+
+  // Pending reports saturate with the register's count
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      proto_pend_q      <= '0;
+      proto_pend_code_q <= 4'd0;
+    end else begin
+      proto_pend_q <= (proto_pend_sum > (PROTO_PEND_W + 2)'({PROTO_PEND_W{1'b1}})) ? '1
+                    : PROTO_PEND_W'(proto_pend_sum);
+      if (proto_now > 3'd1) begin
+        proto_pend_code_q <= proto_last_code;
+      end
+    end
+  end
+
+  assign err_valid[ERRK_PROTOCOL] = proto_emit;
   assign err_rec[ERRK_PROTOCOL] = '{addr: '0, info: {4'd0, proto_code}};
 
   shn_cfg_regs u_cfg (

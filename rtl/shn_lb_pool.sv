@@ -30,6 +30,7 @@ module shn_lb_pool
     input  shn_lb_rd_t   [N_RD-1:0]           rd_i,
     output logic         [N_RD-1:0]           rd_ready_o,
     output shn_lb_data_t [N_RD-1:0]           rd_data_o,
+    output logic         [BEATS-1:0]          fixed_ready_o,
     output logic                              busy_o
 );
 
@@ -336,6 +337,13 @@ module shn_lb_pool
 
   assign busy_o = (rmw_q[0].valid || rmw_q[1].valid);
 
+  // The fixed-priority port is taken in every bank that finishes no merge
+  always_comb begin
+    for (int unsigned b = 0; b < BEATS; b++) begin
+      fixed_ready_o[b] = !rmw_q[b].valid;
+    end
+  end
+
   // Checks
   for (genvar p = 0; p < 2; p++) begin : g_free_chk
     `SHN_ASSERT_NEVER(a_free_twice, free_valid_i[p] && free_q[free_idx_i[p]], clk_i, rst_ni)
@@ -345,6 +353,10 @@ module shn_lb_pool
                     rst_ni)
   `SHN_ASSERT(a_alloc_free, alloc_gnt |-> free_q[alloc_idx_o], clk_i, rst_ni)
   `SHN_ASSERT(a_alloc_ready, alloc_ready_o == (free_q != '0), clk_i, rst_ni)
+  for (genvar b = 0; b < BEATS; b++) begin : g_fixed_chk
+    `SHN_ASSERT(a_fixed_ready, wr_valid_i[N_WR-1] && (wr_i[N_WR-1].beat == 1'(b)) && fixed_ready_o[b]
+                |-> wr_ready_o[N_WR-1], clk_i, rst_ni)
+  end
   for (genvar i = 0; i < N_WR; i++) begin : g_wr_chk
     `SHN_ASSERT_HANDSHAKE(a_wr_stable, wr_valid_i[i], wr_ready_o[i], wr_i[i], clk_i, rst_ni)
   end

@@ -14,6 +14,7 @@ module shn_poc_queue
     input  logic           [TRK_W-1:0]             alloc_trk_i,
     input  shn_trk_alloc_t                         alloc_i,
     output logic           [N_TRK-1:0]             trk_free_o,
+    output logic           [N_TRK-1:0]             trk_wdata_o,
     output logic                                   pass_valid_o,
     output shn_pass_req_t                          pass_o,
     input  logic                                   pass_ready_i,
@@ -253,6 +254,7 @@ module shn_poc_queue
   end
 
   assign trk_free_o = ~busy;
+  assign trk_wdata_o = exp_wdata;
 
   // Buffers whose SLC line read merges under the data already in them
   always_comb begin

@@ -2,9 +2,10 @@
 // the answers still expected. Entries with flits left share the SNP channel
 // round robin, one flit a cycle through an output register. Each answer (a
 // SnpResp, or both beats of a SnpRespData) closes its target, and a finished
-// entry reports one summary. The data goes to the line buffer through the
-// response unit, so only headers arrive here. A stash offer goes to one target,
-// whose SnpResp UD (accept) or I (decline) is reported as stash_accepted.
+// entry reports one summary. The response unit writes a data beat into the line
+// buffer only when the engine expects it, so only headers arrive here. A stash
+// offer goes to one target, whose SnpResp UD (accept) or I (decline) is reported
+// as stash_accepted.
 // The reported entry is picked from the table's next state into a register,
 // so its summary goes out in the same cycle as if it were picked from the table.
 module shn_snoop_engine
@@ -32,7 +33,8 @@ module shn_snoop_engine
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      evt_snp_o,
     output logic                      evt_dct_o,
-    output logic                      proto_err_o,
+    output logic                      dat_ok_o,
+    output logic          [      1:0] proto_err_o,
     output logic                      busy_o
 );
 
@@ -220,11 +222,16 @@ module shn_snoop_engine
   // A data beat from the target that answered on RSP in this same cycle is a duplicate
   assign dat_known = (dat_flit_i.txn_id < TXN_W'(N_TRK)) && (dat_flit_i.src_id < NID_W'(N_CLUSTER))
                    && (dat_flit_i.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED});
-  assign dat_ok = dat_valid_i && dat_known && dat_expected && !dat_is_stash
-                && !(rsp_ok && (rsp_trk == dat_trk) && (rsp_src == dat_src));
+  logic dat_fits;
+
+  assign dat_fits = dat_known && dat_expected && !dat_is_stash
+                  && !(rsp_ok && (rsp_trk == dat_trk) && (rsp_src == dat_src));
+  assign dat_ok = dat_valid_i && dat_fits;
   assign dat_last = half_q[dat_trk][dat_src];
 
-  assign proto_err_o = (rsp_valid_i && !rsp_ok) || (dat_valid_i && !dat_ok);
+  // The response unit writes a data beat into the line buffer only when it fits here
+  assign dat_ok_o = dat_fits;
+  assign proto_err_o = {dat_valid_i && !dat_ok, rsp_valid_i && !rsp_ok};
 
   // Table update
   logic         [N_TRK-1:0] active_d;

@@ -130,7 +130,15 @@ class Bench:
         self.snp_rsp = []
         self.snp_dat = []
         self.proto_err = 0
+        self.proto_codes = []
         self.dat_in_stalls = 0
+        # Tracker expectations as the POC queue and the snoop engine show them
+        self.busy = (1 << N_TRK) - 1
+        self.wdata = (1 << N_TRK) - 1
+        self.snp_ok = 1
+        self.staged = []
+        self.wd_seen = {}
+        self.pair_done = None
         self.wr_apply = []
         self.fill_lbs = 0
 
@@ -209,6 +217,9 @@ class Bench:
             dut.da_dat_flit_i.value = DAT.pack(self.da[0]) if self.da else 0
             dut.rsp_out_ready_i.value = int(random.random() < self.ready_prob)
             dut.dat_out_ready_i.value = int(random.random() < self.ready_prob)
+            dut.trk_busy_i.value = self.busy
+            dut.trk_wdata_i.value = self.wdata
+            dut.snp_dat_ok_i.value = self.snp_ok
 
             await ReadOnly()
             # Read data of last cycle's accepted reads
@@ -251,20 +262,15 @@ class Bench:
             if self.rsp_in:
                 assert int(dut.rsp_in_ready_o.value)
                 self.rsp_in.pop(0)
+            # A DAT flit is judged and written as it leaves the stage register, a cycle or more
+            # after it was taken
+            pair_done = None
+            if int(dut.dq_go.value):
+                pair_done = self.leave_stage(self.staged.pop(0))
+            self.pair_done = pair_done
             if self.dat_in:
                 if int(dut.dat_in_ready_o.value):
-                    flit = self.dat_in.pop(0)
-                    if flit["opcode"] in (P["DAT_COPY_BACK_WR"], P["DAT_NON_COPY_BACK_WR"],
-                                          P["DAT_SNP_RESP_DATA"], P["DAT_SNP_RESP_DATA_FWDED"]) \
-                            and flit["txn_id"] < N_TRK and not (
-                                flit["opcode"] == P["DAT_COPY_BACK_WR"] and flit["resp"] & 3 == 0):
-                        # Copy-back data in state I is not written
-                        self.wr_apply.append((None, dict(lb=self.trk_lb[flit["txn_id"]],
-                                                  beat=flit["data_id"], be=flit["be"],
-                                                  data=flit["data"], poison=flit["poison"],
-                                                  merge=int(flit["opcode"] in (
-                                                      P["DAT_SNP_RESP_DATA"],
-                                                      P["DAT_SNP_RESP_DATA_FWDED"])))))
+                    self.staged.append(self.dat_in.pop(0))
                 else:
                     self.dat_in_stalls += 1
             if self.rsp_cmds and int(dut.rsp_cmd_ready_o.value):
@@ -286,15 +292,47 @@ class Bench:
                 self.snp_rsp.append(RSP.unpack(dut.snp_rsp_flit_o.value))
             if int(dut.snp_dat_valid_o.value):
                 self.snp_dat.append(DAT.unpack(dut.snp_dat_flit_o.value))
-            self.proto_err += int(dut.proto_err_o.value)
+            errors = int(dut.proto_err_o.value)
+            idle = int(dut.proto_idle_o.value)
+            for port in range(2):
+                if (errors >> port) & 1:
+                    self.proto_err += 1
+                    self.proto_codes.append(("rsp", "dat")[port] + (" 3" if (idle >> port) & 1 else " 2"))
             for port, wr in self.wr_apply:
                 self.apply_write(wr, port)
             self.wr_apply = []
+
+    def leave_stage(self, flit):
+        """Apply a staged DAT flit as the tracker expectations allow; returns the tracker whose
+        write-data pair it completes."""
+        trk = flit["txn_id"]
+        live = trk < N_TRK and (self.busy >> trk) & 1
+        wdata = flit["opcode"] in (P["DAT_COPY_BACK_WR"], P["DAT_NON_COPY_BACK_WR"])
+        cancel = flit["opcode"] == P["DAT_WRITE_DATA_CANCEL"]
+        snoop = flit["opcode"] in (P["DAT_SNP_RESP_DATA"], P["DAT_SNP_RESP_DATA_FWDED"])
+        seen = self.wd_seen.setdefault(trk, set())
+        wd_ok = live and (wdata or cancel) and (self.wdata >> trk) & 1 \
+            and flit["data_id"] not in seen and self.pair_done != trk
+        written = (wd_ok and wdata and not (flit["opcode"] == P["DAT_COPY_BACK_WR"]
+                                            and flit["resp"] & 3 == 0)) \
+            or (live and snoop and self.snp_ok)
+        # Copy-back data in state I is not written
+        if written:
+            self.wr_apply.append((None, dict(lb=self.trk_lb[trk], beat=flit["data_id"], be=flit["be"],
+                                             data=flit["data"], poison=flit["poison"],
+                                             merge=int(snoop))))
+        if wd_ok:
+            seen.add(flit["data_id"])
+            if len(seen) == 2:
+                seen.clear()
+                return trk
+        return None
 
     async def drain(self, limit=3000):
         for _ in range(limit):
             await FallingEdge(self.dut.clk_i)
             if (not any(self.wr_q) and not any(self.rd_q) and not self.rsp_in and not self.dat_in
+                    and not self.staged
                     and not self.rsp_cmds and not self.ing and not self.da
                     and all(e is None for e in self.rd_expect) and not int(self.dut.busy_o.value)):
                 return
@@ -684,3 +722,65 @@ async def test_old_line_merges_under_write(dut):
     await bench.drain()
     assert bench.rd_done[1] == 6
 
+
+
+@cocotb.test()
+async def test_stray_flits(dut):
+    """Flits for no live tracker are dropped with code 3, and flits that a live tracker does not
+    expect with code 2, each on its own, before they touch a line buffer."""
+    bench = Bench(dut)
+    await bench.start()
+    lbs = await bench.allocate(8)
+    bench.trk_lb = [lbs[t % 8] for t in range(N_TRK)]
+    bench.drive_trk_lb()
+    # Tracker 1 expects write data, tracker 2 snoop data only, tracker 9 is idle
+    bench.busy = 0b110
+    bench.wdata = 0b010
+    line = [random.getrandbits(256), random.getrandbits(256)]
+    for beat in range(2):
+        bench.wr_q[0].append(dict(lb=lbs[2], beat=beat, merge=0, be=ALL_BE, data=line[beat], poison=0))
+    await bench.drain()
+    bench.rsp_in += [dict(opcode=P["RSP_COMP_ACK"], txn_id=9),
+                     dict(opcode=P["RSP_SNP_RESP"], txn_id=9, src_id=3, resp=0),
+                     dict(opcode=P["RSP_SNP_RESP"], txn_id=100, src_id=3, resp=0),
+                     dict(opcode=P["RSP_COMP_ACK"], txn_id=1),
+                     dict(opcode=P["RSP_COMP"], txn_id=1)]
+    await bench.drain()
+    assert bench.proto_codes == ["rsp 3", "rsp 3", "rsp 3", "rsp 2"], bench.proto_codes
+    assert [e["trk"] for _, e in bench.events[0]] == [1]
+    assert bench.snp_rsp == []
+    bench.proto_codes = []
+    # Write data for the idle tracker, for no tracker and for the one that waits for snoop data
+    for trk in (9, 64, 2):
+        for beat in range(2):
+            bench.dat_in.append(dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=trk, data_id=beat,
+                                     be=ALL_BE, data=0, poison=0))
+    # A repeated beat, and a third beat right behind a complete pair
+    bench.dat_in += [dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=1, data_id=0, be=ALL_BE,
+                          data=0, poison=0),
+                     dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=1, data_id=0, be=ALL_BE,
+                          data=0, poison=0),
+                     dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=1, data_id=1, be=ALL_BE,
+                          data=0, poison=0),
+                     dict(opcode=P["DAT_NON_COPY_BACK_WR"], txn_id=1, data_id=1, be=ALL_BE,
+                          data=0, poison=0)]
+    await bench.drain()
+    assert bench.proto_codes == ["dat 3"] * 4 + ["dat 2"] * 4, bench.proto_codes
+    assert [e["trk"] for _, e in bench.events[1]] == [1]
+    assert bench.snp_dat == []
+    # Snoop data that the snoop engine refuses is not written, and the engine reports it
+    bench.proto_codes = []
+    bench.snp_ok = 0
+    for beat in range(2):
+        bench.dat_in.append(dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=2, data_id=beat, be=ALL_BE,
+                                 data=0, poison=0, resp=1))
+    await bench.drain()
+    assert bench.proto_codes == [] and len(bench.snp_dat) == 2
+    await ClockCycles(dut.clk_i, 4)
+    for key in bench.lb:
+        bench.lb[key].settle(bench.cycle)
+    for beat in range(2):
+        assert bench.lb[(lbs[2], beat)].data == line[beat], beat
+        bench.rd_q[1].append(dict(lb=lbs[2], beat=beat))
+    await bench.drain()
+    assert bench.rd_done[1] == 2

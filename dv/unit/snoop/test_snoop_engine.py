@@ -239,7 +239,7 @@ class Bench:
                 self.check_flit(int(dut.snp_flit_o.value))
             if int(dut.done_valid_o.value):
                 self.check_done(int(dut.done_o.value))
-            self.proto_err += int(dut.proto_err_o.value)
+            self.proto_err += bin(int(dut.proto_err_o.value)).count("1")
             self.evt_snp += int(dut.evt_snp_o.value)
             self.evt_dct += int(dut.evt_dct_o.value)
 
