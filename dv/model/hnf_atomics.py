@@ -222,11 +222,23 @@ def masked_equal(got, want, poison):
 
 # Stashing writes
 def stash_answer(model, plan, accepted, slc_locked=0, observed_victim=None):
-    """T's answer to SnpStash. A decline keeps the new line dirty and takes T out of the SF entry."""
-    if not accepted:
+    """T's answer to SnpStash. The SLC line stays in place until then. An accept discards it at the
+    completing pass, and a decline keeps the new line dirty (in the hit way, RRIP unchanged) and
+    takes T out of the SF entry."""
+    if accepted:
+        model.array_step(plan, lambda locks: stash_drop_slc_line(model, plan))
+    else:
         model.keep_dirty(plan, plan.stash_line, getattr(plan, "stash_poison", 0), slc_locked, observed_victim)
         stash_drop_target(model, plan)
     plan.done = True
+
+
+def stash_drop_slc_line(model, plan):
+    """The SLC copy of a line that T accepted goes, with no write, because T holds it dirty."""
+    slc_set, way = model.slc.lookup(plan.request.line)
+    if way is not None:
+        model.occupancy[model.slc.row(slc_set)[way].part_id] -= 1
+        model.slc.invalidate(slc_set, way)
 
 
 def stash_drop_target(model, plan):

@@ -568,9 +568,6 @@ class ProtocolModel(HomeModel):
             plan.stash_poison = merge_poison(old_poison, poison, byte_enables)
         else:
             plan.stash_line, plan.stash_poison = data, poison
-        if way is not None:
-            self.occupancy[self.slc.row(slc_set)[way].part_id] -= 1
-            self.slc.invalidate(slc_set, way)
         plan.snoop_stash = True
         return plan.stash_line
 
