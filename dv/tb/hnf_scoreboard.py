@@ -633,14 +633,16 @@ class Scoreboard:
         before = self._before(line)
         placed = plan.fill
         self.model.defer_arrays = None
+        self.model.victim_held = lambda victim: self._victim_held(plan.txn, victim)
         try:
             for step in steps:
                 step(slc_locked)
         finally:
             self.model.defer_arrays = self._queue_step if self.exact else None
+            self.model.victim_held = None
         self._lock_masks(plan, before)
-        # A completing pass whose victim is a held line allocates nothing (Locks). The model has no
-        # such path yet, so reaching it fails the run with that reason rather than a wrong answer.
+        # A completing pass whose victim is a held line allocates nothing (Locks), and the model
+        # takes that path itself, so a held victim here is a model fault
         if plan.fill is not placed and plan.fill and plan.fill[0] == "fill" and plan.fill[3] is not None:
             self._check_victims(plan.txn, [("SLC", plan.fill[3])], completing=True)
         if self.env.trace is not None:
