@@ -53,6 +53,18 @@ async def idle_node_write_data(dut):
         expect(valid and code == env.regs.SHN_PERR_IDLE_TRACKER and count == 2,
                f"two NonCopyBackWrData beats with txn_id {txn_id} on an idle node: record valid {valid}, "
                f"code {code}, count {count}, expected code 3 counted twice")
+
+    # Two CompAcks a cycle behind two write beats. A DAT flit is checked a cycle later than an RSP
+    # flit, so the drops meet in the same cycles, and each still counts.
+    write_beats(env, 9, 12)
+    await env.wait_cycles(1)
+    for _ in range(2):
+        env.rsp_link.send(RSP.pack(tgt_id=env.node_id, src_id=9, txn_id=12, opcode=RSP_OP["CompAck"]))
+    await env.wait_cycles(40)
+    valid, code, count = await record(env)
+    expect(valid and code == env.regs.SHN_PERR_IDLE_TRACKER and count == 4,
+           f"two write beats and two CompAcks on an idle node: record valid {valid}, code {code}, "
+           f"count {count}, expected code 3 counted four times")
     await finish(env)
 
 

@@ -733,8 +733,8 @@ async def test_stray_flits(dut):
     lbs = await bench.allocate(8)
     bench.trk_lb = [lbs[t % 8] for t in range(N_TRK)]
     bench.drive_trk_lb()
-    # Tracker 1 expects write data, tracker 2 snoop data only, tracker 9 is idle
-    bench.busy = 0b110
+    # Tracker 1 expects write data, trackers 2 and 3 snoop data only, tracker 9 is idle
+    bench.busy = 0b1110
     bench.wdata = 0b010
     line = [random.getrandbits(256), random.getrandbits(256)]
     for beat in range(2):
@@ -768,11 +768,12 @@ async def test_stray_flits(dut):
     assert bench.proto_codes == ["dat 3"] * 4 + ["dat 2"] * 4, bench.proto_codes
     assert [e["trk"] for _, e in bench.events[1]] == [1]
     assert bench.snp_dat == []
-    # Snoop data that the snoop engine refuses is not written, and the engine reports it
+    # Snoop data that the snoop engine refuses is not written, and the engine reports it. Tracker
+    # 3's buffer is empty, where a merging write would show.
     bench.proto_codes = []
     bench.snp_ok = 0
     for beat in range(2):
-        bench.dat_in.append(dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=2, data_id=beat, be=ALL_BE,
+        bench.dat_in.append(dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=3, data_id=beat, be=ALL_BE,
                                  data=0, poison=0, resp=1))
     await bench.drain()
     assert bench.proto_codes == [] and len(bench.snp_dat) == 2
@@ -782,5 +783,7 @@ async def test_stray_flits(dut):
     for beat in range(2):
         assert bench.lb[(lbs[2], beat)].data == line[beat], beat
         bench.rd_q[1].append(dict(lb=lbs[2], beat=beat))
+        # The read check compares the byte-valid state, which is empty here
+        bench.rd_q[2].append(dict(lb=lbs[3], beat=beat))
     await bench.drain()
-    assert bench.rd_done[1] == 2
+    assert bench.rd_done[1] == 2 and bench.rd_done[2] == 2
