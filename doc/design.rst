@@ -75,8 +75,8 @@ Units
    * - Snoop engine
      - ``shn_snoop_engine``
      - Sends one snoop flit a cycle round robin between trackers, counts the answers and reports
-       one summary per tracker from a registered pick (see Trackers). Snoop data goes straight
-       to the line buffers.
+       one summary per tracker from a registered pick (see Trackers). It judges each snoop data
+       beat, and only a beat it accepts is written into a line buffer.
    * - Memory interface
      - ``shn_mem_if``, ``shn_mem_pick``, ``shn_mem_rd_arb``, ``shn_mem_wdat``, ``shn_wbq``,
        ``shn_mem_map``, ``shn_mem_map_pick``
@@ -84,8 +84,8 @@ Units
        partition bandwidth arbiter.
    * - Data buffers and responses
      - ``shn_data_buf``
-     - 32 line buffers, partial-write merge, RSP-out and DAT-out arbitration, CompAck and write
-       data routing to the trackers.
+     - 32 line buffers, partial-write merge, RSP-out and DAT-out arbitration, the tracker check of
+       inbound RSP and DAT flits, CompAck and write data routing to the trackers.
    * - Atomics
      - ``shn_atomics``
      - The far-atomic ALU (four stages, at most one 32-bit carry chain in each) and the 32 exclusive monitors.
@@ -406,6 +406,29 @@ matters when two events meet in one cycle.
 
 Each tracker checks for itself that it expects a completion that carries its index, so the
 check does not pick one of 64 expectations on the completion's way into the tracker.
+
+Flits from the mesh are checked before they touch anything. The data buffers take every inbound
+RSP flit and look up its ``txn_id`` in the POC queue's registered busy vector. A flit for a
+tracker that is not live, or with a ``txn_id`` of 64 or more, is dropped with code 3. CompAck
+goes on to its tracker as an event, and snoop responses go to the snoop engine. Both of these
+report code 2 for a flit they do not expect, and the data buffers do so for any other opcode.
+
+An inbound DAT flit first waits one cycle in a stage register of the data buffers, so that every
+check works on registered values alone. There it is checked against the busy vector as above.
+Write data and WriteDataCancel must also find their tracker's write-data expectation
+(``trk_wdata_o`` of the POC queue) set and their beat not yet seen. The expectation is a cycle
+late after a pair's second beat, whose event is still on its way, so a beat behind it for the
+same tracker is refused. Snoop data goes to the snoop engine in the same cycle, and the engine's
+check (``dat_ok_o``) decides the line-buffer write, so a cluster that owes no data cannot fill a
+buffer. For example, write data that arrives with the ``txn_id`` of a tracker that waits for a
+SnpRespData is dropped with code 2, and the snoop data still lands in an empty buffer.
+
+The staged beat leaves only in a cycle in which its bank finishes no merge
+(``fixed_ready_o`` of the line-buffer pool). The data buffers have the pool's fixed-priority
+write port, so a beat that leaves is always written in that cycle, and the snoop engine sees
+each beat exactly once. Every dropped flit makes its own protocol-error report. When several come
+in one cycle, the top level sends the first to the record and counts the others into it one a
+cycle afterwards.
 
 The snoop engine reports one complete entry a cycle, the lowest first, from a registered one-hot
 pick. In the cycle in which the table shows the entry complete, its index and summary are an

@@ -967,9 +967,14 @@ transaction of the node uses. Trackers 60 to 63 are the reserved ones.
      -
      -
 
-A mesh flit that the node receives with a ``txn_id`` that no live tracker expects is dropped and
-recorded as a protocol error (code 3). A flit whose opcode or state the tracker does not expect at
-that point is dropped and recorded with code 2. Unexpected memory flits are memory errors (see
+A mesh RSP or DAT flit whose ``txn_id`` names no live tracker (a tracker that is not live, or a
+``txn_id`` of 64 or more) is dropped and recorded as a protocol error (code 3). A flit for a live
+tracker that does not expect it at that point is dropped and recorded with code 2. This covers an
+opcode the tracker does not wait for, a write data beat that the tracker already has, and a snoop
+answer from a cluster that owes none. A dropped data beat is never written into a line buffer,
+and every dropped flit makes its own record. For example, NonCopyBackWrData with the ``txn_id``
+of a tracker that waits only for SnpRespData makes two code 2 records, one for each beat, and the
+snoop data is used as if the beats had never come. Unexpected memory flits are memory errors (see
 Errors).
 
 Transactions
@@ -2323,7 +2328,8 @@ node takes the last flit that was in the memory receive buffers at the fall. A r
 the other side's report in the same cycle waits one more cycle.
 
 Every error report sets its kind's bit in ``IRQ_STATUS``. The first report of a kind fills the
-kind's record, later ones count and set its overflow flag (see Registers).
+kind's record, later ones count and set its overflow flag (see Registers). Protocol errors that
+arrive in the same cycle are counted one a cycle, so ``ERR_COUNT`` can trail them by a few cycles.
 
 Reset
 -----
