@@ -290,6 +290,20 @@ class MeshPartner(Partner):
         self.handlers = [link.handler for link in self.outbound]
         for link in self.outbound:
             link.handler = self._drop
+        # A request whose answers are dropped never completes at the scoreboard, so it leaves the
+        # order of its line when its tracker retires, and later requests of the line may decide
+        scoreboard = env.scoreboard
+        lost = {txn for queue in scoreboard.queues.values() for txn in queue}
+        retired = scoreboard.tracker_retired
+
+        def tracker_retired(trk):
+            owner = scoreboard.live.get(trk)
+            retired(trk)
+            queue = scoreboard.queues.get(getattr(owner, "line", None))
+            if owner in lost and queue is not None and owner in queue:
+                queue.remove(owner)
+
+        scoreboard.tracker_retired = tracker_retired
         for agent in env.requesters.values():
             agent.reset()
             agent.hold_acks = False
@@ -307,6 +321,7 @@ class MeshPartner(Partner):
         self.dropped += 1
 
     def restore(self):
+        self.env.scoreboard.__dict__.pop("tracker_retired", None)
         for link, handler in zip(self.outbound, self.handlers or []):
             link.handler = handler
         for agent in self.env.requesters.values():
@@ -511,6 +526,14 @@ async def memory_partner_reset_in_mid_traffic(dut):
                 and len(nodes) >= 3 and len(partner.open) >= 8)
 
     await issue(env, source, 600, stop=lambda: enough() or open_requests(env) >= OPEN_LIMIT)
+    # The mix can fill its open requests with reads before any write reaches memory, so writes to
+    # fresh lines, which miss the SLC, go to memory from the I/O requesters until one is held
+    for index in range(16):
+        if enough():
+            break
+        agent = env.requesters[32 + index % 4]
+        agent.request("WriteNoSnpFull", env.rng.getrandbits(30) << 6, data=env.rng.getrandbits(512))
+        await env.wait_cycles(60)
     counts, nodes = partner.open_summary()
     expect(enough(), f"the memory partner holds answers for {counts} at nodes {nodes}, so the stimulus "
            f"did not put reads and writes outstanding at three nodes")
