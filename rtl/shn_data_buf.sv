@@ -30,6 +30,7 @@ module shn_data_buf
     input  logic          [ N_LB-1:0]           lb_fill_i,
     input  logic          [N_TRK-1:0]           trk_busy_i,
     input  logic          [N_TRK-1:0]           trk_wdata_i,
+    input  logic          [N_TRK-1:0]           trk_snoop_i,
     input  logic                                rsp_in_valid_i,
     input  shn_rsp_flit_t                       rsp_in_flit_i,
     output logic                                rsp_in_ready_o,
@@ -164,6 +165,7 @@ module shn_data_buf
   logic                        dat_wd_expected;
   logic                        dat_wd_ok;
   logic                        dat_lost;
+  logic                        dat_snp_slot;
   logic                        dat_bad;
   logic [TRK_W-1:0]            dat_trk;
   logic [N_TRK-1:0][BEATS-1:0] wd_seen_q;
@@ -186,15 +188,19 @@ module shn_data_buf
 
   // Copy-back data in state I is never used, and leaving the buffer empty keeps it out of memory
   assign dat_lost = (dq_q.opcode == DAT_COPY_BACK_WR) && (dq_q.resp.state == ST_I);
-  assign own_wr_valid = dq_go && ((dat_wd_ok && dat_is_wdata && !dat_lost)
-                               || (dat_live && dat_is_snp && snp_dat_ok_i));
+
+  // A snoop data beat takes its bank whenever its tracker has a snoop out, because the snoop
+  // engine's verdict comes too late for the pool's arbitration. A beat that the engine refuses
+  // then writes no byte.
+  assign dat_snp_slot = dat_live && dat_is_snp && trk_snoop_i[dat_trk];
+  assign own_wr_valid = dq_go && ((dat_wd_ok && dat_is_wdata && !dat_lost) || dat_snp_slot);
 
   always_comb begin
     own_wr.lb     = trk_lb_i[dat_trk];
     own_wr.beat   = dq_q.data_id;
     // Snoop data fills in around write data that landed first
     own_wr.merge  = dat_is_snp;
-    own_wr.be     = dq_q.be;
+    own_wr.be     = (dat_is_snp && !snp_dat_ok_i) ? '0 : dq_q.be;
     own_wr.data   = dq_q.data;
     own_wr.poison = dq_q.poison;
     own_wr.err    = ERR_OK;
@@ -538,6 +544,7 @@ module shn_data_buf
   // leaves is always written
   `SHN_ASSERT(a_dat_in_drained, dat_in_valid_i && !dat_in_ready_o |-> pool_busy, clk_i, rst_ni)
   `SHN_ASSERT(a_dat_stage_written, own_wr_valid |-> pool_wr_ready[P_OWN], clk_i, rst_ni)
+  `SHN_ASSERT(a_snp_dat_has_slot, snp_dat_valid_o && snp_dat_ok_i |-> dat_snp_slot, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_rsp_pend_lost, rsp_sent_valid && pend_rsp_q, clk_i, rst_ni)
   `SHN_ASSERT_NEVER(a_dat_pend_lost, dat_sent_valid && pend_dat_q, clk_i, rst_ni)
   `SHN_ASSERT_HANDSHAKE(a_dat_out_stable, dat_out_valid_o, dat_out_ready_i, dat_out_flit_o, clk_i,

@@ -501,6 +501,7 @@ module shn_hnf_top
   logic           [          1:0]             dbuf_proto_err;
   logic           [          1:0]             dbuf_proto_idle;
   logic                                       snp_dat_ok;
+  logic           [    N_TRK-1:0]             snp_active;
   logic                                       ing_proto_err;
   logic           [          3:0]             ing_proto_code;
   logic           [          3:0]             proto_code;
@@ -874,6 +875,7 @@ module shn_hnf_top
       .dat_flit_i  (snp_dat_flit),
       .evt_snp_o   (evt[EVT_SNP_SENT]),
       .evt_dct_o   (evt[EVT_DCT]),
+      .active_o    (snp_active),
       .dat_ok_o    (snp_dat_ok),
       .proto_err_o (snoop_proto_err),
       .busy_o      (unit_busy[U_SNOOP])
@@ -1002,6 +1004,7 @@ module shn_hnf_top
       .lb_fill_i      (lb_fill),
       .trk_busy_i     (~trk_free),
       .trk_wdata_i    (trk_wdata),
+      .trk_snoop_i    (snp_active),
       .rsp_in_valid_i (rsp_in_valid_run),
       .rsp_in_flit_i  (rsp_in_flit),
       .rsp_in_ready_o (rsp_in_ready_run),

@@ -33,6 +33,7 @@ module shn_snoop_engine
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      evt_snp_o,
     output logic                      evt_dct_o,
+    output logic          [N_TRK-1:0] active_o,
     output logic                      dat_ok_o,
     output logic          [      1:0] proto_err_o,
     output logic                      busy_o
@@ -463,6 +464,7 @@ module shn_snoop_engine
     end
   end
 
+  assign active_o = active_q;
   assign busy_o = (active_q != '0) || out_valid_q;
 
   // Handshakes

@@ -136,6 +136,7 @@ class Bench:
         self.busy = (1 << N_TRK) - 1
         self.wdata = (1 << N_TRK) - 1
         self.snp_ok = 1
+        self.snoop = (1 << N_TRK) - 1
         self.staged = []
         self.wd_seen = {}
         self.pair_done = None
@@ -220,6 +221,7 @@ class Bench:
             dut.trk_busy_i.value = self.busy
             dut.trk_wdata_i.value = self.wdata
             dut.snp_dat_ok_i.value = self.snp_ok
+            dut.trk_snoop_i.value = self.snoop
 
             await ReadOnly()
             # Read data of last cycle's accepted reads
