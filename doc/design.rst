@@ -418,8 +418,10 @@ check works on registered values alone. There it is checked against the busy vec
 Write data and WriteDataCancel must also find their tracker's write-data expectation
 (``trk_wdata_o`` of the POC queue) set and their beat not yet seen. The expectation is a cycle
 late after a pair's second beat, whose event is still on its way, so a beat behind it for the
-same tracker is refused. Snoop data goes to the snoop engine in the same cycle, and the engine's
-check (``dat_ok_o``) decides the line-buffer write, so a cluster that owes no data cannot fill a
+same tracker is refused. Snoop data goes to the snoop engine in the same cycle. It takes its bank
+whenever its tracker has a snoop out (``active_o`` of the snoop engine), because the engine's check
+(``dat_ok_o``) comes too late for the pool's arbitration. A beat that the engine refuses is
+written with no byte enable, which changes nothing, so a cluster that owes no data cannot fill a
 buffer. For example, write data that arrives with the ``txn_id`` of a tracker that waits for a
 SnpRespData is dropped with code 2, and the snoop data still lands in an empty buffer.
 
