@@ -228,19 +228,20 @@ class HomeModel:
         # Set by a scoreboard that runs tag changes of completing steps at the node's completing pass,
         # and, while such a pass runs, to the test of a victim line that a live tracker holds
         self.defer_arrays = None
-        self.held_victim = None
+        # Set by that scoreboard during a completing pass: whether a victim line is held by a tracker
+        self.victim_held = None
         self.occupancy = collections.Counter()
         self.write_enables = LINE_ENABLES
 
     def snapshot(self):
         """A copy of the whole state."""
         state = copy.deepcopy({k: v for k, v in self.__dict__.items()
-                               if k not in ("cfg", "geo", "on_mem_write", "defer_arrays", "held_victim")})
+                               if k not in ("cfg", "geo", "on_mem_write", "defer_arrays", "victim_held")})
         return state
 
     def restore(self, state):
         self.__dict__.update(copy.deepcopy({k: v for k, v in state.items()
-                                            if k not in ("on_mem_write", "defer_arrays", "held_victim")}))
+                                            if k not in ("on_mem_write", "defer_arrays", "victim_held")}))
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
@@ -527,14 +528,16 @@ class HomeModel:
         way_mask = self.cfg.way_masks[request.part_id]
         own = request.part_id if self.occupancy[request.part_id] >= self.cfg.cap_limits[request.part_id] else None
         candidates = self.slc.candidates(slc_set, way_mask, slc_locked | base_locked, self.cfg.group_on, own)
+        ages = [entry.rrip for entry in self.slc.row(slc_set)]
         way = self.slc.choose_victim(slc_set, candidates)
+        # A completing pass whose victim is a held line allocates nothing and writes no ages back
+        if (way is not None and self.victim_held is not None and self.slc.row(slc_set)[way].valid
+                and self.victim_held(self.slc.line_of(slc_set, way))):
+            for entry, age in zip(self.slc.row(slc_set), ages):
+                entry.rrip = age
+            way = None
         if observed_victim is not None and observed_victim != way:
             raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x}, the rule gives way {way}")
-        # A completing pass whose victim is a held line allocates nothing, as if no way were a
-        # candidate
-        if (way is not None and self.held_victim is not None and self.slc.row(slc_set)[way].valid
-                and self.held_victim(self.slc.line_of(slc_set, way))):
-            way = None
         if way is None:
             # A copy-back's deciding pass only places the line; its data comes later
             if dirty and data is not None:
