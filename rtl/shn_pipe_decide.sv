@@ -107,18 +107,7 @@ module shn_pipe_decide
   shn_dsrc_e                    mem_src;
   shn_dsrc_e                    home_src;
 
-  // An I/O requester's coherent reads are served as ReadOnce, and its other coherent requests
-  // are out of protocol
-  always_comb begin
-    table_cls = pass_i.cls;
-    if (!is_cluster) begin
-      if (pass_i.cls inside {CLS_READ, CLS_READ_UNIQUE}) begin
-        table_cls = CLS_READ_ONCE;
-      end else if (pass_i.cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK}) begin
-        table_cls = CLS_ILLEGAL;
-      end
-    end
-  end
+  assign table_cls = shn_served_cls(pass_i.cls, pass_i.src_id);
 
   assign sf_state = unique_other ? SFS_UNIQUE : (shared_other ? SFS_SHARED : SFS_NONE);
   assign slc_state = !slc_hit_i ? SLCS_MISS : (slc_hit_entry_i.dirty ? SLCS_DIRTY : SLCS_CLEAN);

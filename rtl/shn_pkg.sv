@@ -774,6 +774,20 @@ package shn_pkg;
     endcase
   endfunction
 
+  // The class a request is served as. An I/O requester's coherent reads are served as ReadOnce,
+  // and the requests that only a cluster may send are illegal from it.
+  function automatic shn_req_cls_e shn_served_cls(input shn_req_cls_e cls,
+                                                  input logic [NID_W-1:0] src_id);
+    if (src_id < NID_W'(N_CLUSTER)) begin
+      return cls;
+    end else if (cls inside {CLS_READ, CLS_READ_UNIQUE}) begin
+      return CLS_READ_ONCE;
+    end else if (cls inside {CLS_DATALESS, CLS_EVICT, CLS_COPY_BACK}) begin
+      return CLS_ILLEGAL;
+    end
+    return cls;
+  endfunction
+
   // Copy-back credit type: write-backs, write-cleans, write-evicts and Evict
   function automatic logic shn_is_copy_back(input shn_req_op_e op);
     return op inside {REQ_EVICT, REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL,

@@ -109,8 +109,10 @@ module shn_trk_entry
   logic          lb_first;
   logic          ack_expected;
   logic          rsp_needs_lb;
+  shn_req_cls_e  served_cls;
 
   assign is_req = q.info.kind == TRK_REQ;
+  assign served_cls = shn_served_cls(q.info.cls, q.info.req.src_id);
   assign is_copy_back = is_req && q.info.cls == CLS_COPY_BACK;
   assign is_write = is_req && q.info.cls inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP} && !is_stash;
   // A stashing write without a valid cluster target is a plain WriteUnique
@@ -237,7 +239,7 @@ module shn_trk_entry
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
         || d.wdata_wait || d.place_want || d.old_line_want || d.alt_need || d.atom_pend
         || d.atom_wait || d.stash_build
-        || (d.fill && (d.info.cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait))));
+        || (d.fill && (served_cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait))));
 
     // Retire, and allocation of the free tracker
     if (retire_o) begin
@@ -395,7 +397,7 @@ module shn_trk_entry
     // A ReadUnique served from snoop data is UD only if that data was dirty, whatever the SLC
     // line was, because the SLC copy is dropped. The state is set here rather than when the
     // snoops finish, to keep it off that path.
-    if (q.info.cls == CLS_READ_UNIQUE && q.data_snooped) begin
+    if (served_cls == CLS_READ_UNIQUE && q.data_snooped) begin
       rsp_cmd_o.resp.state = q.data_dirty ? ST_UD : ST_UC;
     end
     rsp_cmd_o.resp_err = q.rsp_err;

@@ -262,7 +262,7 @@ STASHES = ("WriteUniqueFullStash", "WriteUniquePtlStash")
 def monitor_outcome(monitors, presence, request):
     """Expected (grant, resp_err) of a request that reads or changes the monitors, or None for others,
     and the monitors after it. Presence is the SF presence vector of the line at the deciding pass."""
-    op = request.opcode
+    op = request.served
     line = request.line
     src = request.src
     cluster = src < N_CLUSTER

@@ -127,6 +127,13 @@ class Request:
         self.stash_valid = stash_valid
         self.stash_nid = stash_nid
 
+    @property
+    def served(self):
+        """The opcode the request is served as. An I/O requester's coherent reads are ReadOnce."""
+        if self.src >= N_CLUSTER and self.opcode in ("ReadShared", "ReadClean", "ReadUnique"):
+            return "ReadOnce"
+        return self.opcode
+
     def __repr__(self):
         return f"{self.name}(src={self.src},txn={self.txn_id},addr={self.addr:#x})"
 

@@ -87,8 +87,8 @@ class ProtocolModel(HomeModel):
         io = request.src >= N_CLUSTER
         if op not in REQ_CODES or op == "LcrdReturn":
             return self._protocol_error(request, 1)
-        if io and op in ("ReadShared", "ReadClean", "ReadUnique"):
-            return self.decide_read_once(request, "ReadOnce")
+        if request.served != op:
+            return self.decide_read_once(request, request.served)
         if io and (op in ("CleanUnique", "MakeUnique", "Evict") or op in COPY_BACKS):
             return self._protocol_error(request, 4)
         if op in ("ReadShared", "ReadClean"):

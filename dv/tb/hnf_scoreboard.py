@@ -857,7 +857,7 @@ class Scoreboard:
             plan.outcomes[outcome.cluster] = outcome
             self._advance(plan)
             return
-        if plan.source == "snoop_unique" or plan.request.opcode == "ReadUnique":
+        if plan.source == "snoop_unique" or plan.request.served == "ReadUnique":
             if outcome.cluster not in plan.snoop_targets or outcome.cluster in plan.outcomes:
                 self.fail(f"unexpected snoop answer from {agent.nid} for {plan.request}")
             plan.outcomes[outcome.cluster] = outcome

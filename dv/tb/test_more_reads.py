@@ -2,7 +2,10 @@
 
 import cocotb
 
+from hnf_atomics import watch_monitors
 from hnf_common import ST_I, ST_SC, ST_UC, ST_UD, expect, finish, read, start
+from hnf_flits import resp_state
+from hnf_model import ERR_EXOK
 
 LINE = 0x0000_0777_1000
 
@@ -42,4 +45,53 @@ async def read_unique_from_sharers_and_owner(dut):
     txn = await read(env, 6, "ReadUnique", LINE)
     expect(txn.data_origin == "cluster 5" and env.requesters[6].state(LINE >> 6) == ST_UD,
            "a dirty owner forwards UD")
+    await finish(env)
+
+
+async def io_reads_of_owner(env, dirty):
+    """Cluster 5 takes each line by ReadUnique (and writes it if dirty), then I/O requester 34 reads
+    it with a coherent read, which is served as ReadOnce: state I, the owner keeps its line."""
+    owner = env.requesters[5]
+    for index, opcode in enumerate(("ReadUnique", "ReadShared", "ReadClean")):
+        addr = LINE + (index + 1) * 0x40_0000
+        await read(env, 5, "ReadUnique", addr)
+        held = ST_UC
+        if dirty:
+            owner.store(addr >> 6, 0x5EED_0000 + index)
+            held = ST_UD
+        expect(owner.state(addr >> 6) == held, f"setup: cluster 5 does not hold {addr:#x}")
+        txn = await read(env, 34, opcode, addr)
+        expect(txn.data_origin == "node", f"I/O {opcode}: data from {txn.data_origin}, not the node")
+        state, _ = resp_state(txn.resp)
+        expect(state == ST_I, f"I/O {opcode} of a line held {held}: CompData state {state}, not I")
+        expect(owner.state(addr >> 6) == held, f"I/O {opcode}: SnpOnce changed the owner's state")
+        if dirty:
+            expect(txn.data == 0x5EED_0000 + index, f"I/O {opcode}: not the owner's dirty data")
+    await finish(env)
+
+
+@cocotb.test()
+async def io_read_unique_of_clean_owner(dut):
+    env = await start(dut, dmt=True, dct=True)
+    await io_reads_of_owner(env, dirty=False)
+
+
+@cocotb.test()
+async def io_read_unique_of_dirty_owner(dut):
+    env = await start(dut, dmt=True, dct=True)
+    await io_reads_of_owner(env, dirty=True)
+
+
+@cocotb.test()
+async def io_read_unique_keeps_monitors(dut):
+    env = await start(dut)
+    watch_monitors(env.model)
+    await read(env, 6, "ReadClean", LINE, excl=1)
+    await read(env, 7, "ReadClean", LINE)
+    await read(env, 34, "ReadUnique", LINE)
+    txn = env.requesters[6].request("CleanUnique", LINE, excl=1)
+    await env.wait_done([txn], limit=5_000)
+    state, _ = resp_state(txn.comp["resp"])
+    expect((state, txn.comp["resp_err"]) == (ST_UC, ERR_EXOK),
+           "an I/O ReadUnique is served as ReadOnce and must leave cluster 6's monitor")
     await finish(env)
