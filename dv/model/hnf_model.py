@@ -234,18 +234,20 @@ class HomeModel:
         self.on_mem_write = None
         # Set by a scoreboard that runs tag changes of completing steps at the node's completing pass
         self.defer_arrays = None
+        # Set by a scoreboard while a completing pass runs: whether a victim line is held (Locks)
+        self.held_victim = None
         self.occupancy = collections.Counter()
         self.write_enables = LINE_ENABLES
 
     def snapshot(self):
         """A copy of the whole state."""
         state = copy.deepcopy({k: v for k, v in self.__dict__.items()
-                               if k not in ("cfg", "geo", "on_mem_write", "defer_arrays")})
+                               if k not in ("cfg", "geo", "on_mem_write", "defer_arrays", "held_victim")})
         return state
 
     def restore(self, state):
         self.__dict__.update(copy.deepcopy({k: v for k, v in state.items()
-                                            if k not in ("on_mem_write", "defer_arrays")}))
+                                            if k not in ("on_mem_write", "defer_arrays", "held_victim")}))
 
     def reset_arrays(self):
         """A node reset leaves the arrays invalid and the records clear; memory keeps its contents."""
@@ -532,7 +534,14 @@ class HomeModel:
         way_mask = self.cfg.way_masks[request.part_id]
         own = request.part_id if self.occupancy[request.part_id] >= self.cfg.cap_limits[request.part_id] else None
         candidates = self.slc.candidates(slc_set, way_mask, slc_locked | base_locked, self.cfg.group_on, own)
+        ages = [entry.rrip for entry in self.slc.row(slc_set)]
         way = self.slc.choose_victim(slc_set, candidates)
+        if (way is not None and self.held_victim is not None and self.slc.row(slc_set)[way].valid
+                and self.held_victim(self.slc.line_of(slc_set, way))):
+            # A completing pass whose victim is a held line allocates nothing and ages no way
+            for entry, age in zip(self.slc.row(slc_set), ages):
+                entry.rrip = age
+            way = None
         if observed_victim is not None and observed_victim != way:
             raise ModelError(f"SLC victim way {observed_victim} in set {slc_set:#x}, the rule gives way {way}")
         if way is None:

@@ -564,14 +564,7 @@ class Scoreboard:
         if plan.fill_clean and plan.source == "mem_node":
             self._defer_complete(plan)
 
-    def _check_victims(self, txn, victims, completing=False):
-        if completing:
-            for array, line in victims:
-                if self._victim_held(txn, line):
-                    self.fail(f"completing pass of {txn} (tracker {txn.tracker}): its {array} victim by the "
-                              f"replacement rule is {line:#x}, a held line, so the node allocates nothing, "
-                              f"and the model cannot follow that path")
-            return
+    def _check_victims(self, txn, victims):
         for array, line in victims:
             for owner in self.live.values():
                 # Back-invalidations and flush trackers count as decided from allocation
@@ -631,18 +624,15 @@ class Scoreboard:
         geo = self.model.geo
         slc_locked, _ = self.live_locks(geo.slc_set(line), geo.sf_set(line), exclude=plan.txn)
         before = self._before(line)
-        placed = plan.fill
         self.model.defer_arrays = None
+        self.model.held_victim = lambda victim: self._victim_held(plan.txn, victim)
         try:
             for step in steps:
                 step(slc_locked)
         finally:
             self.model.defer_arrays = self._queue_step if self.exact else None
+            self.model.held_victim = None
         self._lock_masks(plan, before)
-        # A completing pass whose victim is a held line allocates nothing (Locks). The model has no
-        # such path yet, so reaching it fails the run with that reason rather than a wrong answer.
-        if plan.fill is not placed and plan.fill and plan.fill[0] == "fill" and plan.fill[3] is not None:
-            self._check_victims(plan.txn, [("SLC", plan.fill[3])], completing=True)
         if self.env.trace is not None:
             self.env.trace.write(f"{self.env.cycle} COMPLETE trk {plan.txn.tracker} {plan.txn} locks slc "
                                  f"{slc_locked:#06x} fill {plan.fill}\n")
