@@ -281,14 +281,22 @@ module shn_trk_entry
   assign lb_o = q.lb;
   assign lb_merge_o = q.lb_valid && q.read_merge;
 
+  // A memory write hands the line buffer to the write-back queue and clears the data facts that
+  // a completing pass decides on. So the write waits while the tracker wants a pass, holds one in
+  // the issue register or has one in flight, and no pass is asked for while a write runs.
+  logic lb_write;
+
+  assign lb_write = q.mem_kind inside {MEM_WRITE, MEM_WRITE_PTL};
+
   // A pass that will need a line buffer waits for it
-  assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need;
+  assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need && !(q.mem_wait && lb_write);
   assign lb_req_o = q.busy && head_i && ((q.lb_need && !q.lb_valid) || q.alt_need);
   assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
   assign alt_free_req_o = q.busy && q.alt_free && q.alt_valid;
   assign alt_lb_o = q.alt;
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
-  assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid);
+  assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid)
+      && !(lb_write && (q.pass_want || pass_held_i || q.pass_fly));
   assign da_req_o = q.busy && q.da_pend && (q.da_op == DA_READ_OUT || q.lb_valid);
   assign rsp_req_o = q.busy && q.rsp_pend && (!rsp_needs_lb || q.lb_valid);
 

@@ -1,11 +1,14 @@
 """Directed corner cases: races on one line, an atomic on an owned line, power-down under a fill,
-starvation under retry, and full write-back queue with every line buffer held."""
+starvation under retry, full write-back queue with every line buffer held, and a completing pass
+that waits while its tracker's victim goes to the write-back queue."""
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from hnf_accept import set_off_req, slc_set_lines, wait_group_state
 from hnf_atomics import atomic_line, operand_enables
-from hnf_common import ST_I, ST_UC, ST_UD, arrays_status, expect, finish, read, read_rows, sf_set_lines, start, step
+from hnf_common import (ST_I, ST_UC, ST_UD, arrays_status, expect, fill_slc_set, finish, own_line, read,
+                        read_rows, sf_set_lines, start, step)
 
 
 @cocotb.test()
@@ -296,4 +299,93 @@ async def copy_back_crossing_clean_unique(dut):
         await env.wait_done(txns, limit=5_000)
         await env.drain()
         arrays_status(env)
+    await finish(env)
+
+
+async def data_held(env, agent, limit=2_000):
+    for _ in range(limit):
+        if agent.held_data:
+            return
+        await RisingEdge(env.clock)
+    raise AssertionError(f"cluster {agent.nid} got no CompDBIDResp within {limit} cycles")
+
+
+async def victim_under_completing_pass(env, index, queued, opcode, state):
+    """One round: `queued` copy-backs of lines in one full dirty SLC set wait with their data, then the
+    writer's copy-back of a missing line in the same set allocates a way with a dirty victim. The
+    queued copy-backs send data in state I and the writer in `state`, which its opcode does not imply,
+    so each takes a completing pass, the queued ones first and one at a time because of the set
+    interlock. Meanwhile the writer's victim is read into its buffer for the write-back queue.
+    Returns True if the writer's completing pass was held in the issue register once the victim was
+    in the buffer and before it left."""
+    geo = env.model.geo
+    addr = 0x0000_3579_8000 + index * 0x40_0000
+    slc_set = geo.slc_set(addr >> 6)
+    tag_base = 0x6100 + index * 0x20
+    await fill_slc_set(env, addr, dirty=True, tag_base=tag_base)
+    writer = env.requesters[14]
+    if state != ST_I:
+        await own_line(env, writer.nid, addr, dirty=state == ST_UD)
+
+    # Copy-backs that hit, from clusters that do not hold their lines
+    queue = []
+    for number in range(queued):
+        agent = env.requesters[1 + number]
+        agent.hold_data = True
+        agent.request("WriteBackFull", geo.slc_line(slc_set, tag_base + number) << 6)
+        await data_held(env, agent)
+        queue.append(agent)
+
+    if state == ST_I:
+        writer.lines.pop(addr >> 6, None)
+    writer.hold_data = True
+    txn = writer.request(opcode, addr)
+    await data_held(env, writer)
+    fill = txn.plan.fill
+    expect(fill is not None and fill[3] is not None, f"the model evicted no victim for {txn}")
+
+    # All data goes at once, the writer's last
+    for agent in queue + [writer]:
+        agent.hold_data = False
+        agent.release_data()
+
+    poc = env.dut.u_dut.u_poc
+    slot = poc.g_trk[txn.tracker]
+    victim_read = handoff = None
+    reached = False
+    for _ in range(400):
+        await ReadOnly()
+        if victim_read is None and int(slot.da_here.value):
+            victim_read = env.cycle
+        if handoff is None and int(slot.mem_here.value):
+            handoff = env.cycle
+        held = (int(poc.u_pass_issue.held_q.value) >> txn.tracker) & 1
+        if held and victim_read is not None and (handoff is None or env.cycle <= handoff):
+            reached = True
+        if handoff is not None:
+            break
+        await RisingEdge(env.clock)
+    expect(handoff is not None, f"round {index}: the victim did not leave for the write-back queue")
+    await env.drain()
+    env.log.info(f"round {index}, {queued} queued, {opcode} in state {state}: victim read {victim_read}, handoff "
+                 f"{handoff}, reached {reached}")
+
+    # The scoreboard checks where the line comes from
+    await step(env, 33, "ReadOnce", addr)
+    return reached
+
+
+@cocotb.test()
+async def completing_pass_waits_over_victim_handoff(dut):
+    """A copy-back's completing pass and the write of its dirty victim, which hands the line buffer to
+    the write-back queue. The pass must neither be held in the issue register naming the buffer that
+    has gone nor decide on the data facts that the handoff clears. The number of queued completing
+    passes moves the writer's pass across the handoff."""
+    env = await start(dut)
+    reached = 0
+    rounds = [(queued, "WriteBackFull", state) for state in (ST_I, ST_UC) for queued in (5, 6, 7, 8, 9, 11)]
+    rounds += [(queued, "WriteEvictFull", ST_UD) for queued in (7, 9, 11)]
+    for index, (queued, opcode, state) in enumerate(rounds):
+        reached += await victim_under_completing_pass(env, index, queued, opcode, state)
+    expect(reached >= 2, f"only {reached} rounds held the completing pass while the victim was in the buffer")
     await finish(env)
