@@ -997,9 +997,8 @@ one table of every pass kind, and one reviewer read the table with the requireme
      - A completing pass whose SLC victim is the line of a live tracker does not replay. It takes
        the path of no candidate: an instruction fill is not allocated and kept dirty data goes to
        memory. Deciding passes still replay (Locks).
-     - ``dv/unit/pipe/test_tag_pipe_locks.py::completing_pass_with_a_held_victim_takes_no_way``.
-       The top-level scoreboard fails a run that reaches this path, because the model cannot
-       follow it yet (known issues).
+     - ``dv/unit/pipe/test_tag_pipe_locks.py::completing_pass_with_a_held_victim_takes_no_way``,
+       and at the top level the reduced-size random mix at seeds 2 and 3, whose atomics reach it.
    * - 58
      - Line L is dirty in an SLC way of group 0 when a WriteBackPtl for L has its deciding pass,
        which locked no SLC way. A power-down of group 0 flushes L's way and queues its old data.
