@@ -130,9 +130,10 @@ module shn_hazard_cam
   // flush walk's search matches every tracker.
   //
   // The age row of the searching pass is taken one cycle ahead, which keeps its 64-way select off
-  // the search. A tracker that retires and is allocated again in between may keep the old row's
-  // bit, which only costs a replay. Decided bits are read live, so a back-invalidation allocated
-  // in between is still seen.
+  // the search. A tracker allocated in the cycle the row is taken is younger than the pass, so we
+  // clear its bit there rather than keep the old owner's. A completing pass does not replay, and
+  // the stale bit would make it allocate nothing. Decided bits are read live, so a
+  // back-invalidation allocated in between is still seen.
   logic [N_TRK-1:0] older_row_q;
   logic [N_TRK-1:0] blocker;
   logic             demoted_q;
@@ -143,7 +144,7 @@ module shn_hazard_cam
       demoted_q   <= 1'b0;
     end else begin
       for (int unsigned t = 0; t < N_TRK; t++) begin
-        older_row_q[t] <= older_i[t][vcam_next_trk_i];
+        older_row_q[t] <= older_i[t][vcam_next_trk_i] && !(alloc_valid_i && (alloc_trk_i == TRK_W'(t)));
       end
       demoted_q <= wait_q[vcam_next_trk_i];
     end

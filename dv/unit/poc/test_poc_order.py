@@ -356,6 +356,44 @@ async def victim_search_skips_younger_trackers(dut):
 
 
 @cocotb.test()
+async def victim_search_sees_tracker_allocated_as_row_is_taken(dut):
+    """A tracker slot that an older request left and a new request takes in the cycle the search
+    takes its age row holds a younger, undecided tracker, which must not block the victim."""
+
+    def plan(request, word):
+        if request.trk == 30:
+            return dict(snp_valid=1, snp_op=P["SNP_SHARED_FWD"], snp_targets=2, snp_fwd=1,
+                        dsrc=P["DSRC_SNOOP"], dsrc_fallback=P["DSRC_SLC"], grant=resp(ST_SC))
+        return hit(request, word)
+
+    env = PocEnv(dut, plan, snoop_reply=lambda r, c: dict(fwded=1, delay=60))
+    gate_open = [True]
+    env.gate["pass"] = lambda cycle: gate_open[0]
+    await env.start()
+    first = env.add(Request(trk=12, line=LINE + 1))
+    searcher = env.add(Request(trk=30, line=LINE + 2))
+    while first.retired_at is None and env.cycle_no < 60:
+        await env.step()
+    assert first.retired_at is not None and searcher.retired_at is None
+
+    # The new request on slot 12 is allocated in the cycle that takes tracker 30's row
+    gate_open[0] = False
+    env.vcam_next_trk = 30
+    second = env.add(Request(trk=12, line=LINE + 4))
+    await env.step()
+    assert env.events_of("alloc", 12)[-1][0] == env.cycle_no - 1
+    env.vcam = (0b11, second.line, second.line)
+    env.vcam_pass_trk = 30
+    await env.step()
+    assert env.vcam_hits[-1] == 0, "a younger tracker without its pass blocked the victim"
+    env.vcam = (0, 0, 0)
+    env.vcam_pass_trk = None
+    gate_open[0] = True
+    await env.run_until_idle()
+    env.check_clean()
+
+
+@cocotb.test()
 async def unexpected_completions(dut):
     """Completions for trackers that do not expect them pulse the protocol error and are dropped;
     the live transaction is not disturbed."""
