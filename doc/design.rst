@@ -449,8 +449,8 @@ line-buffer ports, which are granted in the cycle they ask, and the atomics port
 
 A memory write hands the tracker's line buffer to the write-back queue and clears ``has_lb`` and
 the data facts (``data_in_lb``, ``data_dirty``) that a completing pass decides on. So the tracker
-holds that write while it wants a pass, holds one in the register or has one in flight, and it asks
-for no pass while the write runs. For example, a WriteBackFull whose data comes in UC after its
+holds that write while it wants a pass (also while the pass waits in the register) or has one in
+flight, and it asks for no pass while the write runs. For example, a WriteBackFull whose data comes in UC after its
 deciding pass chose a dirty victim sends its completing pass first, and the victim goes to memory
 once the result is back. A pass sent after the handoff would take the data for state I and drop
 the way that holds the new line. In every simulation ``a_issue_payload_current`` checks that the

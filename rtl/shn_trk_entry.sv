@@ -282,8 +282,9 @@ module shn_trk_entry
   assign lb_merge_o = q.lb_valid && q.read_merge;
 
   // A memory write hands the line buffer to the write-back queue and clears the data facts that
-  // a completing pass decides on. So the write waits while the tracker wants a pass, holds one in
-  // the issue register or has one in flight, and no pass is asked for while a write runs.
+  // a completing pass decides on. So the write waits while the tracker wants a pass (also while
+  // the pass waits in the issue register) or has one in flight, and no pass is asked for while a
+  // write runs.
   logic lb_write;
 
   assign lb_write = q.mem_kind inside {MEM_WRITE, MEM_WRITE_PTL};
@@ -296,7 +297,7 @@ module shn_trk_entry
   assign alt_lb_o = q.alt;
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
   assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid)
-      && !(lb_write && (q.pass_want || pass_held_i || q.pass_fly));
+      && !(lb_write && (q.pass_want || q.pass_fly));
   assign da_req_o = q.busy && q.da_pend && (q.da_op == DA_READ_OUT || q.lb_valid);
   assign rsp_req_o = q.busy && q.rsp_pend && (!rsp_needs_lb || q.lb_valid);
 
