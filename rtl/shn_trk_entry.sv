@@ -113,8 +113,10 @@ module shn_trk_entry
   logic          lb_first;
   logic          ack_expected;
   logic          rsp_needs_lb;
+  shn_req_cls_e  served_cls;
 
   assign is_req = q.info.kind == TRK_REQ;
+  assign served_cls = shn_served_cls(q.info.cls, q.info.req.src_id);
   assign is_copy_back = is_req && q.info.cls == CLS_COPY_BACK;
   assign is_write = is_req && q.info.cls inside {CLS_WRITE_UNIQUE, CLS_WRITE_NOSNP} && !is_stash;
   // A stashing write without a valid cluster target is a plain WriteUnique
@@ -251,7 +253,7 @@ module shn_trk_entry
         || ((d.rsp_pend || d.rsp_wait) && d.rsp_kind inside {RC_COMP_DATA_LB, RC_COMP_DBID, RC_DBID})
         || d.wdata_wait || d.place_want || d.old_line_want || d.atom_line || d.atom_data
         || d.atom_pend || d.atom_wait || d.stash_build
-        || (d.fill && (d.info.cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait))));
+        || (d.fill && (served_cls == CLS_READ) && (d.mem_pend || d.mem_wait || d.rsp_pend || d.rsp_wait))));
 
     // Retire, and allocation of the free tracker
     if (retire_o) begin
@@ -300,15 +302,24 @@ module shn_trk_entry
   // A pass that will need a line buffer waits for it. A legal atomic asks for its two buffers
   // as one pair, and only while it holds neither. It also asks for no pass while it offers its
   // operand's buffer back, because a grant of that offer would leave the pass without it.
+  // A memory write hands the line buffer to the write-back queue and clears the data facts that
+  // a completing pass decides on. So the write waits while the tracker wants a pass (also while
+  // the pass waits in the issue register) or has one in flight, and no pass is asked for while a
+  // write runs.
+  logic lb_write;
+
+  assign lb_write = q.mem_kind inside {MEM_WRITE, MEM_WRITE_PTL};
+
   assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need && !q.alt_need
-      && !q.alt_return;
+      && !q.alt_return && !(q.mem_wait && lb_write);
   assign lb_req_o = q.busy && head_i && q.lb_need && !q.lb_valid && !q.alt_valid;
   assign lb_pair_o = q.alt_need;
   assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
   assign alt_free_req_o = q.busy && (q.alt_free || q.alt_return) && q.alt_valid;
   assign alt_lb_o = q.alt;
   assign snp_req_o = q.busy && head_i && q.snp_pend && q.lb_valid;
-  assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid);
+  assign mem_req_o = q.busy && q.mem_pend && (q.mem_kind == MEM_READ_DMT || q.lb_valid)
+      && !(lb_write && (q.pass_want || q.pass_fly));
   assign da_req_o = q.busy && q.da_pend && (q.da_op == DA_READ_OUT || q.lb_valid);
   assign rsp_req_o = q.busy && q.rsp_pend && (!rsp_needs_lb || q.lb_valid);
 
@@ -417,7 +428,7 @@ module shn_trk_entry
     // A ReadUnique served from snoop data is UD only if that data was dirty, whatever the SLC
     // line was, because the SLC copy is dropped. The state is set here rather than when the
     // snoops finish, to keep it off that path.
-    if (q.info.cls == CLS_READ_UNIQUE && q.data_snooped) begin
+    if (served_cls == CLS_READ_UNIQUE && q.data_snooped) begin
       rsp_cmd_o.resp.state = q.data_dirty ? ST_UD : ST_UC;
     end
     rsp_cmd_o.resp_err = q.rsp_err;

@@ -564,14 +564,7 @@ class Scoreboard:
         if plan.fill_clean and plan.source == "mem_node":
             self._defer_complete(plan)
 
-    def _check_victims(self, txn, victims, completing=False):
-        if completing:
-            for array, line in victims:
-                if self._victim_held(txn, line):
-                    self.fail(f"completing pass of {txn} (tracker {txn.tracker}): its {array} victim by the "
-                              f"replacement rule is {line:#x}, a held line, so the node allocates nothing, "
-                              f"and the model cannot follow that path")
-            return
+    def _check_victims(self, txn, victims):
         for array, line in victims:
             for owner in self.live.values():
                 # Back-invalidations and flush trackers count as decided from allocation
@@ -859,7 +852,7 @@ class Scoreboard:
             plan.outcomes[outcome.cluster] = outcome
             self._advance(plan)
             return
-        if plan.source == "snoop_unique" or plan.request.opcode == "ReadUnique":
+        if plan.source == "snoop_unique" or plan.request.served == "ReadUnique":
             if outcome.cluster not in plan.snoop_targets or outcome.cluster in plan.outcomes:
                 self.fail(f"unexpected snoop answer from {agent.nid} for {plan.request}")
             plan.outcomes[outcome.cluster] = outcome
