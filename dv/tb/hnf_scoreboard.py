@@ -564,7 +564,14 @@ class Scoreboard:
         if plan.fill_clean and plan.source == "mem_node":
             self._defer_complete(plan)
 
-    def _check_victims(self, txn, victims):
+    def _check_victims(self, txn, victims, completing=False):
+        if completing:
+            for array, line in victims:
+                if self._victim_held(txn, line):
+                    self.fail(f"completing pass of {txn} (tracker {txn.tracker}): its {array} victim by the "
+                              f"replacement rule is {line:#x}, a held line, so the node allocates nothing, "
+                              f"and the model cannot follow that path")
+            return
         for array, line in victims:
             for owner in self.live.values():
                 # Back-invalidations and flush trackers count as decided from allocation
