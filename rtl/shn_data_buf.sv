@@ -77,6 +77,7 @@ module shn_data_buf
   // Line-buffer pool; port 3 is this unit's own DAT-in writes and DAT-out reads
   logic         [N_PORT-1:0] pool_wr_valid;
   shn_lb_wr_t   [N_PORT-1:0] pool_wr;
+  logic         [N_PORT-1:0] pool_wr_commit;
   logic         [N_PORT-1:0] pool_wr_ready;
   logic         [N_PORT-1:0] pool_rd_valid;
   shn_lb_rd_t   [N_PORT-1:0] pool_rd;
@@ -87,11 +88,13 @@ module shn_data_buf
 
   logic                      own_wr_valid;
   shn_lb_wr_t                own_wr;
+  logic                      own_wr_commit;
   logic                      own_rd_valid;
   shn_lb_rd_t                own_rd;
 
   assign pool_wr_valid = {own_wr_valid, wr_valid_i};
   assign pool_wr       = {own_wr, wr_i};
+  assign pool_wr_commit = {own_wr_commit, 3'b111};
   assign wr_ready_o    = pool_wr_ready[2:0];
   assign pool_rd_valid = {own_rd_valid, rd_valid_i};
   assign pool_rd       = {own_rd, rd_i};
@@ -119,6 +122,7 @@ module shn_data_buf
       .fill_lb_i    (lb_fill_i),
       .wr_valid_i   (pool_wr_valid),
       .wr_i         (pool_wr),
+      .wr_commit_i  (pool_wr_commit),
       .wr_ready_o   (pool_wr_ready),
       .rd_valid_i   (pool_rd_valid),
       .rd_i         (pool_rd),
@@ -197,10 +201,11 @@ module shn_data_buf
   assign dat_lost = (dq_q.opcode == DAT_COPY_BACK_WR) && (dq_q.resp.state == ST_I);
 
   // A snoop data beat takes its bank whenever its tracker has a snoop out, because the snoop
-  // engine's verdict comes too late for the pool's arbitration. A beat that the engine refuses
-  // then writes no byte.
+  // engine's verdict comes too late for the pool's arbitration. The verdict goes to the pool as
+  // the commit bit alone, so a refused beat may cost its bank a read cycle but writes nothing.
   assign dat_snp_slot = dat_live && dat_is_snp && trk_snoop_i[dat_trk];
   assign own_wr_valid = dq_go && ((dat_wd_ok && dat_is_wdata && !dat_lost) || dat_snp_slot);
+  assign own_wr_commit = !dat_is_snp || snp_dat_ok_i;
 
   always_comb begin
     // An atomic's operand has a buffer of its own beside the old line's
@@ -208,7 +213,7 @@ module shn_data_buf
     own_wr.beat   = dq_q.data_id;
     // Snoop data fills in around write data that landed first
     own_wr.merge  = dat_is_snp;
-    own_wr.be     = (dat_is_snp && !snp_dat_ok_i) ? '0 : dq_q.be;
+    own_wr.be     = dq_q.be;
     own_wr.data   = dq_q.data;
     own_wr.poison = dq_q.poison;
     own_wr.err    = ERR_OK;

@@ -5,6 +5,7 @@
 // bytes that are already valid) reads the row and writes the merged row in the next cycle, which
 // holds the bank's write port for both cycles. Write port N_WR-1 has fixed priority, the others share
 // the rest round robin. Reads are round robin over all ports and return data one cycle later.
+// A write with its commit bit low goes through arbitration as usual but changes nothing.
 module shn_lb_pool
   import shn_pkg::*;
 #(
@@ -28,6 +29,7 @@ module shn_lb_pool
     input  logic         [N_LB-1:0]           fill_lb_i,
     input  logic         [N_WR-1:0]           wr_valid_i,
     input  shn_lb_wr_t   [N_WR-1:0]           wr_i,
+    input  logic         [N_WR-1:0]           wr_commit_i,
     output logic         [N_WR-1:0]           wr_ready_o,
     input  logic         [N_RD-1:0]           rd_valid_i,
     input  shn_lb_rd_t   [N_RD-1:0]           rd_i,
@@ -135,6 +137,7 @@ module shn_lb_pool
   logic         [BEATS-1:0][    BE_W-1:0]           wr_valid_new;
   logic         [BEATS-1:0]                         wr_full;
   logic         [BEATS-1:0]                         wr_partial;
+  logic         [BEATS-1:0]                         wr_commit;
   rmw_t         [BEATS-1:0]                         rmw_q;
   logic         [BEATS-1:0][    N_RD-1:0]           rd_req;
   logic         [BEATS-1:0][    N_RD-1:0]           rd_gnt;
@@ -181,6 +184,7 @@ module shn_lb_pool
     /* verilator lint_off UNUSEDSIGNAL */
     shn_lb_wr_t req;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [BE_W-1:0] row_valid;
     // Words of a plain write that take its poison bits
     logic [WORDS_PER_BEAT-1:0] words;
 
@@ -196,6 +200,12 @@ module shn_lb_pool
       end
       wr_partial[b] = wr_any[b] && !wr_full[b] && (wr_mask[b] != '0);
     end
+
+    // The commit bit can come late in the cycle. It leaves the grants, the read-first decision and
+    // the read arbitration alone and only gates what is written, so a write that is not committed
+    // may cost its bank a read cycle but writes no byte or valid bit.
+    assign wr_commit[b] = wr_commit_i[wr_sel[b]];
+    assign row_valid = valid_q[b][req.lb];
 
     // Row merge for a partial write, one cycle after its read. Bytes from a side that came as
     // NDERR hold no data, so they are zeroed and their words poisoned. The row then carries DERR
@@ -234,7 +244,7 @@ module shn_lb_pool
       if (!rst_ni) begin
         rmw_q[b] <= '0;
       end else begin
-        rmw_q[b].valid <= wr_partial[b];
+        rmw_q[b].valid <= wr_partial[b] && wr_commit[b];
         if (wr_partial[b]) begin
           rmw_q[b].lb     <= wr_i[wr_sel[b]].lb;
           rmw_q[b].mask   <= wr_mask[b];
@@ -279,7 +289,7 @@ module shn_lb_pool
         ram_we[b] = 1'b1;
         ram_waddr[b] = rmw_q[b].lb;
         ram_wdata[b] = merged[b];
-      end else if (wr_any[b] && wr_full[b]) begin
+      end else if (wr_any[b] && wr_full[b] && wr_commit[b]) begin
         ram_we[b] = 1'b1;
       end
       ram_re[b] = wr_partial[b] || rd_any[b];
@@ -304,7 +314,7 @@ module shn_lb_pool
       if (!rst_ni) begin
         valid_q[b] <= '0;
       end else begin
-        if (wr_any[b]) begin
+        if (wr_any[b] && wr_commit[b]) begin
           valid_q[b][wr_i[wr_sel[b]].lb] <= wr_valid_new[b];
         end
         if (alloc_gnt) begin
@@ -321,6 +331,11 @@ module shn_lb_pool
     `SHN_ASSERT_NEVER(a_wr_unallocated, wr_any[b] && free_q[wr_i[wr_sel[b]].lb], clk_i, rst_ni)
     `SHN_ASSERT_NEVER(a_rd_unallocated, rd_any[b] && free_q[rd_i[rd_sel[b]].lb], clk_i, rst_ni)
     `SHN_ASSERT_NEVER(a_rmw_bank_idle, rmw_q[b].valid && wr_any[b], clk_i, rst_ni)
+    `SHN_ASSERT(a_uncommitted_unwritten, wr_any[b] && !wr_commit[b] |-> !ram_we[b], clk_i, rst_ni)
+    `SHN_ASSERT(a_uncommitted_unchanged,
+                wr_any[b] && !wr_commit[b]
+                |=> !rmw_q[b].valid && (valid_q[b][$past(req.lb)] == $past(row_valid)), clk_i,
+                rst_ni)
   end
 
   // Handshakes

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 from shn_pkg import load
 
@@ -145,6 +145,9 @@ class Bench:
         self.pair_done = None
         self.wr_apply = []
         self.fill_lbs = 0
+        # Handshakes seen under both snoop verdicts in the cycles a snoop beat leaves the stage
+        self.probe_verdict = False
+        self.verdict_probes = []
 
     async def start(self):
         dut = self.dut
@@ -227,6 +230,8 @@ class Bench:
             dut.trk_wdata_i.value = self.wdata
             dut.snp_dat_ok_i.value = self.snp_ok
             dut.trk_snoop_i.value = self.snoop
+            if self.probe_verdict:
+                await self.probe_handshakes()
 
             await ReadOnly()
             # Read data of last cycle's accepted reads
@@ -322,6 +327,21 @@ class Bench:
             for port, wr in self.wr_apply:
                 self.apply_write(wr, port)
             self.wr_apply = []
+
+    async def probe_handshakes(self):
+        dut = self.dut
+        await Timer(1, unit="ps")
+        if not int(dut.dq_go.value) or not int(dut.snp_dat_valid_o.value):
+            return
+        seen = []
+        for verdict in (0, 1):
+            dut.snp_dat_ok_i.value = verdict
+            await Timer(1, unit="ps")
+            seen.append(tuple(int(getattr(dut, name).value)
+                              for name in ("rd_ready_o", "wr_ready_o", "dat_in_ready_o")))
+        dut.snp_dat_ok_i.value = self.snp_ok
+        await Timer(1, unit="ps")
+        self.verdict_probes.append(seen)
 
     def leave_stage(self, flit):
         """Apply a staged DAT flit as the tracker expectations allow; returns the tracker whose
@@ -844,3 +864,44 @@ async def test_stray_flits(dut):
         bench.rd_q[2].append(dict(lb=lbs[3], beat=beat))
     await bench.drain()
     assert bench.rd_done[1] == 2 and bench.rd_done[2] == 2
+
+
+@cocotb.test()
+async def test_snoop_verdict_off_arbitration(dut):
+    """The snoop engine's verdict arrives late in the cycle, so it must not decide any grant.
+    Snoop data merging around write data that landed first takes its bank for the read of the
+    merge whether the engine accepts it or not, and a refused beat still writes nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    lbs = await bench.allocate(4)
+    bench.trk_lb[0], bench.trk_lb[1] = lbs[0], lbs[1]
+    bench.drive_trk_lb()
+    line = [random.getrandbits(256), random.getrandbits(256)]
+    for lb in lbs[:2]:
+        for beat in range(2):
+            bench.wr_q[0].append(dict(lb=lb, beat=beat, merge=0, be=0x0000FFFF, data=line[beat],
+                                      poison=0))
+    await bench.drain()
+    bench.probe_verdict = True
+    # Reads of another buffer in the same banks compete with the merge's read
+    for trk, verdict in ((0, 1), (1, 0)):
+        bench.snp_ok = verdict
+        for beat in range(2):
+            bench.dat_in.append(dict(opcode=P["DAT_SNP_RESP_DATA"], txn_id=trk, data_id=beat,
+                                     be=ALL_BE, data=random.getrandbits(256), poison=0, resp=1))
+            for _ in range(3):
+                bench.rd_q[1].append(dict(lb=lbs[2], beat=beat))
+        await bench.drain()
+    bench.probe_verdict = False
+    assert len(bench.verdict_probes) == 4, bench.verdict_probes
+    for refused, accepted in bench.verdict_probes:
+        assert refused == accepted, ("handshakes follow the verdict", refused, accepted)
+    # The accepted beats filled the upper bytes, the refused ones left the buffer as it was
+    for key in bench.lb:
+        bench.lb[key].settle(bench.cycle)
+    assert bench.lb[(lbs[0], 0)].valid == ALL_BE and bench.lb[(lbs[1], 0)].valid == 0x0000FFFF
+    for lb in lbs[:2]:
+        for beat in range(2):
+            bench.rd_q[2].append(dict(lb=lb, beat=beat))
+    await bench.drain()
+    assert bench.rd_done[2] == 4
