@@ -112,7 +112,7 @@ banks holds what they share in two more modules. ``shn_set_ctrl`` has the initia
 the write register and the count of reads in flight that decides whether a read is accepted, and
 ``shn_set_rd_mux`` selects the row of the bank read in the cycle before. The snoop filter keeps its
 compare, NRU victim choice and row update in ``shn_sf_lookup``, beside its set array. We split
-them this way because the SF array alone is far too large for one layout, and each part can now be
+them this way because the SF array alone is far too large for one layout, and each part can be
 laid out and timed on its own. The rows are registered at the
 end of P1, the compare and the victim choice take P2, and the decision is made in P3. The updated
 rows are registered once and enter the write buffers in the next cycle (P4), because the decision
@@ -191,8 +191,8 @@ while the partial data is on its way.
 
 A model outside the node cannot tell when a tracker retires, because nothing bounds the data-array
 and write-back queue steps after its last message. The testbench takes the retirement from the
-pass monitor. A model without that view has to treat every lock as possibly held until the end
-of the run, which weakens its victim check.
+pass monitor. A model without that view has to treat every lock as possibly held until it can tell
+that the tracker has retired, which weakens its victim check.
 
 For both victims of a pass, the search skips younger trackers that have not yet had their
 deciding pass. If we matched them, a steady stream of new requests for the victim line could hold
@@ -262,7 +262,7 @@ asserts the bound in every top-level test (``a_bi_turn_bound``, ``a_bi_wait_boun
 into the pipeline's unit testbench, because the bound holds only while every woken tracker asks
 for its pass, which that testbench does not model.
 
-The oldest live tracker now replays only on ways and lines of trackers that have had their
+The oldest live tracker replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
 
 The displaced head has decided nothing, but it may hold a line buffer (a write takes one before its
@@ -475,7 +475,7 @@ learns of its grant when the unit takes the command. While a tracker waits in th
 left out of the next pick. For the hazard CAM and the victim search it is still a tracker whose
 pass has not come back. We added these registers because the pick among 64 trackers and the
 payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst
-paths of the node. Each such command now reaches its unit one cycle after the tracker asks.
+paths of the node. Each such command reaches its unit one cycle after the tracker asks.
 
 On an idle node that cycle would land on every SLC hit, so the pass port has a second way in. A
 request that is allocated while no tracker asks for a pass, heads its line and needs no line
@@ -507,29 +507,9 @@ for the line itself, and it never replays for want of a buffer. Other requests a
 when they snoop or read memory into the node.
 
 Most requests of the throughput mix need one pass. The second, completing pass runs only where the
-outcome depends on data the deciding pass could not see:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Request
-     - Completing pass when
-   * - Copy-backs
-     - the data arrives in state I, or its dirtiness is not the one the request implies, and
-       always for WriteBackPtl
-   * - CleanUnique
-     - a snoop returns dirty data, or the SLC line is dirty
-   * - WriteUnique, WriteNoSnp
-     - the requester sends WriteDataCancel
-   * - CleanShared
-     - a snoop returns dirty data
-   * - CleanInvalid
-     - a snoop returns dirty data, or the SLC line is dirty while snoops are out
-   * - ReadShared, ReadClean, ReadUnique
-     - the unique holder passes dirty data, or a dirty SLC line must go to memory
-   * - Instruction fill
-     - always, once CompData has left and the data had no error, to choose the way
+outcome depends on what the deciding pass could not see: the snoop answers, the state of a
+copy-back's data, a WriteDataCancel, a stash target's answer, an atomic's result or an instruction
+fill's memory data. *Serchio-HNF interface specification*, Locks, lists the requests that take one.
 
 The deciding pass of a copy-back already places the line as the request implies, and the data is
 then written into the kept or allocated way with no further pass. When the data disagrees, the
@@ -586,8 +566,10 @@ comes into the other buffer from snoop data, else from the SLC, else from memory
 the atomics unit reads the beat that holds the operand from both buffers, runs the four-stage ALU,
 writes the new beat over the old line and, except for AtomicStore, copies the old line into the
 operand's buffer. The tracker places the new line through a completing pass (kept dirty, as for
-copy-backs), then swaps the two buffers and answers from the old line's copy. The operand's buffer
-is freed through its own arbiter in the POC queue, in cycles in which no other buffer is freed. An
+copy-backs), then swaps the two buffers and answers from the old line's copy. The buffer it no
+longer needs (the operand's for AtomicStore, else the placed new line's, unless the write-back queue has
+taken it) is freed through its own
+arbiter in the POC queue, in cycles in which no other buffer is freed. An
 illegal atomic is decided from the request alone. It takes one buffer, its deciding pass sends
 only DBIDResp, and the tracker answers with NDERR once the data is in.
 
@@ -699,9 +681,9 @@ send and cleared once all 8 credits are back, and it is cleared while link-up is
 counts only on the link it was sent on. The memory side is counted only once its receive buffers
 are empty, so that a CompData or Comp that arrived before the fall is used and not reported. The
 watch keeps the reads and writes that were open in the cycle after the fall and counts only
-those, so a request picked after the fall is never counted. An earlier version held the pick
-instead, by masking the credit flags, and that AND gate cost the pick 58 ps at the slow corner of
-the reduced synthesis, more than the pick could spare. DMT reads leave their slot
+those, so a request picked after the fall is never counted. Holding the pick instead, by masking
+the credit flags, puts an AND gate on the pick that cost it 58 ps at the slow corner of the
+reduced synthesis, more than the pick can spare. DMT reads leave their slot
 at the pick, so the watch keeps its own flag and node per tracker. It sees the pick a cycle late,
 from the slot leaving the waiting state, because the pick itself is late in its cycle. Beats of
 writes that were open at the fall are taken from the write data queue and never reach the port.
@@ -1084,8 +1066,8 @@ pointer disagreeing, after which the partner serves stale entries as if they wer
 
 The capture flop stays clear until the first plain stage has taken it. A pulse of any width is
 therefore kept, also while ``clk_i`` is stopped, and the reset lasts at least two cycles. Every
-register keeps its asynchronous reset pin, now driven from a net that changes only after a clock
-edge, so a unit whose clock is gated is reset without an edge of its own. The plain stages have no
+register keeps its asynchronous reset pin, which is driven from a net that changes only after a
+clock edge, so a unit whose clock is gated is reset without an edge of its own. The plain stages have no
 reset, so at power-on the node's reset is unknown until the second edge with ``rst_ni`` low. The
 testbench holds the synchronizer's output low across those edges, because the RAM models would
 otherwise flag the random accesses of that window.

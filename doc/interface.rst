@@ -24,7 +24,7 @@ request being described. A flit field is written ``flit.field``. Cycles are cycl
 Ports
 -----
 
-The node has one clock and one active-low asynchronous reset. Every port below belongs to module
+The node has one clock and one active-low reset. Every port below belongs to module
 ``shn_hnf_top``.
 
 .. list-table:: Clock, reset and straps
@@ -220,8 +220,8 @@ set of credits, one per cycle, and from then on returns one credit per freed buf
 node's inbound channels each issue 8 credits (``REQ_RX_DEPTH``, ``RSP_RX_DEPTH``,
 ``DAT_RX_DEPTH``, ``MEM_RSP_RX_DEPTH``, ``MEM_DAT_RX_DEPTH``). A receiver of one of the node's
 outbound channels must issue exactly 8 credits after its link-up rises, and on ``mem_req`` exactly
-8 credits per memory node. The node's sender-active output ``<ch>_txact_o`` falls with the node's
-reset, and the receiver then drops its link-up and forgets its credits. It raises link-up again
+8 credits per memory node. The node's sender-active output ``<ch>_txact_o`` falls at the edge at
+which the node takes a reset, and the receiver then drops its link-up and forgets its credits. It raises link-up again
 only after ``<ch>_txact_o`` is high, so the full set of credits always reaches a node that is out
 of reset. Because each end clears its count when link-up is low, a reset of either end in
 mid-traffic cannot leave the two ends with different counts. Flits that were in
@@ -994,10 +994,10 @@ A mesh RSP or DAT flit whose ``txn_id`` names no live tracker (a tracker that is
 ``txn_id`` of 64 or more) is dropped and recorded as a protocol error (code 3). A flit for a live
 tracker that does not expect it at that point is dropped and recorded with code 2. This covers an
 opcode the tracker does not wait for, a write data beat that the tracker already has, and a snoop
-answer from a cluster that owes none. A dropped data beat is never written into a line buffer,
-and every dropped flit makes its own record. For example, NonCopyBackWrData with the ``txn_id``
-of a tracker that waits only for SnpRespData makes two code 2 records, one for each beat, and the
-snoop data is used as if the beats had never come. Unexpected memory flits are memory errors (see
+answer from a cluster that owes none. A dropped data beat never changes a line buffer, and every
+dropped flit makes its own report. For example, NonCopyBackWrData with the ``txn_id`` of a
+tracker that waits only for SnpRespData makes two code 2 reports, one for each beat, and the snoop
+data is used as if the beats had never come. Unexpected memory flits are memory errors (see
 Errors).
 
 Transactions
@@ -1265,8 +1265,7 @@ ReadShared and ReadClean
 An instruction fill happens when ``instr`` = 1, ``CTRL.INSTR_ALLOC_EN`` is set and the SLC
 misses with no other holder unique. The node then reads memory into a line buffer (never by DMT)
 and sends CompData from the buffer. The grant is SC because the SLC keeps a copy. The deciding
-pass allocates no way. Once CompData has been sent, a completing pass (counted by
-``EVT_PIPE_COMPLETE``) allocates the line clean with RRIP 2 among the candidates of that cycle
+pass allocates no way. Once CompData has been sent, a completing pass allocates the line clean with RRIP 2 among the candidates of that cycle
 (see Replacement) and the data is written into the way. With no candidate way the line is not
 allocated and the read is otherwise the same. Data that came back with an error takes no
 completing pass and is not allocated.
@@ -1483,8 +1482,7 @@ the data later brings. When the data arrives:
   deciding pass. No memory write is made for it. The SF entry is not restored, because R could
   only have lost the line to a snoop that already removed it.
 
-The last three cases take a completing pass, which ``EVT_PIPE_COMPLETE`` counts. A WriteBackPtl
-always takes one: its deciding pass sends CompDBIDResp and removes R from the SF entry, and the
+The last three cases take a completing pass. A WriteBackPtl always takes one: its deciding pass sends CompDBIDResp and removes R from the SF entry, and the
 completing pass merges the valid bytes (``be``) into the SLC line on a hit (dirty set, RRIP kept)
 or, on a miss, writes the data to memory with its byte enables and allocates nothing. Data in
 state I changes nothing.
@@ -1796,7 +1794,8 @@ These requests take one completing pass each, which ``EVT_PIPE_COMPLETE`` counts
 * ReadShared and ReadClean from a cluster that find a unique holder, and an instruction fill whose
   memory data came back without an error,
 * ReadUnique that snoops while the SLC line is dirty, and ReadUnique whose snoop returns dirty data,
-* CleanUnique granted UC while the SLC line is dirty, whether or not it snoops,
+* CleanUnique granted UC while the SLC line is dirty, whether or not it snoops, and CleanUnique
+  whose snoop returns dirty data,
 * a full copy-back in the last three cases of Copy-backs, and every WriteBackPtl,
 * every stashing write, and every partial write answered with WriteDataCancel,
 * CleanInvalid with present clusters and a dirty SLC line, and CleanShared or CleanInvalid that
@@ -1991,7 +1990,7 @@ one, and was not retried, already holds a tracker.
 
 This keeps the node moving. A tracker that has had its deciding pass waits only for messages, the
 data array and the write-back queue, and never for another tracker's line, because its completing
-pass takes no held victim. So it retires, and it frees its ways, its line and its line buffer. The
+pass takes no held victim. So it retires, and it frees its ways, its line and its line buffers. The
 oldest live tracker can replay on ways and lines held by such trackers and on resources that they
 hold (line buffers, write-back queue entries, free trackers for a back-invalidation), and each of
 these is freed as they retire. For example, an AtomicStore waiting for its two line buffers while
@@ -2134,10 +2133,10 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
        their passes replay on its line as their SF victim, the first pass of tracker 4 goes ahead
        of their next replays.
    * - Line buffers (32)
-     - A pass that needs a buffer when none is free replays. Replays run oldest tracker first, so
-       the order in which waiting trackers get buffers is their age order. An atomic that is
-       picked while fewer than two buffers are free keeps its turn, and no other tracker gets a
-       buffer until it has both or a back-invalidation displaces it.
+     - A tracker that needs a buffer when none is free waits, and waiting trackers get buffers
+       round robin. An atomic whose turn comes while fewer than two buffers are free keeps its
+       turn, and no other tracker gets a buffer until it has both or a back-invalidation displaces
+       it.
    * - Write-back queue
      - A request whose line has an entry waits until memory has answered Comp for it, so no read
        or later write overtakes a write-back. A pass, a flush pass included, takes an entry only
@@ -2763,14 +2762,16 @@ address and info are stored and ``VALID`` is set. A report while ``VALID`` is se
 ``OVERFLOW``. Every report adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS.ERR[k]``. Clearing
 ``VALID`` re-arms the record, and ``ERR_ADDR`` and ``ERR_INFO`` keep their values until the
 next report fills it. Reports reach the records a few cycles after the event, and at most
-one report of each kind is made per cycle.
+one report of each kind reaches its record per cycle.
 
 **Interrupts.** ``irq_err_o`` is high while ``IRQ_STATUS[5:0] & IRQ_ENABLE[5:0]`` is not zero, and
 ``irq_evt_o`` while ``IRQ_STATUS[15:8] & IRQ_ENABLE[15:8]`` is not zero. Both are levels that
 fall when software clears the status bits.
 
-**Event counters.** Counter c adds one in each cycle in which its selected event occurs, a few
-cycles after the event (two cycles after it reaches the configuration unit). A count that wraps from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
+**Event counters.** Counter c adds one for each cycle in which its selected event occurs, a few
+cycles after the event (two cycles after it reaches the configuration unit). ``EVT_CYCLES`` is
+the exception, because each running cycle is counted at the edge that ends it. A count that wraps
+from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
 A select value of 0 or of 25 and above counts nothing. Software may write a count, for example
 0xFFFFFFF0 to see an overflow soon.
 
