@@ -42,9 +42,9 @@ Units
    * - Link ends
      - ``shn_link_rx``, ``shn_link_tx``, ``shn_mem_req_tx``, ``shn_link_watch``,
        ``shn_link_catch``
-     - Receive buffers with credit return and link-up, outbound credit counters, and the watch
-       for a partner's reset. They sit on the free-running clock so that nothing is lost while
-       units are gated.
+     - Receive buffers with credit return and link-up, outbound credit counters, the catch of a
+       link-up fall while ``clk_i`` is stopped, and the watch for a partner's reset. They sit on
+       the free-running clock so that nothing is lost while units are gated.
    * - Request ingress
      - ``shn_req_ingress``, ``shn_retry_table``
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
@@ -265,8 +265,8 @@ for its pass, which that testbench does not model.
 The oldest live tracker replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
 
-The displaced head has decided nothing, but it may hold a line buffer (a write takes one before its
-first pass) and its first pass may already sit in the pass issue register. That pass cannot be in
+The displaced head has decided nothing, but it may hold line buffers (a write takes one before its
+first pass, and an atomic two) and its first pass may already sit in the pass issue register. That pass cannot be in
 P1 to P4, because it works on the evicting pass's SF set and the interlock keeps it out. The
 register keeps it, the pipeline takes it later, and the CAM flags in P3 that its tracker is not a
 head, so the pass is replayed with nothing written. The tracker asks again only once it heads the
@@ -519,7 +519,8 @@ dirty victim is swapped out of its way by the write of the new data, so it never
 buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
 clean data into way 6 and writes the victim from the buffer to memory.
 
-Every write sends DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
+Every write other than a partial stash that reads memory (see Atomics and stashing writes) sends
+DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
 line can reach the line buffer in any order. The write data always overwrites its own bytes, and
 snoop data only fills bytes that are not yet valid. The SLC line of a partial write that hits is
 read in once the snoops are answered, and only if none brought dirty data, because dirty snoop

@@ -2517,13 +2517,14 @@ buffer, a write-back queue entry, an outbound credit counter below its full valu
 in an outbound register, array initialization, a flush walk or way-group transition, a scrub step
 in flight, and any unit that is busy or has a valid input. An event counter that counts
 ``EVT_CYCLES`` does not make the configuration unit busy for this purpose, and it does not count
-while the node is stopped. Nothing moves in a stopped node: the
-scrub timer, the flush walk and way-group transitions wait until it runs again. ``qactive_o`` is the OR of every inbound
-``flitpend_i``, of any flit held in a receive buffer and of any busy tracker. It is combinational from the flit-pending inputs so
-that the controller can wake the node, also while it has stopped ``clk_i``. The buffer and tracker terms are registered on the
-free-running clock, so they raise ``qactive_o`` at the first rising edge of ``clk_i`` after a cycle in which they hold and keep it
-high until the first edge after a cycle in which neither holds. All three terms are low until array initialization is done. A sender must not send to a stopped node and must hold
-``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
+while the node is stopped. Nothing moves in a stopped node: the scrub timer, the flush walk and
+way-group transitions wait until it runs again. ``qactive_o`` is the OR of every inbound
+``flitpend_i``, of any flit held in a receive buffer and of any busy tracker. It is combinational
+from the flit-pending inputs so that the controller can wake the node, also while it has stopped
+``clk_i``. The buffer and tracker terms are registered on the free-running clock, so they raise
+``qactive_o`` at the first rising edge of ``clk_i`` after a cycle in which they hold and keep it
+high until the first edge after a cycle in which neither holds. A sender must not send to a
+stopped node and must hold ``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
 ``qactive_o`` and is served after the node runs again. The APB port stays usable while the node
 is stopped, partition-table writes included, and an access neither wakes the node nor raises
 ``qactive_o``.
