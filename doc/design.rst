@@ -198,8 +198,10 @@ For both victims of a pass, the search skips younger trackers that have not yet 
 deciding pass. If we matched them, a steady stream of new requests for the victim line could hold
 the older miss back for as long as the stream lasts (protocol-model finding 18). The CAM reads the
 age order of the pass arbiter, takes the row of the searching pass while that pass is in P2, and
-keeps one bit per tracker that is set by its first result without a replay. Back-invalidation and
-flush trackers count as decided from allocation, because each works on a line that the SF or the
+keeps one bit per tracker that is set by its first result without a replay. A tracker allocated in
+the cycle the row is taken is marked younger in it, because the slot's old owner may have been
+older, and a completing pass that matched the new tracker would allocate nothing. Back-invalidation
+and flush trackers count as decided from allocation, because each works on a line that the SF or the
 SLC already holds. The flush walk's search matches every tracker.
 
 For an SLC victim nothing more is needed. The interlock holds the younger tracker's pass until
