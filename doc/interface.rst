@@ -2073,12 +2073,12 @@ Every register of regions 1 to 7 resets to 0.
      - WriteNoSnpPtl
      - Comp once the enabled bytes are written
 
-Every memory request has ``addr`` = the line address with PA[5:0] = 0, ``size`` = 6, and the
-request's ``qos`` and ``part_id``. A write carries the ``qos`` of the tracker whose pass queued it
-(the evicting request for a victim, 15 for a back-invalidation or a flush tracker). A write of a
-victim carries the ``part_id`` of the victim's SLC entry, and any other write queued by a pass that
-finds its line in the SLC carries the ``part_id`` of that entry. A back-invalidation's write that
-misses the SLC carries ``part_id`` 0. Reads also carry ``return_nid`` and ``return_txn_id`` (see
+Every memory request has ``addr`` = the line address with PA[5:0] = 0 and ``size`` = 6. A read
+carries its request's ``qos`` and ``part_id``. A write carries the ``qos`` of the tracker whose pass
+queued it (the evicting request for a victim, 15 for a back-invalidation or a flush tracker). A
+write of a victim carries the ``part_id`` of the victim's SLC entry, any other write queued by a
+pass that finds its line in the SLC carries the ``part_id`` of that entry, and a write that misses
+the SLC carries its request's ``part_id`` (0 for a back-invalidation). Reads also carry ``return_nid`` and ``return_txn_id`` (see
 Identifiers), every other field is 0, and memory nodes never answer RetryAck. A DMT read for an
 exclusive request has ``excl`` = 1, and the memory node then answers with ``resp_err`` = EXOK.
 Memory read data carries its poison bits, and a memory node reports an error in ``resp_err``
