@@ -486,14 +486,14 @@ will show from the next cycle. The register checks in simulation that the two ag
 data-array port has no register, because one there would add a cycle to every hit. So do the
 line-buffer ports, which are granted in the cycle they ask, and the atomics port.
 
-A memory write hands the tracker's line buffer to the write-back queue and clears ``has_lb`` and
-the data facts (``data_in_lb``, ``data_dirty``) that a completing pass decides on. So the tracker
-holds that write while it wants a pass (also while the pass waits in the register) or has one in
-flight, and it asks for no pass while the write runs. For example, a WriteBackFull whose data comes in UC after its
-deciding pass chose a dirty victim sends its completing pass first, and the victim goes to memory
-once the result is back. A pass sent after the handoff would take the data for state I and drop
-the way that holds the new line. In every simulation ``a_issue_payload_current`` checks that the
-pass register still matches its tracker.
+A memory write hands the tracker's line buffer to the write-back queue and clears ``has_lb`` and the
+data facts (``data_in_lb``, ``data_dirty``) that a completing pass decides on. So the tracker holds
+that write while it wants a pass (also while the pass waits in the register) or has one in flight,
+and it asks for no pass while the write runs. For example, a WriteBackFull whose data comes in UC
+after its deciding pass chose a dirty victim sends its completing pass first, and the victim goes to
+memory once the result is back. A pass sent after the handoff would take the data for state I and
+drop the way that holds the new line. In every simulation ``a_issue_payload_current`` checks that
+the pass register still matches its tracker.
 
 The data-array port's arbiter (``shn_poc_mux_arb``) selects the command as well as the tracker.
 It grants exactly as the round robin of ``shn_poc_arb`` does, but in two levels. The 64 trackers

@@ -2078,12 +2078,13 @@ carries its request's ``qos`` and ``part_id``. A write carries the ``qos`` of th
 queued it (the evicting request for a victim, 15 for a back-invalidation or a flush tracker). A
 write of a victim carries the ``part_id`` of the victim's SLC entry, any other write queued by a
 pass that finds its line in the SLC carries the ``part_id`` of that entry, and a write that misses
-the SLC carries its request's ``part_id`` (0 for a back-invalidation). Reads also carry ``return_nid`` and ``return_txn_id`` (see
-Identifiers), every other field is 0, and memory nodes never answer RetryAck. A DMT read for an
-exclusive request has ``excl`` = 1, and the memory node then answers with ``resp_err`` = EXOK.
-Memory read data carries its poison bits, and a memory node reports an error in ``resp_err``
-(DERR on a beat, NDERR for the whole access). A memory node may send ReadReceipt, which the node
-ignores. The memory node returns CompData beats with every byte enable set.
+the SLC carries its request's ``part_id`` (0 for a back-invalidation). Reads also carry
+``return_nid`` and ``return_txn_id`` (see Identifiers), every other field is 0, and memory nodes
+never answer RetryAck. A DMT read for an exclusive request has ``excl`` = 1, and the memory node
+then answers with ``resp_err`` = EXOK. Memory read data carries its poison bits, and a memory node
+reports an error in ``resp_err`` (DERR on a beat, NDERR for the whole access). A memory node may
+send ReadReceipt, which the node ignores. The memory node returns CompData beats with every byte
+enable set.
 
 Every write to memory goes through the write-back queue (16 entries): SLC victims, flushes,
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
@@ -2458,13 +2459,13 @@ A reset in mid-traffic loses every transaction, the SLC contents (dirty lines in
 the monitors and the records. The link partners see link-up fall, forget their credits and
 in-flight flits, and must not expect answers to requests sent before. Memory keeps what it had.
 
-A reset is also the only way out of a link drop with work outstanding (see Links). The lost
-requests hold their trackers and write-back queue entries until the node takes a reset, and the reset
-clears them with everything else, the link-drop record included, so software should read the
-record first. After the reset the node runs as after any other reset. It sends on a channel again
-once the receiver's link-up is high and its credits have come. A side that is still down when
-the reset ends counts as not yet up, so its inbound link-ups rise after array initialization as
-usual, and its own link-ups rising later are no fall.
+A reset is also the only way out of a link drop with work outstanding (see Links). The lost requests
+hold their trackers and write-back queue entries until the node takes a reset, and the reset clears
+them with everything else, the link-drop record included, so software should read the record first.
+After the reset the node runs as after any other reset. It sends on a channel again once the
+receiver's link-up is high and its credits have come. A side that is still down when the reset ends
+counts as not yet up, so its inbound link-ups rise after array initialization as usual, and its own
+link-ups rising later are no fall.
 
 Power
 -----
@@ -2512,22 +2513,21 @@ answers at the next edge, so ``qacceptn_o`` or ``qdeny_o`` changes two or three 
    accept the controller raises ``qreqn_i`` when it wants the node back, and the node returns
    its RAM groups to ON and raises ``qacceptn_o``.
 
-The deny conditions are: a tracker busy or held for a granted credit, a flit in any inbound
-buffer, a write-back queue entry, an outbound credit counter below its full value (8) or a flit
-in an outbound register, array initialization, a flush walk or way-group transition, a scrub step
-in flight, and any unit that is busy or has a valid input. An event counter that counts
-``EVT_CYCLES`` does not make the configuration unit busy for this purpose, and it does not count
-while the node is stopped. Nothing moves in a stopped node: the scrub timer, the flush walk and
-way-group transitions wait until it runs again. ``qactive_o`` is the OR of every inbound
-``flitpend_i``, of any flit held in a receive buffer and of any busy tracker. It is combinational
-from the flit-pending inputs so that the controller can wake the node, also while it has stopped
-``clk_i``. The buffer and tracker terms are registered on the free-running clock, so they raise
-``qactive_o`` at the first rising edge of ``clk_i`` after a cycle in which they hold and keep it
-high until the first edge after a cycle in which neither holds. A sender must not send to a
-stopped node and must hold ``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
-``qactive_o`` and is served after the node runs again. The APB port stays usable while the node
-is stopped, partition-table writes included, and an access neither wakes the node nor raises
-``qactive_o``.
+The deny conditions are: a tracker busy or held for a granted credit, a flit in any inbound buffer,
+a write-back queue entry, an outbound credit counter below its full value (8) or a flit in an
+outbound register, array initialization, a flush walk or way-group transition, a scrub step in
+flight, and any unit that is busy or has a valid input. An event counter that counts ``EVT_CYCLES``
+does not make the configuration unit busy for this purpose, and it does not count while the node is
+stopped. Nothing moves in a stopped node: the scrub timer, the flush walk and way-group transitions
+wait until it runs again. ``qactive_o`` is the OR of every inbound ``flitpend_i``, of any flit held
+in a receive buffer and of any busy tracker. It is combinational from the flit-pending inputs so
+that the controller can wake the node, also while it has stopped ``clk_i``. The buffer and tracker
+terms are registered on the free-running clock, so they raise ``qactive_o`` at the first rising edge
+of ``clk_i`` after a cycle in which they hold and keep it high until the first edge after a cycle in
+which neither holds. A sender must not send to a stopped node and must hold ``flitpend_i`` high
+while it has a flit for it. A flit that arrives anyway is kept, raises ``qactive_o`` and is served
+after the node runs again. The APB port stays usable while the node is stopped, partition-table
+writes included, and an access neither wakes the node nor raises ``qactive_o``.
 
 **Way-group power-down.** The 16 data ways form four groups (ways 4g to 4g+3). Setting
 ``WAYGRP_CTRL.OFF_REQ[g]`` powers group *g* down:
