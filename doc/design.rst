@@ -306,7 +306,7 @@ Retry table
 
 A request that finds no tracker of its type gets RetryAck and is counted in the retry table. An
 entry holds one requester, QoS class and credit type, with a count of its waiters and a 16-bit age
-that is cleared when the entry is counted or granted. The table has 32 entries. When it has no
+that is cleared when the entry is made or granted. The table has 32 entries. When it has no
 entry for a new requester, the request stays at the head of the REQ buffer, grants stop, and the
 request takes the next freed tracker itself. Grants would otherwise hold every freed tracker for
 resends that queue behind it.
@@ -330,7 +330,7 @@ the free trackers can serve.
      - Set when the entry will be starving in the next cycle unless it is granted now. An age
        only grows, so the flag is exact a cycle early.
    * - age matrix of ``u_order``
-     - Which entry was counted or granted before which
+     - Which entry was made or granted before which
    * - ``pick_q``
      - The next grant of each pool: the entry as a one-hot vector, its requester, class and type
 

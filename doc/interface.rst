@@ -1060,17 +1060,15 @@ When a tracker becomes free it goes, in this order, to a back-invalidation that 
 a PCrdGrant, and to a new request. A grant goes to the waiter chosen as follows, among the
 waiters whose type can use the free tracker (reserved trackers serve copy-back waiters only):
 
-1. A waiter that has not been granted for more than ``STARVE_THRESH`` cycles since it was counted
-   or last granted goes first, the longest-waiting first.
+1. A waiter whose entry has not been granted for more than ``STARVE_THRESH`` cycles since its
+   first count or its last grant goes first, the longest-waiting first.
 2. Otherwise the highest QoS class with a waiter.
-3. Within that class, the waiter entry that was counted or granted longest ago, so requesters of
-   one class take turns.
+3. Within that class, the waiter entry whose first count or last grant is the oldest, so
+   requesters of one class take turns.
 
-An entry's place in this order and its starvation wait run from its first count or its last grant,
-and a further count changes neither.
-
-A waiter can be granted from the cycle after the one in which it is counted, and its starvation
-wait counts from that cycle too. Each grant is chosen with the effect of every earlier grant
+A further count of an entry changes neither its place in this order nor its starvation wait. A
+waiter can be granted from the cycle after the one in which it is counted, and its starvation wait
+counts from that cycle too. Each grant is chosen with the effect of every earlier grant
 already applied (the waiter's count, its turn within its class and its starvation wait), so the
 order above holds grant by grant, also on back-to-back grants.
 
