@@ -268,12 +268,12 @@ The oldest live tracker replays only on ways and lines of trackers that have had
 deciding pass. Those retire without waiting for it, so it progresses.
 
 The displaced head has decided nothing, but it may hold line buffers (a write takes one before its
-first pass, and an atomic two) and its first pass may already sit in the pass issue register. That pass cannot be in
-P1 to P4, because it works on the evicting pass's SF set and the interlock keeps it out. The
-register keeps it, the pipeline takes it later, and the CAM flags in P3 that its tracker is not a
-head, so the pass is replayed with nothing written. The tracker asks again only once it heads the
-line again. DBIDResp and every other response follow the deciding pass, so a displaced tracker has
-sent none and nothing has been written into its buffer.
+first pass, and an atomic two) and its first pass may already sit in the pass issue register. That
+pass cannot be in P1 to P4, because it works on the evicting pass's SF set and the interlock keeps
+it out. The register keeps it, the pipeline takes it later, and the CAM flags in P3 that its tracker
+is not a head, so the pass is replayed with nothing written. The tracker asks again only once it
+heads the line again. DBIDResp and every other response follow the deciding pass, so a displaced
+tracker has sent none and nothing has been written into its buffer.
 
 A back-invalidation needs a line buffer for the snoop data, so a displaced tracker gives its
 buffer back while it sleeps. It does so as soon as no pass names the buffer, that is once a pass
@@ -560,8 +560,8 @@ snoop data drops its entry in the same way.
 Atomics and stashing writes
 ---------------------------
 
-An atomic needs its old line and its operand side by side, so its tracker holds two line buffers.
-A legal atomic asks for both as one pair when it heads its line, and it has its deciding pass only
+An atomic needs its old line and its operand side by side, so its tracker holds two line buffers. A
+legal atomic asks for both as one pair when it heads its line, and it has its deciding pass only
 once it holds them. That pass sends DBIDResp together with the snoops or the read of the old line.
 The write data lands in the operand's buffer (``alt`` in the tracker), which the data buffers look
 up per tracker beside the buffer for snoop data, so it never merges into the old line. The old line
@@ -570,11 +570,10 @@ the atomics unit reads the beat that holds the operand from both buffers, runs t
 writes the new beat over the old line and, except for AtomicStore, copies the old line into the
 operand's buffer. The tracker places the new line through a completing pass (kept dirty, as for
 copy-backs), then swaps the two buffers and answers from the old line's copy. The buffer it no
-longer needs (the operand's for AtomicStore, else the placed new line's, unless the write-back queue has
-taken it) is freed through its own
-arbiter in the POC queue, in cycles in which no other buffer is freed. An
-illegal atomic is decided from the request alone. It takes one buffer, its deciding pass sends
-only DBIDResp, and the tracker answers with NDERR once the data is in.
+longer needs (the operand's for AtomicStore, else the placed new line's, unless the write-back queue
+has taken it) is freed through its own arbiter in the POC queue, in cycles in which no other buffer
+is freed. An illegal atomic is decided from the request alone. It takes one buffer, its deciding
+pass sends only DBIDResp, and the tracker answers with NDERR once the data is in.
 
 No tracker holds a line buffer while it waits for another. An atomic that read its old line into
 one buffer and only then asked for a second could stop the node, because 32 atomics that miss would
