@@ -470,14 +470,14 @@ and ``a_snp_done_summary`` and ``a_snp_done_lowest`` compare the report with the
 line buffer, retires and allocates. The state and the steps that one stage asks of a later one
 are types of ``shn_trk_pkg``.
 
-The pass, snoop, memory and response ports of the POC queue end in issue registers. In each
-cycle such a port picks one tracker (passes in the order given under Pipeline, the others round
-robin), and the register takes that tracker and its payload. The unit sees only the register, and the tracker
-learns of its grant when the unit takes the command. While a tracker waits in the register it is
-left out of the next pick. For the hazard CAM and the victim search it is still a tracker whose
-pass has not come back. We added these registers because the pick among 64 trackers and the
-payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst
-paths of the node. Each such command reaches its unit one cycle after the tracker asks.
+The pass, snoop, memory and response ports of the POC queue end in issue registers. In each cycle
+such a port picks one tracker (passes in the order given under Pipeline, the others round robin),
+and the register takes that tracker and its payload. The unit sees only the register, and the
+tracker learns of its grant when the unit takes the command. While a tracker waits in the register
+it is left out of the next pick. For the hazard CAM and the victim search it is still a tracker
+whose pass has not come back. We added these registers because the pick among 64 trackers and the
+payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst paths
+of the node. Each such command reaches its unit one cycle after the tracker asks.
 
 On an idle node that cycle would land on every SLC hit, so the pass port has a second way in. A
 request that is allocated while no tracker asks for a pass, heads its line and needs no line
