@@ -1260,13 +1260,13 @@ ReadShared and ReadClean
      - {U, R}, unique clear
      - see the snoop outcome table
 
-An instruction fill happens when ``instr`` = 1, ``CTRL.INSTR_ALLOC_EN`` is set and the SLC
-misses with no other holder unique. The node then reads memory into a line buffer (never by DMT)
-and sends CompData from the buffer. The grant is SC because the SLC keeps a copy. The deciding
-pass allocates no way. Once CompData has been sent, a completing pass allocates the line clean with RRIP 2 among the candidates of that cycle
-(see Replacement) and the data is written into the way. With no candidate way the line is not
-allocated and the read is otherwise the same. Data that came back with an error takes no
-completing pass and is not allocated.
+An instruction fill happens when ``instr`` = 1, ``CTRL.INSTR_ALLOC_EN`` is set and the SLC misses
+with no other holder unique. The node then reads memory into a line buffer (never by DMT) and sends
+CompData from the buffer. The grant is SC because the SLC keeps a copy. The deciding pass allocates
+no way. Once CompData has been sent, a completing pass allocates the line clean with RRIP 2 among
+the candidates of that cycle (see Replacement) and the data is written into the way. With no
+candidate way the line is not allocated and the read is otherwise the same. Data that came back with
+an error takes no completing pass and is not allocated.
 
 .. list-table:: Snoop outcome for ReadShared and ReadClean with a unique holder U
    :header-rows: 1
@@ -1480,10 +1480,10 @@ the data later brings. When the data arrives:
   deciding pass. No memory write is made for it. The SF entry is not restored, because R could
   only have lost the line to a snoop that already removed it.
 
-The last three cases take a completing pass. A WriteBackPtl always takes one: its deciding pass sends CompDBIDResp and removes R from the SF entry, and the
-completing pass merges the valid bytes (``be``) into the SLC line on a hit (dirty set, RRIP kept)
-or, on a miss, writes the data to memory with its byte enables and allocates nothing. Data in
-state I changes nothing.
+The last three cases take a completing pass. A WriteBackPtl always takes one: its deciding pass
+sends CompDBIDResp and removes R from the SF entry, and the completing pass merges the valid bytes
+(``be``) into the SLC line on a hit (dirty set, RRIP kept) or, on a miss, writes the data to memory
+with its byte enables and allocates nothing. Data in state I changes nothing.
 
 Full copy-backs must carry every byte enable. An update of a line already in the SLC keeps its
 RRIP value. A cluster with a copy-back outstanding answers snoops from its current state and keeps
