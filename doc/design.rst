@@ -42,9 +42,9 @@ Units
    * - Link ends
      - ``shn_link_rx``, ``shn_link_tx``, ``shn_mem_req_tx``, ``shn_link_watch``,
        ``shn_link_catch``
-     - Receive buffers with credit return and link-up, outbound credit counters, and the watch
-       for a partner's reset. They sit on the free-running clock so that nothing is lost while
-       units are gated.
+     - Receive buffers with credit return and link-up, outbound credit counters, the catch of a
+       link-up fall while ``clk_i`` is stopped, and the watch for a partner's reset. They sit on
+       the free-running clock so that nothing is lost while units are gated.
    * - Request ingress
      - ``shn_req_ingress``, ``shn_retry_table``
      - Decode, tracker allocation in the cycle a request reaches the buffer head, RetryAck, the
@@ -112,7 +112,7 @@ banks holds what they share in two more modules. ``shn_set_ctrl`` has the initia
 the write register and the count of reads in flight that decides whether a read is accepted, and
 ``shn_set_rd_mux`` selects the row of the bank read in the cycle before. The snoop filter keeps its
 compare, NRU victim choice and row update in ``shn_sf_lookup``, beside its set array. We split
-them this way because the SF array alone is far too large for one layout, and each part can now be
+them this way because the SF array alone is far too large for one layout, and each part can be
 laid out and timed on its own. The rows are registered at the
 end of P1, the compare and the victim choice take P2, and the decision is made in P3. The updated
 rows are registered once and enter the write buffers in the next cycle (P4), because the decision
@@ -191,15 +191,17 @@ while the partial data is on its way.
 
 A model outside the node cannot tell when a tracker retires, because nothing bounds the data-array
 and write-back queue steps after its last message. The testbench takes the retirement from the
-pass monitor. A model without that view has to treat every lock as possibly held until the end
-of the run, which weakens its victim check.
+pass monitor. A model without that view has to treat every lock as possibly held until it can tell
+that the tracker has retired, which weakens its victim check.
 
 For both victims of a pass, the search skips younger trackers that have not yet had their
 deciding pass. If we matched them, a steady stream of new requests for the victim line could hold
 the older miss back for as long as the stream lasts (protocol-model finding 18). The CAM reads the
 age order of the pass arbiter, takes the row of the searching pass while that pass is in P2, and
-keeps one bit per tracker that is set by its first result without a replay. Back-invalidation and
-flush trackers count as decided from allocation, because each works on a line that the SF or the
+keeps one bit per tracker that is set by its first result without a replay. A tracker allocated in
+the cycle the row is taken is marked younger in it, because the slot's old owner may have been
+older, and a completing pass that matched the new tracker would allocate nothing. Back-invalidation
+and flush trackers count as decided from allocation, because each works on a line that the SF or the
 SLC already holds. The flush walk's search matches every tracker.
 
 For an SLC victim nothing more is needed. The interlock holds the younger tracker's pass until
@@ -262,16 +264,16 @@ asserts the bound in every top-level test (``a_bi_turn_bound``, ``a_bi_wait_boun
 into the pipeline's unit testbench, because the bound holds only while every woken tracker asks
 for its pass, which that testbench does not model.
 
-The oldest live tracker now replays only on ways and lines of trackers that have had their
+The oldest live tracker replays only on ways and lines of trackers that have had their
 deciding pass. Those retire without waiting for it, so it progresses.
 
-The displaced head has decided nothing, but it may hold a line buffer (a write takes one before its
-first pass) and its first pass may already sit in the pass issue register. That pass cannot be in
-P1 to P4, because it works on the evicting pass's SF set and the interlock keeps it out. The
-register keeps it, the pipeline takes it later, and the CAM flags in P3 that its tracker is not a
-head, so the pass is replayed with nothing written. The tracker asks again only once it heads the
-line again. DBIDResp and every other response follow the deciding pass, so a displaced tracker has
-sent none and nothing has been written into its buffer.
+The displaced head has decided nothing, but it may hold line buffers (a write takes one before its
+first pass, and an atomic two) and its first pass may already sit in the pass issue register. That
+pass cannot be in P1 to P4, because it works on the evicting pass's SF set and the interlock keeps
+it out. The register keeps it, the pipeline takes it later, and the CAM flags in P3 that its tracker
+is not a head, so the pass is replayed with nothing written. The tracker asks again only once it
+heads the line again. DBIDResp and every other response follow the deciding pass, so a displaced
+tracker has sent none and nothing has been written into its buffer.
 
 A back-invalidation needs a line buffer for the snoop data, so a displaced tracker gives its
 buffer back while it sleeps. It does so as soon as no pass names the buffer, that is once a pass
@@ -304,7 +306,7 @@ Retry table
 
 A request that finds no tracker of its type gets RetryAck and is counted in the retry table. An
 entry holds one requester, QoS class and credit type, with a count of its waiters and a 16-bit age
-that is cleared when the entry is counted or granted. The table has 32 entries. When it has no
+that is cleared when the entry is made or granted. The table has 32 entries. When it has no
 entry for a new requester, the request stays at the head of the REQ buffer, grants stop, and the
 request takes the next freed tracker itself. Grants would otherwise hold every freed tracker for
 resends that queue behind it.
@@ -328,7 +330,7 @@ the free trackers can serve.
      - Set when the entry will be starving in the next cycle unless it is granted now. An age
        only grows, so the flag is exact a cycle early.
    * - age matrix of ``u_order``
-     - Which entry was counted or granted before which
+     - Which entry was made or granted before which
    * - ``pick_q``
      - The next grant of each pool: the entry as a one-hot vector, its requester, class and type
 
@@ -468,14 +470,14 @@ and ``a_snp_done_summary`` and ``a_snp_done_lowest`` compare the report with the
 line buffer, retires and allocates. The state and the steps that one stage asks of a later one
 are types of ``shn_trk_pkg``.
 
-The pass, snoop, memory and response ports of the POC queue end in issue registers. In each
-cycle such a port picks one tracker (passes in the order given under Pipeline, the others round
-robin), and the register takes that tracker and its payload. The unit sees only the register, and the tracker
-learns of its grant when the unit takes the command. While a tracker waits in the register it is
-left out of the next pick. For the hazard CAM and the victim search it is still a tracker whose
-pass has not come back. We added these registers because the pick among 64 trackers and the
-payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst
-paths of the node. Each such command now reaches its unit one cycle after the tracker asks.
+The pass, snoop, memory and response ports of the POC queue end in issue registers. In each cycle
+such a port picks one tracker (passes in the order given under Pipeline, the others round robin),
+and the register takes that tracker and its payload. The unit sees only the register, and the
+tracker learns of its grant when the unit takes the command. While a tracker waits in the register
+it is left out of the next pick. For the hazard CAM and the victim search it is still a tracker
+whose pass has not come back. We added these registers because the pick among 64 trackers and the
+payload multiplexer, in front of the SF lookup and the pipeline's first stage, were the worst paths
+of the node. Each such command reaches its unit one cycle after the tracker asks.
 
 On an idle node that cycle would land on every SLC hit, so the pass port has a second way in. A
 request that is allocated while no tracker asks for a pass, heads its line and needs no line
@@ -484,14 +486,14 @@ will show from the next cycle. The register checks in simulation that the two ag
 data-array port has no register, because one there would add a cycle to every hit. So do the
 line-buffer ports, which are granted in the cycle they ask, and the atomics port.
 
-A memory write hands the tracker's line buffer to the write-back queue and clears ``has_lb`` and
-the data facts (``data_in_lb``, ``data_dirty``) that a completing pass decides on. So the tracker
-holds that write while it wants a pass (also while the pass waits in the register) or has one in
-flight, and it asks for no pass while the write runs. For example, a WriteBackFull whose data comes in UC after its
-deciding pass chose a dirty victim sends its completing pass first, and the victim goes to memory
-once the result is back. A pass sent after the handoff would take the data for state I and drop
-the way that holds the new line. In every simulation ``a_issue_payload_current`` checks that the
-pass register still matches its tracker.
+A memory write hands the tracker's line buffer to the write-back queue and clears ``has_lb`` and the
+data facts (``data_in_lb``, ``data_dirty``) that a completing pass decides on. So the tracker holds
+that write while it wants a pass (also while the pass waits in the register) or has one in flight,
+and it asks for no pass while the write runs. For example, a WriteBackFull whose data comes in UC
+after its deciding pass chose a dirty victim sends its completing pass first, and the victim goes to
+memory once the result is back. A pass sent after the handoff would take the data for state I and
+drop the way that holds the new line. In every simulation ``a_issue_payload_current`` checks that
+the pass register still matches its tracker.
 
 The data-array port's arbiter (``shn_poc_mux_arb``) selects the command as well as the tracker.
 It grants exactly as the round robin of ``shn_poc_arb`` does, but in two levels. The 64 trackers
@@ -507,29 +509,9 @@ for the line itself, and it never replays for want of a buffer. Other requests a
 when they snoop or read memory into the node.
 
 Most requests of the throughput mix need one pass. The second, completing pass runs only where the
-outcome depends on data the deciding pass could not see:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Request
-     - Completing pass when
-   * - Copy-backs
-     - the data arrives in state I, or its dirtiness is not the one the request implies, and
-       always for WriteBackPtl
-   * - CleanUnique
-     - a snoop returns dirty data, or the SLC line is dirty
-   * - WriteUnique, WriteNoSnp
-     - the requester sends WriteDataCancel
-   * - CleanShared
-     - a snoop returns dirty data
-   * - CleanInvalid
-     - a snoop returns dirty data, or the SLC line is dirty while snoops are out
-   * - ReadShared, ReadClean, ReadUnique
-     - the unique holder passes dirty data, or a dirty SLC line must go to memory
-   * - Instruction fill
-     - always, once CompData has left and the data had no error, to choose the way
+outcome depends on what the deciding pass could not see: the snoop answers, the state of a
+copy-back's data, a WriteDataCancel, a stash target's answer, an atomic's result or an instruction
+fill's memory data. *Serchio-HNF interface specification*, Locks, lists the requests that take one.
 
 The deciding pass of a copy-back already places the line as the request implies, and the data is
 then written into the kept or allocated way with no further pass. When the data disagrees, the
@@ -539,7 +521,8 @@ dirty victim is swapped out of its way by the write of the new data, so it never
 buffer. For example, a WriteEvictFull that allocates way 6 over a dirty victim swaps the arriving
 clean data into way 6 and writes the victim from the buffer to memory.
 
-Every write sends DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
+Every write other than a partial stash that reads memory (see Atomics and stashing writes) sends
+DBIDResp with its deciding pass, so its data, the snoop data and the old SLC
 line can reach the line buffer in any order. The write data always overwrites its own bytes, and
 snoop data only fills bytes that are not yet valid. The SLC line of a partial write that hits is
 read in once the snoops are answered, and only if none brought dirty data, because dirty snoop
@@ -577,8 +560,8 @@ snoop data drops its entry in the same way.
 Atomics and stashing writes
 ---------------------------
 
-An atomic needs its old line and its operand side by side, so its tracker holds two line buffers.
-A legal atomic asks for both as one pair when it heads its line, and it has its deciding pass only
+An atomic needs its old line and its operand side by side, so its tracker holds two line buffers. A
+legal atomic asks for both as one pair when it heads its line, and it has its deciding pass only
 once it holds them. That pass sends DBIDResp together with the snoops or the read of the old line.
 The write data lands in the operand's buffer (``alt`` in the tracker), which the data buffers look
 up per tracker beside the buffer for snoop data, so it never merges into the old line. The old line
@@ -586,10 +569,11 @@ comes into the other buffer from snoop data, else from the SLC, else from memory
 the atomics unit reads the beat that holds the operand from both buffers, runs the four-stage ALU,
 writes the new beat over the old line and, except for AtomicStore, copies the old line into the
 operand's buffer. The tracker places the new line through a completing pass (kept dirty, as for
-copy-backs), then swaps the two buffers and answers from the old line's copy. The operand's buffer
-is freed through its own arbiter in the POC queue, in cycles in which no other buffer is freed. An
-illegal atomic is decided from the request alone. It takes one buffer, its deciding pass sends
-only DBIDResp, and the tracker answers with NDERR once the data is in.
+copy-backs), then swaps the two buffers and answers from the old line's copy. The buffer it no
+longer needs (the operand's for AtomicStore, else the placed new line's, unless the write-back queue
+has taken it) is freed through its own arbiter in the POC queue, in cycles in which no other buffer
+is freed. An illegal atomic is decided from the request alone. It takes one buffer, its deciding
+pass sends only DBIDResp, and the tracker answers with NDERR once the data is in.
 
 No tracker holds a line buffer while it waits for another. An atomic that read its old line into
 one buffer and only then asked for a second could stop the node, because 32 atomics that miss would
@@ -699,9 +683,9 @@ send and cleared once all 8 credits are back, and it is cleared while link-up is
 counts only on the link it was sent on. The memory side is counted only once its receive buffers
 are empty, so that a CompData or Comp that arrived before the fall is used and not reported. The
 watch keeps the reads and writes that were open in the cycle after the fall and counts only
-those, so a request picked after the fall is never counted. An earlier version held the pick
-instead, by masking the credit flags, and that AND gate cost the pick 58 ps at the slow corner of
-the reduced synthesis, more than the pick could spare. DMT reads leave their slot
+those, so a request picked after the fall is never counted. Holding the pick instead, by masking
+the credit flags, puts an AND gate on the pick that cost it 58 ps at the slow corner of the
+reduced synthesis, more than the pick can spare. DMT reads leave their slot
 at the pick, so the watch keeps its own flag and node per tracker. It sees the pick a cycle late,
 from the slot leaving the waiting state, because the pick itself is late in its cycle. Beats of
 writes that were open at the fall are taken from the write data queue and never reach the port.
@@ -1084,8 +1068,8 @@ pointer disagreeing, after which the partner serves stale entries as if they wer
 
 The capture flop stays clear until the first plain stage has taken it. A pulse of any width is
 therefore kept, also while ``clk_i`` is stopped, and the reset lasts at least two cycles. Every
-register keeps its asynchronous reset pin, now driven from a net that changes only after a clock
-edge, so a unit whose clock is gated is reset without an edge of its own. The plain stages have no
+register keeps its asynchronous reset pin, which is driven from a net that changes only after a
+clock edge, so a unit whose clock is gated is reset without an edge of its own. The plain stages have no
 reset, so at power-on the node's reset is unknown until the second edge with ``rst_ni`` low. The
 testbench holds the synchronizer's output low across those edges, because the RAM models would
 otherwise flag the random accesses of that window.

@@ -24,7 +24,7 @@ request being described. A flit field is written ``flit.field``. Cycles are cycl
 Ports
 -----
 
-The node has one clock and one active-low asynchronous reset. Every port below belongs to module
+The node has one clock and one active-low reset. Every port below belongs to module
 ``shn_hnf_top``.
 
 .. list-table:: Clock, reset and straps
@@ -220,8 +220,8 @@ set of credits, one per cycle, and from then on returns one credit per freed buf
 node's inbound channels each issue 8 credits (``REQ_RX_DEPTH``, ``RSP_RX_DEPTH``,
 ``DAT_RX_DEPTH``, ``MEM_RSP_RX_DEPTH``, ``MEM_DAT_RX_DEPTH``). A receiver of one of the node's
 outbound channels must issue exactly 8 credits after its link-up rises, and on ``mem_req`` exactly
-8 credits per memory node. The node's sender-active output ``<ch>_txact_o`` falls with the node's
-reset, and the receiver then drops its link-up and forgets its credits. It raises link-up again
+8 credits per memory node. The node's sender-active output ``<ch>_txact_o`` falls at the edge at
+which the node takes a reset, and the receiver then drops its link-up and forgets its credits. It raises link-up again
 only after ``<ch>_txact_o`` is high, so the full set of credits always reaches a node that is out
 of reset. Because each end clears its count when link-up is low, a reset of either end in
 mid-traffic cannot leave the two ends with different counts. Flits that were in
@@ -994,10 +994,10 @@ A mesh RSP or DAT flit whose ``txn_id`` names no live tracker (a tracker that is
 ``txn_id`` of 64 or more) is dropped and recorded as a protocol error (code 3). A flit for a live
 tracker that does not expect it at that point is dropped and recorded with code 2. This covers an
 opcode the tracker does not wait for, a write data beat that the tracker already has, and a snoop
-answer from a cluster that owes none. A dropped data beat is never written into a line buffer,
-and every dropped flit makes its own record. For example, NonCopyBackWrData with the ``txn_id``
-of a tracker that waits only for SnpRespData makes two code 2 records, one for each beat, and the
-snoop data is used as if the beats had never come. Unexpected memory flits are memory errors (see
+answer from a cluster that owes none. A dropped data beat never changes a line buffer, and every
+dropped flit makes its own report. For example, NonCopyBackWrData with the ``txn_id`` of a
+tracker that waits only for SnpRespData makes two code 2 reports, one for each beat, and the snoop
+data is used as if the beats had never come. Unexpected memory flits are memory errors (see
 Errors).
 
 Transactions
@@ -1060,17 +1060,15 @@ When a tracker becomes free it goes, in this order, to a back-invalidation that 
 a PCrdGrant, and to a new request. A grant goes to the waiter chosen as follows, among the
 waiters whose type can use the free tracker (reserved trackers serve copy-back waiters only):
 
-1. A waiter that has not been granted for more than ``STARVE_THRESH`` cycles since it was counted
-   or last granted goes first, the longest-waiting first.
+1. A waiter whose entry has not been granted for more than ``STARVE_THRESH`` cycles since its
+   first count or its last grant goes first, the longest-waiting first.
 2. Otherwise the highest QoS class with a waiter.
-3. Within that class, the waiter entry that was counted or granted longest ago, so requesters of
-   one class take turns.
+3. Within that class, the waiter entry whose first count or last grant is the oldest, so
+   requesters of one class take turns.
 
-An entry's place in this order and its starvation wait run from its first count or its last grant,
-and a further count changes neither.
-
-A waiter can be granted from the cycle after the one in which it is counted, and its starvation
-wait counts from that cycle too. Each grant is chosen with the effect of every earlier grant
+A further count of an entry changes neither its place in this order nor its starvation wait. A
+waiter can be granted from the cycle after the one in which it is counted, and its starvation wait
+counts from that cycle too. Each grant is chosen with the effect of every earlier grant
 already applied (the waiter's count, its turn within its class and its starvation wait), so the
 order above holds grant by grant, also on back-to-back grants.
 
@@ -1262,14 +1260,13 @@ ReadShared and ReadClean
      - {U, R}, unique clear
      - see the snoop outcome table
 
-An instruction fill happens when ``instr`` = 1, ``CTRL.INSTR_ALLOC_EN`` is set and the SLC
-misses with no other holder unique. The node then reads memory into a line buffer (never by DMT)
-and sends CompData from the buffer. The grant is SC because the SLC keeps a copy. The deciding
-pass allocates no way. Once CompData has been sent, a completing pass (counted by
-``EVT_PIPE_COMPLETE``) allocates the line clean with RRIP 2 among the candidates of that cycle
-(see Replacement) and the data is written into the way. With no candidate way the line is not
-allocated and the read is otherwise the same. Data that came back with an error takes no
-completing pass and is not allocated.
+An instruction fill happens when ``instr`` = 1, ``CTRL.INSTR_ALLOC_EN`` is set and the SLC misses
+with no other holder unique. The node then reads memory into a line buffer (never by DMT) and sends
+CompData from the buffer. The grant is SC because the SLC keeps a copy. The deciding pass allocates
+no way. Once CompData has been sent, a completing pass allocates the line clean with RRIP 2 among
+the candidates of that cycle (see Replacement) and the data is written into the way. With no
+candidate way the line is not allocated and the read is otherwise the same. Data that came back with
+an error takes no completing pass and is not allocated.
 
 .. list-table:: Snoop outcome for ReadShared and ReadClean with a unique holder U
    :header-rows: 1
@@ -1483,11 +1480,10 @@ the data later brings. When the data arrives:
   deciding pass. No memory write is made for it. The SF entry is not restored, because R could
   only have lost the line to a snoop that already removed it.
 
-The last three cases take a completing pass, which ``EVT_PIPE_COMPLETE`` counts. A WriteBackPtl
-always takes one: its deciding pass sends CompDBIDResp and removes R from the SF entry, and the
-completing pass merges the valid bytes (``be``) into the SLC line on a hit (dirty set, RRIP kept)
-or, on a miss, writes the data to memory with its byte enables and allocates nothing. Data in
-state I changes nothing.
+The last three cases take a completing pass. A WriteBackPtl always takes one: its deciding pass
+sends CompDBIDResp and removes R from the SF entry, and the completing pass merges the valid bytes
+(``be``) into the SLC line on a hit (dirty set, RRIP kept) or, on a miss, writes the data to memory
+with its byte enables and allocates nothing. Data in state I changes nothing.
 
 Full copy-backs must carry every byte enable. An update of a line already in the SLC keeps its
 RRIP value. A cluster with a copy-back outstanding answers snoops from its current state and keeps
@@ -1796,7 +1792,8 @@ These requests take one completing pass each, which ``EVT_PIPE_COMPLETE`` counts
 * ReadShared and ReadClean from a cluster that find a unique holder, and an instruction fill whose
   memory data came back without an error,
 * ReadUnique that snoops while the SLC line is dirty, and ReadUnique whose snoop returns dirty data,
-* CleanUnique granted UC while the SLC line is dirty, whether or not it snoops,
+* CleanUnique granted UC while the SLC line is dirty, whether or not it snoops, and CleanUnique
+  whose snoop returns dirty data,
 * a full copy-back in the last three cases of Copy-backs, and every WriteBackPtl,
 * every stashing write, and every partial write answered with WriteDataCancel,
 * CleanInvalid with present clusters and a dirty SLC line, and CleanShared or CleanInvalid that
@@ -1991,7 +1988,7 @@ one, and was not retried, already holds a tracker.
 
 This keeps the node moving. A tracker that has had its deciding pass waits only for messages, the
 data array and the write-back queue, and never for another tracker's line, because its completing
-pass takes no held victim. So it retires, and it frees its ways, its line and its line buffer. The
+pass takes no held victim. So it retires, and it frees its ways, its line and its line buffers. The
 oldest live tracker can replay on ways and lines held by such trackers and on resources that they
 hold (line buffers, write-back queue entries, free trackers for a back-invalidation), and each of
 these is freed as they retire. For example, an AtomicStore waiting for its two line buffers while
@@ -2074,17 +2071,18 @@ Every register of regions 1 to 7 resets to 0.
      - WriteNoSnpPtl
      - Comp once the enabled bytes are written
 
-Every memory request has ``addr`` = the line address with PA[5:0] = 0, ``size`` = 6, and the
-request's ``qos`` and ``part_id``. A write carries the ``qos`` of the tracker whose pass queued it
-(the evicting request for a victim, 15 for a back-invalidation or a flush tracker). A write of a
-victim carries the ``part_id`` of the victim's SLC entry, and any other write queued by a pass that
-finds its line in the SLC carries the ``part_id`` of that entry. A back-invalidation's write that
-misses the SLC carries ``part_id`` 0. Reads also carry ``return_nid`` and ``return_txn_id`` (see
-Identifiers), every other field is 0, and memory nodes never answer RetryAck. A DMT read for an
-exclusive request has ``excl`` = 1, and the memory node then answers with ``resp_err`` = EXOK.
-Memory read data carries its poison bits, and a memory node reports an error in ``resp_err``
-(DERR on a beat, NDERR for the whole access). A memory node may send ReadReceipt, which the node
-ignores. The memory node returns CompData beats with every byte enable set.
+Every memory request has ``addr`` = the line address with PA[5:0] = 0 and ``size`` = 6. A read
+carries its request's ``qos`` and ``part_id``. A write carries the ``qos`` of the tracker whose pass
+queued it (the evicting request for a victim, 15 for a back-invalidation or a flush tracker). A
+write of a victim carries the ``part_id`` of the victim's SLC entry, any other write queued by a
+pass that finds its line in the SLC carries the ``part_id`` of that entry, and a write that misses
+the SLC carries its request's ``part_id`` (0 for a back-invalidation). Reads also carry
+``return_nid`` and ``return_txn_id`` (see Identifiers), every other field is 0, and memory nodes
+never answer RetryAck. A DMT read for an exclusive request has ``excl`` = 1, and the memory node
+then answers with ``resp_err`` = EXOK. Memory read data carries its poison bits, and a memory node
+reports an error in ``resp_err`` (DERR on a beat, NDERR for the whole access). A memory node may
+send ReadReceipt, which the node ignores. The memory node returns CompData beats with every byte
+enable set.
 
 Every write to memory goes through the write-back queue (16 entries): SLC victims, flushes,
 back-invalidation data, dirty snoop data without a way, and writes that miss the SLC. The entry
@@ -2134,10 +2132,10 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
        their passes replay on its line as their SF victim, the first pass of tracker 4 goes ahead
        of their next replays.
    * - Line buffers (32)
-     - A pass that needs a buffer when none is free replays. Replays run oldest tracker first, so
-       the order in which waiting trackers get buffers is their age order. An atomic that is
-       picked while fewer than two buffers are free keeps its turn, and no other tracker gets a
-       buffer until it has both or a back-invalidation displaces it.
+     - A tracker that needs a buffer when none is free waits, and waiting trackers get buffers
+       round robin. An atomic whose turn comes while fewer than two buffers are free keeps its
+       turn, and no other tracker gets a buffer until it has both or a back-invalidation displaces
+       it.
    * - Write-back queue
      - A request whose line has an entry waits until memory has answered Comp for it, so no read
        or later write overtakes a write-back. A pass, a flush pass included, takes an entry only
@@ -2459,13 +2457,13 @@ A reset in mid-traffic loses every transaction, the SLC contents (dirty lines in
 the monitors and the records. The link partners see link-up fall, forget their credits and
 in-flight flits, and must not expect answers to requests sent before. Memory keeps what it had.
 
-A reset is also the only way out of a link drop with work outstanding (see Links). The lost
-requests hold their trackers and write-back queue entries until the node takes a reset, and the reset
-clears them with everything else, the link-drop record included, so software should read the
-record first. After the reset the node runs as after any other reset. It sends on a channel again
-once the receiver's link-up is high and its credits have come. A side that is still down when
-the reset ends counts as not yet up, so its inbound link-ups rise after array initialization as
-usual, and its own link-ups rising later are no fall.
+A reset is also the only way out of a link drop with work outstanding (see Links). The lost requests
+hold their trackers and write-back queue entries until the node takes a reset, and the reset clears
+them with everything else, the link-drop record included, so software should read the record first.
+After the reset the node runs as after any other reset. It sends on a channel again once the
+receiver's link-up is high and its credits have come. A side that is still down when the reset ends
+counts as not yet up, so its inbound link-ups rise after array initialization as usual, and its own
+link-ups rising later are no fall.
 
 Power
 -----
@@ -2513,21 +2511,21 @@ answers at the next edge, so ``qacceptn_o`` or ``qdeny_o`` changes two or three 
    accept the controller raises ``qreqn_i`` when it wants the node back, and the node returns
    its RAM groups to ON and raises ``qacceptn_o``.
 
-The deny conditions are: a tracker busy or held for a granted credit, a flit in any inbound
-buffer, a write-back queue entry, an outbound credit counter below its full value (8) or a flit
-in an outbound register, array initialization, a flush walk or way-group transition, a scrub step
-in flight, and any unit that is busy or has a valid input. An event counter that counts
-``EVT_CYCLES`` does not make the configuration unit busy for this purpose, and it does not count
-while the node is stopped. Nothing moves in a stopped node: the
-scrub timer, the flush walk and way-group transitions wait until it runs again. ``qactive_o`` is the OR of every inbound
-``flitpend_i``, of any flit held in a receive buffer and of any busy tracker. It is combinational from the flit-pending inputs so
-that the controller can wake the node, also while it has stopped ``clk_i``. The buffer and tracker terms are registered on the
-free-running clock, so they raise ``qactive_o`` at the first rising edge of ``clk_i`` after a cycle in which they hold and keep it
-high until the first edge after a cycle in which neither holds. All three terms are low until array initialization is done. A sender must not send to a stopped node and must hold
-``flitpend_i`` high while it has a flit for it. A flit that arrives anyway is kept, raises
-``qactive_o`` and is served after the node runs again. The APB port stays usable while the node
-is stopped, partition-table writes included, and an access neither wakes the node nor raises
-``qactive_o``.
+The deny conditions are: a tracker busy or held for a granted credit, a flit in any inbound buffer,
+a write-back queue entry, an outbound credit counter below its full value (8) or a flit in an
+outbound register, array initialization, a flush walk or way-group transition, a scrub step in
+flight, and any unit that is busy or has a valid input. An event counter that counts ``EVT_CYCLES``
+does not make the configuration unit busy for this purpose, and it does not count while the node is
+stopped. Nothing moves in a stopped node: the scrub timer, the flush walk and way-group transitions
+wait until it runs again. ``qactive_o`` is the OR of every inbound ``flitpend_i``, of any flit held
+in a receive buffer and of any busy tracker. It is combinational from the flit-pending inputs so
+that the controller can wake the node, also while it has stopped ``clk_i``. The buffer and tracker
+terms are registered on the free-running clock, so they raise ``qactive_o`` at the first rising edge
+of ``clk_i`` after a cycle in which they hold and keep it high until the first edge after a cycle in
+which neither holds. A sender must not send to a stopped node and must hold ``flitpend_i`` high
+while it has a flit for it. A flit that arrives anyway is kept, raises ``qactive_o`` and is served
+after the node runs again. The APB port stays usable while the node is stopped, partition-table
+writes included, and an access neither wakes the node nor raises ``qactive_o``.
 
 **Way-group power-down.** The 16 data ways form four groups (ways 4g to 4g+3). Setting
 ``WAYGRP_CTRL.OFF_REQ[g]`` powers group *g* down:
@@ -2763,14 +2761,16 @@ address and info are stored and ``VALID`` is set. A report while ``VALID`` is se
 ``OVERFLOW``. Every report adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS.ERR[k]``. Clearing
 ``VALID`` re-arms the record, and ``ERR_ADDR`` and ``ERR_INFO`` keep their values until the
 next report fills it. Reports reach the records a few cycles after the event, and at most
-one report of each kind is made per cycle.
+one report of each kind reaches its record per cycle.
 
 **Interrupts.** ``irq_err_o`` is high while ``IRQ_STATUS[5:0] & IRQ_ENABLE[5:0]`` is not zero, and
 ``irq_evt_o`` while ``IRQ_STATUS[15:8] & IRQ_ENABLE[15:8]`` is not zero. Both are levels that
 fall when software clears the status bits.
 
-**Event counters.** Counter c adds one in each cycle in which its selected event occurs, a few
-cycles after the event (two cycles after it reaches the configuration unit). A count that wraps from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
+**Event counters.** Counter c adds one for each cycle in which its selected event occurs, a few
+cycles after the event (two cycles after it reaches the configuration unit). ``EVT_CYCLES`` is
+the exception, because each running cycle is counted at the edge that ends it. A count that wraps
+from 0xFFFFFFFF to 0 sets ``IRQ_STATUS.EVT_OVF[c]``.
 A select value of 0 or of 25 and above counts nothing. Software may write a count, for example
 0xFFFFFFF0 to see an overflow soon.
 
