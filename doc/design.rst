@@ -434,9 +434,11 @@ Write data and WriteDataCancel must also find their tracker's write-data expecta
 late after a pair's second beat, whose event is still on its way, so a beat behind it for the
 same tracker is refused. Snoop data goes to the snoop engine in the same cycle. It takes its bank
 whenever its tracker has a snoop out (``active_o`` of the snoop engine), because the engine's check
-(``dat_ok_o``) comes too late for the pool's arbitration. A beat that the engine refuses is
-written with no byte enable, which changes nothing, so a cluster that owes no data cannot fill a
-buffer. For example, write data that arrives with the ``txn_id`` of a tracker that waits for a
+(``dat_ok_o``) comes too late for the pool's arbitration. The check reaches the pool only as the
+commit bit of the data buffers' write port, which gates the RAM write, the read-modify-write and
+the valid bits, while the bank's arbitration takes the beat's own byte enables. A refused beat may
+therefore cost its bank one read cycle and writes nothing, so a cluster that owes no data cannot
+fill a buffer. For example, write data that arrives with the ``txn_id`` of a tracker that waits for a
 SnpRespData is dropped with code 2, and the snoop data still lands in an empty buffer.
 
 The staged beat leaves only in a cycle in which its bank finishes no merge
