@@ -7,6 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from hnf_accept import set_off_req, slc_set_lines, wait_group_state
 from hnf_atomics import atomic_line, operand_enables
+from hnf_links import generate_block
 from hnf_common import (ST_I, ST_UC, ST_UD, arrays_status, expect, fill_slc_set, finish, own_line, read,
                         read_rows, sf_set_lines, start, step)
 
@@ -350,7 +351,7 @@ async def victim_under_completing_pass(env, index, queued, opcode, state):
         agent.release_data()
 
     poc = env.dut.u_dut.u_poc
-    slot = poc.g_trk[txn.tracker]
+    slot = generate_block(poc, "g_trk", txn.tracker)
     victim_read = handoff = None
     reached = False
     for _ in range(400):
