@@ -7,3 +7,10 @@ public_flat_rd -module "*" -var "*"
 public_flat_rw -module "shn_hnf_tb" -var "*"
 public_flat_rw -module "shn_ram_sp" -var "mem"
 public_flat_rw -module "shn_ram_1r1w" -var "mem"
+
+// The reset tests hold the synchronizer's capture and stages through an edge, as when rst_ni moves
+// inside a setup or recovery window. VPI may force only a signal that is writable and forceable.
+public_flat_rw -module "shn_rst_sync" -var "held_q"
+public_flat_rw -module "shn_rst_sync" -var "sync_q"
+forceable -module "shn_rst_sync" -var "held_q"
+forceable -module "shn_rst_sync" -var "sync_q"
