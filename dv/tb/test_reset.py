@@ -494,8 +494,8 @@ async def apb_read_started_at_each_edge_after_release(dut):
 @cocotb.test()
 async def reset_during_quiescence_request(dut):
     """rst_ni falls a cycle after qreqn_i, before the node answers, and the controller, reset with
-    the node, raises qreqn_i again. After the reset edge the node is running, with qacceptn_o high
-    and qdeny_o low, and it serves requests."""
+    the node, raises qreqn_i again once the node is in reset. After the reset edge the node is
+    running, with qacceptn_o high and qdeny_o low, and it serves requests."""
     env = await start(dut)
     await read(env, 1, "ReadShared", 0xE000)
     await env.drain()
@@ -505,9 +505,10 @@ async def reset_during_quiescence_request(dut):
     await Timer(CLOCK_PS // 2, unit="ps")
     dut.rst_ni.value = 0
     env.in_reset = True
-    await RisingEdge(dut.clk_i)
+    for _ in range(ASSERT_EDGES):
+        await RisingEdge(dut.clk_i)
     dut.qreqn_i.value = 1
-    for _ in range(ASSERT_EDGES + 1):
+    for _ in range(2):
         await RisingEdge(dut.clk_i)
     await ReadOnly()
     qacceptn, qdeny = dut.qacceptn_o.value, dut.qdeny_o.value
