@@ -21,6 +21,9 @@ GRANT_SLACK = 16
 # A pass compares locks in P1 and its result is taken in P4, so a tracker that retired in the
 # three cycles before the result still locked its ways for that pass
 LOCK_LAG = 3
+# The victim search of a pass runs in P3, so a tracker that retired in the cycle before the result
+# still held its line for that pass
+LINE_LAG = 1
 DATALESS_DROPS = ("MakeUnique", "MakeInvalid")
 # Deciding passes that lock no SLC way though the line may be there. A CleanUnique granted UC is
 # the exception.
@@ -590,7 +593,8 @@ class Scoreboard:
                               f"{'decided' if owner in self.plans else 'allocated earlier'}), so the pass must replay")
 
     def _victim_held(self, txn, line):
-        for owner in self.live.values():
+        recent = [owner for cycle, owner in self.just_retired if self.env.cycle - cycle <= LINE_LAG]
+        for owner in list(self.live.values()) + recent:
             if owner is txn or owner is None or getattr(owner, "line", None) != line:
                 continue
             if isinstance(owner, FlushTracker) or hasattr(owner, "presence"):
