@@ -1977,7 +1977,9 @@ does not replay on an SLC victim held in this way. It allocates nothing, as if n
 candidate, so an instruction fill is not allocated, and dirty data that the node keeps (the snoop
 data of a read, the line of a declined stash, the result of an atomic) goes to memory. A
 completing pass never needs an SF victim. A back-invalidation and a flush tracker count as having
-had their deciding pass from their allocation. A victim whose
+had their deciding pass from their allocation. A pass compares its victim lines one cycle before
+its result is taken, so a tracker that retires in that cycle still holds its line for that pass,
+while one that retired earlier does not. A victim whose
 line belongs only to younger trackers without their deciding pass is taken. For an SLC victim
 their passes then miss the SLC. For an SF victim the back-invalidation goes first: it is placed
 ahead of those trackers, which keep their order behind it and act only once it has retired, so
