@@ -66,8 +66,9 @@ def figures(path):
         elif len(words) == 3 and words[0] == "corner" and words[2] in CHECKS:
             section = (words[1], words[2])
             slacks[section] = None
-        elif section and len(words) == 2 and NUMBER.fullmatch(words[1]):
-            value = float(words[1])
+        elif section and len(words) >= 2 and NUMBER.fullmatch(words[-1]):
+            # A path group's name may have spaces ("gated clock")
+            value = float(words[-1])
             slacks[section] = value if slacks[section] is None else min(slacks[section], value)
         else:
             raise Unreadable(f"{path}:{number}: cannot read {line.strip()!r}")
