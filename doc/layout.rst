@@ -15,8 +15,8 @@ corners at 400 MHz (2,500 ps), with 25 ps of clock uncertainty.
 Netlist
 -------
 
-Synthesis of the reduced build of the present RTL gives 1,103,631 cells in 397,447 um2, of which
-146 RAM macros take 248,164 um2 (the laid-out RTL of Results gave 1,106,225 cells). The macros sit in four units:
+Synthesis of the reduced build gives 1,108,762 cells in 397,848 um2, of which 146 RAM macros take
+248,164 um2. The macros sit in four units:
 
 ==========  =====================  ======
 Unit        Macro                  Count
@@ -153,54 +153,60 @@ the ports' virtual clock follow the latency of the tree.
 Results
 -------
 
-One run of ``make pnr`` was made, on the RTL of commit 9a11c5e, with ``NUM_CORES=8``. That RTL
-differs from the present one in the memory read arbiter, the allocation register of request
-ingress, the set arrays' write row and the link senders' hold of a flit when link-up falls, and
-the run had a single timing mode (the mode for each corner came after it). It was ended during
-the timing repair after global routing, because detailed routing could not have finished in the
-time left for it, so there is no detailed routing, DRC count or final slack. The stages it finished, from their logs:
+``make pnr`` ran once on the present RTL and constraints, with ``NUM_CORES=8``, from the netlist
+that the head of its ``report.txt`` names. Every stage finished:
 
 ==========================  ========  ===========
 Stage                       Time      Peak memory
 ==========================  ========  ===========
-``1_synth``                 8 s       1.6 GB
-``2_1_floorplan``           66 s      6.0 GB
-``2_2_floorplan_macro``     110 s     4.5 GB
-``2_3_floorplan_tapcell``   6 s       1.6 GB
-``2_4_floorplan_pdn``       23 s      2.5 GB
-``3_1_place_gp_skip_io``    26 s      4.3 GB
-``3_2_place_iop``           5 s       2.0 GB
-``3_3_place_gp``            329 s     11.1 GB
-``3_4_place_resized``       73 s      7.5 GB
-``3_5_place_dp``            72 s      7.5 GB
-``4_1_cts``                 1,916 s   16.0 GB
-``5_1_grt``                 ended     15.1 GB so far
+``2_1_floorplan``           44 s      6.0 GB
+``2_2_floorplan_macro``     62 s      4.5 GB
+``3_3_place_gp``            200 s     10.9 GB
+``3_4_place_resized``       50 s      7.4 GB
+``3_5_place_dp``            42 s      7.5 GB
+``4_1_cts``                 1,285 s   24.0 GB
+``5_1_grt``                 1,046 s   23.8 GB
+``5_2_route``               404 s     23.7 GB
+``6_1_merge``               167 s     8.3 GB
+``6_report``                198 s     23.8 GB
+All stages                  3,574 s   24.0 GB
 ==========================  ========  ===========
 
-After detailed placement the block has 411,970 um2 of cells at 42% utilization. The clock tree
-has 14,781 buffers, a latency of 1,217 to 1,333 ps at WC and 115.5 ps of skew. The repair after
-the tree took 28 minutes of the stage's 32, most of it on hold at BC (115,863 buffers), because
-with one mode the ports were timed against the wrong corner's tree. Setup after that repair
-missed by 678.6 ps at ``prdata_o[26]`` and hold by 520.5 ps at ``mem_req_flit_o[77]``, both
-port paths of the kind that a mode for each corner removes. Global routing routed all 1,366,277
-nets in 5 minutes with 27% of the tracks used and 12,885 tracks of overflow on 18 gcell edges,
-the tightest area at 139% of what detailed routing can fill. The whole block therefore fits the
-machine through global routing, at 16.0 GB at most, and the unit split is not needed.
+The clock tree, global routing and the report each take about 24 GB, which is all of the
+machine's memory, so the run needs swap space and nothing else of size beside it. After detailed
+placement the block is at 41.6% utilization. The clock tree has 12,935 buffers, a latency of
+1,013 to 1,123 ps at WC and 110 ps of skew. The hold repair after the tree inserted 36,888
+buffers and the one after global routing 22,703. Global routing left 2,433 tracks of overflow on
+2,372 gcell edges, and detailed routing cleared it:
+
+============================================  ===================  ==============================
+Figure                                        Target               Result
+============================================  ===================  ==============================
+Cells after layout                                                 1,396,864
+Signal nets routed                            all                  1,316,636 of 1,316,636
+Router DRC violations                         0                    0
+Worst setup slack at WC and at BC             0 ps or better       +215.9 ps and +517.0 ps
+Worst hold slack at WC and at BC              0 ps or better       -8.7 ps and -25.3 ps (missed)
+============================================  ===================  ==============================
+
+Eleven endpoints miss hold, all at ports. At BC the output ``mem_req_flit_o[77]`` misses by
+25.3 ps from its register in the memory interface, and at WC ten bits of ``dat_in_flit_i`` miss
+by up to 8.7 ps into the DAT receive buffer. The repair after global routing stopped at -83.6 ps
+on the output, because the buffers that hold would take cost setup on two endpoints, and routing
+then moved the figures to those above.
 
 What misses
 -----------
 
-* No detailed routing exists, so the router's DRC count and the routed slacks at WC and BC are not
-  known, and the routed block has not been proved equal to its RTL.
-* The mode for each corner has been tried on a small test design only, not on the block, and its
-  two extra scenes add memory to the clock tree and routing stages that is not measured.
-* The hold repair at the clock tree stage took 28 minutes with one mode. With a mode for each
-  corner it should add few buffers, as on the test design, but this is not measured on the block.
+* Hold at eleven port endpoints, by 25.3 ps at most (above). The ports have 0 ps (outputs) and
+  50 ps (inputs) of minimum delay outside the node, and a larger hold margin in the repair or a
+  retimed output register is the likely mend. It was not tried, because one run takes an hour
+  and all of the machine's memory.
 * The hook before the floorplan keeps unit ports, and kept ports may cost timing where a repair
   would have put a buffer across a port.
-* Synthesis of the reduced build of the present RTL misses setup by 45.4 ps over 23 endpoints, from
-  the memory request sender's credit flags through the read arbiter to the read slots' state
-  (``make pnr``, ``synth_units.txt``), before any layout. The full-size build meets 400 MHz.
+* Synthesis of the reduced build misses setup by 2.7 ps over 17 endpoints inside the data array
+  before any layout (``make pnr``, ``synth_units.txt``), and the layout meets setup. The
+  full-size build meets 400 MHz.
 
 Equivalence
 -----------
