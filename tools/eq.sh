@@ -117,15 +117,15 @@ unit_checks() {
     if [[ $named != "  " && $named != *" $name "* ]]; then
       continue
     fi
-    boxes=$(python3 "$root/syn/units.py" "$netlist" --boxes "$name")
+    boxes=$(python3 "$root/syn/eq_units.py" "$netlist" --boxes "$name")
     reference "$out/refs/$name" "$boxes" || { echo "$name: FAILED, no reference" | tee -a "$out/summary.txt"; failed=1; continue; }
-    python3 "$root/syn/units.py" "$netlist" --candidate "$name" --out "$out/refs/$name/net.v"
+    python3 "$root/syn/eq_units.py" "$netlist" --candidate "$name" --out "$out/refs/$name/net.v"
     check "$name" "$out/refs/$name" "$out/refs/$name/net.v" "$(budget_of "$name" "${EQ_UNIT_BUDGET_S:-900}")" || failed=1
   done 3< "$groups"
 }
 
 groups=$out/groups.txt
-python3 "$root/syn/units.py" "$synth/netlist.v" --eq-groups > "$groups"
+python3 "$root/syn/eq_units.py" "$synth/netlist.v" --groups > "$groups"
 [[ -s $groups ]] || missing "no unit checks listed for $synth/netlist.v"
 failed=0
 
@@ -146,7 +146,7 @@ else
   # against the reference of that synthesis run
   routed=$pnr/flow/results/asap7/shn_hnf/base/6_final.v
   [[ -f $routed ]] || missing "$routed does not exist (make pnr)"
-  python3 "$root/syn/units.py" "$routed" --eq-groups > "$out/routed_groups.txt"
+  python3 "$root/syn/eq_units.py" "$routed" --groups > "$out/routed_groups.txt"
   units_of() { cut -d' ' -f1,2,4- "$1" | sed -E 's/^([^ ]+ [^ ]+)__[0-9a-f]{8} /\1 /'; }
   if ! diff <(units_of "$groups") <(units_of "$out/routed_groups.txt") > "$out/groups.diff"; then
     missing "the routed netlist has other units than $synth/netlist.v ($out/groups.diff)"
