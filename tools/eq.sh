@@ -1,7 +1,7 @@
 #!/bin/bash
 # eqcheck of netlists against the RTL reference of their synthesis run
 #   eq.sh OUT_DIR SYNTH_DIR                 the synthesized netlist, whole, then unit by unit
-#   eq.sh OUT_DIR SYNTH_DIR PNR_DIR         the routed block of make pnr, unit by unit
+#   eq.sh OUT_DIR SYNTH_DIR PNR_DIR         the routed block of make pnr, the same way
 # EQ_ONLY names the checks to run, for a second try of some: "whole" or units. A name that
 # matches no check fails.
 # EQ_BUDGETS gives some checks a budget of their own, such as "u_snoop=3600".
@@ -129,21 +129,25 @@ python3 "$root/syn/eq_units.py" "$synth/netlist.v" --groups > "$groups"
 [[ -s $groups ]] || missing "no unit checks listed for $synth/netlist.v"
 failed=0
 
-if [[ -z $pnr ]]; then
-  # The whole netlist, and where that gets no answer, each unit. The whole's missing answer
-  # stays a failure when every unit is proved.
-  rc=2
+# The whole netlist, and where that gets no answer, each unit. The whole's missing answer stays
+# a failure when every unit is proved.
+whole_then_units() {
+  local netlist=$1 groups=$2 rc=2
   if [[ $named == "  " || $named == *" whole "* ]]; then
     rc=0
-    check whole "$synth" "$synth/netlist.v" "$(budget_of whole "${EQ_BUDGET_S:-1800}")" || rc=$?
+    check whole "$synth" "$netlist" "$(budget_of whole "${EQ_BUDGET_S:-1800}")" || rc=$?
     [[ $rc == 0 ]] || failed=1
   fi
   if [[ ($named == "  " && $rc == 2) || -n $(echo ${named// whole / }) ]]; then
-    unit_checks "$synth/netlist.v" "$groups"
+    unit_checks "$netlist" "$groups"
   fi
+}
+
+if [[ -z $pnr ]]; then
+  whole_then_units "$synth/netlist.v" "$groups"
 else
-  # The routed block keeps the units of its synthesized netlist, so it is proved unit by unit
-  # against the reference of that synthesis run
+  # The routed block keeps the units of its synthesized netlist, so where it gets no answer whole
+  # it is proved unit by unit against the reference of that synthesis run
   routed=$pnr/flow/results/asap7/shn_hnf/base/6_final.v
   [[ -f $routed ]] || missing "$routed does not exist (make pnr)"
   python3 "$root/syn/eq_units.py" "$routed" --groups > "$out/routed_groups.txt"
@@ -151,7 +155,7 @@ else
   if ! diff <(units_of "$groups") <(units_of "$out/routed_groups.txt") > "$out/groups.diff"; then
     missing "the routed netlist has other units than $synth/netlist.v ($out/groups.diff)"
   fi
-  unit_checks "$routed" "$out/routed_groups.txt"
+  whole_then_units "$routed" "$out/routed_groups.txt"
 fi
 
 # Every check that EQ_ONLY names must have run
