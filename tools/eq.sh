@@ -167,7 +167,7 @@ for name in $named; do
 done
 
 proved=$(grep -c ' proved in ' "$out/summary.txt" || true)
-total=$(grep -c . "$out/summary.txt" || true)
+total=$(grep -cv -e '^netlist of ' "$out/summary.txt" || true)
 echo "equivalence: $proved of $total checks proved, $([[ $failed == 0 ]] && echo passed || echo FAILED)" |
   tee -a "$out/summary.txt"
 exit $failed
