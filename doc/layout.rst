@@ -213,16 +213,16 @@ gates, whose modules have several instances, and boxes every other unit. Togethe
 every cell of the netlist, but a whole netlist without an answer still fails ``make eq``.
 
 The routed block (``6_final.v``, written by the flow with the hierarchy and without fill and tap
-cells) is checked in the same units, against the reference of the reduced synthesis run that it
-was laid out from. Its units and the boxes of each check must be those of the synthesized
-netlist, or the check fails before the first proof. The flow writes every further instance of a
-module as a copy with a name of its own (``shn_clk_gate_g_cg[3].u_cg``), and a copy counts as its
-module. The unit clocks come from clock gates, so the checker sees crossings between clocks, and
-its check of glitches on clocks and resets is turned off.
+cells) is checked in the same way, whole first and then in the same units, against the reference of
+the reduced synthesis run that it was laid out from. Its units and the boxes of each check must be
+those of the synthesized netlist, or the check fails before the first proof. The flow writes every
+further instance of a module as a copy with a name of its own (``shn_clk_gate_g_cg[3].u_cg``), and
+a copy counts as its module. The unit clocks come from clock gates, so the checker sees crossings
+between clocks, and its check of glitches on clocks and resets is turned off.
 
 The floorplan step of the stock flow removes the logic that drives nothing in the whole block
 (38,644 cells in the present layout, ``make pnr``). That takes out registers whose only loads are
-input bits that no cell of another unit reads, so a routed unit can lack outputs that its RTL
-has, and the top then holds unit inputs without a driver. The checker refuses such a
-candidate, and every unit check of the routed block is refused (``make eq EQ_STEPS=routed``). The
-routed block stays unproved until the layout keeps the units' ports or the block is checked whole.
+input bits that no cell of another unit reads, so a routed unit can lack outputs that its RTL has,
+and the top then holds unit inputs without a driver. The checker refuses such a candidate, so every
+unit check of the routed block is refused, and the block is proved whole instead (666 s on 4
+threads, ``make eq EQ_STEPS=routed``).
