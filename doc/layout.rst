@@ -224,5 +224,5 @@ The floorplan step of the stock flow removes the logic that drives nothing in th
 (38,644 cells in the present layout, ``make pnr``). That takes out registers whose only loads are
 input bits that no cell of another unit reads, so a routed unit can lack outputs that its RTL has,
 and the top then holds unit inputs without a driver. The checker refuses such a candidate, so every
-unit check of the routed block is refused, and the block is proved whole instead (666 s on 4
+unit check of the routed block is refused, and the block is proved whole instead (539 s on 4
 threads, ``make eq EQ_STEPS=routed``).
