@@ -234,16 +234,30 @@ module shn_trk_entry
     // An atomic gives back both of its buffers. Either one may go first, and if the tracker heads
     // the line again before the other has gone, that one goes too, so that the two are taken
     // again as a pair.
+    //
+    // A deciding pass that replays gives its buffers back in the same way, and the tracker takes
+    // them again before it asks for its next pass. The pass may have replayed on another
+    // tracker's line or ways, or on a free tracker for a back-invalidation, and that tracker may
+    // itself wait for a buffer. The buffers are empty, because data comes only after a deciding
+    // pass. A completing pass has data in its buffers and keeps them.
     if (lb_free_gnt_i && (q.pass_want || q.wbq_wait)) begin
       d.lb_need = 1'b1;
     end
     if (alt_free_gnt_i && q.alt_return) begin
       d.alt_need = 1'b1;
     end
-    lb_return = (!head_i || d.alt_need) && !pass_held_i && !d.pass_fly && d.lb_valid;
-    alt_return = (!head_i || d.lb_need) && !pass_held_i && !d.pass_fly && d.alt_valid
-        && (d.pass_want || d.wbq_wait) && d.pass_kind != PASS_COMPLETE;
+    if (res_valid_i && res_i.replay != RPL_NONE && q.pass_kind != PASS_COMPLETE
+        && (d.lb_valid || d.alt_valid)) begin
+      d.rpl_return = 1'b1;
+    end
+    lb_return = (!head_i || d.alt_need || d.rpl_return) && !pass_held_i && !d.pass_fly
+        && d.lb_valid;
+    alt_return = (!head_i || d.lb_need || d.rpl_return) && !pass_held_i && !d.pass_fly
+        && d.alt_valid && (d.pass_want || d.wbq_wait) && d.pass_kind != PASS_COMPLETE;
     d.alt_return = alt_return;
+    if (!d.lb_valid && !d.alt_valid) begin
+      d.rpl_return = 1'b0;
+    end
 
     // A line buffer that nothing will use again is freed. An instruction fill keeps its buffer
     // until its response is out, because only then does it write the data or just the victim.
@@ -311,7 +325,7 @@ module shn_trk_entry
   assign lb_write = q.mem_kind inside {MEM_WRITE, MEM_WRITE_PTL};
 
   assign pass_req_o = q.busy && head_i && q.pass_want && !q.lb_need && !q.alt_need
-      && !q.alt_return && !(q.mem_wait && lb_write);
+      && !q.alt_return && !q.rpl_return && !(q.mem_wait && lb_write);
   assign lb_req_o = q.busy && head_i && q.lb_need && !q.lb_valid && !q.alt_valid;
   assign lb_pair_o = q.alt_need;
   assign lb_free_req_o = q.busy && q.lb_free && q.lb_valid;
@@ -490,7 +504,17 @@ module shn_trk_entry
   `SHN_ASSERT(a_trk_free_unused_lb, lb_free_req_o |-> !lb_in_use, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_pass, !(q.pass_want && q.pass_fly), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_first_pass_lb,
-              pass_req_o && q.pass_kind == PASS_FIRST && lb_first |-> q.lb_valid, clk_i, rst_ni)
+              pass_req_o && q.pass_kind != PASS_COMPLETE && lb_first |-> q.lb_valid, clk_i, rst_ni)
+  // A deciding pass that replayed leaves the tracker with no buffer until it asks again: the
+  // buffers go back before it asks for the next pass, and are taken again only by a new grant
+  `SHN_ASSERT(a_trk_replay_returns,
+              res_valid_i && res_i.replay != RPL_NONE && q.pass_kind != PASS_COMPLETE
+              && (q.lb_valid || q.alt_valid) |=> q.rpl_return || (!q.lb_valid && !q.alt_valid), clk_i,
+              rst_ni)
+  `SHN_ASSERT(a_trk_replay_frees,
+              q.busy && q.rpl_return && q.lb_valid && !q.pass_fly && !pass_held_i |-> q.lb_free,
+              clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_replay_no_pass, q.rpl_return |-> !pass_req_o && !lb_req_o, clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_data_op, !(q.da_pend && q.da_wait), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_leaves_on_read,
               q.da_leaves || q.da_victim |-> (q.da_pend || q.da_wait) && q.da_op == DA_READ_LB,

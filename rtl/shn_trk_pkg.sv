@@ -34,6 +34,8 @@ package shn_trk_pkg;
     logic                 lb_valid;
     logic [LB_W-1:0]      lb;
     logic                 lb_free;
+    // A deciding pass replayed: its line buffers go back before the tracker asks again
+    logic                 rpl_return;
     // Pending commands
     logic                 snp_pend;
     logic                 mem_pend;
