@@ -265,7 +265,9 @@ into the pipeline's unit testbench, because the bound holds only while every wok
 for its pass, which that testbench does not model.
 
 The oldest live tracker replays only on ways and lines of trackers that have had their
-deciding pass. Those retire without waiting for it, so it progresses.
+deciding pass. Those retire without waiting for it, so it progresses. It may also wait for line
+buffers, which trackers that have decided free as they retire and trackers whose deciding pass
+replays give back at once (below).
 
 The displaced head has decided nothing, but it may hold line buffers (a write takes one before its
 first pass, and an atomic two) and its first pass may already sit in the pass issue register. That
@@ -283,6 +285,21 @@ each in front of a write, copy-back, CMO or atomic that had taken its buffer, wo
 trackers while the 32 buffers stayed with the displaced trackers, and no back-invalidation could
 snoop. The tracker checks in simulation that a sleeping tracker is undecided, that its buffer
 holds no data, and that it offers the buffer back in the cycle after no pass names it.
+
+Every deciding pass that replays gives its buffers back in the same way (``rpl_return`` in the
+tracker), whatever it replayed on, and the tracker asks for no pass until a new grant has brought
+them back. A copy-back, write, CMO, stash, flush tracker or atomic takes its buffer before the
+deciding pass, and that pass can replay on the line or the ways of another tracker, or for want of
+a free tracker for a back-invalidation. If it kept its buffer, the tracker it waits on could be
+waiting for that very buffer. For example, an atomic to line X waits for its pair while 31
+write-backs to other lines of X's SLC set hold one buffer each, and every write-back's pass picks X
+as its victim and replays because the atomic is older. The atomic reserves the pool on its turn,
+and if the write-backs kept their buffers it would wait for a second free one for ever. The same
+holds for an older read that needs one buffer for its snoop data after its deciding pass. With the return, every
+buffer is held either by a tracker that has decided, which waits for no other tracker, or by one
+whose pass is on its way and gives it back if it replays. The tracker checks in simulation that a
+tracker giving its buffers back after a replay wants its pass again, holds no data and offers
+both buffers back.
 
 The line-buffer arbiter does not keep its winner while the pool is empty. A head that waits for a
 buffer withdraws its request when it is displaced, and a kept grant would hand it the next free
@@ -507,7 +524,8 @@ the data array's worst at 400 MHz.
 
 Copy-backs, writes, CMOs, atomics and flush trackers take their line buffer before the deciding
 pass (an atomic takes two). That pass can then take a write-back queue entry for a dirty victim or
-for the line itself, and it never replays for want of a buffer. Other requests ask for one only
+for the line itself, and it never replays for want of a buffer. If it replays for another reason,
+the buffer goes back and is taken again before the next pass (see Victims and locks). Other requests ask for one only
 when they snoop or read memory into the node.
 
 Most requests of the throughput mix need one pass. The second, completing pass runs only where the
@@ -577,7 +595,8 @@ has taken it) is freed through its own arbiter in the POC queue, in cycles in wh
 is freed. An illegal atomic is decided from the request alone. It takes one buffer, its deciding
 pass sends only DBIDResp, and the tracker answers with NDERR once the data is in.
 
-No tracker holds a line buffer while it waits for another. An atomic that read its old line into
+No tracker holds a line buffer while it waits for another, and an atomic whose deciding pass
+replays gives back both buffers (see Victims and locks). An atomic that read its old line into
 one buffer and only then asked for a second could stop the node, because 32 atomics that miss would
 hold every buffer and none could take its second. A head displaced by a back-invalidation gives
 back both buffers as it gives back one (see Victims and locks). When it heads its line again after

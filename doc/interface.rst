@@ -1623,9 +1623,10 @@ Atomics
 
 Atomics run at the node on two line buffers, one for the old line and one for the operand. A legal
 atomic takes both together before its deciding pass, and never holds one while it waits for the
-other. The deciding pass sends DBIDResp and SnpUnique to all present clusters, invalidates the SF
-entry and clears every monitor on the line except R's. Once every snoop is answered and the operand
-data is in, the node takes the old line from the dirty or clean snoop data, else from the SLC, else
+other. If that pass replays, it gives both back and takes them again together (see Locks). The
+deciding pass sends DBIDResp and SnpUnique to all present clusters, invalidates the SF entry and
+clears every monitor on the line except R's. Once every snoop is answered and the operand data is
+in, the node takes the old line from the dirty or clean snoop data, else from the SLC, else
 from memory (a read to the node). It computes the new line, which is then written into the SLC line
 if hit (dirty set, RRIP unchanged), else allocated as a dirty line, else written to memory.
 AtomicStore gets Comp. The others get CompData with the whole old line (both beats, every byte
@@ -1989,13 +1990,29 @@ the request then waits behind the back-invalidation. A request that arrived befo
 one, and was not retried, already holds a tracker.
 
 This keeps the node moving. A tracker that has had its deciding pass waits only for messages, the
-data array and the write-back queue, and never for another tracker's line, because its completing
-pass takes no held victim. So it retires, and it frees its ways, its line and its line buffers. The
-oldest live tracker can replay on ways and lines held by such trackers and on resources that they
-hold (line buffers, write-back queue entries, free trackers for a back-invalidation), and each of
-these is freed as they retire. For example, an AtomicStore waiting for its two line buffers while
-32 instruction fills hold every buffer gets them once the fills complete, also when each fill's
-victim is the line that the atomic's tracker holds, because those fills then allocate nothing.
+data array, the write-back queue and line buffers, and never for another tracker's line, because
+its completing pass takes no held victim. A tracker holds line buffers only from the grant before
+its deciding pass, while that pass waits to be issued and runs, and after the pass has decided. A
+deciding pass that replays, for whatever reason, gives every buffer of its tracker back (they are
+empty, because data comes only after the deciding pass), and the tracker takes them again before
+it asks for its next pass. A completing pass keeps its buffers when it replays. A snoop or memory
+read that brings data to the node is sent only once its buffer is held. So no tracker holds a
+buffer while it waits for another tracker, every buffer is freed within a bounded time unless a
+requester, a cluster or memory withholds an answer, and a tracker that waits for a buffer, before
+or after its deciding pass, gets one in its turn (see Ordering). A tracker that has had its
+deciding pass therefore retires, and it frees its ways, its line and its line buffers. The oldest
+live tracker can replay on ways and lines held by such trackers and on resources that they hold
+(line buffers, write-back queue entries, free trackers for a back-invalidation), and each of these
+is freed as they retire.
+
+For example, an AtomicStore to line X waits for its pair of buffers while 31 WriteBackFull
+requests to other lines of X's SLC set hold a buffer each, and X is the victim that each of their
+deciding passes chooses. Each of those passes replays because X is the line of the older atomic,
+and gives its buffer back. The atomic reserves the pool on its turn, gets its pair once two
+buffers are free and goes on, while the write-backs take buffers again and replay until it has
+retired. Likewise an AtomicStore waiting for its buffers while 32 instruction fills hold every
+buffer gets them once the fills complete, also when each fill's victim is the line that the
+atomic's tracker holds, because those fills then allocate nothing.
 
 Locks depend on timing, so a model predicts the victim by applying the rules above with some
 subset of the ways that other live trackers may lock left out, and accepts the node's choice if one
@@ -2137,7 +2154,8 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
      - A tracker that needs a buffer when none is free waits, and waiting trackers get buffers
        round robin. An atomic whose turn comes while fewer than two buffers are free keeps its
        turn, and no other tracker gets a buffer until it has both or a back-invalidation displaces
-       it.
+       it. A tracker whose deciding pass replays gives its buffers back at once and then waits for
+       them again like any other (see Locks).
    * - Write-back queue
      - A request whose line has an entry waits until memory has answered Comp for it, so no read
        or later write overtakes a write-back. A pass, a flush pass included, takes an entry only
@@ -2288,9 +2306,10 @@ both beats is not offered and gets Comp NDERR, as for an unmapped line.
 
 A partial stash whose memory line comes back with an error on one beat only is offered, and R
 gets Comp OK, because the written bytes still reach T. If the beat whose memory data came with an
-error holds written bytes, it goes to T with ``resp_err`` DERR. Its unwritten bytes carry the
-memory data and its poison after a DERR answer, and zero bytes in poisoned words after an NDERR
-answer. A beat without written bytes goes to T as memory answered it. For example, byte enables on
+error holds written bytes, but not every byte of it is written, it goes to T with ``resp_err``
+DERR. Its unwritten bytes carry the memory data and its poison after a DERR answer, and zero
+bytes in poisoned words after an NDERR answer. A beat whose every byte is written goes with OK,
+and a beat without written bytes goes to T as memory answered it. For example, byte enables on
 bytes 0 to 15 and 32 to 47 with memory answering OK on beat 0 and NDERR on beat 1 give T the
 merged beat 0 with OK, and beat 1 with DERR, the written bytes 32 to 47, and bytes 48 to 63 zero in
 poisoned words 6 and 7.

@@ -505,16 +505,15 @@ module shn_trk_entry
   `SHN_ASSERT(a_trk_one_pass, !(q.pass_want && q.pass_fly), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_first_pass_lb,
               pass_req_o && q.pass_kind != PASS_COMPLETE && lb_first |-> q.lb_valid, clk_i, rst_ni)
-  // A deciding pass that replayed leaves the tracker with no buffer until it asks again: the
-  // buffers go back before it asks for the next pass, and are taken again only by a new grant
-  `SHN_ASSERT(a_trk_replay_returns,
-              res_valid_i && res_i.replay != RPL_NONE && q.pass_kind != PASS_COMPLETE
-              && (q.lb_valid || q.alt_valid) |=> q.rpl_return || (!q.lb_valid && !q.alt_valid), clk_i,
-              rst_ni)
-  `SHN_ASSERT(a_trk_replay_frees,
-              q.busy && q.rpl_return && q.lb_valid && !q.pass_fly && !pass_held_i |-> q.lb_free,
-              clk_i, rst_ni)
-  `SHN_ASSERT(a_trk_replay_no_pass, q.rpl_return |-> !pass_req_o && !lb_req_o, clk_i, rst_ni)
+  // A deciding pass that replayed gives its buffers back before anything else. Nothing names them
+  // then, they hold no data, and the tracker waits only to ask for its pass again, which it does
+  // once a new grant has brought them back.
+  `SHN_ASSERT(a_trk_replay_waits, q.busy && q.rpl_return |-> (q.pass_want || q.wbq_wait)
+              && !q.pass_fly && !pass_held_i && q.pass_kind != PASS_COMPLETE, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_replay_empty_lb, q.busy && q.rpl_return |-> !q.data_in_lb && !lb_in_use
+              && !q.atom_line && !q.atom_data && !q.stash_build && !q.place_want, clk_i, rst_ni)
+  `SHN_ASSERT(a_trk_replay_frees, q.busy && q.rpl_return |-> (!q.lb_valid || q.lb_free)
+              && (!q.alt_valid || q.alt_return), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_one_data_op, !(q.da_pend && q.da_wait), clk_i, rst_ni)
   `SHN_ASSERT(a_trk_leaves_on_read,
               q.da_leaves || q.da_victim |-> (q.da_pend || q.da_wait) && q.da_op == DA_READ_LB,

@@ -572,9 +572,10 @@ class ProtocolModel(HomeModel):
         return plan.stash_line
 
     def _stash_old_with_errors(self, plan, old, old_poison, byte_enables, errors):
-        """The memory line under a partial stash, read with errors. A beat that holds written bytes
-        goes to the target with DERR, and the unwritten bytes of an NDERR beat are zero in poisoned
-        words. A beat with no written byte keeps the memory answer, and an NDERR one is zero. If T
+        """The memory line under a partial stash, read with errors. A beat that holds written bytes,
+        but not only those, goes to the target with DERR, and the unwritten bytes of an NDERR beat
+        are zero in poisoned words. A beat whose every byte is written holds no memory data and goes
+        with OK. A beat with no written byte keeps the memory answer, and an NDERR one is zero. If T
         declines, such a beat is kept as zero in poisoned words (stash_void_poison)."""
         self.record_error(ERRK_MEM_ERR, plan.request.line << 6, None)
         plan.stash_beat_err = list(errors)
@@ -585,6 +586,9 @@ class ProtocolModel(HomeModel):
             if err == ERR_NDERR and not written:
                 old &= ~(beat_mask << (256 * beat))
                 plan.stash_void_poison |= 0xF << (4 * beat)
+            if written == 0xFFFF_FFFF:
+                plan.stash_beat_err[beat] = ERR_OK
+                continue
             if err == ERR_OK or not written:
                 continue
             plan.stash_beat_err[beat] = ERR_DERR

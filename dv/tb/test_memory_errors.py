@@ -236,6 +236,66 @@ async def partial_stash_read_nderr_on_beat_1(dut):
     await finish(env)
 
 
+async def partial_stash_full_beat_with_error(env, index, err, accept=True):
+    """A partial stash that writes line bytes 0 to 47, whose memory line is read with err on beat 0
+    and OK on beat 1. Beat 0 holds only written bytes, so it carries no error: an accepting target
+    gets it with OK and no poison, and after a decline a ReadOnce gets it so. The requester gets
+    Comp OK either way."""
+    addr = line_addr(index)
+    line = addr >> 6
+    target = env.requesters[9]
+    target.stash_accept = 1.0 if accept else 0.0
+    node = env.memory[env.model.cfg.mem_node(addr)]
+    errors = (err, ERR_OK)
+    node.read_errors[line] = errors
+    env.model.memory_read_errors = {line: errors}
+    data = env.rng.getrandbits(512)
+    be = (1 << 48) - 1
+    txn = env.requesters[REQUESTER].request("WriteUniquePtlStash", addr, data=data, be=be, stash_nid=target.nid)
+    await env.wait_done([txn], limit=5_000)
+    await env.drain()
+    del node.read_errors[line]
+    env.model.memory_read_errors = {}
+    target.stash_accept = 1.0
+
+    expect(getattr(txn.plan, "stash_accepted", False) == accept, f"{txn}: the target's answer was not the one asked for")
+    expect_comp(txn, ERR_OK)
+    expect(txn.plan.stash_beat_err[0] == ERR_OK, f"{txn}: the model gives beats {txn.plan.stash_beat_err}")
+    if accept:
+        held = target.lines[line][1]
+        poison = target.poison[line] & 0xF
+        err0 = txn.plan.stash_beat_err[0]
+    else:
+        again = await step(env, REQUESTER + 1, "ReadOnce", addr)
+        expect(again.data_origin == "node", f"{again}: data came from {again.data_origin}, expected the node")
+        held = again.beats[0]["data"]
+        poison = again.beats[0]["poison"]
+        err0 = again.beats[0]["resp_err"]
+    for byte in range(32):
+        got = (held >> (8 * byte)) & 0xFF
+        want = (data >> (8 * byte)) & 0xFF
+        expect(got == want, f"{txn}: beat 0 byte {byte} is {got:#x}, written {want:#x}")
+    expect(poison == 0, f"{txn}: beat 0 poison {poison:#x}, expected none")
+    expect(err0 == ERR_OK, f"{txn}: beat 0 resp_err {ERROR_NAMES[err0]}, expected OK")
+
+
+@cocotb.test()
+async def partial_stash_full_beat_derr(dut):
+    """Beat 0 of a partial stash is written whole and memory answers it DERR: the target gets OK."""
+    env = await start(dut)
+    await partial_stash_full_beat_with_error(env, 970, ERR_DERR)
+    await finish(env)
+
+
+@cocotb.test()
+async def partial_stash_full_beat_nderr_declined(dut):
+    """Beat 0 of a partial stash is written whole and memory answers it NDERR. The target declines,
+    and a ReadOnce gets the beat with OK."""
+    env = await start(dut)
+    await partial_stash_full_beat_with_error(env, 972, ERR_NDERR, accept=False)
+    await finish(env)
+
+
 async def partial_stash_nderr_beat_without_bytes(env, index, accept, part_id=0):
     """A partial stash with bytes 0 to 15 written, whose memory line is read OK then NDERR, so beat 1
     has no written byte and no data. The target accepts or declines, and a ReadOnce follows."""
