@@ -700,6 +700,13 @@ came two cycles before a mesh reset left in the cycle of the fall, on a link tha
 forgotten it. The AND is the only path from an input to an output of the sender, and it has the
 whole period less the two port delays.
 
+Each outbound flit register, and the memory request's, is built twice. Both copies load the same
+value in every cycle, and the port copy, which synthesis is told to keep, drives the port and
+nothing else. The layout's hold repair can then pad the path to a flit output without delaying
+the other copy's enable loop or, on ``mem_req``, the partition's bandwidth event, which both read
+the other copy. Keeping the port copy also keeps every bit in a flop of its own, such as opcode
+bits 1 and 2 of the request flit, which are each other's inverse.
+
 Read data that returns to the node is registered once on its way to the line buffer. The slot is
 done when the line buffer has taken the last beat, so a tracker never reads its buffer before the
 data is in it. This adds a cycle to reads into the node and none to reads by direct memory

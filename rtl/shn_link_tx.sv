@@ -76,11 +76,20 @@ module shn_link_tx #(
 
   assign flitv_o = flitv_q && lnkup_i;
 
+  // Two copies of the flit register load the same value, and the kept port copy drives nothing
+  // but the port, so the hold repair can pad the port path without delaying the enable feedback
+  T            flit_q;
+  T            flit_next;
+  (* keep *) T flit_port_q;
+
+  assign flit_next = send ? in_flit_i : flit_q;
+
   always_ff @(posedge clk_i) begin
-    if (send) begin
-      flit_o <= in_flit_i;
-    end
+    flit_q      <= flit_next;
+    flit_port_q <= flit_next;
   end
+
+  assign flit_o = flit_port_q;
 
   // Sent since link-up rose and not yet answered by the receiver's last credit. A credit that
   // arrives in this cycle is not counted yet.

@@ -401,14 +401,23 @@ module shn_mem_if
     end
   end
 
+  // Two copies of the flit register load the same value, and the kept port copy drives nothing
+  // but the port. The hold repair can then pad the port path without delaying the enable
+  // feedback or the bandwidth event, and synthesis cannot join the copies or their inverse bits.
+  shn_req_flit_t            req_flit_q;
+  shn_req_flit_t            req_flit_next;
+  (* keep *) shn_req_flit_t req_flit_port_q;
+
+  assign req_flit_next = pick_valid_q ? req_flit : req_flit_q;
+
   always_ff @(posedge clk_i) begin
-    if (pick_valid_q) begin
-      req_flit_o <= req_flit;
-    end
+    req_flit_q      <= req_flit_next;
+    req_flit_port_q <= req_flit_next;
   end
 
+  assign req_flit_o = req_flit_port_q;
   assign bw_evt_valid_o = req_valid_o;
-  assign bw_evt_part_o = req_flit_o.part_id;
+  assign bw_evt_part_o = req_flit_q.part_id;
 
   // Something waits for the channel or is on its way to it
   assign req_pend_o = pick_valid_q || (rd_waiting != '0) || (wbq_send_req != '0);
