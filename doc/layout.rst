@@ -15,7 +15,7 @@ corners at 400 MHz (2,500 ps), with 25 ps of clock uncertainty.
 Netlist
 -------
 
-Synthesis of the reduced build gives 1,108,762 cells in 397,848 um2, of which 146 RAM macros take
+Synthesis of the reduced build gives 1,110,326 cells in 398,153 um2, of which 146 RAM macros take
 248,164 um2. The macros sit in four units:
 
 ==========  =====================  ======
@@ -58,8 +58,9 @@ Variable                    Value                    Reason
 ``MACRO_PLACE_HALO``        5 5                      with 2 um, global routing ran short of tracks
                                                      between the data array's RAMs
 ``TNS_END_PERCENT``         100                      every failing endpoint is repaired
-``HOLD_SLACK_MARGIN``       10                       hold is repaired to 10 ps, which leaves room
-                                                     for what routing adds
+``HOLD_SLACK_MARGIN``       30                       hold is repaired to 30 ps, which leaves room
+                                                     for what detailed placement and routing
+                                                     change after the last repair
 ``SYNTH_MEMORY_MAX_BITS``   8192                     the snoop engine keeps 4,160 bits of state in
                                                      flops
 ``PRE_CTS_TCL``             ``time_resets.tcl``      see Hooks
@@ -153,8 +154,10 @@ the ports' virtual clock follow the latency of the tree.
 Results
 -------
 
-``make pnr`` ran once on the present RTL and constraints, with ``NUM_CORES=8``, from the netlist
-that the head of its ``report.txt`` names. Every stage finished:
+``make pnr`` ran once, with ``NUM_CORES=8``, from the netlist that the head of its ``report.txt``
+names. That netlist came before the port copies of the flit registers (see the design notes), and
+the run repaired hold to 10 ps. The present RTL and settings have not been laid out. Every stage
+finished:
 
 ==========================  ========  ===========
 Stage                       Time      Peak memory
@@ -199,9 +202,13 @@ What misses
 -----------
 
 * Hold at eleven port endpoints, by 25.3 ps at most (above). The ports have 0 ps (outputs) and
-  50 ps (inputs) of minimum delay outside the node, and a larger hold margin in the repair or a
-  retimed output register is the likely mend. It was not tried, because one run takes an hour
-  and all of the machine's memory.
+  50 ps (inputs) of minimum delay outside the node. The register of ``mem_req_flit_o[77]`` was
+  merged with opcode bit 1, and its output net also fed port bit 76 and the flop's own enable
+  loop, so no hold buffer could pad that port alone. Every flit output now has a port register
+  that drives only its port, and the hold margin is 30 ps, above the 18.7 ps that detailed
+  placement and routing took from the inputs. Neither has been through a layout, because one run
+  takes an hour and all of the machine's memory. The larger margin adds hold buffers to the
+  59,591 of the run at 10 ps, in a number that no run has measured.
 * The hook before the floorplan keeps unit ports, and kept ports may cost timing where a repair
   would have put a buffer across a port.
 * Synthesis of the reduced build misses setup by 2.7 ps over 17 endpoints inside the data array

@@ -55,7 +55,8 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 5 5
 
 # Timing repair
-# Hold is repaired to 10 ps above zero, so that what routing adds to the estimates of
-# placement does not turn a path that just meets hold into a miss at BC.
+# Hold is repaired to 30 ps above zero, because the last repair comes before detailed placement
+# and detailed routing. Those steps took up to 18.7 ps of hold slack from input ports at WC,
+# where a 10 ps margin left misses.
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 30
