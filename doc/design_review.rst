@@ -12,7 +12,7 @@ snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM i
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
 from a review, rows 37 to 40 from the review of row 36's change, rows 41 and 42 from a reading of the RTL and a
 test, rows 43 to 45 from the review of the turns for the kept write-back queue entry, rows 46 to
-49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix, row 56 from the random mixes, rows 57 to 62 from the review of the locks table, row 63 from the test of the kept entry under replays and rows 64 to 69 from the review of a change for it that was not built, rows 70 to 78 from the review of the link-drop record and row 79 from its tests, rows 80 to 84 from the review of the reset and link timing change, rows 85 to 87 from the review of the atomics' line-buffer pair and row 88 from a reading of the RTL after it. No requirement was eased by any fix. A row that names no
+49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix, row 56 from the random mixes, rows 57 to 62 from the review of the locks table, row 63 from the test of the kept entry under replays and rows 64 to 69 from the review of a change for it that was not built, rows 70 to 78 from the review of the link-drop record and row 79 from its tests, rows 80 to 84 from the review of the reset and link timing change, rows 85 to 87 from the review of the atomics' line-buffer pair, row 88 from a reading of the RTL after it and rows 89 to 96 from the review of its fix. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -1326,6 +1326,86 @@ while it waits for another. One reviewer read the change with the requirements, 
        line of an older atomic that still waits for its pair, one buffer stays free and the atomic
        never gets two.
      - hang
-     - None yet. The same hold existed before the change, at 32 requests.
-     - None. Listed in the known issues.
+     - A deciding pass that replays gives its buffers back, and the tracker takes them again
+       before its next pass (rows 89 to 96).
+     - TESTS88
 
+Review of the buffer return on a replay
+---------------------------------------
+
+A request that takes its line buffer before its deciding pass kept it while that pass replayed, so
+write-backs that replayed on the line of an older atomic could hold every buffer but one while the
+atomic waited for its pair (row 88). The change has every deciding pass that replays give its
+tracker's buffers back, and the tracker takes them again before it asks for its next pass. One
+reviewer read the change with the requirements, and rows 89 to 96 are the findings. The reviewer
+could not see the tracker's states, and rows 89, 90 and 92 were settled against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 89
+     - A tracker that gave its buffers back after a replay waits in a state other than wanting its
+       pass or sleeping on the write-back queue, so a free grant does not set its need again, and
+       it asks for a pass without a buffer or holds half of a pair.
+     - hang
+     - None needed. A replay always leaves the tracker wanting its pass or asleep on the queue,
+       and both set the need again on the free grant. The assertion ``a_trk_replay_waits`` checks
+       it.
+     - ``a_trk_replay_waits`` in every test, and TESTS89
+   * - 90
+     - A pass that is not a completing pass runs after data has come into the buffer, and a
+       replay of it gives the data away.
+     - data loss
+     - None needed. A tracker has three pass kinds, and after a deciding pass that decides it only
+       ever asks for a completing pass, which keeps its buffers. The assertion
+       ``a_trk_replay_empty_lb`` checks that a returning tracker holds no data and waits for none.
+     - ``a_trk_replay_empty_lb`` in every test, among them ``dv/tb/test_stash.py`` and
+       ``dv/tb_small/test_atomic_buffers.py``
+   * - 91
+     - The oldest tracker replays on the only candidate way of a set while younger trackers keep
+       deciding and locking it, and after each replay it waits for a buffer behind them.
+     - starvation
+     - Not fixed. The node gives no bound on the replays of one pass, and the return adds the
+       buffer wait to each. Listed in the known issues.
+     - None
+   * - 92
+     - A decided read snoops a dirty owner before it holds a buffer, and the snoop data blocks the
+       inbound data channel while decided write-backs hold every buffer.
+     - hang
+     - None needed. Snoops and memory reads that bring data to the node are sent only once the
+       tracker holds its buffer, which the specification now states under Locks.
+     - TESTS92
+   * - 93
+     - Every replay on a full write-back queue now frees and retakes the buffer, which costs
+       grants, passes and clock-enable time under write storms.
+     - performance
+     - Kept for every replay, so that the rule has no exception. The throughput tests measure the
+       cost.
+     - TESTS93
+   * - 94
+     - Reads waiting on memory hold every buffer, and a write-back or back-invalidation waits
+       behind them, although the requirements reserve trackers so that these never wait behind
+       reads.
+     - performance
+     - Not fixed. The pool has no buffers reserved by class. Listed in the known issues.
+     - None
+   * - 95
+     - The first checks of the change restated its own logic and could not fail.
+     - verification
+     - Replaced by ``a_trk_replay_waits``, ``a_trk_replay_empty_lb`` and ``a_trk_replay_frees``,
+       and a mutant that keeps the buffers on a replay must be killed.
+     - TESTS95
+   * - 96
+     - The specification's claim did not list every kind of buffer holder.
+     - documentation
+     - Locks now says when a tracker holds buffers, that a replay gives them back and that data is
+       asked for only with a buffer held. The progress argument assumes that a tracker's pass is
+       issued while it holds its buffer, which the pass arbiter's age order gives only while older
+       trackers leave it a slot (listed in the known issues).
+     - None

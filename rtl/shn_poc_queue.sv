@@ -375,6 +375,62 @@ module shn_poc_queue
                                               alloc_i.req.size, alloc_i.req.addr[LINE_OFS_W-1:0]);
   end
 
+  // Replays and first passes take turns between the oldest tracker that asks and a round robin
+  // over all that ask. In age order alone, older passes that replay at once on the line of a
+  // tracker that cannot have its pass yet could keep a younger pass out for ever, and the younger
+  // tracker may hold the line buffer that the blocking tracker waits for. The round robin issues
+  // every asking pass within 64 of its turns. Completing passes and flush trackers keep age order.
+  logic             pass_low;
+  logic             pass_load;
+  logic             pass_rr_turn_q;
+  logic [N_TRK-1:0] pass_rr_gnt;
+  logic [N_TRK-1:0] pass_pick;
+  logic [TRK_W-1:0] unused_pass_rr_idx;
+  logic             unused_pass_rr_valid;
+
+  assign pass_low  = (pass_complete == '0) && (pass_flush == '0);
+  assign pass_load = !pass_valid_o || pass_ready_i;
+  assign pass_pick = (pass_low && pass_rr_turn_q) ? pass_rr_gnt : pass_oldest;
+
+  shn_rr_arb #(
+      .N(N_TRK)
+  ) u_pass_rr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (pass_open),
+      .advance_i  (pass_load && pass_low && pass_rr_turn_q),
+      .gnt_o      (pass_rr_gnt),
+      .gnt_idx_o  (unused_pass_rr_idx),
+      .gnt_valid_o(unused_pass_rr_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_rr_turn_q <= 1'b0;
+    end else if (pass_load && pass_low && (pass_open != '0)) begin
+      pass_rr_turn_q <= !pass_rr_turn_q;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // A tracker that asks for a replay or first pass is issued within two turns of every tracker
+  for (genvar t = 0; t < N_TRK; t++) begin : g_pass_wait
+    logic [7:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (!pass_open[t] || (pass_load && pass_pick[t])) begin
+        wait_q <= '0;
+      end else if (pass_load && pass_low) begin
+        wait_q <= wait_q + 8'd1;
+      end
+    end
+
+    `SHN_ASSERT(a_poc_pass_wait_bound, wait_q <= 8'(2 * N_TRK + 1), clk_i, rst_ni)
+  end
+`endif
+
   shn_poc_issue #(
       .N        (N_TRK),
       .W        ($bits(shn_pass_req_t)),
@@ -383,7 +439,7 @@ module shn_poc_queue
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (pass_ask),
-      .oldest_i(pass_oldest),
+      .oldest_i(pass_pick),
       .data_i  (pass_all),
       .fast_valid_i(fast_pass_valid),
       .fast_sel_i (alloc_onehot),
@@ -603,7 +659,8 @@ module shn_poc_queue
   assign busy_o = (busy != '0) || proto_err_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, node_id_i, snp_held, mem_held, rsp_held, lb_gnt_idx};
+  assign unused_inputs = ^{cfg_i, node_id_i, snp_held, mem_held, rsp_held, lb_gnt_idx,
+                          unused_pass_rr_idx, unused_pass_rr_valid};
 
   // Handshakes
   `SHN_ASSERT_HANDSHAKE(a_poc_pass_hold, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)

@@ -1,5 +1,5 @@
-"""POC queue: same-line chains, pass priority and age order, replays, victim search, protocol
-errors, and a random mix of every read flow."""
+"""POC queue: same-line chains, pass priority, age order and the round robin's turns, replays,
+victim search, protocol errors, and a random mix of every read flow."""
 
 import random
 
@@ -69,9 +69,10 @@ async def chain_behind_back_invalidation(dut):
 
 
 @cocotb.test()
-async def first_passes_oldest_first_then_replays(dut):
-    """Waiting first passes go oldest first; replays then go oldest first and ahead of a newer
-    tracker's first pass."""
+async def first_passes_and_replays_take_turns(dut):
+    """Waiting first passes and replays take turns between the oldest tracker and a round robin:
+    the oldest goes first, every waiting pass goes within two issues of each waiting tracker, and
+    a newer tracker's first pass is not kept behind the replays of older ones."""
     counts = {}
 
     def plan(request, word):
@@ -89,8 +90,12 @@ async def first_passes_oldest_first_then_replays(dut):
     await env.run_until_idle()
     order = [(info["trk"], info["kind"]) for _, info in env.events_of("pass")]
     first, replays = P["PASS_FIRST"], P["PASS_REPLAY"]
-    assert order == [(20, first), (3, first), (50, first), (20, replays), (3, replays),
-                     (50, replays), (1, first), (1, replays)], order
+    assert order[0] == (20, first), order
+    assert sorted(order[:3]) == [(3, first), (20, first), (50, first)], order
+    assert sorted(order[3:]) == [(1, first), (1, replays), (3, replays), (20, replays),
+                                 (50, replays)], order
+    # The newest tracker's first pass waits for at most two of the three older replays
+    assert order.index((1, first)) <= 5, order
     env.check_clean()
 
 
@@ -98,7 +103,8 @@ async def first_passes_oldest_first_then_replays(dut):
 async def completing_pass_before_replay_before_first(dut):
     """A stalled pipeline keeps the pass it was offered. Meanwhile a completing pass, a replay and a
     first pass come to wait, younger to older; once the offered pass is taken the completing pass
-    goes first, against its age, and the first pass goes ahead of the younger replay."""
+    goes first, against its age, and the first pass and the younger replay follow it, one on the
+    turn of age and one on the turn of the round robin."""
 
     def plan(request, word):
         if request.trk == 41 and env.cycle_no < 44:
@@ -127,8 +133,8 @@ async def completing_pass_before_replay_before_first(dut):
     offered.at = 14
     await env.run_until_idle()
     after = [(info["trk"], info["kind"]) for cycle, info in env.events_of("pass") if cycle >= 44]
-    assert after[:4] == [(39, P["PASS_FIRST"]), (40, P["PASS_COMPLETE"]), (42, P["PASS_FIRST"]),
-                         (41, P["PASS_REPLAY"])], after
+    assert after[:2] == [(39, P["PASS_FIRST"]), (40, P["PASS_COMPLETE"])], after
+    assert sorted(after[2:4]) == [(41, P["PASS_REPLAY"]), (42, P["PASS_FIRST"])], after
     env.check_clean()
 
 
@@ -172,8 +178,28 @@ async def older_first_pass_beats_replays(dut):
     assert waited >= head.retired_at
     between = [cycle for cycle, info in env.events_of("pass")
                if info["trk"] in REPLAYERS and head.retired_at <= cycle < waited]
-    # Only a pass already in the issue register may go in between
-    assert len(between) <= 1, (head.retired_at, waited, between)
+    # A pass already in the issue register and one round-robin turn may go in between
+    assert len(between) <= 2, (head.retired_at, waited, between)
+    env.check_clean()
+
+
+@cocotb.test()
+async def newer_pass_among_endless_replays(dut):
+    """Eight reads replay at once on a line until a newer tracker has had its pass. In age order
+    alone their replays would keep that pass out for ever, and the round robin's turn lets it in."""
+    env = PocEnv(dut, replay_until_passed(50))
+    await env.start()
+    for trk in REPLAYERS:
+        env.add(Request(trk=trk, line=LINE + trk))
+    newer = Request(trk=50, line=LINE)
+    newer.at = 6
+    env.add(newer)
+    await env.run_until_idle()
+    passes = env.events_of("pass")
+    taken = [index for index, (_, info) in enumerate(passes) if info["trk"] == 50]
+    assert taken, "tracker 50 never had a pass"
+    # Before its pass, at most two turns of each of the nine asking trackers
+    assert taken[0] <= 2 * (len(REPLAYERS) + 1), (taken, len(passes))
     env.check_clean()
 
 
