@@ -141,8 +141,9 @@ of passes with hashed set indexes and keeps the decision free of a same-cycle fo
 which would not close at 2.5 ns.
 
 The POC queue offers one tracker pass a cycle. Completing passes go first (a back-invalidation's
-only pass is a completing one), then the passes of flush trackers, and then replays and first
-passes together, oldest tracker first. The pipeline takes a tracker pass ahead of the flush walk,
+only pass is a completing one), then the passes of flush trackers, both oldest tracker first, and
+then replays and first passes together, taking turns between the oldest tracker and a round robin
+over tracker numbers (``pass_rr_turn_q``). The pipeline takes a tracker pass ahead of the flush walk,
 which goes ahead of the scrubber, but the flush walk or the scrubber takes the slot once it has
 waited ``FLUSH_RATE`` cycles (a value of 0 turns this off).
 
@@ -152,6 +153,17 @@ SF set interlock lets one pass of the set in every four cycles, and if replays c
 them would always take that slot and the older tracker would never get its pass. A flush
 tracker's line would hang in the same way, because the victim search counts a flush tracker as
 decided from allocation, which is why its pass goes ahead of every request pass.
+
+Age order alone is not enough, because a younger tracker can hold what the older ones wait for.
+Take an atomic waiting for its pair of line buffers, three reads younger than it whose SF victim
+is its line, and write-backs younger still that each hold a buffer until their first pass. The
+reads replay at once and, oldest first, one of them always takes the issue register, so no
+write-back has its pass, gives its buffer back or frees it, and the atomic never gets two. The
+round robin's turn issues every pass that asks within 64 of its turns, which breaks the cycle,
+while the age turn still gets the oldest tracker's pass in at every other issue. Completing passes
+keep strict age order, because the back-invalidations' bound on the write-back queue counts on it.
+A simulation check in the queue (``a_poc_pass_wait_bound``) counts the issues of the lowest class
+that pass a tracker by while it asks, and fails above 129.
 
 The pass never reads data. A hit sends one read command for the hit way to the data array, and a
 miss sends none, so a hit reads exactly one data way and a miss reads none.

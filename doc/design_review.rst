@@ -12,7 +12,7 @@ snoop summary and PCrdGrant event, and rows 32 to 34 for the hold of a due RAM i
 that has room. Row 31 came from a failing test and rows 35 and 36 from a reading of the RTL, not
 from a review, rows 37 to 40 from the review of row 36's change, rows 41 and 42 from a reading of the RTL and a
 test, rows 43 to 45 from the review of the turns for the kept write-back queue entry, rows 46 to
-49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix, row 56 from the random mixes, rows 57 to 62 from the review of the locks table, row 63 from the test of the kept entry under replays and rows 64 to 69 from the review of a change for it that was not built, rows 70 to 78 from the review of the link-drop record and row 79 from its tests, rows 80 to 84 from the review of the reset and link timing change, rows 85 to 87 from the review of the atomics' line-buffer pair, row 88 from a reading of the RTL after it and rows 89 to 96 from the review of its fix. No requirement was eased by any fix. A row that names no
+49 from the review of the through-path change, rows 50 and 51 from failing tests, rows 52 to 54 from the review of the memory request credits, row 55 from the reduced-size mix, row 56 from the random mixes, rows 57 to 62 from the review of the locks table, row 63 from the test of the kept entry under replays and rows 64 to 69 from the review of a change for it that was not built, rows 70 to 78 from the review of the link-drop record and row 79 from its tests, rows 80 to 84 from the review of the reset and link timing change, rows 85 to 87 from the review of the atomics' line-buffer pair, row 88 from a reading of the RTL after it, rows 89 to 96 from the review of its fix and rows 97 to 103 from the review of the pass issue's round robin. No requirement was eased by any fix. A row that names no
 passing test says so.
 
 .. list-table::
@@ -1405,7 +1405,81 @@ could not see the tracker's states, and rows 89, 90 and 92 were settled against 
      - The specification's claim did not list every kind of buffer holder.
      - documentation
      - Locks now says when a tracker holds buffers, that a replay gives them back and that data is
-       asked for only with a buffer held. The progress argument assumes that a tracker's pass is
-       issued while it holds its buffer, which the pass arbiter's age order gives only while older
-       trackers leave it a slot (listed in the known issues).
+       asked for only with a buffer held. The argument also needs a tracker that holds its buffer
+       to have its pass issued, which age order alone did not give: older passes that replay at
+       once could take every issue. Replays and first passes now take turns between age order
+       and a round robin (rows 97 to 103).
+     - ``dv/unit/poc/test_poc_order.py::newer_pass_among_endless_replays``, which does not finish
+       in age order alone, and TESTS96
+
+Review of the pass issue's round robin
+--------------------------------------
+
+Row 96 left a cycle that the buffer return does not break. Reads that replay at once on the line
+of an older tracker waiting for buffers took every issue in age order, so the write-backs that held
+those buffers never had their passes. The change has replays and first passes take turns between
+the oldest tracker that asks and a round robin over tracker numbers, while completing passes and
+flush trackers keep age order. One reviewer read the change with the requirements, and rows 97 to
+103 are the findings. Rows 97 and 100 were settled against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 97
+     - A load of the issue register that the pick did not fill (a new request's fast path) still
+       flips the turn or moves the round robin, so a waiting tracker loses its turn unseen.
+     - starvation
+     - None needed. The fast path loads only when the pick is empty, the turn flips only on a
+       load while a pass of the class asks, and the round robin moves only when it picked. The
+       check ``a_poc_pass_wait_bound`` resets a tracker's count only on the load that takes it.
+     - ``a_poc_pass_wait_bound`` in every test, and the mutant that ties the pick to age order
+   * - 98
+     - No test built the hang, and the bound cannot see a tracker that replays for ever or a
+       lowest class starved by completing passes.
+     - verification
+     - A unit test of endless replays around a newer pass, a top-level test of the hang, and a
+       mutant that removes the round robin. A tracker that replays for ever is row 91, and
+       completing passes that replay on a full write-back queue are a known issue.
+     - ``dv/unit/poc/test_poc_order.py::newer_pass_among_endless_replays`` and TESTS98
+   * - 99
+     - The oldest tracker and a younger one ask together for the only candidate way of a set. On
+       the round robin's turn the younger one decides and locks it, and the oldest replays, which
+       age order used to prevent.
+     - starvation
+     - Not fixed. The age turn still comes at every other issue, but no bound is given on the
+       replays of one pass (row 91). Listed in the known issues.
+     - None
+   * - 100
+     - A younger pass of a line, an SF set or a back-invalidation's line now goes ahead of an older
+       one, and ordering on one line or SF inclusion could depend on issue order.
+     - ordering
+     - None needed. Only the head of a line's chain asks for a pass, a back-invalidation's pass is
+       a completing one and keeps age order, and the pipeline holds a pass while an earlier pass
+       of its SLC or SF set is in P1 to P3, whichever tracker is older.
+     - the top-level suites and ``dv/tb_small/test_small_mix.py`` at seeds 1 to 20
+   * - 101
+     - The pick adds a round-robin arbiter, a class reduction and a select in front of the
+       64-way payload multiplexer of the issue register, at 400 MHz.
+     - timing
+     - The round robin works beside the age matrix and adds one select level to the pick.
+     - ``make synth`` on the present RTL (README, Measured results)
+   * - 102
+     - The throughput figures have no margin, and a round-robin pick that waits behind a pass of
+       its set can hold the register.
+     - performance
+     - Measured.
+     - ``make test`` (``test_throughput``, ``test_throughput_mixes``, ``test_throughput_reads``,
+       ``test_hit_latency``)
+   * - 103
+     - Placeholders in the review table, a stale known issue and no specification text for the new
+       order.
+     - documentation
+     - Ordering and Locks give the new order and its bound, the table names its tests, and the
+       README lists only what remains.
      - None

@@ -1990,20 +1990,20 @@ the request then waits behind the back-invalidation. A request that arrived befo
 one, and was not retried, already holds a tracker.
 
 This keeps the node moving. A tracker that has had its deciding pass waits only for messages, the
-data array, the write-back queue and line buffers, and never for another tracker's line, because
-its completing pass takes no held victim. A tracker holds line buffers only from the grant before
-its deciding pass, while that pass waits to be issued and runs, and after the pass has decided. A
-deciding pass that replays, for whatever reason, gives every buffer of its tracker back (they are
-empty, because data comes only after the deciding pass), and the tracker takes them again before
-it asks for its next pass. A completing pass keeps its buffers when it replays. A snoop or memory
-read that brings data to the node is sent only once its buffer is held. So no tracker holds a
-buffer while it waits for another tracker, every buffer is freed within a bounded time unless a
-requester, a cluster or memory withholds an answer, and a tracker that waits for a buffer, before
-or after its deciding pass, gets one in its turn (see Ordering). A tracker that has had its
-deciding pass therefore retires, and it frees its ways, its line and its line buffers. The oldest
-live tracker can replay on ways and lines held by such trackers and on resources that they hold
-(line buffers, write-back queue entries, free trackers for a back-invalidation), and each of these
-is freed as they retire.
+data array, the write-back queue and line buffers, and never for another tracker's line, because its
+completing pass takes no held victim. A tracker holds line buffers only from the grant before its
+deciding pass, while that pass waits to be issued (for a bounded number of issues, see Ordering) and
+runs, and after the pass has decided. A deciding pass that replays, for whatever reason, gives every
+buffer of its tracker back (they are empty, because data comes only after the deciding pass), and
+the tracker takes them again before it asks for its next pass. A completing pass keeps its buffers
+when it replays. A snoop or memory read that brings data to the node is sent only once its buffer is
+held. So no tracker holds a buffer while it waits for another tracker, every buffer is freed within
+a bounded time unless a requester, a cluster or memory withholds an answer, and a tracker that waits
+for a buffer, before or after its deciding pass, gets one in its turn (see Ordering). A tracker that
+has had its deciding pass therefore retires, and it frees its ways, its line and its line buffers.
+The oldest live tracker can replay on ways and lines held by such trackers and on resources that
+they hold (line buffers, write-back queue entries, free trackers for a back-invalidation), and each
+of these is freed as they retire.
 
 For example, an AtomicStore to line X waits for its pair of buffers while 31 WriteBackFull
 requests to other lines of X's SLC set hold a buffer each, and X is the victim that each of their
@@ -2145,11 +2145,15 @@ line. The table gives the outcome wherever requests can meet on a line or a shar
      - As in Retry and protocol credits. A new request that meets waiters and no free tracker
        gets RetryAck even if it has a higher QoS than the waiters.
    * - Pipeline passes
-     - Completing passes are issued first, then passes of flush trackers, then replays and first
-       passes together, oldest tracker first. A replay is therefore never issued ahead of an
-       older tracker's first pass. For example, if tracker 4 arrived before trackers 7 and 14 and
-       their passes replay on its line as their SF victim, the first pass of tracker 4 goes ahead
-       of their next replays.
+     - Completing passes are issued first, oldest tracker first, then passes of flush trackers
+       in the same way, then replays and first passes together. These take turns: the oldest
+       tracker that asks, then the next one in a round robin over tracker numbers, and so on.
+       So the oldest tracker's pass goes within two issues, and every other pass that asks
+       within two issues for each tracker that asks. For example, if tracker 4 arrived before
+       trackers 7 and 14 and their passes replay on its line as their SF victim, the first pass
+       of tracker 4 goes ahead of their second replays at the latest. If trackers 7 and 14
+       replay on the line of an older tracker that waits for a line buffer, which tracker 20
+       holds until its first pass, that pass still goes within two issues of each of them.
    * - Line buffers (32)
      - A tracker that needs a buffer when none is free waits, and waiting trackers get buffers
        round robin. An atomic whose turn comes while fewer than two buffers are free keeps its
