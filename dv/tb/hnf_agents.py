@@ -464,6 +464,9 @@ class MemoryNode:
         self.writes = {}
         self.reads = 0
         self.write_count = 0
+        # With hold set, reads wait for release(), so that their trackers keep their line buffers
+        self.hold = False
+        self.held_reads = []
 
     def reset(self):
         self.writes.clear()
@@ -477,7 +480,10 @@ class MemoryNode:
         delay = env.rng.randint(*self.latency)
         if name.startswith("Read"):
             self.reads += 1
-            env.at(cycle + delay, lambda c: self._read_data(flit, c))
+            if self.hold:
+                self.held_reads.append(flit)
+            else:
+                env.at(cycle + delay, lambda c: self._read_data(flit, c))
         elif name.startswith("Write"):
             entry = self.writes.setdefault(flit["txn_id"], {"req": None, "beats": {}})
             if entry["req"] is not None:
@@ -486,6 +492,14 @@ class MemoryNode:
             self._write_maybe_done(flit["txn_id"], cycle)
         else:
             raise AgentError(f"{cycle}: memory node {self.number} got unexpected {flit}")
+
+    def release(self):
+        """Answer the held reads in the order they came, each after the usual latency."""
+        self.hold = False
+        held, self.held_reads = self.held_reads, []
+        for flit in held:
+            delay = self.env.rng.randint(*self.latency)
+            self.env.at(self.env.cycle + delay, lambda c, flit=flit: self._read_data(flit, c))
 
     def on_dat(self, flit, cycle):
         entry = self.writes.setdefault(flit["txn_id"], {"req": None, "beats": {}})
