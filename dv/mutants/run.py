@@ -156,7 +156,7 @@ def main() -> int:
 
     # The unchanged design must pass every named test, or a failure would prove nothing
     def baseline(tests: str) -> tuple[str, str]:
-        tree = build / "baseline" / tests.replace("/", "_").replace(",", "+")
+        tree = build / "baseline" / tests.replace("/", "_").replace(",", "__")
         copy_tree(tree)
         return tests, run_tests(tree, tests, args.timeout)
 
