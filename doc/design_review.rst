@@ -1410,7 +1410,8 @@ could not see the tracker's states, and rows 89, 90 and 92 were settled against 
        once could take every issue. Replays and first passes now take turns between age order
        and a round robin (rows 97 to 103).
      - ``dv/unit/poc/test_poc_order.py::newer_pass_among_endless_replays``, which does not finish
-       in age order alone, and TESTS96
+       in age order alone, and ``dv/tb_small/test_pass_turns.py`` (an atomic behind write-backs and
+       reads that replay on its line), whose first case hung in age order alone
 
 Review of the pass issue's round robin
 --------------------------------------
@@ -1446,7 +1447,8 @@ flush trackers keep age order. One reviewer read the change with the requirement
      - A unit test of endless replays around a newer pass, a top-level test of the hang, and a
        mutant that removes the round robin. A tracker that replays for ever is row 91, and
        completing passes that replay on a full write-back queue are a known issue.
-     - ``dv/unit/poc/test_poc_order.py::newer_pass_among_endless_replays`` and TESTS98
+     - ``dv/unit/poc/test_poc_order.py::newer_pass_among_endless_replays``,
+       ``dv/tb_small/test_pass_turns.py`` and mutant m62, which both kill
    * - 99
      - The oldest tracker and a younger one ask together for the only candidate way of a set. On
        the round robin's turn the younger one decides and locks it, and the oldest replays, which
