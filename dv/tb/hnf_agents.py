@@ -464,9 +464,35 @@ class MemoryNode:
         self.writes = {}
         self.reads = 0
         self.write_count = 0
+        # With hold set, read data and write Comps that fall due wait in held until release
+        self.hold = False
+        self.held = []
 
     def reset(self):
         self.writes.clear()
+        self.held.clear()
+
+    def _answer(self, line, action):
+        """Run an answer that has fallen due, or keep it while the node is held."""
+        def due(cycle):
+            if self.hold:
+                self.held.append((line, action))
+            else:
+                action(cycle)
+        return due
+
+    def held_reads(self):
+        return sum(1 for _, action in self.held if getattr(action, "read", False))
+
+    def release(self, lines=None):
+        """Send the held answers of the given lines, or all of them, in the order they fell due."""
+        keep = []
+        for line, action in self.held:
+            if lines is None or line in lines:
+                self.env.at(self.env.cycle + 1, action)
+            else:
+                keep.append((line, action))
+        self.held = keep
 
     def on_req(self, flit, cycle):
         name = flit.opname()
@@ -477,7 +503,11 @@ class MemoryNode:
         delay = env.rng.randint(*self.latency)
         if name.startswith("Read"):
             self.reads += 1
-            env.at(cycle + delay, lambda c: self._read_data(flit, c))
+
+            def read_data(now):
+                self._read_data(flit, now)
+            read_data.read = True
+            env.at(cycle + delay, self._answer(flit["addr"] >> 6, read_data))
         elif name.startswith("Write"):
             entry = self.writes.setdefault(flit["txn_id"], {"req": None, "beats": {}})
             if entry["req"] is not None:
@@ -540,7 +570,7 @@ class MemoryNode:
         def complete(now):
             self.env.mem_rsp_link.send(word, taken)
 
-        self.env.at(cycle + delay, complete)
+        self.env.at(cycle + delay, self._answer(line, complete))
 
     def _read_data(self, flit, cycle):
         """CompData to return_nid: the requester by direct transfer, or the node."""

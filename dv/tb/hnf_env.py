@@ -395,7 +395,7 @@ class HnfEnv:
         while quiet < 64:
             busy = (self.timers or any(not link.idle() for link in self.inbound)
                     or any(agent.outstanding for agent in self.requesters.values())
-                    or any(node.writes for node in self.memory))
+                    or any(node.writes or node.held for node in self.memory))
             quiet = 0 if busy else quiet + 1
             if self.cycle - start > limit:
                 raise WatchdogError(f"traffic not drained {limit} cycles after the wait began; "
