@@ -5,6 +5,7 @@ from cocotb.triggers import RisingEdge
 
 from hnf_atomics import operand_enables
 from hnf_common import expect, finish, start
+from hnf_replays import copy_backs_behind_atomic, copy_backs_behind_back_invalidation, stashes_behind_atomic
 
 IO = 32
 N_IO = 4
@@ -86,3 +87,24 @@ async def atomic_chains_beside_partial_writes(dut):
                 requests.append(queue.pop(0))
     await burst(env, requests)
     await finish(env)
+
+
+@cocotb.test()
+async def atomic_behind_replaying_copy_backs(dut):
+    """Thirty-one write-backs whose SLC victim is the line of an AtomicStore that waits for its pair
+    of buffers ask for buffers while sixteen atomics hold them all and memory holds its answers."""
+    await copy_backs_behind_atomic(dut)
+
+
+@cocotb.test()
+async def atomic_behind_replaying_stashes(dut):
+    """Thirty-one partial stashing writes whose SF victim is the entry of an AtomicStore's line ask
+    for buffers while the AtomicStore waits for its pair and sixteen atomics hold every buffer."""
+    await stashes_behind_atomic(dut)
+
+
+@cocotb.test()
+async def back_invalidation_behind_replaying_copy_backs(dut):
+    """Forty write-backs whose SLC victim is the line of a back-invalidation ask for buffers beside
+    it while sixteen atomics hold them all, and the back-invalidation needs one for its snoop data."""
+    await copy_backs_behind_back_invalidation(dut)
