@@ -217,7 +217,7 @@ async def atomic_waits_for_pair_beside_replaying_reads(dut):
     for index, addr in enumerate(new_lines(env, FILLERS, [HELD_NODE], scene.used_sets, 0x300)):
         fillers.append(scene.atomic(IO + index % N_IO, addr))
         await RisingEdge(env.clock)
-    await wait_for(env, lambda: len(held.held_reads) == FILLERS, 5_000, "the fillers' memory reads")
+    await wait_for(env, lambda: held.held_reads() == FILLERS, 5_000, "the fillers' memory reads")
 
     # The atomic on X waits for its pair, the reads replay on X and the write-backs wait for buffers
     atomic = scene.atomic(IO, scene.x_addr)
@@ -231,6 +231,7 @@ async def atomic_waits_for_pair_beside_replaying_reads(dut):
            "a write-back had its deciding pass while every buffer was held")
 
     # Memory answers, and the buffers free while the reads replay
+    held.hold = False
     held.release()
     try:
         await env.wait_done(fillers + [atomic] + reads + writes, limit=LIMIT)
