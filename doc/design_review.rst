@@ -1328,7 +1328,9 @@ while it waits for another. One reviewer read the change with the requirements, 
      - hang
      - A deciding pass that replays gives its buffers back, and the tracker takes them again
        before its next pass (rows 89 to 96).
-     - TESTS88
+     - ``dv/tb_small/test_atomic_buffers.py`` and ``dv/tb/test_buffer_replays.py``: an atomic behind
+       31 write-backs or 31 stashing writes that replay on its line, and a back-invalidation
+       behind 40 write-backs. All six hung before the fix and pass.
 
 Review of the buffer return on a replay
 ---------------------------------------
@@ -1357,7 +1359,8 @@ could not see the tracker's states, and rows 89, 90 and 92 were settled against 
      - None needed. A replay always leaves the tracker wanting its pass or asleep on the queue,
        and both set the need again on the free grant. The assertion ``a_trk_replay_waits`` checks
        it.
-     - ``a_trk_replay_waits`` in every test, and TESTS89
+     - ``a_trk_replay_waits`` in every test, and the atomic cases of
+       ``dv/tb_small/test_atomic_buffers.py``, where an atomic gives back its pair
    * - 90
      - A pass that is not a completing pass runs after data has come into the buffer, and a
        replay of it gives the data away.
@@ -1380,14 +1383,15 @@ could not see the tracker's states, and rows 89, 90 and 92 were settled against 
      - hang
      - None needed. Snoops and memory reads that bring data to the node are sent only once the
        tracker holds its buffer, which the specification now states under Locks.
-     - TESTS92
+     - ``back_invalidation_behind_replaying_copy_backs`` in ``dv/tb_small/test_atomic_buffers.py``
+       and ``dv/tb/test_buffer_replays.py``, a decided tracker that needs one buffer
    * - 93
      - Every replay on a full write-back queue now frees and retakes the buffer, which costs
        grants, passes and clock-enable time under write storms.
      - performance
      - Kept for every replay, so that the rule has no exception. The throughput tests measure the
        cost.
-     - TESTS93
+     - ``make test`` (``test_throughput``, ``test_throughput_mixes``), README Measured results
    * - 94
      - Reads waiting on memory hold every buffer, and a write-back or back-invalidation waits
        behind them, although the requirements reserve trackers so that these never wait behind
@@ -1400,7 +1404,7 @@ could not see the tracker's states, and rows 89, 90 and 92 were settled against 
      - verification
      - Replaced by ``a_trk_replay_waits``, ``a_trk_replay_empty_lb`` and ``a_trk_replay_frees``,
        and a mutant that keeps the buffers on a replay must be killed.
-     - TESTS95
+     - mutant m63, killed by ``dv/tb_small/test_atomic_buffers.py``
    * - 96
      - The specification's claim did not list every kind of buffer holder.
      - documentation
