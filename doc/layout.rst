@@ -15,7 +15,7 @@ corners at 400 MHz (2,500 ps), with 25 ps of clock uncertainty.
 Netlist
 -------
 
-Synthesis of the reduced build gives 1,110,326 cells in 398,153 um2, of which 146 RAM macros take
+Synthesis of the reduced build gives 1,104,878 cells in 397,602 um2, of which 146 RAM macros take
 248,164 um2. The macros sit in four units:
 
 ==========  =====================  ======
@@ -27,15 +27,11 @@ Unit        Macro                  Count
 ``u_dbuf``  ``fakeregfile_64x64``  10
 ==========  =====================  ======
 
-The largest units by cell count are the snoop filter (367,135 cells), the POC queue (226,667) and
-the tag pipeline (135,003). The top's own cells, the link buffers and the clock gates come to
-30,988.
-
 Floorplan
 ---------
 
-The die is sized from the cell area at 40% utilization, which gives a square of 997.3 um with a
-core of 990,194 um2. The flow's macro placer places the RAMs with a halo of 5 um on every side,
+The die is sized from the cell area at 40% utilization, which gives a square of 998.5 um with a
+core of 992,721 um2. The flow's macro placer places the RAMs with a halo of 5 um on every side,
 so that channels stay open between them for the wires that cross. The macros leave 668,721 um2
 of rows for 143,150 um2 of standard cells, and global placement aims at a density of 0.60. The
 pins are placed by the flow.
@@ -154,63 +150,56 @@ the ports' virtual clock follow the latency of the tree.
 Results
 -------
 
-``make pnr`` ran once, with ``NUM_CORES=8``, from the netlist that the head of its ``report.txt``
-names. That netlist came before the port copies of the flit registers (see the design notes), and
-the run repaired hold to 10 ps. The present RTL and settings have not been laid out. Every stage
-finished:
+``make pnr`` ran once on the present RTL and settings, with ``NUM_CORES=8``, from the netlist that
+the head of its ``report.txt`` names. Every stage finished:
 
 ==========================  ========  ===========
 Stage                       Time      Peak memory
 ==========================  ========  ===========
-``2_1_floorplan``           44 s      6.0 GB
-``2_2_floorplan_macro``     62 s      4.5 GB
-``3_3_place_gp``            200 s     10.9 GB
-``3_4_place_resized``       50 s      7.4 GB
-``3_5_place_dp``            42 s      7.5 GB
-``4_1_cts``                 1,285 s   24.0 GB
-``5_1_grt``                 1,046 s   23.8 GB
-``5_2_route``               404 s     23.7 GB
-``6_1_merge``               167 s     8.3 GB
-``6_report``                198 s     23.8 GB
-All stages                  3,574 s   24.0 GB
+``2_1_floorplan``           67 s      6.0 GB
+``2_2_floorplan_macro``     108 s     4.5 GB
+``3_3_place_gp``            529 s     10.9 GB
+``3_4_place_resized``       125 s     7.4 GB
+``3_5_place_dp``            71 s      7.4 GB
+``4_1_cts``                 1,551 s   23.9 GB
+``5_1_grt``                 1,822 s   23.7 GB
+``5_2_route``               571 s     23.8 GB
+``6_1_merge``               272 s     8.6 GB
+``6_report``                281 s     23.9 GB
+All stages                  5,521 s   23.9 GB
 ==========================  ========  ===========
 
 The clock tree, global routing and the report each take about 24 GB, which is all of the
 machine's memory, so the run needs swap space and nothing else of size beside it. After detailed
-placement the block is at 41.6% utilization. The clock tree has 12,935 buffers, a latency of
-1,013 to 1,123 ps at WC and 110 ps of skew. The hold repair after the tree inserted 36,888
-buffers and the one after global routing 22,703. Global routing left 2,433 tracks of overflow on
-2,372 gcell edges, and detailed routing cleared it:
+placement the block is at 41.8% utilization. The clock tree has 13,915 buffers, a latency of
+978 to 1,078 ps at WC and 100 ps of skew. With the 30 ps margin, the hold repair after the tree
+inserted 167,442 buffers (3.1% more area) and the one after global routing 27,876. Detailed
+routing cleared the overflow that global routing left:
 
 ============================================  ===================  ==============================
 Figure                                        Target               Result
 ============================================  ===================  ==============================
-Cells after layout                                                 1,396,864
-Signal nets routed                            all                  1,316,636 of 1,316,636
+Cells after layout                                                 1,536,478
+Signal nets routed                            all                  1,452,854 of 1,452,854
 Router DRC violations                         0                    0
-Worst setup slack at WC and at BC             0 ps or better       +215.9 ps and +517.0 ps
-Worst hold slack at WC and at BC              0 ps or better       -8.7 ps and -25.3 ps (missed)
+Worst setup slack at WC and at BC             0 ps or better       +109.1 ps and +520.4 ps
+Worst hold slack at WC and at BC              0 ps or better       +45.9 ps and +7.2 ps
 ============================================  ===================  ==============================
 
-Eleven endpoints miss hold, all at ports. At BC the output ``mem_req_flit_o[77]`` misses by
-25.3 ps from its register in the memory interface, and at WC ten bits of ``dat_in_flit_i`` miss
-by up to 8.7 ps into the DAT receive buffer. The repair after global routing stopped at -83.6 ps
-on the output, because the buffers that hold would take cost setup on two endpoints, and routing
-then moved the figures to those above.
+The closest hold paths are those through the ports at BC (+7.2 ps), where the inputs change 50 ps
+after the clock at the earliest and the outputs may change right after it. Every flit output has
+a port register that drives only its port (see the design notes), so the repair can pad a port
+path alone. The closest setup paths at WC run from the POC queue's hazard CAM through the pass
+pick into the pass issue register. After the clock tree they missed by 770 ps with the estimates
+of placement, and the repairs with routed wires closed them. The gating check of the SF's clock
+gate, whose latch the tree balances with the registers, was 11.6 ps short after global routing
+and met by 135.0 ps on the routed wires.
 
 What misses
 -----------
 
-* Hold at eleven port endpoints, by 25.3 ps at most (above). The ports have 0 ps (outputs) and
-  50 ps (inputs) of minimum delay outside the node. The register of ``mem_req_flit_o[77]`` was
-  merged with opcode bit 1, and its output net also fed port bit 76 and the flop's own enable
-  loop, so no hold buffer could pad that port alone. Every flit output now has a port register
-  that drives only its port, and the hold margin is 30 ps, above the 18.7 ps that detailed
-  placement and routing took from the inputs. Neither has been through a layout, because one run
-  takes an hour and all of the machine's memory. The larger margin adds hold buffers to the
-  59,591 of the run at 10 ps, in a number that no run has measured.
-* The hook before the floorplan keeps unit ports, and kept ports may cost timing where a repair
-  would have put a buffer across a port.
+* Nothing of the layout's own targets. The hook before the floorplan keeps unit ports, and kept
+  ports may cost timing where a repair would have put a buffer across a port.
 * Synthesis of the reduced build misses setup by 2.7 ps over 17 endpoints inside the data array
   before any layout (``make pnr``, ``synth_units.txt``), and the layout meets setup. The
   full-size build meets 400 MHz.
@@ -234,7 +223,7 @@ a copy counts as its module. The unit clocks come from clock gates, so the check
 between clocks, and its check of glitches on clocks and resets is turned off.
 
 The floorplan step of the stock flow removes the logic that drives nothing in the whole block
-(38,644 cells in the present layout, ``make pnr``). That takes out registers whose only loads are
+(38,600 cells in the present layout, ``make pnr``). That takes out registers whose only loads are
 input bits that no cell of another unit reads, so a routed unit can lack outputs that its RTL has,
 and the top then holds unit inputs without a driver. The checker refuses such a candidate, so every
 unit check of the routed block is refused, and the block is proved whole instead (539 s on 4
