@@ -1389,8 +1389,9 @@ could not see the tracker's states, and rows 89, 90 and 92 were settled against 
      - Every replay on a full write-back queue now frees and retakes the buffer, which costs
        grants, passes and clock-enable time under write storms.
      - performance
-     - Kept for every replay, so that the rule has no exception. The throughput tests measure the
-       cost.
+     - Kept for every replay, so that the rule has no exception. The budget mix, which is 25%
+       copy-backs, reaches 0.921 a cycle against 0.923 before, and mixes A and B move by under
+       0.01.
      - ``make test`` (``test_throughput``, ``test_throughput_mixes``), README Measured results
    * - 94
      - Reads waiting on memory hold every buffer, and a write-back or back-invalidation waits
@@ -1474,12 +1475,16 @@ flush trackers keep age order. One reviewer read the change with the requirement
        64-way payload multiplexer of the issue register, at 400 MHz.
      - timing
      - The round robin works beside the age matrix and adds one select level to the pick.
-     - ``make synth`` on the present RTL (README, Measured results)
+       Full-size synthesis meets 400 MHz with 22.6 ps to spare, and the layout meets setup by
+       109.1 ps at WC, where the paths into the pass issue register are among the closest.
+     - ``make synth`` and ``make pnr`` on the present RTL (README, Measured results)
    * - 102
      - The throughput figures have no margin, and a round-robin pick that waits behind a pass of
        its set can hold the register.
      - performance
-     - Measured.
+     - Measured on the present RTL: the budget mix reaches 0.921 a cycle, reads alone 0.625 (the
+       DAT-out bound), mixes A and B 0.600 and 0.840 as before within 0.01, and a hit on an idle
+       node still gives its first beat in 13 cycles.
      - ``make test`` (``test_throughput``, ``test_throughput_mixes``, ``test_throughput_reads``,
        ``test_hit_latency``)
    * - 103
