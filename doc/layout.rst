@@ -225,6 +225,6 @@ between clocks, and its check of glitches on clocks and resets is turned off.
 The floorplan step of the stock flow removes the logic that drives nothing in the whole block
 (38,600 cells in the present layout, ``make pnr``). That takes out registers whose only loads are
 input bits that no cell of another unit reads, so a routed unit can lack outputs that its RTL has,
-and the top then holds unit inputs without a driver. The checker refuses such a candidate, so every
-unit check of the routed block is refused, and the block is proved whole instead (539 s on 4
-threads, ``make eq EQ_STEPS=routed``).
+and the top then holds unit inputs without a driver. The checker refuses such a candidate, so a
+unit check of the routed block cannot stand in for the whole one. The present layout was proved
+whole (868 s on 4 threads, ``make eq``), so its unit checks did not run.
