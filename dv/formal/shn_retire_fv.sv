@@ -186,6 +186,8 @@ module shn_retire_fv
       .alloc_data_i    (alloc_data_i),
       .head_i          (1'b1),
       .pass_gnt_i      (pass_gnt),
+      // A pass is granted straight from the request, so none waits in an issue register
+      .pass_held_i     (1'b0),
       .res_valid_i     (res_valid),
       .res_i           (res),
       .wbq_release_i   (wbq_release_i),
