@@ -1405,7 +1405,9 @@ could not see the tracker's states, and rows 89, 90 and 92 were settled against 
      - verification
      - Replaced by ``a_trk_replay_waits``, ``a_trk_replay_empty_lb`` and ``a_trk_replay_frees``,
        and a mutant that keeps the buffers on a replay must be killed.
-     - mutant m63, killed by ``dv/tb_small/test_atomic_buffers.py``
+     - mutant m63, killed by ``dv/tb_small/test_atomic_buffers.py``, and the retirement proof
+       (``dv/formal/shn_retire.sby``), in which a tracker whose deciding pass replays once gives
+       its buffers back, takes them again and retires within 50 cycles
    * - 96
      - The specification's claim did not list every kind of buffer holder.
      - documentation
