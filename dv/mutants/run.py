@@ -34,6 +34,27 @@ def test_files(tests: str) -> tuple[list[str], str | None]:
     return files, ("|".join(names) if names else None)
 
 
+def failed_cases(tree: Path, tests: str) -> list[str]:
+    """Each module's exit code and its failed cases, for a report on a baseline that did not pass."""
+    lines = []
+    for file in test_files(tests)[0]:
+        out = tree / "build" / "test" / file.removesuffix(".py")
+        code = (out / "rc").read_text().strip() if (out / "rc").is_file() else "none"
+        lines.append(f"{file}: exit code {code}")
+        try:
+            cases = list(ElementTree.parse(out / "results.xml").getroot().iter("testcase"))
+        except (OSError, ElementTree.ParseError) as error:
+            lines.append(f"  no readable results.xml ({error.__class__.__name__})")
+            continue
+        for case in cases:
+            for tag in ("failure", "error"):
+                element = case.find(tag)
+                if element is not None:
+                    message = (element.get("message") or tag).splitlines()[0][:300]
+                    lines.append(f"  {case.get('name')}: {tag}: {message}")
+    return lines
+
+
 def run_tests(tree: Path, tests: str, timeout: int) -> str:
     """Run the tests in a tree and sort the outcome into killed, survived, timeout or no-build."""
     files, test_filter = test_files(tests)
@@ -176,6 +197,23 @@ def main() -> int:
         named = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
         baselines = dict(pool.map(lambda tests: slots.run(baseline, tests), named))
         outcomes = list(pool.map(lambda row: slots.run(mutant, row), rows))
+
+    # A baseline that did not pass is reported whole, with its log's last lines, here and in
+    # baselines.txt, which CI prints again at its end
+    report = []
+    for tests, outcome in sorted(baselines.items()):
+        if outcome != "survived":
+            tree = build / "baseline" / tests.replace("/", "_").replace(",", "__")
+            report.append(f"baseline {tests}: {outcome}")
+            report += [f"  {line}" for line in failed_cases(tree, tests)]
+            for file in test_files(tests)[0]:
+                log = tree / "build" / "test" / file.removesuffix(".py") / "log"
+                if log.is_file():
+                    report.append(f"  last lines of {log.relative_to(build)}:")
+                    report += [f"    {line[:300]}" for line in log.read_text(errors="replace").splitlines()[-25:]]
+    (build / "baselines.txt").write_text("".join(line + "\n" for line in report))
+    for line in report:
+        print(line)
 
     counts: dict[str, int] = {}
     waived = 0
