@@ -13,5 +13,7 @@ if [[ -n ${SIM_RANDOM_INIT:-} ]]; then
   random_init=(--two-state="random:$COCOTB_RANDOM_SEED" --two-state-module "$SIM_RANDOM_INIT")
 fi
 
-exec poppy sim -f "$sources" --top "$top" --timescale 1ns/1ps --seed "$COCOTB_RANDOM_SEED" \
+# One thread on one evaluation path (--threads 1 --repeat): a run gives the same result however
+# loaded the machine is, and the CI's parallel jobs already fill every core
+exec poppy sim --threads 1 --repeat -f "$sources" --top "$top" --timescale 1ns/1ps --seed "$COCOTB_RANDOM_SEED" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" "${random_init[@]}"

@@ -4,9 +4,9 @@
 # cocotb on Poppy; an empty command runs Verilator instead
 DEFAULT_SIM_COMMAND := tools/cocotb_poppy.sh
 
-# A SystemVerilog testbench on Poppy, from a file list and a top; it exits 1 on $$error or a
-# failed assertion
-sv_sim_run = poppy sim -F $(1) --top $(2) --seed $(SEED)
+# A SystemVerilog testbench on Poppy, from a file list and a top, on one thread and one evaluation
+# path as in cocotb_poppy.sh; it exits 1 on $$error or a failed assertion
+sv_sim_run = poppy sim --threads 1 --repeat -F $(1) --top $(2) --seed $(SEED)
 
 # Elaboration: latches, loops, undriven and multiply driven nets are refused, and any warning fails
 ELAB_COMMAND = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox $(CLOCK_GATE)
