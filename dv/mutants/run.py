@@ -46,6 +46,8 @@ def failed_cases(tree: Path, tests: str) -> list[str]:
         except (OSError, ElementTree.ParseError) as error:
             lines.append(f"  no readable results.xml ({error.__class__.__name__})")
             continue
+        if not cases:
+            lines.append("  results.xml holds no test case")
         for case in cases:
             for tag in ("failure", "error"):
                 element = case.find(tag)
