@@ -37,7 +37,7 @@ def test_files(tests: str) -> tuple[list[str], str | None]:
 def failed_cases(tree: Path, tests: str) -> list[str]:
     """Each module's exit code and its failed cases, for a report on a baseline that did not pass."""
     lines = []
-    for file in test_files(tests)[0]:
+    for file in dict.fromkeys(test_files(tests)[0]):
         out = tree / "build" / "test" / file.removesuffix(".py")
         code = (out / "rc").read_text().strip() if (out / "rc").is_file() else "none"
         lines.append(f"{file}: exit code {code}")
@@ -176,6 +176,9 @@ def main() -> int:
         print("error: no mutants to run")
         return 1
     build = args.build.resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    # A report of an earlier run is never left to be read as this one's
+    (build / "baselines.txt").unlink(missing_ok=True)
 
     # The unchanged design must pass every named test, or a failure would prove nothing
     def baseline(tests: str) -> tuple[str, str]:
@@ -208,7 +211,7 @@ def main() -> int:
             tree = build / "baseline" / tests.replace("/", "_").replace(",", "__")
             report.append(f"baseline {tests}: {outcome}")
             report += [f"  {line}" for line in failed_cases(tree, tests)]
-            for file in test_files(tests)[0]:
+            for file in dict.fromkeys(test_files(tests)[0]):
                 log = tree / "build" / "test" / file.removesuffix(".py") / "log"
                 if log.is_file():
                     report.append(f"  last lines of {log.relative_to(build)}:")
